@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was raised later against
+the same plan. Each finding below gives the failing case, its severity, the
+fix now in the specification (or the reason for none) and the test or run
+that covers it. A covering entry marked *planned* names a test that belongs to
+a unit that is not built yet. It is listed in the known issues of the README
+until it runs.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A faulty sector auto-locks and its replay goes pending. Idle was
+       defined as no sector in flight and no replay pending, and a replay
+       could start only at idle, so it never started, every later REPLAY was
+       rejected and ``COMMIT_PENDING`` stuck at 1.
+     - High (hang)
+     - Drained means no sector in flight. A commit applies when drained with
+       no replay running. A pending replay starts when drained, with the
+       read gate low, no commit pending and the gap met.
+     - *planned*: auto-retry after a faulty sector with a commit pending at
+       the same time (retry tests).
+   * - 2
+     - Sector A fails at the decoder and B starts 8 clocks later and
+       overwrites the held capture. A later REPLAY replays B twice and A is
+       never retried, with no error.
+     - High (duplication, lost retry)
+     - Every live sector has an 8-bit tag. LOCK and REPLAY carry a tag and
+       are rejected unless it matches the held or capturing sector.
+     - Tags on every decoder beat: ``make test-top`` (``tags``). *planned*:
+       stale-tag REPLAY rejected, LOCK during capture holds that sector.
+   * - 3
+     - Auto-retry locks A with a replay pending, firmware writes RELEASE, B
+       is captured over A and the pending replay runs B under B's tag.
+     - High (loss and duplication)
+     - RELEASE is rejected while a replay is pending or running. CANCEL
+       withdraws a pending replay.
+     - *planned*: RELEASE during a pending and during a running replay is
+       rejected, CANCEL then RELEASE frees the buffer.
+   * - 4
+     - A 5,120-byte sector with its preamble and mark needs more than 5,156
+       beats against 5,120. A REPLAY or LOCK accepted during that capture was
+       left pending on an Invalid buffer (hang) or replayed truncated data.
+     - High
+     - Sector length limited to 4,864 bytes. On overflow an accepted LOCK or
+       REPLAY is cancelled, the buffer is unlocked and Invalid, and an error
+       bit and interrupt report it.
+     - *planned*: read gate held past 5,120 beats with a REPLAY accepted
+       during the capture, and the replay proof's overflow case.
+   * - 5
+     - The read gate low time was the only gap rule. A live rise one clock
+       after a replay's last beat started a sector whose first Viterbi
+       windows needed engines still busy, and prefetched replay beats could
+       meet live beats at the input select.
+     - High (corrupted decisions)
+     - The 8-clock minimum gap is counted at the front-end input between any
+       two sectors. Replaying ends when the last beat leaves the prefetch
+       buffer. The engine rotation pointer carries across sectors.
+     - Live sectors at exactly the minimum gap and a rise inside the gap:
+       ``make test-top`` (``back_to_back``, ``late_start``) and
+       ``make test-vit`` (back-to-back windows). *planned*: the same after a
+       replay.
+   * - 6
+     - A replay treated any live read gate as a collision, so good sectors of
+       a sequential read were lost until the next revolution.
+     - Medium
+     - A live read gate pre-empts a replay. The replay's output, if started,
+       ends with last and abort, the request stays pending and reruns from
+       its first beat, and the live sector starts after the gap.
+     - *planned*: pre-emption mid-replay, then the rerun delivers the sector
+       once and the aborted pass is marked.
+   * - 7
+     - A -0.5 UI zero-phase-start jump in one step shortens one clock period
+       to 2,930 ps against 3,125 ps sign-off.
+     - High
+     - The phase word moves by at most 16 steps (1/8 UI, 49 ps) per clock,
+       the zero-phase-start move is slewed over up to four clocks, and the
+       SDC carries 50 ps of setup uncertainty.
+     - Bound assertion on the phase-word step in every simulation
+       (``crb_tr_sva``). *planned*: the lock test at +-0.5 UI.
+   * - 8
+     - With unclipped squared branch metrics, path metrics need 22 bits and
+       the radix-4 add-compare-select takes about 3.6 ns.
+     - High
+     - 8-bit clipped branch metrics, 12-bit modulo path metrics, six
+       parallel compares and a one-hot select. The target is limited to a
+       tap magnitude sum of 127.
+     - ``make synth`` for the ACS path slack. ``make test-vit-ber`` for the
+       clipping loss.
+   * - 9
+     - The tentative detector came to about 90,000 cells against a 45,000
+       budget.
+     - Medium
+     - Budget restated. Comparisons narrowed by subtracting the base once
+       per lane and plane. The lane count is a parameter.
+     - ``make synth`` per-unit cell count.
+   * - 10
+     - The Viterbi detector and the whole block were far over their area
+       figures.
+     - Medium
+     - Budget restated at about 210,000 cells. The engine count is a
+       parameter for reduced-size layout.
+     - ``make synth`` per-unit cell count.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+   * - 11
+     - A defect throws timing off early in a sector and leaves 200 ppm
+       uncorrected, so the buffered samples slide by several UI. During a
+       replay the phase word holds, nothing retimes the samples, and every
+       pass fails.
+     - High (retry cannot recover lost lock)
+     - Open. Recovery needs retiming between the buffer and the front end (a
+       digital interpolator with sample slip, driven by the timing loop
+       during a replay). This changes the replay path, the loops and the
+       area, and is listed as a known issue until the architecture is
+       revised and reviewed again.
+     - None yet.
+   * - 12
+     - A read gate rises after the replay's last data beat has reached the
+       decoder while pad beats are still being read. The pass was returned to
+       pending and ran again, delivering the sector twice unmarked.
+     - High (duplication)
+     - A pass, and its request, completes when its last beat or sync miss
+       leaves the framing stage. A later read gate only stops the pad reads.
+     - *planned*: pre-emption during the pad of a replay.
+   * - 13
+     - ``rst_n`` pulsed in mid-sector moves the phase word by up to 64 steps
+       at once and shortens a clock beyond sign-off. The change is also
+       asynchronous to the interpolator.
+     - High
+     - The specification requires the interpolator to resynchronize the
+       word and slew every change it sees, including one from reset, at no
+       more than 16 steps per clock. The testbench's interpolator model does
+       so, and the bound step assertion covers every clock outside reset.
+     - ``make test-top`` (``reset_mid_sector``) with the slewing
+       interpolator model.
+   * - 14
+     - A fault in the last beats of sector A is known only after B, started
+       at the minimum gap, has overwritten A's capture.
+     - High (lost retry)
+     - Auto-lock is decided when A's end leaves the framing stage. Each
+       capture starts at the word after the previous one and wraps, and a
+       later capture is discarded if the earlier sector locks.
+     - *planned*: fault in the last beats with the next sector at the gap.
+   * - 15
+     - The 8-bit tag wraps while a sector is locked, so after 256 sectors a
+       new sector shares its tag and a REPLAY for it replays the old one.
+     - High (wrong data delivered)
+     - The tag counter skips the tag of the locked sector.
+     - *planned*: more than 256 live sectors with the buffer locked.

@@ -1,0 +1,857 @@
+Cranesbill-RDC interface specification
+======================================
+
+Cranesbill-RDC is the read-channel data path between the ADC of a disk drive
+and its LDPC decoder. It takes eight 6-bit samples per clock, equalizes them,
+detects the bits with a tentative detector for the loops and an 8-state
+Viterbi detector for the data, finds the sync mark and hands the sector to
+the decoder as NRZ bits with erasure flags. A one-sector replay buffer lets
+firmware run a sector again with other settings. This page specifies what is
+seen at the ports and registers, fully enough to verify from. The internals
+are in the architecture notes.
+
+Clock and reset
+---------------
+
+The block has one clock domain (``clk``, 320 MHz, the sample rate divided by
+eight) and one reset (``rst_n``, active low). The APB port runs on ``clk``.
+
+``rst_n`` asserts asynchronously. Every register of the block, including the
+active and shadow register copies, goes to its reset value at once. The
+release is synchronized by two flops, so the block leaves reset on the second
+rising edge of ``clk`` after ``rst_n`` rises. While reset is asserted and
+until that release:
+
+- ``pready`` is low, so no APB transfer completes. ``prdata`` and
+  ``pslverr`` are zero.
+- ``adc_data`` and ``read_gate`` are ignored. A read gate that is already
+  high when reset is released starts no sector. The next sector starts at
+  the next rising edge of ``read_gate``.
+- The decoder stream outputs are all zero (``dec_valid`` low), and a sector
+  that was being delivered is dropped with no last beat.
+- ``phase_word`` is 0 and ``irq`` is low.
+
+The first clock after the release accepts an APB transfer and samples the
+read gate.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 320 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low.
+   * - ``adc_data``
+     - in
+     - 48
+     - Eight 6-bit two's complement ADC codes, lane 0 (earliest) in bits
+       [5:0]. Sampled on every rising edge of ``clk``.
+   * - ``read_gate``
+     - in
+     - 1
+     - High while the head is over a sector. Sampled with ``adc_data``.
+   * - ``phase_word``
+     - out
+     - 7
+     - Sampling phase to the external interpolator, 1/128 UI per step,
+       modulo 1 UI. Registered.
+   * - ``dec_nrz``
+     - out
+     - 8
+     - Decoder stream data, one NRZ bit per lane, lane 0 first. 1 is a
+       positive symbol.
+   * - ``dec_erasure``
+     - out
+     - 8
+     - Per-bit erasure flags.
+   * - ``dec_valid``
+     - out
+     - 1
+     - The beat carries sector data.
+   * - ``dec_first``
+     - out
+     - 1
+     - First beat of a sector (lane 0 is the first bit after the sync mark).
+   * - ``dec_last``
+     - out
+     - 1
+     - Last beat of a sector.
+   * - ``dec_replay``
+     - out
+     - 1
+     - The beat belongs to a replay pass.
+   * - ``dec_abort``
+     - out
+     - 1
+     - With ``dec_last``: the pass was cut short by a pre-emption and must be
+       discarded.
+   * - ``dec_tag``
+     - out
+     - 8
+     - Sector tag of the beat.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address. Bits [1:0] are ignored.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, one per byte.
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection. Ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error, asserted with ``pready`` for an unmapped address.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, high while any enabled interrupt status bit is set.
+
+All outputs are driven from registers.
+
+Read gate, sectors and the minimum gap
+--------------------------------------
+
+A beat is the eight samples of ``adc_data`` sampled in one clock. A live
+sector is the run of beats sampled while ``read_gate`` is high. Its first
+beat is the start of the sector and its last beat, the one sampled in the
+clock before ``read_gate`` is seen low, is the end.
+
+Two sectors, live or replayed, always enter the front end at least eight
+clocks apart: if the last beat of one sector enters in clock *t*, the first
+beat of the next enters no earlier than clock *t* + 8. If ``read_gate`` rises
+before clock *t* + 8 (inside the gap), the live sector starts in clock
+*t* + 8 with the beats before it dropped, provided ``read_gate`` is still
+high then. Such a sector carries the late-start flag in its status, and the
+``LATE_START`` interrupt status bit is set when it starts. A gate that is low
+again by clock *t* + 8 starts no sector, sets ``LATE_START`` and increments
+``CNT_LATE_START``. A gap gives at most one late-start event however often
+the gate rises inside it.
+
+Every live sector gets the next value of an 8-bit tag counter when it starts.
+While the replay buffer holds a locked sector the counter skips that sector's
+tag, so a live sector never shares a tag with a locked one.
+
+Symbols of a sector are numbered from 0, the lane 0 sample of its first beat.
+
+Data path arithmetic
+--------------------
+
+All arithmetic is two's complement. ``sat8(v)`` clips to [-128, 127] and
+``>>`` is an arithmetic shift (rounding toward minus infinity), so
+``(v + 2^(k-1)) >> k`` rounds half up. The sector sideband of a replay pass
+selects the alternate settings listed in the register map for every beat of
+that pass.
+
+Front end
+~~~~~~~~~
+
+For each lane, with ADC code *a* (the replay buffer's code on a replay
+pass):
+
+- ``d = 4*a - FE_OFFSET - b`` where ``FE_OFFSET`` is in quarter codes and
+  *b* is the baseline-wander loop estimate in quarter codes (0 while the loop
+  is disabled).
+- ``x = sat8((d * g + 128) >> 8)`` where *g* is the gain, ``FE_GAIN``
+  (unsigned, 8 fraction bits, 256 = 1.0) while the gain loop is disabled.
+- Beats outside a sector give ``x = 0`` for every lane.
+- A full-scale flag is set for each lane whose code is -32 or +31.
+- The envelope measure of a beat is the sum of ``|x|`` over its eight
+  lanes shifted right by 3. The baseline measure is the sum of the raw codes
+  *a* of the beat and of the beat before it in the stream, in or out of a
+  sector. Flags and measures are computed on every beat.
+
+At unity gain and zero offset the front end output is four times the ADC
+code. The nominal ADC scale maps a channel response of 1.0 to 20 codes.
+
+Equalizer
+~~~~~~~~~
+
+``y(n) = sat8((sum_{k=0..9} c_k * x(n-k) + 128) >> 8)`` where *n* counts
+samples across beats (lane 0 of a beat follows lane 7 of the one before),
+``c_k`` are the active ``EQ_COEF`` values (10-bit signed, 8 fraction bits)
+and ``x`` is the front end output of the continuous stream, zero between
+sectors. The reset coefficients are 102 at tap 3 and 0 elsewhere, which takes
+the nominal ADC scale to the target scale with a delay of three samples.
+
+Target
+~~~~~~
+
+The target ``EQ_TARGET`` holds four 8-bit signed taps f0 to f3 in units of
+1/32 (reset {32, 13, -3, 0}, the {1.0, 0.4, -0.1} channel). The
+specification requires ``|f0|+|f1|+|f2|+|f3| <= 127``. The registers reject
+nothing, but the behaviour of the detectors outside that range is not
+specified. The ideal sample of symbols x(n) in {-1, +1} is
+``f0*x(n) + f1*x(n-1) + f2*x(n-2) + f3*x(n-3)``.
+
+Tentative detector
+~~~~~~~~~~~~~~~~~~
+
+The tentative detector decides x(n-2) from y(n-2), y(n-1), y(n) and the
+prior decisions x(n-3), x(n-4) and x(n-5). The context index is
+``ctx = 4*b(n-5) + 2*b(n-4) + b(n-3)`` where *b* is the decision bit (1 for
++1). At the start of a sector the prior decisions before symbol 0 are taken
+as -1. The detector runs on the whole stream, and only decisions on beats of
+a sector are defined.
+
+The common terms are
+
+- ``u0 = f0*y(n-2) + f1*y(n-1) + f2*y(n)``
+- ``u1 = f0*y(n-1) + f1*y(n)``
+- ``u2 = f0*y(n)``
+
+Plane *p* (0 to 15) holds a trit vector (d0, d1, d2), a base threshold
+``B`` and three feedback coefficients ``c0``, ``c1``, ``c2`` for x(n-3),
+x(n-4) and x(n-5). Base and coefficients are in quarter units. For each
+context the plane output is
+
+- ``D = 4*(d0*u0 + d1*u1 + d2*u2) - B``
+- ``O[ctx] = s0*c0 + s1*c1 + s2*c2``, with ``s_k = +1`` when bit *k* of
+  ``ctx`` is 1 and -1 otherwise
+- ``plane = 1`` when ``D >= O[ctx]``
+
+The tie rule is therefore that an input exactly on a plane fires it. The
+comparison is exact whenever every ``O[ctx]`` fits 18 bits signed. The model
+refuses to emit a table that breaks this.
+
+Each of the eight mapper terms has a 2-bit code per plane (00 ignore, 01 the
+plane must be 1, 10 the plane must be 0, 11 reads as ignore) and an 8-bit
+context enable. A term is true when its context enable bit for ``ctx`` is
+set and every plane condition holds. The decision is +1 when any term is true
+and -1 otherwise.
+
+The detector also forms the ideal sample from its own decisions and the
+error ``y(n) - ideal(n)`` (9-bit signed) for the loops. Its reset tables are
+generated by the model for the reset target without a run-length code.
+
+Main detector
+~~~~~~~~~~~~~
+
+The Viterbi detector has eight states. The branch into symbol *n* is indexed
+by ``i = 8*b(n-3) + 4*b(n-2) + 2*b(n-1) + b(n)``, its ideal sample is the
+target's ideal sample for those bits, and it is removed from the trellis when
+bit *i* of ``VIT_MASK`` is 0. The branch metric is
+``min(255, (y(n) - ideal)^2 >> VIT_BM_SHIFT)``.
+
+Decisions are made in windows of the sector's symbols. Window *w* decides
+symbols 64w to 64w+63. It starts at symbol 64w-32 (symbol 0 for window 0)
+with all path metrics 0, and ends at symbol 64w+95 or at the last symbol of
+the sector, whichever comes first. Symbols are taken two at a time, so a
+path metric is updated as
+
+``m'(s) = min over the four two-step paths into s of (m(s'') + bm1 + bm2) mod 4096``
+
+where the minimum is taken with the modulo comparison (``a`` is less than
+``b`` when ``(a - b) mod 4096 >= 2048``), paths that use a removed branch lose
+against any that does not, and equal metrics go to the path from the lowest
+state index two symbols back. The state after symbol *n* is
+``4*b(n-2) + 2*b(n-1) + b(n)``. At the end of the window the best state is
+the one with the smallest metric relative to state 0 (as a 12-bit signed
+difference), lowest index on a tie, and its survivor gives the decided bits.
+The best state is chosen by metric alone, so a window that ends at the end of
+a sector can end on a state that the mask would not let the path leave.
+
+The mask must keep the metric spread below 2,048, which holds for the full
+mask and for any mask that leaves every state at least one enabled branch in
+and one out (the run-length mask that forbids +-+ and -+- is one). Decisions
+under other masks are outside the specification.
+
+The decided bits keep the order of the symbols. The erasure flag of each bit
+is the OR of the fault flags of the beats from ``ERASE_GUARD`` beats before
+its beat to ``ERASE_GUARD`` beats after it, within the same sector.
+
+Sync mark and framing
+~~~~~~~~~~~~~~~~~~~~~
+
+The sync pattern is the low ``SYNC_LEN`` bits of ``SYNC_PATTERN``, bit 0
+received first. The mark is found at the first symbol *m* such that the
+decided bits m-SYNC_LEN+1 to m differ from the pattern in at most
+``SYNC_TOL`` places and ``SYNC_WIN_START <= m < SYNC_WIN_START +
+SYNC_WIN_LEN``. Symbol *m* is the sync position reported in the status.
+
+The sector data starts at symbol m+1 and is delivered as ``SECTOR_BYTES``
+beats of eight bits, so lane 0 of the first beat is symbol m+1 and that beat
+carries ``dec_first``. The beat with the last byte carries ``dec_last``.
+Beats are contiguous from first to last. Decided bits after the last byte
+are discarded.
+
+- If the search window closes, or the sector ends, with no match, nothing is
+  delivered and the sector ends with sync-miss status.
+- If the sector ends before the last byte, the beat holding the last decided
+  bit carries ``dec_last``, its lanes after that bit have NRZ 0 and the
+  erasure flag set, and the status says short sector. A sector that ends
+  exactly on a beat boundary after the mark but before any data has its
+  status set to short with no beat delivered.
+- ``SECTOR_BYTES`` runs from 1 to 4,864. The upper limit lets the sector, a
+  1,024-symbol preamble and the mark fit the replay buffer. Other values are
+  outside the specification.
+- A match counts only when the whole pattern lies inside the sector
+  (m >= SYNC_LEN - 1).
+- ``SECT_BYTES`` counts the beats delivered, a partial last beat and an
+  abort beat included.
+
+The status of a sector is posted when its end leaves the framing stage. This
+is never earlier than its last decoder beat.
+
+Phase word
+~~~~~~~~~~
+
+Timing recovery keeps a phase accumulator of 7 integer and 16 fraction bits
+and a frequency register in units of 2^-16 steps per clock. The phase word
+moves toward the integer part of the accumulator along the shorter way round
+(a difference of exactly 64 steps moves up), by at most 16 steps per clock.
+
+With the timing loop disabled (``TR_CTRL.LOOP_EN`` = 0) the frequency is
+``TR_FREQ`` and the accumulator adds it every clock. At the start of every
+live sector the accumulator is loaded with ``TR_PHASE`` and zero fraction.
+During a replay pass the phase word holds.
+
+The phase word is a registered output and moves by at most 16 steps per
+clock, except that an asynchronous reset sets it to 0 at once. The external
+interpolator must therefore resynchronize the word and slew every change it
+sees, a change caused by reset included, by no more than 16 steps per clock,
+and it applies a word 4 clocks after it leaves the port.
+
+Decoder stream
+--------------
+
+The decoder stream has no ready. Within a sector ``dec_valid`` is high in
+every clock from the first to the last beat. Every beat carries the tag and
+the replay flag of its sector. ``dec_first`` and ``dec_last`` are on the same
+beat for a one-byte sector.
+
+A replay pass that is pre-empted after its first beat was delivered ends with
+one beat carrying ``dec_last`` and ``dec_abort``, with its data erased. A pass
+is complete, and its request is done, once its last beat or its sync-miss
+status leaves the framing stage. A read gate after that stops only the
+remaining pad reads of the pass.
+
+APB4
+----
+
+The APB port follows AMBA APB4 with ``clk`` as PCLK.
+
+- Writes complete with no wait state (``pready`` high in the access phase).
+- Reads have one wait state (``pready`` low in the first access cycle).
+- An unmapped address, read or write, completes with ``pslverr`` high and
+  has no effect. A read of an unmapped address returns 0.
+- ``pstrb`` selects the bytes written. A write with ``pstrb`` = 0 has no
+  effect. A command or write-one-to-clear bit acts only when the strobe of
+  its byte is set.
+- Bits not listed in a register read as 0 and ignore writes.
+
+Commit
+~~~~~~
+
+Every datapath setting and table (0x100 to 0x7FF) has a shadow copy, which
+APB writes and reads, and an active copy, which the data path uses. A write
+to ``COMMIT`` with bit 0 set requests a copy of the whole shadow set into the
+active set and sets ``COMMIT_PENDING``. The copy is made in one clock, on the
+first clock in which the data path is drained and no replay pass is running,
+and ``COMMIT_PENDING`` clears in that clock. The data path is drained when no
+sector is in flight between the ADC input and the decoder stream. A sector
+whose first beat is sampled in the clock of the copy uses the new settings. A
+pending replay does not hold off the copy.
+
+A write to a shadow register while a sector is in flight changes the shadow
+copy only. Writing ``COMMIT`` again while it is pending has no further
+effect.
+
+Replay buffer and retry
+-----------------------
+
+The replay buffer keeps the raw ADC codes of one live sector so that it can be
+run again with the alternate settings. It holds 5,120 beats. Its state and
+the rules for the commands follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - State
+     - Entered when
+     - Leaves when
+   * - Empty
+     - reset
+     - a capture starts
+   * - Capturing
+     - a live sector starts, ``CTRL.CAPTURE_EN`` is set, and the buffer is
+       neither locked nor replaying
+     - the sector ends (to Held, or Locked when auto-lock matches or a LOCK
+       for its tag was accepted), or the buffer fills (to Invalid)
+   * - Held
+     - a capture completes
+     - a new capture starts, or a LOCK or accepted REPLAY (to Locked)
+   * - Locked
+     - auto-lock, LOCK, or an accepted REPLAY
+     - RELEASE (to Held)
+   * - Replaying
+     - a pending replay starts
+     - the pass completes (to Locked, or Held with ``CTRL.AUTO_RELEASE``),
+       or a live read gate pre-empts it (to Locked, still pending)
+   * - Invalid
+     - the capture overflowed
+     - a new capture starts
+
+Commands are written to ``BUF_CMD`` with an operation and a tag.
+
+- LOCK and REPLAY are accepted only when the tag matches the held sector or
+  the sector being captured. Otherwise they set ``BUF_ERR.TAG`` and the
+  ``CMD_ERROR`` interrupt status bit.
+- A REPLAY while another replay is pending or running sets ``BUF_ERR.BUSY``.
+- An accepted REPLAY locks the buffer at once. During a capture it waits for
+  the capture to complete.
+- RELEASE while a replay is pending or running sets ``BUF_ERR.BUSY``.
+- CANCEL withdraws a pending replay and leaves the buffer Locked. With no
+  replay pending it has no effect.
+- On overflow every LOCK or REPLAY accepted for that capture is cancelled,
+  the buffer becomes Invalid and unlocked, and ``BUF_ERR.OVERFLOW`` and the
+  ``OVERFLOW`` interrupt status bit are set. The sector itself is processed
+  live.
+- With ``CTRL.AUTO_RETRY`` set, a live sector whose faults or sync miss
+  match ``FLT_AUTOLOCK`` is locked and its replay made pending.
+- Auto-lock and auto-retry are decided when the sector's end leaves the
+  framing stage, where its faults and sync result are known. A capture
+  starts at the word after the previous capture and wraps, so a sector that
+  follows at the minimum gap does not overwrite the one being decided. If the
+  earlier sector locks, the later capture is discarded.
+- A pending replay starts on a drained clock with ``read_gate`` low, no
+  commit pending and the minimum gap met.
+- A read gate that rises during a replay pass pre-empts it. The pass stops
+  reading the buffer, its stream ends as described under the decoder stream,
+  the request stays pending, and the pass runs again from its first beat. The
+  live sector starts after the minimum gap and reports a late start.
+
+Each accepted REPLAY therefore ends in exactly one complete pass of the
+captured beats in order, or in a reported cancellation, and every partial
+pass is marked with ``dec_abort``.
+
+Register map
+------------
+
+Addresses are byte offsets. Access types are RO (read only), RW, W (write,
+reads 0), W1C (write one to clear) and RWS (read-write shadow, copied to the
+active set by ``COMMIT``). Every register not listed is unmapped.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43524231
+     - Block identifier.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x1
+     - [0] ``CAPTURE_EN``, [1] ``AUTO_RETRY``, [2] ``AUTO_RELEASE``. Takes
+       effect at once.
+   * - 0x008
+     - ``COMMIT``
+     - RW
+     - 0
+     - Write [0] = 1 requests a commit. Read [0] is ``COMMIT_PENDING``.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x2
+     - [0] ``COMMIT_PENDING``, [1] ``DRAINED``, [2] ``IN_SECTOR`` (a live read
+       gate sector is entering), [3] ``REPLAY_PENDING``, [4] ``REPLAYING``,
+       [15:8] ``NEXT_TAG``.
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``SECTOR_DONE``, [1] ``SYNC_MISS``, [2] ``SHORT_SECTOR``,
+       [3] ``LATE_START``, [4] ``FAULT``, [5] ``CMD_ERROR``, [6] ``OVERFLOW``,
+       [7] ``REPLAY_DONE``, [8] ``LOCK_LOST``.
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``.
+   * - 0x018
+     - ``BUF_CMD``
+     - W
+     - 0
+     - [2:0] ``OP`` (1 LOCK, 2 REPLAY, 3 RELEASE, 4 CANCEL, others no
+       effect), [15:8] ``TAG``. Acts when byte 0 is written.
+   * - 0x01C
+     - ``BUF_STATUS``
+     - RO
+     - 0
+     - [2:0] ``STATE`` (0 Empty, 1 Capturing, 2 Held, 3 Locked,
+       4 Replaying, 5 Invalid), [3] ``REPLAY_PENDING``, [15:8] ``BUF_TAG``
+       (tag of the captured sector).
+   * - 0x020
+     - ``BUF_ERR``
+     - W1C
+     - 0
+     - [0] ``TAG`` (tag mismatch), [1] ``BUSY`` (REPLAY or RELEASE with a
+       replay pending or running), [2] ``OVERFLOW``, [3] ``CANCELLED``
+       (an accepted command was cancelled by overflow).
+   * - 0x024
+     - ``SECT_STATUS``
+     - RO
+     - 0
+     - Last completed sector: [7:0] ``TAG``, [8] ``SYNC_FOUND``,
+       [9] ``SYNC_MISS``, [10] ``SHORT``, [11] ``LATE``, [12] ``REPLAY``,
+       [13] ``FAULT`` (any beat flagged), [14] ``LOCKED`` (timing lock at the
+       end), [19:16] fault kinds (saturation, thermal asperity, dropout,
+       loss of lock).
+   * - 0x028
+     - ``SECT_SYNC_POS``
+     - RO
+     - 0
+     - [15:0] sync position *m* of the last completed sector.
+   * - 0x02C
+     - ``SECT_BYTES``
+     - RO
+     - 0
+     - [12:0] bytes delivered for the last completed sector.
+   * - 0x030
+     - ``CNT_SECTORS``
+     - RO
+     - 0
+     - Completed sectors, 32-bit, wraps.
+   * - 0x034
+     - ``CNT_SYNC_MISS``
+     - RO
+     - 0
+     - Sectors with sync miss.
+   * - 0x038
+     - ``CNT_SHORT``
+     - RO
+     - 0
+     - Short sectors.
+   * - 0x03C
+     - ``CNT_LATE_START``
+     - RO
+     - 0
+     - Late starts, including gates that started no sector.
+   * - 0x040
+     - ``CNT_FAULT``
+     - RO
+     - 0
+     - Sectors with any fault.
+   * - 0x044
+     - ``CNT_REPLAY``
+     - RO
+     - 0
+     - Completed replay passes.
+   * - 0x048
+     - ``CNT_CMD_ERR``
+     - RO
+     - 0
+     - Rejected buffer commands.
+   * - 0x060
+     - ``RB_GAIN``
+     - RO
+     - 0x100
+     - Live front-end gain, [9:0].
+   * - 0x064
+     - ``RB_FREQ``
+     - RO
+     - 0
+     - Live timing frequency, [19:0] signed.
+   * - 0x068
+     - ``RB_PHASE``
+     - RO
+     - 0
+     - Live phase accumulator, [22:0] (7 integer, 16 fraction bits).
+   * - 0x06C
+     - ``RB_BASELINE``
+     - RO
+     - 0
+     - Live baseline estimate, [9:0] signed quarter codes.
+   * - 0x080 + 4k
+     - ``RB_COEF0`` .. ``RB_COEF9``
+     - RO
+     - 0
+     - Live equalizer coefficient *k*, [9:0] signed.
+
+Datapath settings
+~~~~~~~~~~~~~~~~~
+
+All of these are RWS. Fields marked *alt* have an alternate copy that a
+replay pass uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 14 58
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x100
+     - ``FE_GAIN``
+     - 0x100
+     - [9:0] digital gain, unsigned, 8 fraction bits. *alt*
+   * - 0x104
+     - ``FE_OFFSET``
+     - 0
+     - [9:0] offset, signed quarter codes. *alt*
+   * - 0x108
+     - ``FE_AGC``
+     - 0x8
+     - [4:0] gain-loop step shift, [8] enable. *alt*
+   * - 0x10C
+     - ``FE_BLW``
+     - 0x8
+     - [4:0] baseline-loop step shift, [8] enable. *alt*
+   * - 0x140 + 4k
+     - ``EQ_COEF0`` .. ``EQ_COEF9``
+     - 102 at k = 3, else 0
+     - [9:0] FIR coefficient *k*, signed, 8 fraction bits.
+   * - 0x168
+     - ``EQ_TARGET``
+     - 0x00FD0D20
+     - [7:0] f0, [15:8] f1, [23:16] f2, [31:24] f3, signed.
+   * - 0x16C
+     - ``EQ_LMS``
+     - 0x8
+     - [3:0] LMS step shift, [4] enable, [5] coefficient source (0 table,
+       1 last adapted values). *alt*
+   * - 0x170
+     - ``EQ_ADAPT_MASK``
+     - 0x3FF
+     - [9:0] taps that adapt. *alt*
+   * - 0x180
+     - ``TR_CTRL``
+     - 0
+     - [0] ``LOOP_EN``, [1] ``ZPS_EN``.
+   * - 0x184
+     - ``TR_PHASE``
+     - 0
+     - [6:0] phase loaded at sector start while the loop is disabled.
+   * - 0x188
+     - ``TR_FREQ``
+     - 0
+     - [19:0] frequency, signed, 2^-16 steps per clock.
+   * - 0x18C
+     - ``TR_GAIN_ACQ``
+     - 0x0A04
+     - [4:0] proportional shift, [12:8] integral shift, acquisition.
+   * - 0x190
+     - ``TR_GAIN_TRK``
+     - 0x0C06
+     - [4:0] proportional shift, [12:8] integral shift, tracking.
+   * - 0x194
+     - ``TR_SWITCH``
+     - 0x100
+     - [10:0] preamble symbols before tracking gains.
+   * - 0x198
+     - ``TR_ZPS_TARGET``
+     - 0
+     - [6:0] target preamble phase for zero-phase start.
+   * - 0x1C0
+     - ``VIT_MASK``
+     - 0xFFFF
+     - [15:0] branch enables.
+   * - 0x1C4
+     - ``VIT_CTRL``
+     - 0x4
+     - [2:0] ``VIT_BM_SHIFT``.
+   * - 0x1D0
+     - ``SYNC_PATTERN``
+     - 0xDDE14975
+     - [31:0] pattern, bit 0 first.
+   * - 0x1D4
+     - ``SYNC_CTRL``
+     - 0x220
+     - [5:0] ``SYNC_LEN`` (1 to 32), [10:8] ``SYNC_TOL`` (*alt*).
+   * - 0x1D8
+     - ``SYNC_WIN_START``
+     - 0
+     - [15:0] first symbol of the search window.
+   * - 0x1DC
+     - ``SYNC_WIN_LEN``
+     - 0x800
+     - [15:0] window length in symbols.
+   * - 0x1E0
+     - ``SECTOR_BYTES``
+     - 0x1000
+     - [12:0] sector length in bytes.
+   * - 0x1E4
+     - ``ERASE_GUARD``
+     - 0x2
+     - [3:0] erasure guard in beats. *alt*
+   * - 0x200
+     - ``FLT_SAT``
+     - 0x1008
+     - [7:0] full-scale count, [15:8] window in beats.
+   * - 0x204
+     - ``FLT_TA``
+     - 0x00300040
+     - [9:0] set threshold, [25:16] clear threshold (baseline measure).
+       *alt*
+   * - 0x208
+     - ``FLT_DROP``
+     - 0x00100008
+     - [9:0] envelope threshold, [23:16] time in beats.
+   * - 0x20C
+     - ``FLT_LOL``
+     - 0x00800400
+     - [15:0] error threshold, [31:16] acquisition limit in beats.
+   * - 0x210
+     - ``FLT_MASK``
+     - 0x1E1F1F1F
+     - Per fault a 5-bit mask (freeze timing, LMS, gain, baseline, erase):
+       [4:0] saturation, [12:8] thermal asperity, [20:16] dropout,
+       [28:24] loss of lock.
+   * - 0x214
+     - ``FLT_HOLDOFF``
+     - 0x8
+     - [7:0] release holdoff in beats.
+   * - 0x218
+     - ``FLT_AUTOLOCK``
+     - 0x1E
+     - [4:0] auto-lock mask (saturation, thermal asperity, dropout, loss of
+       lock, sync miss).
+   * - 0x21C
+     - ``FLT_TA_COMP``
+     - 0x1
+     - [0] thermal-asperity compensation mode. *alt*
+
+The alternate copies are at 0x280 onward, in this order: ``ALT_FE_GAIN``
+(0x280), ``ALT_FE_OFFSET`` (0x284), ``ALT_FE_AGC`` (0x288), ``ALT_FE_BLW``
+(0x28C), ``ALT_FLT_TA`` (0x290), ``ALT_FLT_TA_COMP`` (0x294), ``ALT_EQ_LMS``
+(0x298), ``ALT_EQ_ADAPT_MASK`` (0x29C), ``ALT_SYNC_TOL`` (0x2A0, [2:0]) and
+``ALT_ERASE_GUARD`` (0x2A4). Each has the fields and reset value of its
+normal copy.
+
+Tentative detector tables
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x400 + 0x20p
+     - ``FDTS_PLANE_TRIT``
+     - [1:0] d0, [3:2] d1, [5:4] d2 (01 = +1, 11 = -1, 00 = 0, 10 reads
+       as 0)
+   * - 0x404 + 0x20p
+     - ``FDTS_PLANE_BASE``
+     - [19:0] base threshold, signed quarter units
+   * - 0x408 + 0x20p
+     - ``FDTS_PLANE_FB0``
+     - [19:0] coefficient for x(n-3), signed quarter units
+   * - 0x40C + 0x20p
+     - ``FDTS_PLANE_FB1``
+     - [19:0] coefficient for x(n-4)
+   * - 0x410 + 0x20p
+     - ``FDTS_PLANE_FB2``
+     - [19:0] coefficient for x(n-5)
+   * - 0x600 + 0x8t
+     - ``FDTS_MAP_CODE``
+     - [2p+1:2p] code of plane *p* in term *t*
+   * - 0x604 + 0x8t
+     - ``FDTS_MAP_CTX``
+     - [7:0] context enable of term *t*
+
+Plane *p* runs from 0 to 15 and term *t* from 0 to 7. Offsets 0x414 to
+0x41C of each plane block are unmapped. The reset values are the generated
+default tables.
+
+Races and their outcomes
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Table write with the read gate high
+     - Shadow only. The sector in flight is unchanged.
+   * - ``COMMIT`` and a read gate rise in the same drained clock
+     - Commit first. The new sector uses the new settings.
+   * - ``COMMIT`` and a pending replay at drained
+     - Commit first. The replay starts on a later clock.
+   * - Read gate high in the clock a pending replay would start
+     - The replay does not start. The live sector runs.
+   * - Read gate rise during a replay
+     - The replay is pre-empted (abort marked if its output started, still
+       pending). The live sector starts after the gap.
+   * - Read gate rise after a replay pass has completed but while pad beats
+       are being read
+     - The pad reads stop and nothing stays pending. The live sector starts
+       after the gap.
+   * - Read gate rise inside the minimum gap
+     - The live sector starts when the gap ends, with a late start.
+   * - REPLAY or LOCK with a tag that is neither held nor capturing
+     - Rejected with ``BUF_ERR.TAG``.
+   * - REPLAY with a replay pending or running, RELEASE with a replay pending
+       or running
+     - Rejected with ``BUF_ERR.BUSY``.
+   * - LOCK or REPLAY during a capture
+     - Applies to that sector at its end.
+   * - Capture overflow
+     - Capture stops, the buffer is Invalid and unlocked, and an accepted LOCK
+       or REPLAY for it is cancelled and reported. Live processing goes on.
+   * - Thermal asperity during the sync mark
+     - The search counts corrupted bits against the tolerance. A miss ends the
+       sector with sync-miss status and, with auto-retry, a replay.
+   * - ``rst_n`` in mid-sector
+     - Every stream, loop and buffer state returns to reset. The decoder
+       stream drops valid at once with no last beat.
+   * - APB write and a hardware update of the same register in one clock
+       (``IRQ_STATUS``, ``BUF_ERR``)
+     - A set from the hardware wins over a write-one-to-clear of the same
+       bit.
+   * - ``COMMIT`` write in the clock a commit is applied
+     - The commit is applied and a new request is pending.
+   * - ``BUF_CMD`` in the clock a capture ends
+     - The command applies to the sector that was being captured.
+
+Test plan cover points
+----------------------
+
+Every rule above is covered by a test named in the verification notes. The
+retry rules that are not built yet are listed there as open.
