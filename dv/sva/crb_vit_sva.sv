@@ -1,0 +1,145 @@
+module crb_vit_sva #(
+    parameter ENGINES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [13:0] eq_sb,
+    input logic [13:0] vit_sb,
+    input logic [7:0] vit_bits,
+    input logic [7:0] vit_erase,
+    input logic [ENGINES-1:0] vit_start
+);
+
+  `include "crb_defs.vh"
+
+  // clocks since reset, saturating at the latency
+  int unsigned since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else if (since_reset < CRB_VIT_LATENCY) begin
+      since_reset <= since_reset + 1;
+    end
+  end
+
+  // SECTOR TRACKING
+  logic in_sector_in;
+  logic in_sector_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sector_in  <= 1'b0;
+      in_sector_out <= 1'b0;
+    end else begin
+      if (eq_sb[CRB_SB_VALID]) in_sector_in <= ~eq_sb[CRB_SB_EOS];
+      if (vit_sb[CRB_SB_VALID]) in_sector_out <= ~vit_sb[CRB_SB_EOS];
+    end
+  end
+
+  // SIDEBAND LATENCY
+  // verilog_format: off
+  a_sideband_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset >= CRB_VIT_LATENCY |-> vit_sb == $past(eq_sb, CRB_VIT_LATENCY));
+  // verilog_format: on
+
+  // CONTIGUOUS SECTORS
+  // The input rules belong to the upstream units. They are checked here too
+  // because the engine rotation is only safe when they hold.
+  a_input_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_sector_in |-> eq_sb[CRB_SB_VALID] && !eq_sb[CRB_SB_SOS]);
+
+  // clocks since the last beat of a sector, saturating at the gap
+  int unsigned since_eos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_eos <= CRB_MIN_GAP;
+    end else if (eq_sb[CRB_SB_VALID] && eq_sb[CRB_SB_EOS]) begin
+      since_eos <= 1;
+    end else if (since_eos < CRB_MIN_GAP) begin
+      since_eos <= since_eos + 1;
+    end
+  end
+
+  a_input_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eq_sb[CRB_SB_VALID] && eq_sb[CRB_SB_SOS] |-> since_eos >= CRB_MIN_GAP);
+
+  c_min_gap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    eq_sb[CRB_SB_VALID] && eq_sb[CRB_SB_SOS] && since_eos == CRB_MIN_GAP);
+
+  a_input_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eq_sb[CRB_SB_VALID] && !in_sector_in |-> eq_sb[CRB_SB_SOS]);
+
+  a_output_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_sector_out |-> vit_sb[CRB_SB_VALID] && !vit_sb[CRB_SB_SOS]);
+
+  // DECISIONS KNOWN
+  logic decisions_known;
+
+  assign decisions_known = !$isunknown({vit_bits, vit_erase});
+
+  a_bits_known :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_sb[CRB_SB_VALID] |-> decisions_known);
+
+  a_sideband_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(vit_sb));
+
+  // ROTATION
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(vit_start));
+
+endmodule
+
+module crb_vit_engine_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic vit_start,
+    input logic vit_wr_active,
+    input logic vit_rd_active,
+    input logic vit_rd_last,
+    input logic vit_abort
+);
+
+  // A window is never given to an engine that is still taking samples or
+  // has steps left to read. The final read may share the clock with the start.
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vit_start |-> !vit_wr_active && (!vit_rd_active || vit_rd_last));
+
+  // tight hand-over and a window dropped in its warm-up
+  c_start_on_last :
+  cover property (@(posedge clk) disable iff (!rst_n) vit_start && vit_rd_active && vit_rd_last);
+
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) vit_abort);
+
+endmodule
+
+bind crb_vit crb_vit_sva #(
+    .ENGINES(ENGINES)
+) u_crb_vit_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .eq_sb    (eq_sb),
+    .vit_sb   (vit_sb),
+    .vit_bits (vit_bits),
+    .vit_erase(vit_erase),
+    .vit_start(vit_start)
+);
+
+bind crb_vit_engine crb_vit_engine_sva u_crb_vit_engine_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .vit_start    (vit_start),
+    .vit_wr_active(vit_wr_active),
+    .vit_rd_active(vit_rd_active),
+    .vit_rd_last  (vit_rd_last),
+    .vit_abort    (vit_abort)
+);

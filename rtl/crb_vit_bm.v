@@ -1,0 +1,72 @@
+// Clipped squared-distance branch metrics of one sample against every branch.
+module crb_vit_bm (
+    clk,
+    vit_sample,
+    vit_ideal,
+    vit_bm_shift,
+    vit_bm
+);
+
+  `include "crb_defs.vh"
+
+  localparam BRANCHES = 2 * CRB_VIT_STATES;
+  localparam IDEAL_W = CRB_TARGET_W + 2;  // sum of four taps
+  localparam DIFF_W = IDEAL_W + 1;
+  localparam WIDE_W = IDEAL_W;  // distance magnitude before saturation
+  localparam MAG_W = CRB_VIT_BM_W;
+  localparam SQUARE_W = 2 * MAG_W;
+  localparam [CRB_VIT_BM_W-1:0] BM_MAX = {CRB_VIT_BM_W{1'b1}};
+
+  input wire clk;
+  input wire [CRB_EQ_W-1:0] vit_sample;
+  input wire [BRANCHES*IDEAL_W-1:0] vit_ideal;
+  input wire [CRB_VIT_SHIFT_W-1:0] vit_bm_shift;
+  output wire [BRANCHES*CRB_VIT_BM_W-1:0] vit_bm;
+
+  genvar branch;
+
+  reg [BRANCHES*MAG_W-1:0] vit_mag_s1;
+  reg [BRANCHES*CRB_VIT_BM_W-1:0] vit_bm_s2;
+
+  generate
+    for (branch = 0; branch < BRANCHES; branch = branch + 1) begin : g_branch
+      // DISTANCE
+      wire [IDEAL_W-1:0] vit_branch_ideal = vit_ideal[branch*IDEAL_W+:IDEAL_W];
+      wire [DIFF_W-1:0] vit_diff = {{(DIFF_W - CRB_EQ_W) {vit_sample[CRB_EQ_W-1]}}, vit_sample} -
+                                   {vit_branch_ideal[IDEAL_W-1], vit_branch_ideal};
+      wire [WIDE_W-1:0] vit_wide = vit_diff[DIFF_W-1] ? -vit_diff[WIDE_W-1:0] : vit_diff[WIDE_W-1:0];
+
+      // Saturating the distance at 255 is exact, because any distance of 182
+      // or more clips at every shift.
+      wire [MAG_W-1:0] vit_mag = (|vit_wide[WIDE_W-1:MAG_W]) ? {MAG_W{1'b1}} : vit_wide[MAG_W-1:0];
+
+      always @(posedge clk) begin
+        vit_mag_s1[branch*MAG_W+:MAG_W] <= vit_mag;
+      end
+
+      // SQUARE, SCALE AND CLIP
+      wire [MAG_W-1:0] vit_mag_q = vit_mag_s1[branch*MAG_W+:MAG_W];
+      // Rows of the square with every cross term taken once, about half the
+      // partial products of a general multiply.
+      reg [SQUARE_W-1:0] vit_square;
+      integer row;
+
+      always @(*) begin
+        vit_square = {SQUARE_W{1'b0}};
+        for (row = 0; row < MAG_W; row = row + 1) begin
+          vit_square = vit_square + ({SQUARE_W{vit_mag_q[row]}} &
+                                     (((({{MAG_W{1'b0}}, vit_mag_q} >> (row + 1)) << 2) | 1) << (2 * row)));
+        end
+      end
+      wire [SQUARE_W-1:0] vit_scaled = vit_square >> vit_bm_shift;
+      wire vit_clip = |vit_scaled[SQUARE_W-1:CRB_VIT_BM_W];
+
+      always @(posedge clk) begin
+        vit_bm_s2[branch*CRB_VIT_BM_W+:CRB_VIT_BM_W] <= vit_clip ? BM_MAX : vit_scaled[CRB_VIT_BM_W-1:0];
+      end
+    end
+  endgenerate
+
+  assign vit_bm = vit_bm_s2;
+
+endmodule
