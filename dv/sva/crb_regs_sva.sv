@@ -1,0 +1,123 @@
+// APB4 slave and commit checks for crb_regs.
+module crb_regs_sva #(
+    parameter int ACTIVE_W = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    // Only the word address, COMMIT bit and byte 0 strobe matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [31:0] prdata,
+    input logic pready,
+    input logic pslverr,
+    input logic irq,
+    input logic regs_cmd_valid,
+    input logic regs_commit_pending,
+    input logic frc_drained,
+    input logic frc_replaying,
+    input logic [ACTIVE_W-1:0] regs_active  // every active setting, concatenated
+);
+
+  `include "crb_regmap.vh"
+
+  wire [11:0] word_addr = {paddr[11:2], 2'b00};
+  wire commit_bit = pwdata[0];
+  wire byte0_strobe = pstrb[0];
+
+  // TRANSFER TRACKING
+  // Wait states are counted only for transfers whose setup phase was seen
+  // out of reset.
+  logic setup_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) setup_q <= 1'b0;
+    else setup_q <= psel && !penable;
+  end
+
+  wire access = psel && penable;
+  wire write_done = access && pwrite && pready && !pslverr;
+  wire commit_write = write_done && (word_addr == CRB_REG_COMMIT) && byte0_strobe && commit_bit;
+  wire cmd_write = write_done && (word_addr == CRB_REG_BUF_CMD) && byte0_strobe;
+  wire commit_ready = regs_commit_pending && frc_drained && !frc_replaying;
+
+  // The reset check samples rst_n in the clock, and the other assertions are
+  // disabled by it, which the lint takes for a synchronous use of that reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // APB4 RESPONSE
+  ap_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == 32'd0);
+
+  ap_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, prdata, irq}));
+
+  ap_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
+
+  ap_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  ap_write_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_q && access && pwrite |-> pready);
+
+  ap_read_first_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_q && access && !pwrite |-> !pready);
+
+  ap_read_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_q && access && !pwrite |=> pready);
+
+  ap_rdata_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == 32'd0);
+
+  ap_rdata_error_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == 32'd0);
+
+  // BUFFER COMMAND
+  ap_cmd_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_cmd_valid |-> $past(cmd_write));
+
+  ap_cmd_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_write |=> regs_cmd_valid);
+
+  // COMMIT
+  ap_active_only_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      regs_active
+  ) |-> $past(
+      commit_ready
+  ));
+
+  ap_pending_clears_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_ready && !commit_write |=> !regs_commit_pending);
+
+  ap_pending_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_commit_pending && !commit_ready |=> regs_commit_pending);
+
+  ap_pending_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_write |=> regs_commit_pending);
+
+  ap_pending_only_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !regs_commit_pending && !commit_write |=> !regs_commit_pending);
+
+  // COVER
+  cp_commit_applied :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_ready);
+
+  cp_commit_during_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_ready && commit_write);
+
+  cp_commit_held_off :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_commit_pending && frc_replaying);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
