@@ -1,0 +1,153 @@
+BUILD ?= build
+TOP := crb_rdc
+SIM_LIST := rtl/crb_rdc.f
+SYN_LIST := rtl/crb_rdc_syn.f
+INC_DIR := rtl/include
+RAM_MACRO := fakeram7_256x256
+
+# Yosys's abc can hang where TMPDIR is a long path.
+export TMPDIR := /tmp
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := ci
+
+TEST_TARGETS :=
+FORMAL_TARGETS :=
+LINT_TARGETS :=
+
+# SHARED SIMULATION FLAGS
+# For fragments: every Verilator build and run uses these.
+VERILATOR_SIM := verilator --binary --timing --assert -Wall --x-initial unique --x-assign unique \
+  -j 2 dv/lint/crb_rdc.vlt
+SIM_RUN_ARGS := +verilator+rand+reset+2
+
+# Wall-clock limit on each listed target, in seconds.
+STEP_TIMEOUT ?= 1800
+
+# FRAGMENTS
+# syn/config.mk is the OpenROAD flow's own design config and is read by the
+# flow's Makefile only, so it is left out here.
+FRAGMENTS := $(sort $(filter-out syn/config.mk,$(wildcard dv/*/*.mk dv/*/*/*.mk syn/*.mk)))
+include $(FRAGMENTS)
+
+.PHONY: ci lint lint-verilator lint-slang elab test formal mutants clean
+
+# STEP RUNNER
+# Each listed target runs in its own make, so one failure does not stop the
+# rest, and a summary line per target ends the log. A time-out is a FAIL.
+# An empty list fails, because a suite that runs nothing proves nothing.
+define run_all
+mkdir -p $(BUILD)/logs/$(1); \
+status=0; summary=""; \
+if [ -z "$(strip $(2))" ]; then echo "$(1): no targets listed"; exit 1; fi; \
+for target in $(2); do \
+  start=$$(date +%s); \
+  if timeout -k 10 $(STEP_TIMEOUT) $(MAKE) --no-print-directory $$target BUILD=$(BUILD) 2>&1 | tee $(BUILD)/logs/$(1)/$$target.log; then \
+    result=PASS; \
+  else \
+    result=FAIL; status=1; \
+  fi; \
+  summary="$$summary$$(printf '%-4s %-32s %5ss' $$result $$target $$(( $$(date +%s) - start )))\n"; \
+done; \
+printf '\n$(1) summary\n'"$$summary"; \
+exit $$status
+endef
+
+# CI
+ci:
+	@$(call run_all,ci,lint test elab)
+
+# RAM MACRO STUB
+# The ASAP7 macro has no model, so lint and elab of the synthesis list read
+# this port-only blackbox. It is generated here and never part of the RTL.
+define RAM_STUB
+(* blackbox *)
+module $(RAM_MACRO) (
+    rd_out,
+    addr_in,
+    we_in,
+    wd_in,
+    clk,
+    ce_in
+);
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  output [255:0] rd_out;
+  input [7:0] addr_in;
+  input we_in;
+  input [255:0] wd_in;
+  input clk;
+  input ce_in;
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+endmodule
+endef
+
+RAM_STUB_FILE := $(BUILD)/stub/$(RAM_MACRO).v
+
+$(RAM_STUB_FILE): Makefile
+	$(shell mkdir -p $(@D))$(file >$@,$(RAM_STUB))
+	@echo "wrote $@"
+
+# LINT
+# Verilator and slang each see both shipped builds. Waivers live in
+# dv/lint/crb_rdc.vlt (Verilator) and dv/lint/slang.args (slang), each with
+# its reason. Warnings inside the generated RAM stub are suppressed, because
+# it has ports and no body by design.
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(wildcard dv/lint/crb_rdc.vlt)
+SLANG_LINT := slang --top $(TOP) -Weverything -Werror --error-limit 0 $(shell grep -hv '^\s*\#' dv/lint/slang.args 2>/dev/null)
+
+lint:
+	@$(call run_all,lint,lint-verilator lint-slang $(LINT_TARGETS))
+
+lint-verilator: $(RAM_STUB_FILE)
+	$(VERILATOR_LINT) -f $(SIM_LIST)
+	$(VERILATOR_LINT) -f $(SYN_LIST) $(RAM_STUB_FILE)
+
+lint-slang: $(RAM_STUB_FILE)
+	$(SLANG_LINT) -f $(SIM_LIST)
+	$(SLANG_LINT) -f $(SYN_LIST) $(abspath $(RAM_STUB_FILE)) --suppress-warnings $(abspath $(RAM_STUB_FILE))
+
+# ELAB
+# Yosys elaborates the simulation list (behavioral RAM bank) and the
+# synthesis list (ASAP7 bank over the blackbox stub). Each fails on a latch
+# after proc, and check -assert fails on a combinational loop, an undriven
+# net in use or a net with more than one driver.
+define ELAB_SCRIPT
+read_slang -f $(1) -I $(INC_DIR) --top $(TOP) $(2)
+hierarchy -check -top $(TOP)
+proc
+select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*
+flatten
+opt_clean
+check -assert
+endef
+
+elab: elab-sim elab-syn
+
+.PHONY: elab-sim elab-syn
+elab-sim:
+	$(shell mkdir -p $(BUILD)/elab)$(file >$(BUILD)/elab/sim.ys,$(call ELAB_SCRIPT,$(SIM_LIST),))
+	yosys -q -l $(BUILD)/elab/sim.log -s $(BUILD)/elab/sim.ys
+
+elab-syn: $(RAM_STUB_FILE)
+	$(shell mkdir -p $(BUILD)/elab)$(file >$(BUILD)/elab/syn.ys,$(call ELAB_SCRIPT,$(SYN_LIST),$(RAM_STUB_FILE)))
+	yosys -q -l $(BUILD)/elab/syn.log -s $(BUILD)/elab/syn.ys
+
+
+# TEST AND FORMAL
+test:
+	@$(call run_all,test,$(TEST_TARGETS))
+
+formal:
+	@$(call run_all,formal,$(FORMAL_TARGETS))
+
+
+# MUTANTS
+# Planted faults run on copies under $(BUILD)/mutants, never on this tree.
+mutants:
+	tools/mutants_run.sh $(BUILD)
+
+clean:
+	rm -rf $(BUILD)
