@@ -51,8 +51,16 @@ module crb_regs_sva #(
   /* verilator lint_off SYNCASYNCNET */
 
   // APB4 RESPONSE
+  // A reset that is already low at time zero gives the flops no falling edge,
+  // so the simulator resets them only at the first clock. The check starts
+  // after that clock.
+  /* verilator lint_off PROCASSINIT */
+  reg clocked_q = 1'b0;
+  always @(posedge clk) clocked_q <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
   ap_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == 32'd0);
+  assert property (@(posedge clk) clocked_q && !rst_n |-> !pready && !pslverr && prdata == 32'd0);
 
   ap_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, prdata, irq}));

@@ -8,7 +8,7 @@ TEST_TARGETS += test-vit test-vit-ber
 VIT_BUILD := $(BUILD)/vit
 VIT_SIM := $(VIT_BUILD)/obj/Vtb_crb_vit
 VIT_RTL := $(sort $(wildcard rtl/crb_vit*.v))
-VIT_SVA := $(wildcard dv/sva/crb_vit_sva.sv)
+VIT_SVA := $(wildcard dv/sva/crb_vit_sva.sv dv/sva/crb_vit_engine_sva.sv)
 VIT_TB := dv/unit/vit/tb_crb_vit.sv
 VIT_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
 	--build-jobs 2 -Irtl/include --top-module tb_crb_vit $(wildcard dv/lint/crb_rdc.vlt) \

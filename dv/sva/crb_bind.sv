@@ -1,0 +1,157 @@
+// STREAM BOUNDARIES
+bind crb_rdc crb_stream_sva u_stream_frc_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .stream_sb(frc_sb)
+);
+
+bind crb_rdc crb_stream_sva u_stream_sfe_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .stream_sb(sfe_sb)
+);
+
+bind crb_rdc crb_stream_sva u_stream_eq_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .stream_sb(eq_sb)
+);
+
+bind crb_rdc crb_stream_sva u_stream_fdts_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .stream_sb(fdts_sb)
+);
+
+bind crb_rdc crb_stream_sva u_stream_vit_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .stream_sb(vit_sb)
+);
+
+// SEQUENCER
+bind crb_frc_seq crb_frc_sva u_crb_frc_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .adc_data(adc_data),
+    .read_gate(read_gate),
+    .sync_done(sync_done),
+    .frc_adc_data(frc_adc_data),
+    .frc_sb(frc_sb),
+    .frc_drained(frc_drained),
+    .frc_late_event(frc_late_event),
+    .frc_in_sector(frc_in_sector),
+    .frc_next_tag(frc_next_tag),
+    .frc_start(frc_start),
+    .frc_flight_cnt(frc_flight_cnt)
+);
+
+// SYNC AND DECODER STREAM
+bind crb_sync crb_sync_sva u_crb_sync_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .vit_sb(vit_sb),
+    .frc_preempt(frc_preempt),
+    .regs_sector_bytes(regs_sector_bytes),
+    .dec_nrz(dec_nrz),
+    .dec_erasure(dec_erasure),
+    .dec_valid(dec_valid),
+    .dec_first(dec_first),
+    .dec_last(dec_last),
+    .dec_replay(dec_replay),
+    .dec_abort(dec_abort),
+    .dec_tag(dec_tag),
+    .sync_done(sync_done),
+    .sync_found(sync_found),
+    .sync_miss(sync_miss),
+    .sync_short(sync_short),
+    .sync_replay(sync_replay),
+    .sync_tag(sync_tag),
+    .sync_bytes(sync_bytes)
+);
+
+// FRONT END
+bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .frc_sb(frc_sb),
+    .sfe_data(sfe_data),
+    .sfe_sb(sfe_sb)
+);
+
+// EQUALIZER
+bind crb_eq crb_eq_sva u_crb_eq_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sfe_sb(sfe_sb),
+    .frc_beat_fault(frc_beat_fault),
+    .eq_sb(eq_sb)
+);
+
+// TENTATIVE DETECTOR
+bind crb_fdts crb_fdts_sva #(
+    .LANES(LANES),
+    .EQ_W (CRB_EQ_W),
+    .ERR_W(CRB_ERR_W),
+    .SB_W (CRB_SB_W)
+) u_crb_fdts_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .eq_data(eq_data),
+    .eq_sb(eq_sb),
+    .fdts_dec(fdts_dec),
+    .fdts_ideal(fdts_ideal),
+    .fdts_err(fdts_err),
+    .fdts_eq(fdts_eq),
+    .fdts_sb(fdts_sb)
+);
+
+// TIMING RECOVERY
+bind crb_tr crb_tr_sva u_crb_tr_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .frc_sb(frc_sb),
+    .phase_word(phase_word)
+);
+
+// MAIN DETECTOR
+// The Viterbi checkers bind themselves in crb_vit_sva.sv, which the unit
+// testbench also reads.
+
+// REGISTERS
+`define CRB_REGS_ACTIVE_SET \
+  {regs_fe_gain, regs_fe_offset, regs_fe_agc, regs_fe_blw, regs_alt_fe_gain, \
+   regs_alt_fe_offset, regs_alt_fe_agc, regs_alt_fe_blw, regs_eq_coef, regs_eq_target, \
+   regs_eq_lms, regs_alt_eq_lms, regs_eq_adapt_mask, regs_alt_eq_adapt_mask, \
+   regs_fdts_trit, regs_fdts_base, regs_fdts_fb, regs_fdts_code, regs_fdts_ctx, \
+   regs_tr_ctrl, regs_tr_phase, regs_tr_freq, regs_tr_gain_acq, regs_tr_gain_trk, \
+   regs_tr_switch, regs_tr_zps_target, regs_vit_mask, regs_vit_bm_shift, \
+   regs_sync_pattern, regs_sync_len, regs_sync_tol, regs_alt_sync_tol, \
+   regs_sync_win_start, regs_sync_win_len, regs_sector_bytes, regs_erase_guard, \
+   regs_alt_erase_guard, regs_flt_sat, regs_flt_ta, regs_alt_flt_ta, regs_flt_drop, \
+   regs_flt_lol, regs_flt_mask, regs_flt_holdoff, regs_flt_autolock, regs_flt_ta_comp, \
+   regs_alt_flt_ta_comp}
+
+bind crb_regs crb_regs_sva #(
+    .ACTIVE_W($bits(`CRB_REGS_ACTIVE_SET))
+) u_crb_regs_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .regs_cmd_valid(regs_cmd_valid),
+    .regs_commit_pending(regs_commit_pending),
+    .frc_drained(frc_drained),
+    .frc_replaying(frc_replaying),
+    .regs_active(`CRB_REGS_ACTIVE_SET)
+);
+
+`undef CRB_REGS_ACTIVE_SET
