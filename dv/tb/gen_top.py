@@ -1,0 +1,939 @@
+import argparse
+import dataclasses
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+import channel as ch  # noqa: E402
+import crb_model as cm  # noqa: E402
+
+# CHANNEL
+RESPONSE = (1.0, 0.4, -0.1)
+HIGH_SNR_DB = 30.0
+EQ_DELAY = 3  # symbols, reset FIR
+SEED = 20261220
+TAG_WRAP_SECTORS = 260
+
+# REGISTER OFFSETS
+ID = 0x000
+CTRL = 0x004
+COMMIT = 0x008
+STATUS = 0x00C
+IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+BUF_CMD = 0x018
+BUF_STATUS = 0x01C
+BUF_ERR = 0x020
+SECT_STATUS = 0x024
+SECT_SYNC_POS = 0x028
+SECT_BYTES = 0x02C
+CNT_SECTORS = 0x030
+CNT_SYNC_MISS = 0x034
+CNT_SHORT = 0x038
+CNT_LATE_START = 0x03C
+CNT_FAULT = 0x040
+CNT_REPLAY = 0x044
+CNT_CMD_ERR = 0x048
+RB_GAIN = 0x060
+RB_FREQ = 0x064
+RB_PHASE = 0x068
+RB_BASELINE = 0x06C
+RB_COEF0 = 0x080
+FE_GAIN = 0x100
+EQ_COEF0 = 0x140
+EQ_TARGET = 0x168
+TR_PHASE = 0x184
+TR_FREQ = 0x188
+SYNC_PATTERN = 0x1D0
+SYNC_CTRL = 0x1D4
+SYNC_WIN_LEN = 0x1DC
+SECTOR_BYTES = 0x1E0
+FLT_SAT = 0x200
+FLT_TA = 0x204
+FLT_DROP = 0x208
+FLT_LOL = 0x20C
+FLT_MASK = 0x210
+
+# Reset values of the control, status and datapath registers, from the
+# register map. The FDTS tables come from the model's table generator.
+RESET_VALUES = [
+    (ID, 0x43524231),
+    (CTRL, 0x1),
+    (COMMIT, 0x0),
+    (STATUS, 0x2),
+    (IRQ_STATUS, 0x0),
+    (IRQ_ENABLE, 0x0),
+    (BUF_CMD, 0x0),
+    (BUF_STATUS, 0x0),
+    (BUF_ERR, 0x0),
+    (SECT_STATUS, 0x0),
+    (SECT_SYNC_POS, 0x0),
+    (SECT_BYTES, 0x0),
+    (CNT_SECTORS, 0x0),
+    (CNT_SYNC_MISS, 0x0),
+    (CNT_SHORT, 0x0),
+    (CNT_LATE_START, 0x0),
+    (CNT_FAULT, 0x0),
+    (CNT_REPLAY, 0x0),
+    (CNT_CMD_ERR, 0x0),
+    (RB_GAIN, 0x100),
+    (RB_FREQ, 0x0),
+    (RB_PHASE, 0x0),
+    (RB_BASELINE, 0x0),
+] + [(RB_COEF0 + 4 * k, 0x0) for k in range(10)] + [
+    (0x100, 0x100),
+    (0x104, 0x0),
+    (0x108, 0x8),
+    (0x10C, 0x8),
+] + [(EQ_COEF0 + 4 * k, 102 if k == 3 else 0) for k in range(10)] + [
+    (0x168, 0x00FD0D20),
+    (0x16C, 0x8),
+    (0x170, 0x3FF),
+    (0x180, 0x0),
+    (0x184, 0x0),
+    (0x188, 0x0),
+    (0x18C, 0x0A04),
+    (0x190, 0x0C06),
+    (0x194, 0x100),
+    (0x198, 0x0),
+    (0x1C0, 0xFFFF),
+    (0x1C4, 0x4),
+    (0x1D0, 0xDDE14975),
+    (0x1D4, 0x220),
+    (0x1D8, 0x0),
+    (0x1DC, 0x800),
+    (0x1E0, 0x1000),
+    (0x1E4, 0x2),
+    (0x200, 0x1008),
+    (0x204, 0x00300040),
+    (0x208, 0x00100008),
+    (0x20C, 0x00800400),
+    (0x210, 0x1E1F1F1F),
+    (0x214, 0x8),
+    (0x218, 0x1E),
+    (0x21C, 0x1),
+    (0x280, 0x100),
+    (0x284, 0x0),
+    (0x288, 0x8),
+    (0x28C, 0x8),
+    (0x290, 0x00300040),
+    (0x294, 0x1),
+    (0x298, 0x8),
+    (0x29C, 0x3FF),
+    (0x2A0, 0x2),
+    (0x2A4, 0x2),
+]
+
+# Register fields of the main path, as model settings.
+SETTING_FIELDS = {
+    0x100: lambda s, v: setattr(s, "fe_gain", v & 0x3FF),
+    0x104: lambda s, v: setattr(s, "fe_offset", v & 0x3FF),
+    0x168: lambda s, v: setattr(s, "target", cm.target_from_word(v)),
+    0x1C0: lambda s, v: setattr(s, "vit_mask", v & 0xFFFF),
+    0x1C4: lambda s, v: setattr(s, "vit_bm_shift", v & 0x7),
+    0x1D0: lambda s, v: setattr(s, "sync_pattern", v),
+    0x1D8: lambda s, v: setattr(s, "sync_win_start", v & 0xFFFF),
+    0x1DC: lambda s, v: setattr(s, "sync_win_len", v & 0xFFFF),
+    0x1E0: lambda s, v: setattr(s, "sector_bytes", v & 0x1FFF),
+    0x1E4: lambda s, v: setattr(s, "erase_guard", v & 0xF),
+    0x280: lambda s, v: setattr(s, "alt_fe_gain", v & 0x3FF),
+    0x284: lambda s, v: setattr(s, "alt_fe_offset", v & 0x3FF),
+    0x2A0: lambda s, v: setattr(s, "alt_sync_tol", v & 0x7),
+    0x2A4: lambda s, v: setattr(s, "alt_erase_guard", v & 0xF),
+}
+
+
+def set_sync_ctrl(settings, value):
+    settings.sync_len = value & 0x3F
+    settings.sync_tol = (value >> 8) & 0x7
+
+
+def set_coef(settings, tap, value):
+    coef = list(settings.eq_coef)
+    coef[tap] = value & 0x3FF
+    settings.eq_coef = tuple(coef)
+
+
+SETTING_FIELDS[0x1D4] = set_sync_ctrl
+for _tap in range(10):
+    SETTING_FIELDS[EQ_COEF0 + 4 * _tap] = lambda s, v, t=_tap: set_coef(s, t, v)
+
+# STATUS FIELDS
+SECT_SYNC_FOUND = 1 << 8
+SECT_SYNC_MISS = 1 << 9
+SECT_SHORT = 1 << 10
+SECT_LATE = 1 << 11
+SECT_LOCKED = 1 << 14
+IRQ_SECTOR_DONE = 1 << 0
+IRQ_SYNC_MISS = 1 << 1
+IRQ_SHORT = 1 << 2
+IRQ_LATE_START = 1 << 3
+IRQ_FAULT = 1 << 4
+IRQ_LOCK_LOST = 1 << 8
+IRQ_ALL = 0x1FF
+ALL = 0xFFFFFFFF
+
+# Fault detector settings that no sector of these tests can reach. The
+# model has no fault detectors, so every test that compares erasures and
+# statuses with it keeps them out of the way.
+QUIET_FAULTS = [
+    (FLT_SAT, 0x01FF),  # 255 full-scale codes within one beat
+    (FLT_TA, 0x01F001FF),  # baseline measure of a beat pair stays within 16 x 31
+    (FLT_DROP, 0x00FF0000),  # envelope below 0
+    (FLT_LOL, 0xFFFFFFFF),
+]
+
+
+# SECTORS
+@dataclasses.dataclass
+class Sector:
+    """One written sector: its bits, its ADC codes and what to check."""
+
+    data: np.ndarray
+    bits: np.ndarray
+    codes: np.ndarray  # (beats, 8)
+    mark_end: int  # written symbol of the last mark bit
+    check_data: bool = True
+
+
+def make_sector(
+    rng,
+    data,
+    preamble=64,
+    pattern=0xDDE14975,
+    length=32,
+    snr_db=None,
+    mark_errors=0,
+    with_mark=True,
+    pad=24,
+    overdrive=None,
+    cut_symbols=None,
+    check_data=True,
+):
+    """Written bits and ADC codes of a sector as the head model delivers them."""
+    data = np.asarray(data, dtype=np.uint8)
+    bits, mark_end = ch.sector_layout(data, preamble, pattern, length if with_mark else 0, pad)
+    if not with_mark:
+        mark_end = -1
+    if mark_errors:
+        flip = rng.choice(length, size=mark_errors, replace=False)
+        bits[preamble + flip] ^= 1
+    if cut_symbols is not None:
+        bits = bits[:cut_symbols]
+    total = -(-len(bits) // cm.LANES) * cm.LANES
+    bits = np.concatenate((bits, np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), total - len(bits))))
+    history = np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), 8)
+    signal = ch.response_output(bits, RESPONSE, history)
+    if overdrive is not None:
+        first, last, factor = overdrive
+        signal[first:last] *= factor
+    sigma = ch.noise_sigma(RESPONSE, snr_db) if snr_db is not None else 0.0
+    codes = ch.adc_codes(signal, rng, sigma).reshape(-1, cm.LANES)
+    return Sector(data, bits, codes, mark_end, check_data)
+
+
+def random_data(rng, count):
+    return rng.integers(0, 256, size=count, dtype=np.uint8)
+
+
+# STIMULUS FILE
+class Stim:
+    def __init__(self, name):
+        self.name = name
+        self.lines = []
+        self.clocks = 0
+        self.active = cm.Settings()
+        self.shadow = cm.Settings()
+        self.next_tag = 0
+        self.counts = dict(sectors=0, miss=0, short=0, late=0)
+        self.irq = 0
+        self.last_status = None
+
+    # Commands
+    def add(self, line, clocks=0):
+        self.lines.append(line)
+        self.clocks += clocks
+
+    def note(self, text):
+        self.add(f"NOTE {text}")
+
+    def write(self, addr, value, strb=0xF, error=False):
+        self.add(f"{'WE' if error else 'W'} {addr:03x} {value & ALL:08x} {strb:x}", 4)
+        if not error and strb == 0xF and addr in SETTING_FIELDS:
+            SETTING_FIELDS[addr](self.shadow, value)
+
+    def read(self, addr, value, mask=ALL):
+        self.add(f"R {addr:03x} {value & ALL:08x} {mask & ALL:08x}", 4)
+
+    def read_error(self, addr):
+        self.add(f"RE {addr:03x}", 4)
+
+    def poll(self, addr, value, mask=ALL, timeout=2000):
+        self.add(f"P {addr:03x} {value & ALL:08x} {mask & ALL:08x} {timeout:x}", timeout)
+
+    def wait(self, clocks):
+        self.add(f"C {clocks:x}", clocks)
+
+    def commit(self):
+        self.write(COMMIT, 1)
+        self.poll(COMMIT, 0, 1)
+        self.active = dataclasses.replace(self.shadow)
+
+    def quiet_faults(self):
+        for addr, value in QUIET_FAULTS:
+            self.write(addr, value)
+        self.commit()
+
+    def reset(self, clocks=3):
+        self.add(f"RST {clocks:x}", clocks + 3)
+        self.active = cm.Settings()
+        self.shadow = cm.Settings()
+        self.next_tag = 0
+        self.counts = dict(sectors=0, miss=0, short=0, late=0)
+        self.irq = 0
+
+    # Sectors
+    def segment(self, parts, lead=10, tail=12, emit_lead=True, decisions=False):
+        """Play sectors and gaps as one stream and queue the model's decoder beats.
+
+        parts is a list of Sector (gate high for all its beats), ("low", n)
+        and ("high", codes) items. The stream starts after lead idle clocks
+        and ends with tail idle clocks.
+        """
+        gate = [np.zeros(lead, dtype=bool)]
+        codes = [np.zeros((lead, cm.LANES), dtype=np.int64)]
+        sectors = []
+        for part in parts:
+            if isinstance(part, Sector):
+                sectors.append((sum(len(g) for g in gate), part))
+                gate.append(np.ones(len(part.codes), dtype=bool))
+                codes.append(part.codes)
+            elif part[0] == "low":
+                gate.append(np.zeros(part[1], dtype=bool))
+                codes.append(np.zeros((part[1], cm.LANES), dtype=np.int64))
+            else:
+                gate.append(np.ones(len(part[1]), dtype=bool))
+                codes.append(np.asarray(part[1], dtype=np.int64))
+        gate.append(np.zeros(tail, dtype=bool))
+        codes.append(np.zeros((tail, cm.LANES), dtype=np.int64))
+        gate = np.concatenate(gate)
+        codes = np.concatenate(codes)
+
+        sequence = cm.sequence(gate, self.next_tag)
+        results, _ = cm.main_path(codes, sequence.sideband(), self.active)
+        starts = np.flatnonzero(sequence.sos)
+        self.next_tag = (self.next_tag + len(starts)) % cm.TAG_MOD
+
+        # Expected tentative decisions, queued ahead of their sector.
+        if decisions:
+            for result in results:
+                written = self.written_for(result, sectors)
+                count = result.last_beat - result.first_beat + 1
+                for beat in range(count):
+                    value = mask = 0
+                    for lane in range(cm.LANES):
+                        symbol = cm.LANES * beat + lane
+                        if symbol >= cm.LANES:
+                            value |= int(written[symbol - EQ_DELAY]) << lane
+                            mask |= 1 << lane
+                    self.add(f"T {value:02x} {mask:02x}")
+
+        # Decoder beats and statuses from the model.
+        for result in results:
+            frame = result.frame
+            for k in range(len(frame.first)):
+                nrz = int(ch.bits_to_bytes(frame.nrz[k])[0])
+                erasure = int(ch.bits_to_bytes(frame.erasure[k])[0])
+                flags = int(frame.first[k]) | int(frame.last[k]) << 1 | int(result.replay) << 2
+                self.add(f"E {nrz:02x} {erasure:02x} {flags:x} {result.tag:02x}")
+            self.count(result)
+
+        # Stream.
+        if emit_lead:
+            self.add(f"I {lead:x}", lead)
+        for clock in range(lead, len(gate) - tail):
+            word = 0
+            for lane in range(cm.LANES):
+                word |= (int(codes[clock, lane]) & 0x3F) << (6 * lane)
+            self.add(f"B {int(gate[clock]):x} {word:012x}", 1)
+        self.add(f"I {tail:x}", tail)
+        self.counts["late"] += len(sequence.late_events)
+        if sequence.late_events:
+            self.irq |= IRQ_LATE_START
+        self.check_written(results, sectors)
+        return results, sequence
+
+    def written_for(self, result, sectors):
+        """Written bits of the sector a result came from, from its first kept beat."""
+        for start, sector in sectors:
+            end = start + len(sector.codes)
+            if start <= result.first_beat < end:
+                return sector.bits[cm.LANES * (result.first_beat - start) :]
+        raise cm.ModelError("result outside every written sector")
+
+    def check_written(self, results, sectors):
+        """The model must hand back the written data where the test says so."""
+        for result in results:
+            for start, sector in sectors:
+                if not start <= result.first_beat < start + len(sector.codes):
+                    continue
+                if not sector.check_data:
+                    continue
+                dropped = cm.LANES * (result.first_beat - start)
+                frame = result.frame
+                want = sector.mark_end - dropped + EQ_DELAY
+                if frame.position != want:
+                    raise cm.ModelError(
+                        f"{self.name}: model finds the mark at {frame.position}, written at {want}"
+                    )
+                got = frame.nrz.reshape(-1)[: frame.delivered_bits]
+                written = ch.bytes_to_bits(sector.data)[: frame.delivered_bits]
+                if not np.array_equal(got, written) or frame.erasure.reshape(-1)[: frame.delivered_bits].any():
+                    raise cm.ModelError(f"{self.name}: model data differ from the written data")
+
+    def count(self, result):
+        frame = result.frame
+        self.counts["sectors"] += 1
+        status = result.tag
+        # Every completed sector, sync miss included, counts in CNT_SECTORS
+        # and sets SECTOR_DONE.
+        self.irq |= IRQ_SECTOR_DONE
+        if frame.found:
+            status |= SECT_SYNC_FOUND
+        if frame.miss:
+            status |= SECT_SYNC_MISS
+            self.counts["miss"] += 1
+            self.irq |= IRQ_SYNC_MISS
+        if frame.short:
+            status |= SECT_SHORT
+            self.counts["short"] += 1
+            self.irq |= IRQ_SHORT
+        if result.late:
+            status |= SECT_LATE
+        self.last_status = (status, frame)
+
+    def wait_sectors(self, timeout=None):
+        """Wait for every decoder beat and for the sector counter."""
+        self.add(f"WD {timeout or 20000:x}", 400)
+        self.poll(CNT_SECTORS, self.counts["sectors"], ALL, 2000)
+
+    def check_status(self, fault_mask=0):
+        """Registers of the last completed sector and the counters."""
+        status, frame = self.last_status
+        # The timing lock bit is not modelled with the loop disabled.
+        self.read(SECT_STATUS, status, ALL & ~SECT_LOCKED & ~fault_mask)
+        self.read(SECT_SYNC_POS, 0 if frame.miss else frame.position, 0 if frame.miss else ALL)
+        self.read(SECT_BYTES, len(frame.first))
+        self.read(CNT_SECTORS, self.counts["sectors"])
+        self.read(CNT_SYNC_MISS, self.counts["miss"])
+        self.read(CNT_SHORT, self.counts["short"])
+        self.read(CNT_LATE_START, self.counts["late"])
+        if not fault_mask:
+            self.read(CNT_FAULT, 0)
+        self.read(STATUS, (self.next_tag << 8) | 0x2, 0xFF1F)
+
+    def check_irq(self, extra_mask=0):
+        """Interrupt status against the events so far, then clear it."""
+        mask = IRQ_ALL & ~IRQ_LOCK_LOST & ~extra_mask
+        self.read(IRQ_STATUS, self.irq, mask)
+        self.write(IRQ_STATUS, IRQ_ALL & ~IRQ_LOCK_LOST)
+        self.read(IRQ_STATUS, 0, mask)
+        self.irq = 0
+
+    def text(self):
+        budget = 2 * self.clocks + 20000
+        return "\n".join([f"BUDGET {budget:x}"] + self.lines + ["END", ""])
+
+
+def set_bytes(stim, count):
+    stim.write(SECTOR_BYTES, count)
+    stim.commit()
+
+
+def one_sector(stim, sector, fault_mask=0, irq_mask=0):
+    stim.segment([sector])
+    stim.wait_sectors()
+    stim.check_status(fault_mask)
+    stim.check_irq(irq_mask)
+
+
+# TESTS
+def test_random_sectors(stim, rng):
+    stim.quiet_faults()
+    stim.write(IRQ_ENABLE, IRQ_ALL & ~IRQ_LOCK_LOST)
+    # The last two sectors turn the phase word steadily up and down. The
+    # head model samples at a fixed phase, so only the slew checker sees it.
+    for snr, freq in ((None, 0), (None, 0), (HIGH_SNR_DB, 0x60000), (HIGH_SNR_DB, 0xA0000)):
+        count = int(rng.integers(200, 600))
+        stim.write(TR_FREQ, freq)
+        stim.write(TR_PHASE, 0x50 if freq else 0)
+        set_bytes(stim, count)
+        stim.note(f"sector of {count} bytes, SNR {snr}, TR_FREQ 0x{freq:05x}")
+        preamble = int(rng.integers(8, 17)) * 8
+        stim.segment([make_sector(rng, random_data(rng, count), preamble=preamble, snr_db=snr)])
+        stim.wait_sectors()
+        stim.add("IRQ 1")
+        stim.check_status()
+        stim.read(RB_FREQ, freq)
+        stim.check_irq()
+        stim.add("IRQ 0")
+    stim.write(TR_FREQ, 0)
+    stim.write(TR_PHASE, 0)
+    set_bytes(stim, 4096)
+    stim.note("full 4,096-byte sector")
+    one_sector(stim, make_sector(rng, random_data(rng, 4096), preamble=128))
+
+
+def test_back_to_back(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 120)
+    parts = []
+    for gap in (None, 7, 7, 8, 7):
+        if gap is not None:
+            parts.append(("low", gap))
+        parts.append(make_sector(rng, random_data(rng, 120), preamble=64))
+    results, sequence = stim.segment(parts)
+    if sequence.late_events:
+        raise cm.ModelError("back_to_back: a gap of 7 low clocks must meet the minimum gap")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+def test_late_start(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 100)
+    stim.note("gate rises 4 clocks after the last beat, inside the gap")
+    first = make_sector(rng, random_data(rng, 100), preamble=64)
+    late = make_sector(rng, random_data(rng, 100), preamble=128)
+    results, sequence = stim.segment([first, ("low", 3), late])
+    if not results[-1].late or len(sequence.late_events) != 1:
+        raise cm.ModelError("late_start: the model does not see a late start")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("gate rises in the last clock of the gap: one beat dropped")
+    first = make_sector(rng, random_data(rng, 100), preamble=64)
+    late = make_sector(rng, random_data(rng, 100), preamble=64)
+    results, sequence = stim.segment([first, ("low", 6), late])
+    if not results[-1].late or results[-1].first_beat - results[-2].last_beat != 8:
+        raise cm.ModelError("late_start: the model does not start the sector at the gap end")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("gate high for 3 clocks inside the gap, then low: no sector")
+    glitch = make_sector(rng, random_data(rng, 100), preamble=64)
+    after = make_sector(rng, random_data(rng, 100), preamble=64)
+    results, sequence = stim.segment(
+        [glitch, ("low", 2), ("high", np.zeros((3, cm.LANES))), ("low", 20), after]
+    )
+    if sequence.late_no_sector != 1:
+        raise cm.ModelError("late_start: the model does not see the lone gate")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+def test_sync_tolerance(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 80)
+    for tol in (2, 0, 5, 7):
+        if tol != 2:
+            stim.write(SYNC_CTRL, (tol << 8) | 32)
+            stim.commit()
+        for errors, found in ((tol, True), (tol + 1, False)):
+            stim.note(f"mark with {errors} errors, SYNC_TOL {tol}")
+            sector = make_sector(rng, random_data(rng, 80), mark_errors=errors, check_data=found)
+            results, _ = stim.segment([sector])
+            want = sector.mark_end + EQ_DELAY
+            if not found and results[0].frame.position == want:
+                raise cm.ModelError("sync_tolerance: the model finds a mark beyond the tolerance")
+            stim.wait_sectors()
+            stim.check_status()
+            stim.check_irq()
+
+
+def test_sync_miss(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 80)
+    stim.note("no mark written")
+    sector = make_sector(rng, random_data(rng, 80), with_mark=False, check_data=False)
+    results, _ = stim.segment([sector])
+    if not results[0].frame.miss:
+        raise cm.ModelError("sync_miss: the model finds a mark in random data")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("window closes before the mark ends")
+    sector = make_sector(rng, random_data(rng, 80), preamble=96, check_data=False)
+    stim.write(SYNC_WIN_LEN, sector.mark_end + EQ_DELAY - 1)
+    stim.commit()
+    results, _ = stim.segment([sector])
+    if not results[0].frame.miss:
+        raise cm.ModelError("sync_miss: the model finds the mark outside the window")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+def test_short_sector(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 200)
+    stim.note("gate falls after 120 of 200 bytes, partial last beat")
+    data = random_data(rng, 200)
+    sector = make_sector(rng, data, preamble=64, cut_symbols=64 + 32 + 8 * 120, check_data=False)
+    results, _ = stim.segment([sector])
+    frame = results[0].frame
+    if not frame.short or frame.delivered_bits % cm.LANES == 0:
+        raise cm.ModelError("short_sector: expected a short sector with a partial beat")
+    got = frame.nrz.reshape(-1)[: frame.delivered_bits]
+    if not np.array_equal(got, ch.bytes_to_bits(data)[: frame.delivered_bits]):
+        raise cm.ModelError("short_sector: model data differ from the written data")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("gate falls on the beat that ends the mark: short with no beat")
+    sector = make_sector(rng, data, preamble=61, cut_symbols=61 + 32 + EQ_DELAY, check_data=False)
+    results, _ = stim.segment([sector])
+    frame = results[0].frame
+    if not frame.short or len(frame.first) != 0:
+        raise cm.ModelError("short_sector: expected a short sector with no beat")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+def full_scale_sector(stim, rng, expect_saturation):
+    stim.quiet_faults()
+    # Saturation and thermal asperity detection may fire here, so they are
+    # kept away from erasures and loops and only the saturation kind is
+    # checked.
+    stim.write(FLT_MASK, 0x1E1F0000)
+    stim.write(FLT_SAT, 0x1008)
+    stim.commit()
+    set_bytes(stim, 300)
+    data = random_data(rng, 300)
+    data[100:130] = 0xFF
+    data[160:190] = 0x00
+    start = 64 + 32
+    overdrive = (start + 8 * 95, start + 8 * 195, 1.6)
+    sector = make_sector(rng, data, preamble=64, overdrive=overdrive, check_data=False)
+    full = (sector.codes == cm.ADC_MIN) | (sector.codes == cm.ADC_MAX)
+    if full.all(axis=1).sum() < 40:
+        raise cm.ModelError("full_scale: too few beats at full scale")
+    results, _ = stim.segment([sector])
+    if not results[0].frame.found or results[0].frame.short:
+        raise cm.ModelError("full_scale: the model loses the sector framing")
+    stim.wait_sectors()
+    fault_bits = (1 << 13) | (0xF << 16)
+    if expect_saturation:
+        status, frame = stim.last_status
+        stim.last_status = (status | (1 << 16), frame)
+        stim.check_status(fault_mask=fault_bits & ~(1 << 16))
+        stim.check_irq(extra_mask=IRQ_FAULT)
+    else:
+        stim.check_status(fault_mask=fault_bits)
+        stim.check_irq(extra_mask=IRQ_FAULT)
+
+
+def test_full_scale(stim, rng):
+    full_scale_sector(stim, rng, expect_saturation=False)
+
+
+def test_saturation_fault(stim, rng):
+    full_scale_sector(stim, rng, expect_saturation=True)
+
+
+def test_table_write_gate_high(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 240)
+    old = dataclasses.replace(stim.active)
+    new_pattern = 0x3A5C96E1
+    new_coef3 = 96
+    new_target = (32, 12, -4, 0)
+
+    stim.note("shadow writes while the gate is high")
+    sector = make_sector(rng, random_data(rng, 240))
+    stim.segment([sector])
+    stim.wait(60)
+    stim.write(SYNC_PATTERN, new_pattern)
+    stim.write(EQ_COEF0 + 12, new_coef3)
+    stim.write(EQ_TARGET, cm.target_word(new_target))
+    stim.read(SYNC_PATTERN, new_pattern)
+    stim.read(EQ_COEF0 + 12, new_coef3)
+    stim.read(EQ_TARGET, cm.target_word(new_target))
+    stim.read(STATUS, 0x4, 0x5)  # in a sector, no commit pending
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("next sector without COMMIT keeps the old settings")
+    if stim.active != old:
+        raise cm.ModelError("table_write_gate_high: active settings changed without COMMIT")
+    one_sector(stim, make_sector(rng, random_data(rng, 240)))
+
+    stim.note("after COMMIT the new pattern, coefficient and target apply")
+    stim.commit()
+    one_sector(stim, make_sector(rng, random_data(rng, 240), pattern=new_pattern))
+    stim.note("the old pattern is now missed")
+    sector = make_sector(rng, random_data(rng, 240), check_data=False)
+    results, _ = stim.segment([sector])
+    if not results[0].frame.miss:
+        raise cm.ModelError("table_write_gate_high: the old pattern is still found")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+def test_commit_with_gate_rise(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 150)
+    new_pattern = 0x3A5C96E1
+    old = dataclasses.replace(stim.active)
+
+    stim.note("measure the first drained clock after a 150-byte sector")
+    stim.segment([make_sector(rng, random_data(rng, 150))])
+    stim.wait(40)
+    stim.write(COMMIT, 1)
+    stim.add("WQ", 0)
+    stim.add("WDRAIN 2000", 400)
+    stim.wait_sectors()
+    stim.read(COMMIT, 0)
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("gate rises one clock before the first drained clock")
+    stim.segment([make_sector(rng, random_data(rng, 150))])
+    stim.wait(40)
+    stim.write(SECTOR_BYTES, 90)
+    stim.write(SYNC_PATTERN, new_pattern)
+    stim.write(COMMIT, 1)
+    stim.add("WQ", 0)
+    stim.add("WOFF 1", 400)
+    stim.segment([make_sector(rng, random_data(rng, 150))], emit_lead=False)
+    stim.wait_sectors()
+    stim.poll(COMMIT, 0, 1)
+    stim.add("CHKAFTER")
+    stim.active = dataclasses.replace(stim.shadow)
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("COMMIT requested while a sector is in flight")
+    stim.segment([make_sector(rng, random_data(rng, 90), pattern=new_pattern)])
+    stim.wait(40)
+    stim.write(SECTOR_BYTES, old.sector_bytes)
+    stim.write(SYNC_PATTERN, old.sync_pattern)
+    stim.write(COMMIT, 1)
+    stim.read(COMMIT, 1)
+    stim.read(STATUS, 0x1, 0x1)
+    stim.add("WQ", 0)
+    stim.add("WDRAIN 2000", 400)
+    stim.active = dataclasses.replace(stim.shadow)
+    stim.note("gate rises in the first drained clock")
+    stim.segment([make_sector(rng, random_data(rng, 150))], emit_lead=False)
+    stim.wait_sectors()
+    stim.add("CHKCOMMIT")
+    stim.read(COMMIT, 0)
+    stim.check_status()
+    stim.check_irq()
+
+
+def reset_map(stim, fdts_image):
+    for addr, value in RESET_VALUES:
+        stim.read(addr, value)
+    for addr, value in fdts_image:
+        stim.read(addr, value)
+
+
+def test_reset_mid_sector(stim, rng, fdts_image):
+    stim.quiet_faults()
+    stim.write(TR_PHASE, 0x28)
+    stim.write(IRQ_ENABLE, IRQ_ALL)
+    set_bytes(stim, 400)
+    stim.note("rst_n while the decoder stream is delivering")
+    stim.segment([make_sector(rng, random_data(rng, 400))])
+    stim.add("WV 2000", 400)
+    stim.wait(20)
+    stim.add("PW 28")
+    stim.reset(3)
+    stim.note("first cycle after the release")
+    stim.read(ID, 0x43524231)
+    stim.note("every register at its reset value")
+    reset_map(stim, fdts_image)
+    stim.reset(2)
+    stim.write(IRQ_ENABLE, 0x3)
+    stim.read(IRQ_ENABLE, 0x3)
+    stim.write(IRQ_ENABLE, 0)
+    stim.note("the next sector after reset")
+    stim.quiet_faults()
+    set_bytes(stim, 200)
+    one_sector(stim, make_sector(rng, random_data(rng, 200)))
+
+
+def test_apb_first_cycle(stim, rng):
+    stim.note("write then read in the first clock after the release")
+    stim.write(CTRL, 0x5)
+    stim.read(CTRL, 0x5)
+    stim.reset(2)
+    stim.read(CTRL, 0x1)
+    stim.reset(2)
+    stim.write(SYNC_PATTERN, 0x12345678)
+    stim.read(SYNC_PATTERN, 0x12345678)
+    stim.read(COMMIT, 0)
+
+
+UNMAPPED = [
+    0x04C, 0x050, 0x05C, 0x070, 0x07C, 0x0A8, 0x0FC, 0x110, 0x13C, 0x174, 0x17C, 0x19C, 0x1BC,
+    0x1C8, 0x1CC, 0x1E8, 0x1FC, 0x220, 0x27C, 0x2A8, 0x3FC, 0x414, 0x418, 0x41C, 0x5F4, 0x5FC,
+    0x640, 0x7FC, 0x800, 0x804, 0x814, 0x9D0, 0xC08, 0xFFC,
+]
+
+
+def test_pslverr(stim, rng, fdts_image):
+    stim.note("unmapped addresses answer pslverr, read 0 and change nothing")
+    for addr in UNMAPPED:
+        stim.read_error(addr)
+        stim.write(addr, 0xFFFFFFFF, 0xF, error=True)
+        stim.read_error(addr)
+    stim.note("mapped registers answer without pslverr and kept their values")
+    reset_map(stim, fdts_image)
+    stim.write(ID, 0)
+    stim.read(ID, 0x43524231)
+
+    stim.note("byte strobes")
+    stim.write(FE_GAIN, 0xABCD, 0x1)
+    stim.read(FE_GAIN, 0x1CD)
+    stim.write(FE_GAIN, 0x0300, 0x2)
+    stim.read(FE_GAIN, 0x3CD)
+    stim.write(FE_GAIN, 0x0000, 0x0)
+    stim.read(FE_GAIN, 0x3CD)
+    stim.write(SYNC_PATTERN, 0x11223344, 0xA)
+    stim.read(SYNC_PATTERN, 0x11E13375)
+    stim.write(EQ_TARGET, 0x00AA0000, 0x4)
+    stim.read(EQ_TARGET, 0x00AA0D20)
+    stim.write(COMMIT, 0x1, 0x2)
+    stim.read(COMMIT, 0)
+
+
+def test_stale_tag(stim, rng):
+    stim.note("a buffer command with a tag that is neither held nor capturing")
+    stim.write(BUF_CMD, 0x0501, 0x2)
+    stim.read(BUF_ERR, 0)
+    stim.read(CNT_CMD_ERR, 0)
+    stim.write(BUF_CMD, 0x0501, 0x3)
+    stim.read(BUF_ERR, 0x1)
+    stim.read(CNT_CMD_ERR, 1)
+    stim.read(IRQ_STATUS, 1 << 5, 1 << 5)
+    stim.write(BUF_ERR, 0x1, 0x0)
+    stim.read(BUF_ERR, 0x1)
+    stim.write(BUF_ERR, 0x1, 0x1)
+    stim.read(BUF_ERR, 0)
+    stim.write(IRQ_STATUS, 1 << 5, 0x2)
+    stim.read(IRQ_STATUS, 1 << 5, 1 << 5)
+    stim.write(IRQ_STATUS, 1 << 5, 0x1)
+    stim.read(IRQ_STATUS, 0, 1 << 5)
+
+
+def test_fdts_clean(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 300)
+    stim.note("tentative decisions of a clean sector against the written bits")
+    stim.segment([make_sector(rng, random_data(rng, 300), preamble=64)], decisions=True)
+    stim.add("WT 20000", 400)
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+def test_tags(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 40)
+    stim.read(STATUS, 0x0002, 0xFF02)
+    for index in range(4):
+        stim.note(f"sector {index}")
+        miss = index == 2
+        sector = make_sector(rng, random_data(rng, 40), with_mark=not miss, check_data=not miss)
+        stim.segment([sector])
+        stim.wait_sectors()
+        stim.check_status()
+        stim.check_irq()
+    stim.note("three sectors at the minimum gap")
+    parts = [make_sector(rng, random_data(rng, 40))]
+    for _ in range(2):
+        parts += [("low", 7), make_sector(rng, random_data(rng, 40))]
+    stim.segment(parts)
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("the tag counter wraps from 255 to 0")
+    set_bytes(stim, 8)
+    parts = [make_sector(rng, random_data(rng, 8), preamble=32)]
+    for _ in range(TAG_WRAP_SECTORS - 1):
+        parts += [("low", 7), make_sector(rng, random_data(rng, 8), preamble=32)]
+    results, _ = stim.segment(parts)
+    tags = [result.tag for result in results]
+    if 255 not in tags or tags[tags.index(255) + 1] != 0:
+        raise cm.ModelError("tags: the run does not wrap the tag counter")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+TESTS = {
+    "random_sectors": test_random_sectors,
+    "back_to_back": test_back_to_back,
+    "late_start": test_late_start,
+    "sync_tolerance": test_sync_tolerance,
+    "sync_miss": test_sync_miss,
+    "short_sector": test_short_sector,
+    "full_scale": test_full_scale,
+    "table_write_gate_high": test_table_write_gate_high,
+    "commit_with_gate_rise": test_commit_with_gate_rise,
+    "reset_mid_sector": test_reset_mid_sector,
+    "apb_first_cycle": test_apb_first_cycle,
+    "pslverr": test_pslverr,
+    "stale_tag": test_stale_tag,
+    "saturation_fault": test_saturation_fault,
+    "fdts_clean": test_fdts_clean,
+    "tags": test_tags,
+}
+NEEDS_FDTS_IMAGE = ("reset_mid_sector", "pslverr")
+
+
+def fdts_reset_image():
+    import fdts_tables
+
+    table = fdts_tables.derive(cm.Settings().target)
+    return [(addr, value) for addr, value in fdts_tables.register_image(table, with_target=False)]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="stimulus and expected files of the top-level tests")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--test", action="append")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    names = args.test or list(TESTS)
+    image = fdts_reset_image() if any(n in NEEDS_FDTS_IMAGE for n in names) else None
+    for name in names:
+        rng = np.random.default_rng([SEED] + list(name.encode()))
+        stim = Stim(name)
+        if name in NEEDS_FDTS_IMAGE:
+            TESTS[name](stim, rng, image)
+        else:
+            TESTS[name](stim, rng)
+        with open(os.path.join(args.out, f"{name}.stim"), "w") as handle:
+            handle.write(stim.text())
+        print(f"{name}: {len(stim.lines)} commands, about {stim.clocks} clocks")
+
+
+if __name__ == "__main__":
+    main()

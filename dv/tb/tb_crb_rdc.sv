@@ -1,0 +1,497 @@
+// Top-level testbench of crb_rdc, driven by a per-test stimulus file.
+module tb_crb_rdc;
+
+  localparam int HALF_PERIOD = 1562;  // 320 MHz, 3,125 ps rounded to whole ps
+  localparam int REPORT_LIMIT = 20;
+  localparam int SB_VALID = 0;
+  localparam int SB_SOS = 1;
+  localparam int SB_EOS = 2;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(HALF_PERIOD) clk = 1'b1;
+      #(HALF_PERIOD + 1) clk = 1'b0;
+    end
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // BLOCK
+  logic [47:0] adc_data;
+  logic read_gate;
+  logic [6:0] phase_word;
+  logic [7:0] dec_nrz;
+  logic [7:0] dec_erasure;
+  logic dec_valid;
+  logic dec_first;
+  logic dec_last;
+  logic dec_replay;
+  logic dec_abort;
+  logic [7:0] dec_tag;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  crb_rdc dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_data(adc_data),
+      .read_gate(read_gate),
+      .phase_word(phase_word),
+      .dec_nrz(dec_nrz),
+      .dec_erasure(dec_erasure),
+      .dec_valid(dec_valid),
+      .dec_first(dec_first),
+      .dec_last(dec_last),
+      .dec_replay(dec_replay),
+      .dec_abort(dec_abort),
+      .dec_tag(dec_tag),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // TESTBENCH COMPONENTS
+  crb_head_model u_head (
+      .clk(clk),
+      .phase_word(phase_word),
+      .adc_data(adc_data),
+      .read_gate(read_gate)
+  );
+
+  crb_apb_driver u_apb (
+      .clk(clk),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  crb_scoreboard u_scoreboard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec_nrz(dec_nrz),
+      .dec_erasure(dec_erasure),
+      .dec_valid(dec_valid),
+      .dec_first(dec_first),
+      .dec_last(dec_last),
+      .dec_replay(dec_replay),
+      .dec_abort(dec_abort),
+      .dec_tag(dec_tag)
+  );
+
+  // PORT CHECKERS
+  crb_apb_master_sva u_apb_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  crb_phase_sva u_phase_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase_word(phase_word)
+  );
+
+  crb_dec_sva u_dec_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec_nrz(dec_nrz),
+      .dec_erasure(dec_erasure),
+      .dec_valid(dec_valid),
+      .dec_first(dec_first),
+      .dec_last(dec_last),
+      .dec_replay(dec_replay),
+      .dec_abort(dec_abort),
+      .dec_tag(dec_tag)
+  );
+
+  // TENTATIVE DECISION MONITOR
+  // The decisions of the detector instance are compared lane by lane with
+  // the written bits, for the next sector that starts after they are queued.
+  logic [ 7:0] fdts_dec;
+  logic [13:0] fdts_sb;
+  assign fdts_dec = dut.u_fdts.fdts_dec;
+  assign fdts_sb  = dut.u_fdts.fdts_sb;
+
+  typedef struct packed {
+    logic [7:0] value;
+    logic [7:0] mask;
+  } decision_t;
+
+  decision_t decisions[$];
+  logic fdts_checking;
+  int unsigned fdts_errors;
+  int unsigned fdts_beats;
+
+  initial begin
+    fdts_checking = 1'b0;
+    fdts_errors = 0;
+    fdts_beats = 0;
+  end
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n && fdts_sb[SB_VALID]) begin
+        if (fdts_sb[SB_SOS] && decisions.size() != 0) fdts_checking = 1'b1;
+        if (fdts_checking) begin
+          if (decisions.size() == 0) begin
+            $display("[%0t] FDTS: sector longer than the expected decisions", $time);
+            fdts_errors++;
+            fdts_checking = 1'b0;
+          end else begin
+            decision_t want;
+            want = decisions.pop_front();
+            if ((fdts_dec & want.mask) !== (want.value & want.mask)) begin
+              if (fdts_errors < REPORT_LIMIT) begin
+                $display("[%0t] FDTS: beat %0d decisions %08b, written %08b, mask %08b", $time,
+                         fdts_beats, fdts_dec, want.value, want.mask);
+              end
+              fdts_errors++;
+            end
+            fdts_beats++;
+            if (fdts_sb[SB_EOS]) fdts_checking = 1'b0;
+          end
+        end
+      end
+    end
+
+  // COMMIT TIMING
+  // The clock in which COMMIT_PENDING falls and the clock in which the
+  // gate of a sector is first sampled high are both recorded. Both are
+  // seen on the falling edge after that clock, where cycle already counts
+  // it, because the head model drives the gate with a nonblocking update.
+  logic commit_pending;
+  logic drained;
+  assign commit_pending = dut.u_regs.regs_commit_pending;
+  assign drained = dut.u_frc.frc_drained;
+
+  longint unsigned commit_cycle;
+  longint unsigned rise_cycle;
+  longint unsigned high_cycle;  // last clock that sampled the gate high
+  longint unsigned drain_offset;  // first drained clock after high_cycle
+  logic previous_pending;
+  logic previous_drained;
+  logic verbose;
+  logic previous_gate;
+
+  initial begin
+    commit_cycle = 0;
+    rise_cycle = 0;
+    high_cycle = 0;
+    drain_offset = 0;
+    previous_pending = 1'b0;
+    previous_gate = 1'b0;
+    previous_drained = 1'b0;
+    verbose = $test$plusargs("verbose");
+  end
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (verbose && (previous_pending != commit_pending || previous_gate != read_gate)) begin
+        $display("[%0t] clock %0d: gate %0b commit pending %0b drained %0b", $time, cycle,
+                 read_gate, commit_pending, drained);
+      end
+      if (previous_pending && !commit_pending) commit_cycle = cycle;
+      if (!previous_gate && read_gate) rise_cycle = cycle;
+      if (read_gate) high_cycle = cycle;
+      if (verbose && previous_drained != drained) begin
+        $display("[%0t] clock %0d: drained %0b", $time, cycle, drained);
+      end
+      if (verbose && dec_valid && (dec_first || dec_last)) begin
+        $display("[%0t] clock %0d: decoder first %0b last %0b tag %02h", $time, cycle, dec_first,
+                 dec_last, dec_tag);
+      end
+      previous_drained = drained;
+      previous_pending = commit_pending;
+      previous_gate = read_gate;
+    end
+
+  // RESET
+  int unsigned reset_errors;
+  initial reset_errors = 0;
+
+  task automatic check_reset_outputs();
+    if ({dec_nrz, dec_erasure, dec_valid, dec_first, dec_last, dec_replay, dec_abort, dec_tag}
+        !== '0 || phase_word !== '0 || irq !== 1'b0 || pready !== 1'b0 || pslverr !== 1'b0
+        || prdata !== '0) begin
+      $display("[%0t] RESET: outputs not at reset value: dec %h phase %h irq %b apb %b%b %h",
+               $time, {dec_nrz, dec_erasure, dec_valid, dec_first, dec_last, dec_replay, dec_abort,
+                       dec_tag}, phase_word, irq, pready, pslverr, prdata);
+      reset_errors++;
+    end
+  endtask
+
+  task automatic apply_reset(input int clocks);
+    @(posedge clk);
+    #(HALF_PERIOD / 3);
+    rst_n = 1'b0;
+    u_head.flush();
+    u_scoreboard.flush();
+    decisions.delete();
+    fdts_checking = 1'b0;
+    #1;
+    check_reset_outputs();
+    repeat (clocks) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check_reset_outputs();
+    @(posedge clk);
+    #1;
+    check_reset_outputs();
+    @(posedge clk);
+  endtask
+
+  // COMMAND INTERPRETER
+  string test_name;
+  string stim_path;
+  longint unsigned budget;
+  int unsigned command_errors;
+  int stim;
+
+  task automatic fail_command(input string text);
+    $display("[%0t] CHECK: %s", $time, text);
+    command_errors++;
+  endtask
+
+  task automatic wait_until_empty(input string what, input longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while ((what == "beats" ? u_head.pending() : what == "decoder" ?
+            u_scoreboard.pending() : 32'(decisions.size())) != 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail_command($sformatf("%s still pending after %0d clocks", what, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic run_command(input string line);
+    string op;
+    // Fields are parsed at full width and each command slices its own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    longint unsigned a, b, c, d;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [31:0] data;
+    logic error;
+    // Every number is hex. $sscanf stops at the end of a short line, and the
+    // fields it did not reach are left at zero.
+    op = "";
+    {a, b, c, d} = '0;
+    void'($sscanf(line, "%s %h %h %h %h", op, a, b, c, d));
+    if (op.len() == 0 || op[0] == "#") return;
+    case (op)
+      "BUDGET": budget = a;
+      "NOTE": $display("[%0t] %s", $time, line);
+      "B": u_head.push(a[0], b[47:0]);
+      "I": repeat (int'(a)) u_head.push(1'b0, {16'($urandom()), $urandom()});
+      "WQ": begin
+        wait_until_empty("beats", 1_000_000);
+        @(posedge clk);
+      end
+      "C": repeat (int'(a)) @(posedge clk);
+      "W": u_apb.write(a[11:0], b[31:0], c[3:0], 1'b0);
+      "WE": u_apb.write(a[11:0], b[31:0], c[3:0], 1'b1);
+      "R": u_apb.read_expect(a[11:0], b[31:0], c[31:0]);
+      "RE": u_apb.read_error(a[11:0]);
+      "P": begin
+        longint unsigned start;
+        start = cycle;
+        forever begin
+          u_apb.read(a[11:0], data, error);
+          if (error) fail_command($sformatf("poll 0x%03h answered pslverr", a[11:0]));
+          if (error || (data & c[31:0]) == (b[31:0] & c[31:0])) break;
+          if (cycle - start > d) begin
+            fail_command(
+                $sformatf(
+                "poll 0x%03h = 0x%08h, wanted 0x%08h under 0x%08h", a[11:0], data, b[31:0], c[31:0]
+                ));
+            break;
+          end
+        end
+      end
+      "E": u_scoreboard.push(a[7:0], b[7:0], c[3:0], d[7:0]);
+      "WD": wait_until_empty("decoder", a);
+      "T": decisions.push_back('{value: a[7:0], mask: b[7:0]});
+      "WT": wait_until_empty("decisions", a);
+      "PW": begin
+        if (phase_word !== a[6:0]) begin
+          fail_command($sformatf("phase word is 0x%02h, expected 0x%02h", phase_word, a[6:0]));
+        end
+      end
+      "IRQ": if (irq !== a[0]) fail_command($sformatf("irq is %0b, expected %0b", irq, a[0]));
+      "RST": apply_reset(int'(a));
+      "WV": begin
+        longint unsigned start;
+        start = cycle;
+        while (!(dec_valid && rst_n)) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command("no decoder beat came");
+            break;
+          end
+        end
+      end
+      // Beats queued right after WDRAIN are sampled in the first drained
+      // clock, whose distance from the last gate-high clock is kept.
+      "WDRAIN": begin
+        longint unsigned start;
+        start = cycle;
+        forever begin
+          @(posedge clk);
+          #1;
+          if (drained) break;
+          if (cycle - start > a) begin
+            fail_command("the data path never drained");
+            break;
+          end
+        end
+        drain_offset = cycle + 1 - high_cycle;
+        $display("[%0t] first drained clock %0d clocks after the last gate-high clock", $time,
+                 drain_offset);
+      end
+      // Beats queued right after WOFF n are sampled n clocks before the
+      // first drained clock that WDRAIN measured on a sector of the same
+      // length.
+      "WOFF": begin
+        longint unsigned target;
+        target = high_cycle + drain_offset - a;
+        if (drain_offset == 0 || cycle >= target) begin
+          fail_command("WOFF without a measured offset, or too late");
+        end
+        forever begin
+          @(posedge clk);
+          #1;
+          if (cycle + 1 >= target) break;
+        end
+      end
+      "CHKAFTER": begin
+        if (commit_cycle <= rise_cycle) begin
+          fail_command(
+              $sformatf(
+              "commit in clock %0d, not after the gate rise in clock %0d", commit_cycle, rise_cycle
+              ));
+        end
+      end
+      "CHKCOMMIT": begin
+        if (commit_cycle != rise_cycle) begin
+          fail_command(
+              $sformatf(
+              "commit in clock %0d, gate first sampled high in clock %0d", commit_cycle, rise_cycle
+              ));
+        end
+      end
+      "END": ;
+      default: fail_command($sformatf("unknown command '%s'", op));
+    endcase
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (budget != 0 && cycle > budget) begin
+      $display("TEST %s FAIL: cycle budget of %0d clocks exceeded", test_name, budget);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // MAIN
+  initial begin
+    string line;
+    int unsigned errors;
+    command_errors = 0;
+    budget = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
+    if (test_name == "" || stim_path == "") begin
+      $display("TEST FAIL: +test and +stim are required");
+      $fatal(1, "arguments");
+    end
+    stim = $fopen(stim_path, "r");
+    if (stim == 0) begin
+      $display("TEST %s FAIL: cannot open %s", test_name, stim_path);
+      $fatal(1, "stimulus");
+    end
+
+    // Reset falls before the first clock edge, so that its falling edge
+    // reaches every flop whose reset input starts out high. Flops whose reset
+    // input starts out low take their reset value at the first clock edge,
+    // and the outputs are checked after it.
+    rst_n = 1'b1;
+    #(HALF_PERIOD / 2);
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    check_reset_outputs();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+
+    while ($fgets(line, stim) != 0) run_command(line);
+    $fclose(stim);
+
+    repeat (4) @(posedge clk);
+    if (u_head.pending() != 0) fail_command("stimulus beats left over");
+    if (u_scoreboard.pending() != 0) begin
+      fail_command($sformatf("%0d expected decoder beats never came", u_scoreboard.pending()));
+    end
+    if (decisions.size() != 0) fail_command("expected decisions left over");
+    errors = u_apb.errors + u_scoreboard.errors + fdts_errors + reset_errors + command_errors;
+    $display(
+        "TEST %s: %0d clocks, %0d APB transfers, %0d decoder beats, %0d sectors, %0d phase moves",
+        test_name, cycle, u_apb.transfers, u_scoreboard.beats_seen, u_scoreboard.sectors_seen,
+        u_head.phase_moves);
+    if (errors == 0) begin
+      $display("TEST %s PASS", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d checks",
+               test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors,
+               command_errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+# TOP-LEVEL TESTBENCH
+# One Verilator build of the whole block with the bound checkers runs every
+# test of TOP_TESTS, each selected with +test and fed the stimulus file that
+# gen_top.py writes from the Python model. test-top fails if any test fails.
+.PHONY: test-top
+TEST_TARGETS += test-top
+
+TOP_TESTS := random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
+	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
+	pslverr fdts_clean tags stale_tag saturation_fault
+TOP_SEED := 20261220
+
+# Known failures: tests of features that are not built yet. Each stays in the
+# suite and is listed in the README's known issues. A listed test that
+# passes fails the run, so the list cannot go stale.
+#  stale_tag: the replay buffer and its tag check are not built.
+#  saturation_fault: the fault detectors are not built.
+TOP_KNOWN_FAIL := stale_tag saturation_fault
+
+TOP_BUILD := $(BUILD)/top
+TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
+TOP_STIM := $(TOP_BUILD)/stim
+TOP_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SIM_LIST))
+TOP_SVA := $(wildcard dv/sva/*.sv)
+TOP_TB := dv/tb/crb_head_model.sv dv/tb/crb_apb_driver.sv dv/tb/crb_scoreboard.sv \
+	dv/tb/tb_crb_rdc.sv
+
+# Waivers:
+# -Wno-SYNCASYNCNET: the bound checkers use the synchronized reset in
+#  disable iff, which Verilator counts as a synchronous use of a net that
+#  also resets flops asynchronously.
+# -Wno-TICKCOUNT: the Viterbi checker compares its output with its input
+#  delayed by the whole unit latency through $past, which Verilator only
+#  flags as slow.
+TOP_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-TICKCOUNT --x-initial unique \
+	--x-assign unique --timescale 1ps/1ps --build-jobs 2 -Irtl/include --top-module tb_crb_rdc \
+	$(wildcard dv/lint/crb_rdc.vlt)
+
+$(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(SIM_LIST) $(wildcard rtl/include/*.vh) dv/tb/top.mk
+	mkdir -p $(TOP_BUILD)/obj
+	verilator $(TOP_FLAGS) --Mdir $(TOP_BUILD)/obj -f $(SIM_LIST) $(TOP_SVA) $(TOP_TB)
+
+$(TOP_STIM)/stamp: dv/tb/gen_top.py $(wildcard dv/model/*.py)
+	mkdir -p $(TOP_STIM)
+	python3 dv/tb/gen_top.py --out $(TOP_STIM)
+	touch $@
+
+# Every test runs even after a failure, and the summary names each result.
+test-top: $(TOP_SIM) $(TOP_STIM)/stamp
+	@status=0; summary=""; \
+	for test in $(TOP_TESTS); do \
+	  known=no; \
+	  for listed in $(TOP_KNOWN_FAIL); do [ "$$listed" = "$$test" ] && known=yes; done; \
+	  if $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$$test \
+	      +stim=$(TOP_STIM)/$$test.stim > $(TOP_BUILD)/$$test.log 2>&1 \
+	      && grep -q "^TEST $$test PASS" $(TOP_BUILD)/$$test.log; then \
+	    if [ $$known = yes ]; then \
+	      summary="$$summary  FAIL $$test passes but is listed as a known failure\n"; status=1; \
+	    else \
+	      summary="$$summary  PASS $$test\n"; \
+	    fi; \
+	  elif [ $$known = yes ]; then \
+	    summary="$$summary  KNOWN FAIL $$test (log $(TOP_BUILD)/$$test.log)\n"; \
+	  else \
+	    summary="$$summary  FAIL $$test (log $(TOP_BUILD)/$$test.log)\n"; status=1; \
+	  fi; \
+	done; \
+	printf "test-top\n$$summary"; exit $$status
+
+test-top-%: $(TOP_SIM) $(TOP_STIM)/stamp
+	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$* \
+	  +stim=$(TOP_STIM)/$*.stim 2>&1 | tee $(TOP_BUILD)/$*.log
+	grep -q "^TEST $* PASS" $(TOP_BUILD)/$*.log
