@@ -48,11 +48,11 @@ Units
    * - Main detector
      - ``crb_vit``
      - Eight radix-4 Viterbi engines over overlapping windows.
-     - ``CRB_VIT_LATENCY``
+     - 68
    * - Sync and output
      - ``crb_sync``
      - Sync-mark search, realignment, framing and the decoder stream.
-     - see below
+     - 3, or 4 when the data does not start on lane 0
    * - Registers
      - ``crb_regs``
      - APB4 slave, shadow and active settings, commit, status, counters,
@@ -106,7 +106,16 @@ and a 32-symbol tail after it. An engine takes two symbols per clock, so a
 window takes 64 clocks and a new window starts every 8 clocks. Eight engines
 in strict rotation keep pace, and the rotation pointer carries across sectors.
 With the 8-clock minimum gap the engine that the first window of a new sector
-needs has always finished. The add-compare-select is one 12-bit add, six
+needs has always finished. Within a sector an engine gets its next window in
+the clock of its last read, so there is no slack, and at the minimum gap
+window 0 of the next sector has four clocks to spare. A bound assertion checks
+that a window is never given to a busy engine. Each engine keeps its own
+window sample buffer, two branch-metric blocks of 16 squared distances (the
+distance saturates before the square, which is exact because every distance
+above 181 clips at every shift) and a register-exchange survivor of 64 bits
+per state, and takes the settings of a sector from its first beat. A path
+that has used a removed branch keeps a flag so that it loses every compare
+against a clean one. The add-compare-select is one 12-bit add, six
 parallel 12-bit modulo compares and a one-hot select per state. Branch
 metrics are formed in the pipeline before it.
 
@@ -116,7 +125,18 @@ Sync and framing
 The search compares the last ``SYNC_LEN`` decided bits at all eight bit
 positions of a beat in parallel, with the popcount pipelined, and the first
 match in the window wins. A shifter then realigns the data bits so that the
-first one is lane 0 of the first decoder beat.
+first one is lane 0 of the first decoder beat. When the first data bit is not
+on lane 0 the first decoder beat waits for the next Viterbi beat, so the unit
+takes one clock more for that sector. The status of a sector is posted 3
+clocks after its end beat leaves the Viterbi detector, or 4 when a short
+sector's last bits go out in the clock after its end.
+
+The sequencer registers the ADC bus and the read gate, so a beat sampled at
+the port enters the front end one clock later. The end of a sector needs the
+gate seen low in the next clock, which this register provides. Drained is
+counted from the first beat sampled at the port to the sector's status leaving
+the framing stage, so a commit in the clock in which a first beat is sampled
+still comes first.
 
 Loops
 -----

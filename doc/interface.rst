@@ -369,7 +369,11 @@ The APB port follows AMBA APB4 with ``clk`` as PCLK.
 - ``pstrb`` selects the bytes written. A write with ``pstrb`` = 0 has no
   effect. A command or write-one-to-clear bit acts only when the strobe of
   its byte is set.
-- Bits not listed in a register read as 0 and ignore writes.
+- Bits not listed in a register read as 0 and ignore writes. Readback
+  fields are zero-extended.
+- ``irq`` rises in the clock after the status bit that causes it is set.
+- A ``BUF_CMD`` write acts on any value of ``OP``, and an operation other
+  than 1 to 4 has no effect. ``TAG`` reads as 0 when byte 1 is not strobed.
 
 Commit
 ~~~~~~
@@ -554,7 +558,7 @@ Control and status
      - ``CNT_SECTORS``
      - RO
      - 0
-     - Completed sectors, 32-bit, wraps.
+     - Completed sectors, replay passes included, 32-bit, wraps.
    * - 0x034
      - ``CNT_SYNC_MISS``
      - RO
@@ -584,7 +588,7 @@ Control and status
      - ``CNT_CMD_ERR``
      - RO
      - 0
-     - Rejected buffer commands.
+     - Clocks with a rejected buffer command.
    * - 0x060
      - ``RB_GAIN``
      - RO
