@@ -40,7 +40,7 @@ Units
      - ``crb_fdts``
      - Depth-2 signal-space FDTS/DF with 16 planes, an 8-term AND/OR mapper
        and the in-clock lookahead. Also forms the ideal sample and the error.
-     - ``CRB_FDTS_LATENCY``
+     - 6
    * - Timing recovery
      - ``crb_tr``
      - Phase accumulator, second-order loop filter, slew-limited phase word.
@@ -96,7 +96,34 @@ decision in the stages before the loop. In the last stage a chain of eight
 8-to-1 selections, seeded by the last three decisions of the previous beat,
 resolves the beat. This chain is the only feedback path in the unit. Lanes 6
 and 7 need the first two samples of the next beat, which costs one clock of
-latency.
+latency. The pipeline has six stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - the 24 multiplies by f0, f1 and f2
+   * - 2
+     - u0, u1 and u2 from the products of the beat
+   * - 3
+     - lanes 6 and 7 add the first products of the next beat, then the exact
+       plane differences (21 bits)
+   * - 4
+     - saturation to 19 bits, the compares against the context offsets and
+       the mapper, giving 64 conditional decisions
+   * - 5
+     - the chain of eight 8-to-1 selections
+   * - 6
+     - ideal sample from a 16-entry table of the target, error and the output
+       registers
+
+The plane difference is registered inside ``crb_fdts_lane`` because the path
+from the common terms to a conditional decision took 2.6 ns in a trial
+mapping, against 3,075 ps. The context offsets and the ideal table are formed
+from the register tables through one register stage.
 
 Main detector
 -------------

@@ -854,8 +854,5 @@ Races and their outcomes
    * - ``BUF_CMD`` in the clock a capture ends
      - The command applies to the sector that was being captured.
 
-Test plan cover points
-----------------------
-
-Every rule above is covered by a test named in the verification notes. The
-retry rules that are not built yet are listed there as open.
+The tests that cover these rules are listed in the verification notes,
+which also list the tests of the retry rules that are not built yet.

@@ -692,6 +692,25 @@ def test_table_write_gate_high(stim, rng):
     stim.check_irq()
 
 
+def test_fir_taps(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 200)
+    stim.note("every FIR tap in use, both signs")
+    shaped = (3, -5, 8, 102, -7, 4, -2, 1, -1, 2)
+    for tap, value in enumerate(shaped):
+        stim.write(EQ_COEF0 + 4 * tap, value & 0x3FF)
+    stim.commit()
+    for _ in range(2):
+        one_sector(stim, make_sector(rng, random_data(rng, 200), check_data=False))
+
+    stim.note("coefficients at the ends of their range")
+    extreme = (-512, 511, -512, 511, 0, 0, 0, 0, 511, -512)
+    for tap, value in enumerate(extreme):
+        stim.write(EQ_COEF0 + 4 * tap, value & 0x3FF)
+    stim.commit()
+    one_sector(stim, make_sector(rng, random_data(rng, 200), check_data=False))
+
+
 def test_commit_with_gate_rise(stim, rng):
     stim.quiet_faults()
     set_bytes(stim, 150)
@@ -897,6 +916,7 @@ TESTS = {
     "full_scale": test_full_scale,
     "table_write_gate_high": test_table_write_gate_high,
     "commit_with_gate_rise": test_commit_with_gate_rise,
+    "fir_taps": test_fir_taps,
     "reset_mid_sector": test_reset_mid_sector,
     "apb_first_cycle": test_apb_first_cycle,
     "pslverr": test_pslverr,

@@ -1,0 +1,124 @@
+# Cranesbill-RDC
+
+Cranesbill-RDC is the read-channel data path of a disk-drive controller. It
+takes eight 6-bit ADC samples per 320 MHz clock (2.56 GS/s) and hands NRZ
+bits, a valid strobe and per-bit erasure flags to an LDPC decoder. It is
+written in Verilog-2005 with SystemVerilog testbenches and bound SVA
+checkers, and targets ASAP7 at 320 MHz.
+
+```
+ adc_data[47:0] ──► crb_frc ──► crb_sfe ──► crb_eq ──┬──► crb_vit ──► crb_sync ──► dec_* (decoder stream)
+ read_gate ───────►  (sectors,    (gain,      (10-tap  │    (8-state     (sync mark,
+                      gap, tags,   offset,     FIR)    │     Viterbi,     framing)
+                      replay buf)  clip)               │     windows)
+                        │  ▲                           ▼
+                        │  └── crb_ram_sp        crb_fdts (tentative decisions,
+                        │      (replay buffer)     ideal, error) ──► loops
+                        ▼                              │
+                     crb_tr ◄──────────────────────────┘
+                        └──► phase_word[6:0]
+ APB4 ◄──► crb_regs (shadow and active settings, status, irq) ──► every unit
+```
+
+## Features
+
+- Sample front end with offset, digital gain, rounding and saturation,
+  full-scale flags and envelope and baseline measures.
+- 10-tap eight-lane FIR equalizer with coefficients from a shadowed table.
+- Depth-2 signal-space FDTS/DF tentative detector built from the reference
+  documents' construction: trit-weighted planes over shared multiplies, an
+  AND/OR mapper and the in-clock lookahead over prior decisions. Tables are
+  derived with SciPy's linear programming and loaded over APB.
+- 8-state radix-4 Viterbi detector over overlapping windows (32 + 64 + 32
+  symbols) in eight engines, with clipped branch metrics, modulo path
+  metrics, a branch-enable mask and per-bit erasures with a guard.
+- Sync-mark search with a programmable pattern, length and tolerance in a
+  window, realignment, first and last flags, sync miss and short sectors.
+- Sector sequencer with the 8-clock minimum gap, late start and sector tags.
+- APB4 registers with shadow and active copies committed between sectors,
+  per-sector status, counters and interrupts. The C header is
+  `sw/crb_regs.h`.
+
+## Running
+
+The test command is
+
+```
+make ci
+```
+
+which runs `make lint`, `make test` and `make elab`. `make formal` runs the
+SymbiYosys proofs and `make synth` synthesizes and times the design on ASAP7
+(it needs OpenROAD-flow-scripts in `$FLOW_HOME`). `.ci/run` installs SciPy
+and runs `make ci`.
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file, file lists `crb_rdc.f` (simulation) and `crb_rdc_syn.f` (synthesis, ASAP7 RAM macros) |
+| `rtl/include/` | `crb_defs.vh` (widths, sideband, latencies), `crb_regmap.vh` (register map), `crb_fdts_defaults.vh` (generated reset tables) |
+| `dv/model/` | Python reference model, FDTS table derivation, brute-force FDTS, floating-point Viterbi |
+| `dv/unit/` | unit testbenches of `crb_fdts` and `crb_vit` |
+| `dv/tb/` | top-level testbench |
+| `dv/sva/` | bound SVA checkers |
+| `dv/formal/` | SymbiYosys proof of the FDTS lane |
+| `dv/mutants/` | mutant table (deliberate test bugs applied to copies) |
+| `doc/` | `interface.rst` (ports and registers), `architecture.rst`, `design_review.rst` |
+| `sw/` | C register header |
+| `syn/` | synthesis config, SDC and timing script |
+
+## Measured results
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Viterbi SNR at BER 1e-4, {32, 13, -3, 0} | within 0.5 dB of a floating-point Viterbi | 11.43 dB against 11.43 dB (gap 0.00 dB) | `make test-vit-ber` |
+| Viterbi SNR at BER 1e-4, {24, 24, -24, -24} | within 0.5 dB of a floating-point Viterbi | 12.48 dB against 12.51 dB (gap -0.03 dB) | `make test-vit-ber` |
+| FDTS against brute-force FDTS on unique samples | no mismatch | 0 mismatches on {32, 13, -3, 0}, on {16, 32, 16, 0} with the run-length code and on 24 random targets (12 of 3 taps, 12 of 4 taps), at least 20,000 samples each | `make test-fdts` |
+| FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
+| Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
+| {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
+
+Each BER point uses about a million bits. The SNR is the target energy over
+the noise variance at the Viterbi input.
+
+## Known issues
+
+Features that are not built yet:
+
+- The timing-recovery detectors (zero-phase start, preamble acquisition,
+  Mueller-Muller tracking), the lock detector and the sign-LMS, gain and
+  baseline-wander loops. The phase word follows the programmed phase and
+  frequency, the equalizer uses the table coefficients (the coefficient-source
+  bit of `EQ_LMS` has no effect) and the front-end gain is the programmed
+  gain. `tr_lock` is 0, so `SECT_STATUS.LOCKED` and the `LOCK_LOST`
+  interrupt never set.
+- The fault detectors (saturation, thermal asperity, dropout, loss of lock),
+  loop freeze and release, fault erasures from detected faults, and the replay
+  buffer with capture, the buffer commands and retry. The registers exist and
+  `BUF_STATUS` stays Empty. The top-level tests `stale_tag` and
+  `saturation_fault` fail for this reason and are listed as known failures in
+  `dv/tb/top.mk`.
+- `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
+  `crb_frc` and the RAM wrapper do not run yet, because their features are not
+  built.
+
+Open points and weaknesses:
+
+- A sector that lost timing lock cannot be recovered by a replay, because the
+  buffered samples are not retimed (second review, case 11 in
+  `doc/design_review.rst`). This needs an architecture change.
+- Synthesized area is far over the plan's budget (see `make synth`): the
+  Viterbi detector, the tentative detector and the equalizer each come to
+  between two and a half and three and a half times their estimates. The
+  largest cost is the 256 branch-metric squarers of the eight Viterbi engines.
+- `make synth` times the netlist before placement with ideal wires and
+  reports hold only for reference. No layout has been run.
+- An aborted replay pass will post its sector status with nothing that marks
+  it as aborted. This must be added with the replay buffer.
+- The generated FDTS tables never use the two fraction bits of the base and
+  feedback coefficients or the "must be 0" mapper code, so the unit testbench
+  reaches those only through the model's `--flip-planes` option and directed
+  cases.
+- The Python model has no fault detectors or loops, so the top-level tests
+  keep the fault thresholds out of reach.
