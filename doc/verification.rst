@@ -76,8 +76,11 @@ Tests
 The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
-``reset_mid_sector``, ``apb_first_cycle``, ``pslverr``, ``fdts_clean`` and
-``tags``. Each compares every decoder beat with the model and reads the
+``reset_mid_sector``, ``apb_first_cycle``, ``pslverr``, ``fdts_clean``,
+``tags``, ``fir_taps`` and ``fe_gain_offset``. The last two run some sectors
+at an SNR where the model predicts wrong decisions, because noiseless
+decisions hide an arithmetic error of a few LSBs in the front end or the
+equalizer. Each compares every decoder beat with the model and reads the
 sector status, counters and interrupt status over APB. ``stale_tag`` and
 ``saturation_fault`` cover features that are not built yet and are known
 failures.
@@ -103,4 +106,9 @@ Mutants
 
 ``dv/mutants/table.tsv`` holds the one-line faults. They are deliberate test
 bugs, applied by ``tools/mutants_run.sh`` to copies of the repository, never
-to the product. ``dv/mutants/units.txt`` lists the units whose share runs.
+to the product. ``dv/mutants/units.txt`` lists the units whose share runs in
+``make mutants``, and ``dv/mutants/waivers.tsv`` gives the reason for each
+waived survivor (at most two). The shares of ``crb_sfe``, ``crb_eq``,
+``crb_tr``, ``crb_frc`` and the RAM wrapper join when their loops, fault
+detectors and replay buffer are built, because some of their mutants only
+differ once those exist.

@@ -43,6 +43,7 @@ RB_PHASE = 0x068
 RB_BASELINE = 0x06C
 RB_COEF0 = 0x080
 FE_GAIN = 0x100
+FE_OFFSET = 0x104
 EQ_COEF0 = 0x140
 EQ_TARGET = 0x168
 TR_PHASE = 0x184
@@ -695,13 +696,17 @@ def test_table_write_gate_high(stim, rng):
 def test_fir_taps(stim, rng):
     stim.quiet_faults()
     set_bytes(stim, 200)
-    stim.note("every FIR tap in use, both signs")
+    stim.note("every FIR tap in use, both signs, at an SNR with bit errors")
+    # Noiseless decisions hide an error of a few LSBs in the FIR, so these
+    # sectors run where the model predicts some wrong decisions, and the mark
+    # tolerance is opened so that they are still framed.
+    stim.write(SYNC_CTRL, 0x720)
     shaped = (3, -5, 8, 102, -7, 4, -2, 1, -1, 2)
     for tap, value in enumerate(shaped):
         stim.write(EQ_COEF0 + 4 * tap, value & 0x3FF)
     stim.commit()
-    for _ in range(2):
-        one_sector(stim, make_sector(rng, random_data(rng, 200), check_data=False))
+    for snr_db in (None, 11.0, 9.0):
+        one_sector(stim, make_sector(rng, random_data(rng, 200), snr_db=snr_db, check_data=False))
 
     stim.note("coefficients at the ends of their range")
     extreme = (-512, 511, -512, 511, 0, 0, 0, 0, 511, -512)
@@ -709,6 +714,32 @@ def test_fir_taps(stim, rng):
         stim.write(EQ_COEF0 + 4 * tap, value & 0x3FF)
     stim.commit()
     one_sector(stim, make_sector(rng, random_data(rng, 200), check_data=False))
+
+
+def test_fe_gain_offset(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 200)
+    stim.note("front-end gain above one, an offset, and clipping at the 8-bit output")
+    stim.write(FE_GAIN, 0x1D3)
+    stim.write(FE_OFFSET, (-7) & 0x3FF)
+    stim.write(EQ_COEF0 + 12, 56)
+    stim.commit()
+    start = 64 + 32
+    overdrive = (start + 8 * 40, start + 8 * 120, 1.6)
+    stim.write(SYNC_CTRL, 0x720)
+    stim.commit()
+    for snr_db in (None, 24.0, 10.0):
+        sector = make_sector(rng, random_data(rng, 200), overdrive=overdrive, snr_db=snr_db,
+                             check_data=False)
+        one_sector(stim, sector)
+
+    stim.note("gain below one with a positive offset")
+    stim.write(FE_GAIN, 0x0B7)
+    stim.write(FE_OFFSET, 0x05B)
+    stim.write(EQ_COEF0 + 12, 143)
+    stim.commit()
+    for snr_db in (30.0, 10.0):
+        one_sector(stim, make_sector(rng, random_data(rng, 200), snr_db=snr_db, check_data=False))
 
 
 def test_commit_with_gate_rise(stim, rng):
@@ -917,6 +948,7 @@ TESTS = {
     "table_write_gate_high": test_table_write_gate_high,
     "commit_with_gate_rise": test_commit_with_gate_rise,
     "fir_taps": test_fir_taps,
+    "fe_gain_offset": test_fe_gain_offset,
     "reset_mid_sector": test_reset_mid_sector,
     "apb_first_cycle": test_apb_first_cycle,
     "pslverr": test_pslverr,

@@ -7,7 +7,7 @@ TEST_TARGETS += test-top
 
 TOP_TESTS := random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
 	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
-	pslverr fdts_clean tags fir_taps stale_tag saturation_fault
+	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not built yet. Each stays in the

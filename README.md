@@ -47,10 +47,14 @@ The test command is
 make ci
 ```
 
-which runs `make lint`, `make test` and `make elab`. `make formal` runs the
-SymbiYosys proofs and `make synth` synthesizes and times the design on ASAP7
-(it needs OpenROAD-flow-scripts in `$FLOW_HOME`). `.ci/run` installs SciPy
-and runs `make ci`.
+which runs `make lint` (Verilator and slang on both file lists), `make test`
+(model, unit and top-level tests with the measured targets), `make elab`
+(Yosys reads the whole design and rejects latches, combinational loops and
+undriven or multiply driven nets), `make formal` (SymbiYosys proofs) and
+`make mutants` (the listed units' planted faults, each on a copy). `make
+synth` synthesizes and times the design on ASAP7 and needs
+OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
+`make ci`.
 
 ## Layout of the repository
 
