@@ -82,9 +82,11 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
+| Mutants of `crb_vit`, `crb_fdts`, `crb_sync` and `crb_regs` | every mutant killed, at most two waived | 13 of 15 killed, 2 waived with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 
 Each BER point uses about a million bits. The SNR is the target energy over
-the noise variance at the Viterbi input.
+the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) took 24 minutes on
+an 8-core machine of the development flow.
 
 ## Known issues
 
@@ -126,3 +128,7 @@ Open points and weaknesses:
   cases.
 - The Python model has no fault detectors or loops, so the top-level tests
   keep the fault thresholds out of reach.
+- Mutant M017 of `crb_sfe` (one rounding bit of the front end) survives the
+  top-level tests, which see the front end only through hard decisions. The
+  `crb_sfe` share does not run in CI yet, and the fault needs a test that
+  compares the equalized samples with the model.
