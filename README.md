@@ -84,6 +84,27 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Mutants of `crb_vit`, `crb_fdts`, `crb_sync` and `crb_regs` | every mutant killed, at most two waived | 13 of 15 killed, 2 waived with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 
+Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
+step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
+pins, before placement and with ideal wires) gave these figures.
+
+| Unit | Cells | Plan estimate |
+|---|---|---|
+| `crb_vit` | 249,758 | 70,000 |
+| `crb_fdts` | 195,533 | 90,000 |
+| `crb_eq` | 49,651 | 20,000 |
+| `crb_regs` | 24,875 | 12,000 |
+| `crb_sfe` | 7,580 | |
+| `crb_sync` | 4,377 | |
+| `crb_ram_sp` | 1,981 and four `fakeram7_256x256` macros | |
+| `crb_frc` | 728 | |
+| `crb_tr` | 652 | |
+| Total | 535,140 | 210,000 |
+
+The worst setup slack is +1,386 ps at 3,125 ps with 50 ps of uncertainty,
+on a path from the common terms to a plane difference of `crb_fdts`. The run
+took about an hour on two cores.
+
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) took 24 minutes on
 an 8-core machine of the development flow.
@@ -114,10 +135,11 @@ Open points and weaknesses:
 - A sector that lost timing lock cannot be recovered by a replay, because the
   buffered samples are not retimed (second review, case 11 in
   `doc/design_review.rst`). This needs an architecture change.
-- Synthesized area is far over the plan's budget (see `make synth`): the
-  Viterbi detector, the tentative detector and the equalizer each come to
-  between two and a half and three and a half times their estimates. The
-  largest cost is the 256 branch-metric squarers of the eight Viterbi engines.
+- Synthesized area is far over the plan's budget (535,140 cells against
+  about 210,000 in `make synth`). The Viterbi detector, the tentative
+  detector and the equalizer each come to two to three and a half times their
+  estimates. The largest cost is the 256 branch-metric squarers of the eight
+  Viterbi engines.
 - `make synth` times the netlist before placement with ideal wires and
   reports hold only for reference. No layout has been run.
 - An aborted replay pass will post its sector status with nothing that marks
