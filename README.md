@@ -103,7 +103,7 @@ pins, before placement and with ideal wires) gave these figures.
 
 The worst setup slack is +1,386 ps at 3,125 ps with 50 ps of uncertainty,
 on a path from the common terms to a plane difference of `crb_fdts`. The run
-took about an hour on two cores.
+took about an hour with four jobs.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) took 24 minutes on
