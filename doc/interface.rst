@@ -851,6 +851,9 @@ Races and their outcomes
        bit.
    * - ``COMMIT`` write in the clock a commit is applied
      - The commit is applied and a new request is pending.
+   * - Shadow write in the clock a commit is applied
+     - The commit copies the shadow as it was before the write. The written
+       value reaches the active set with the next commit.
    * - ``BUF_CMD`` in the clock a capture ends
      - The command applies to the sector that was being captured.
 
