@@ -101,8 +101,12 @@ SLANG_LINT := slang --top $(TOP) -Weverything -Werror --error-limit 0 $(shell gr
 lint:
 	@$(call run_all,lint,lint-verilator lint-slang $(LINT_TARGETS))
 
-lint-verilator: $(RAM_STUB_FILE)
+# The mutant runner checks that each mutant builds with lint-verilator-sim.
+.PHONY: lint-verilator-sim
+lint-verilator-sim:
 	$(VERILATOR_LINT) -f $(SIM_LIST)
+
+lint-verilator: lint-verilator-sim $(RAM_STUB_FILE)
 	$(VERILATOR_LINT) -f $(SYN_LIST) $(RAM_STUB_FILE)
 
 lint-slang: $(RAM_STUB_FILE)

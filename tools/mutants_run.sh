@@ -102,8 +102,8 @@ mutant_one() { # id file line old new target unit
       print;
       END { exit($found ? 0 : 1) }' "$copy/$file"; then
     result=line-gone
-  elif ! (cd "$copy" && verilator --lint-only -Wall --top-module crb_rdc dv/lint/crb_rdc.vlt \
-    -f rtl/crb_rdc.f) >"$copy/build.log" 2>&1; then
+  elif ! (cd "$copy" && make --no-print-directory lint-verilator-sim BUILD="$copy/build") \
+    >"$copy/build.log" 2>&1; then
     result=no-build
   else
     rc=0
