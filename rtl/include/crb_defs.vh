@@ -29,6 +29,9 @@ localparam CRB_FE_GAIN_W      = 10;                      // unsigned, 8 fraction
 localparam CRB_FE_OFFSET_W    = 10;                      // signed, quarter ADC codes
 localparam CRB_FE_ENV_W       = 10;
 localparam CRB_FE_BASE_W      = 10;
+localparam CRB_FE_LOOP_W      = 9;                       // step shift and enable
+localparam CRB_FE_LOOP_EN     = 8;
+localparam CRB_FE_STEP_W      = 5;
 localparam CRB_SFE_LATENCY    = 2;
 
 // EQUALIZER
@@ -38,6 +41,10 @@ localparam CRB_FIR_FRAC       = 8;
 localparam CRB_EQ_LATENCY     = 4;
 localparam CRB_TARGET_TAPS    = 4;
 localparam CRB_TARGET_W       = 8;
+localparam CRB_EQ_LMS_W       = 6;                       // step, enable, source
+localparam CRB_EQ_LMS_STEP_W  = 4;
+localparam CRB_EQ_LMS_EN      = 4;
+localparam CRB_EQ_LMS_SOURCE  = 5;
 
 // TENTATIVE DETECTOR
 localparam CRB_FDTS_PLANES    = 16;
@@ -79,9 +86,58 @@ localparam CRB_PHASE_ACC_W    = CRB_PHASE_W + CRB_PHASE_FRAC;
 localparam CRB_FREQ_W         = 20;                      // signed, 2^-16 steps per clock
 localparam CRB_PHASE_SLEW     = 16;
 localparam CRB_TR_GAIN_W      = 5;                       // shift amounts
+localparam CRB_TR_GAIN_REG_W  = 13;                      // proportional [4:0], integral [12:8]
+localparam CRB_TR_GAIN_INT_LSB = 8;
+localparam CRB_TR_CTRL_W      = 2;
+localparam CRB_TR_CTRL_LOOP_EN = 0;
+localparam CRB_TR_CTRL_ZPS_EN = 1;
+localparam CRB_TR_SWITCH_W    = 11;
+localparam CRB_TR_LOCK_W      = 24;                      // TR_LOCK register fields
+localparam CRB_INTERP_DELAY   = 4;                       // external interpolator and ADC
+
+// REPLAY TIMING MODES
+localparam CRB_TR_MODE_W      = 2;
+localparam [1:0] CRB_TR_MODE_HELD    = 2'd0;
+localparam [1:0] CRB_TR_MODE_RETIMED = 2'd1;
+localparam [1:0] CRB_TR_MODE_AUTO    = 2'd2;
+
+// REPLAY INTERPOLATOR
+localparam CRB_RPL_FRAC       = 2;                       // fraction bits of a replayed sample
+localparam CRB_RPL_W          = CRB_ADC_W + CRB_RPL_FRAC; // quarter codes
+localparam CRB_RPL_BUS_W      = CRB_LANES * CRB_RPL_W;
+localparam CRB_ITP_TAPS       = 8;
+localparam CRB_ITP_PHASES     = 32;                      // 1/32 UI
+localparam CRB_ITP_PHASE_W    = 5;
+localparam CRB_BEAT_IDX_W     = 13;                      // captured beat index
+localparam CRB_SPANS          = 4;
+localparam CRB_SPAN_LEAD_W    = 4;
+localparam CRB_SPAN_KINDS_W   = 3;                       // saturation, asperity, dropout
+localparam CRB_SPAN_COUNT_W   = 3;
+localparam CRB_ALT_SPAN_W     = 12;                      // ALT_SPAN register fields
+localparam CRB_ALT_SPAN_EN    = 0;
+localparam CRB_ALT_SPAN_LEAD_LSB = 4;
+localparam CRB_ALT_SPAN_FREEZE_LSB = 8;
 
 // SECTOR SEQUENCER
 localparam CRB_MIN_GAP        = 8;
+
+// FAULTS AND FREEZE
+localparam CRB_FREEZE_W       = 4;
+localparam CRB_FREEZE_TIMING  = 0;
+localparam CRB_FREEZE_LMS     = 1;
+localparam CRB_FREEZE_GAIN    = 2;
+localparam CRB_FREEZE_BASELINE = 3;
+localparam CRB_FAULT_KINDS_W  = 4;
+localparam CRB_FAULT_SAT      = 0;
+localparam CRB_FAULT_TA       = 1;
+localparam CRB_FAULT_DROP     = 2;
+localparam CRB_FAULT_LOL      = 3;
+localparam CRB_FLT_MASK_W     = 5;                       // four freezes and erase
+localparam CRB_FLT_MASK_ERASE = 4;
+localparam CRB_FLT_REG_W      = 32;
+localparam CRB_FLT_SAT_W      = 16;
+localparam CRB_FLT_HOLDOFF_W  = 8;
+localparam CRB_FLT_AUTOLOCK_W = 5;
 
 // REPLAY BUFFER
 localparam CRB_RAM_WORDS      = 1024;
@@ -90,7 +146,12 @@ localparam CRB_RAM_DATA_W     = 256;
 localparam CRB_RAM_BEATS_PER_WORD = 5;
 localparam CRB_RAM_MACROS     = 4;
 localparam CRB_MACRO_WORDS    = 256;
+localparam CRB_RAM_BEATS      = CRB_RAM_WORDS * CRB_RAM_BEATS_PER_WORD;
+localparam CRB_CMD_OP_W       = 3;
+localparam CRB_BUF_STATE_W    = 3;
 
 // APB
 localparam CRB_APB_ADDR_W     = 12;
 localparam CRB_APB_DATA_W     = 32;
+localparam CRB_APB_STRB_W     = CRB_APB_DATA_W / 8;
+localparam CRB_APB_PROT_W     = 3;
