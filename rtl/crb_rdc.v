@@ -128,6 +128,15 @@ module crb_rdc (
   wire [FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   wire regs_flt_ta_comp;
   wire regs_alt_flt_ta_comp;
+  // The timing unit and the replay buffer take these once their new ports
+  // are wired.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
+  wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  wire [TR_GAIN_W-1:0] regs_alt_tr_gain_acq;
+  wire [TR_GAIN_W-1:0] regs_alt_tr_gain_trk;
+  wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SEQUENCER AND REPLAY CONTROL
   wire [CRB_ADC_BUS_W-1:0] frc_adc_data;
@@ -148,6 +157,11 @@ module crb_rdc (
   wire [BUF_ERR_W-1:0] frc_buf_err;
   wire frc_replay_done;
   wire [FAULT_KINDS_W-1:0] frc_fault_kinds;
+  wire frc_span_overflow;
+  wire frc_sect_retimed;
+  wire frc_capt_lock_lost;
+  wire frc_capt_span_overflow;
+  wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
 
   // REPLAY BUFFER RAM
   wire ram_ce;
@@ -196,9 +210,18 @@ module crb_rdc (
   wire sync_late;
   wire sync_replay;
   wire sync_fault;
+  wire sync_abort;
   wire [CRB_TAG_W-1:0] sync_tag;
   wire [CRB_SYNC_WIN_W-1:0] sync_pos;
   wire [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
+
+  // SPAN AND RETIMING STATUS
+  // Tied off until the replay buffer drives them.
+  assign frc_span_overflow = 1'b0;
+  assign frc_sect_retimed = 1'b0;
+  assign frc_capt_lock_lost = 1'b0;
+  assign frc_capt_span_overflow = 1'b0;
+  assign frc_span_count = {CRB_SPAN_COUNT_W{1'b0}};
 
   // RESET SYNCHRONIZER
   crb_reset_sync u_reset_sync (
@@ -255,6 +278,11 @@ module crb_rdc (
       .regs_tr_gain_trk(regs_tr_gain_trk),
       .regs_tr_switch(regs_tr_switch),
       .regs_tr_zps_target(regs_tr_zps_target),
+      .regs_tr_lock(regs_tr_lock),
+      .regs_alt_tr_mode(regs_alt_tr_mode),
+      .regs_alt_tr_gain_acq(regs_alt_tr_gain_acq),
+      .regs_alt_tr_gain_trk(regs_alt_tr_gain_trk),
+      .regs_alt_span(regs_alt_span),
       .regs_vit_mask(regs_vit_mask),
       .regs_vit_bm_shift(regs_vit_bm_shift),
       .regs_sync_pattern(regs_sync_pattern),
@@ -287,6 +315,11 @@ module crb_rdc (
       .frc_buf_err(frc_buf_err),
       .frc_replay_done(frc_replay_done),
       .frc_fault_kinds(frc_fault_kinds),
+      .frc_span_overflow(frc_span_overflow),
+      .frc_sect_retimed(frc_sect_retimed),
+      .frc_capt_lock_lost(frc_capt_lock_lost),
+      .frc_capt_span_overflow(frc_capt_span_overflow),
+      .frc_span_count(frc_span_count),
       .sync_done(sync_done),
       .sync_found(sync_found),
       .sync_miss(sync_miss),
@@ -294,6 +327,7 @@ module crb_rdc (
       .sync_late(sync_late),
       .sync_replay(sync_replay),
       .sync_fault(sync_fault),
+      .sync_abort(sync_abort),
       .sync_tag(sync_tag),
       .sync_pos(sync_pos),
       .sync_bytes(sync_bytes),
@@ -506,6 +540,7 @@ module crb_rdc (
       .sync_late(sync_late),
       .sync_replay(sync_replay),
       .sync_fault(sync_fault),
+      .sync_abort(sync_abort),
       .sync_tag(sync_tag),
       .sync_pos(sync_pos),
       .sync_bytes(sync_bytes)

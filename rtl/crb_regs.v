@@ -46,6 +46,11 @@ module crb_regs (
     regs_tr_gain_trk,
     regs_tr_switch,
     regs_tr_zps_target,
+    regs_tr_lock,
+    regs_alt_tr_mode,
+    regs_alt_tr_gain_acq,
+    regs_alt_tr_gain_trk,
+    regs_alt_span,
     regs_vit_mask,
     regs_vit_bm_shift,
     regs_sync_pattern,
@@ -78,6 +83,11 @@ module crb_regs (
     frc_buf_err,
     frc_replay_done,
     frc_fault_kinds,
+    frc_span_overflow,
+    frc_sect_retimed,
+    frc_capt_lock_lost,
+    frc_capt_span_overflow,
+    frc_span_count,
     sync_done,
     sync_found,
     sync_miss,
@@ -85,6 +95,7 @@ module crb_regs (
     sync_late,
     sync_replay,
     sync_fault,
+    sync_abort,
     sync_tag,
     sync_pos,
     sync_bytes,
@@ -170,6 +181,11 @@ module crb_regs (
   output wire [TR_GAIN_ALL_W-1:0] regs_tr_gain_trk;
   output wire [TR_SWITCH_W-1:0] regs_tr_switch;
   output wire [CRB_PHASE_W-1:0] regs_tr_zps_target;
+  output wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
+  output wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  output wire [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_acq;
+  output wire [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_trk;
+  output wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
   output wire [CRB_VIT_MASK_W-1:0] regs_vit_mask;
   output wire [CRB_VIT_SHIFT_W-1:0] regs_vit_bm_shift;
   output wire [CRB_SYNC_PAT_W-1:0] regs_sync_pattern;
@@ -204,6 +220,11 @@ module crb_regs (
   input wire [CRB_BUF_ERR_W-1:0] frc_buf_err;
   input wire frc_replay_done;
   input wire [FAULT_KINDS_W-1:0] frc_fault_kinds;
+  input wire frc_span_overflow;
+  input wire frc_sect_retimed;
+  input wire frc_capt_lock_lost;
+  input wire frc_capt_span_overflow;
+  input wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
   input wire sync_done;
   input wire sync_found;
   input wire sync_miss;
@@ -211,6 +232,7 @@ module crb_regs (
   input wire sync_late;
   input wire sync_replay;
   input wire sync_fault;
+  input wire sync_abort;
   input wire [CRB_TAG_W-1:0] sync_tag;
   input wire [CRB_SYNC_WIN_W-1:0] sync_pos;
   input wire [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
@@ -300,52 +322,58 @@ module crb_regs (
 
   // CONTROL AND STATUS
   crb_regs_ctrl u_ctrl (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .regs_dec_addr      (regs_dec_addr),
-      .regs_addr          (regs_addr),
-      .regs_wr_fire       (regs_ctrl_wr_fire),
-      .regs_wr_bits       (regs_wr_bits),
-      .regs_wr_keep       (regs_wr_keep),
-      .regs_wr_strb       (pstrb),
-      .regs_ctrl_hit      (regs_ctrl_dec_hit),
-      .regs_ctrl_rdata    (regs_ctrl_rdata),
-      .regs_commit_apply  (regs_commit_apply),
-      .regs_commit_pending(regs_commit_pending),
-      .regs_capture_en    (regs_capture_en),
-      .regs_auto_retry    (regs_auto_retry),
-      .regs_auto_release  (regs_auto_release),
-      .regs_cmd_valid     (regs_cmd_valid),
-      .regs_cmd_op        (regs_cmd_op),
-      .regs_cmd_tag       (regs_cmd_tag),
-      .irq                (irq),
-      .frc_drained        (frc_drained),
-      .frc_replaying      (frc_replaying),
-      .frc_late_event     (frc_late_event),
-      .frc_in_sector      (frc_in_sector),
-      .frc_next_tag       (frc_next_tag),
-      .frc_buf_state      (frc_buf_state),
-      .frc_replay_pending (frc_replay_pending),
-      .frc_buf_tag        (frc_buf_tag),
-      .frc_buf_err        (frc_buf_err),
-      .frc_replay_done    (frc_replay_done),
-      .frc_fault_kinds    (frc_fault_kinds),
-      .sync_done          (sync_done),
-      .sync_found         (sync_found),
-      .sync_miss          (sync_miss),
-      .sync_short         (sync_short),
-      .sync_late          (sync_late),
-      .sync_replay        (sync_replay),
-      .sync_fault         (sync_fault),
-      .sync_tag           (sync_tag),
-      .sync_pos           (sync_pos),
-      .sync_bytes         (sync_bytes),
-      .tr_lock            (tr_lock),
-      .tr_freq            (tr_freq),
-      .tr_phase           (tr_phase),
-      .sfe_gain           (sfe_gain),
-      .sfe_blw            (sfe_blw),
-      .eq_coef            (eq_coef)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_dec_addr         (regs_dec_addr),
+      .regs_addr             (regs_addr),
+      .regs_wr_fire          (regs_ctrl_wr_fire),
+      .regs_wr_bits          (regs_wr_bits),
+      .regs_wr_keep          (regs_wr_keep),
+      .regs_wr_strb          (pstrb),
+      .regs_ctrl_hit         (regs_ctrl_dec_hit),
+      .regs_ctrl_rdata       (regs_ctrl_rdata),
+      .regs_commit_apply     (regs_commit_apply),
+      .regs_commit_pending   (regs_commit_pending),
+      .regs_capture_en       (regs_capture_en),
+      .regs_auto_retry       (regs_auto_retry),
+      .regs_auto_release     (regs_auto_release),
+      .regs_cmd_valid        (regs_cmd_valid),
+      .regs_cmd_op           (regs_cmd_op),
+      .regs_cmd_tag          (regs_cmd_tag),
+      .irq                   (irq),
+      .frc_drained           (frc_drained),
+      .frc_replaying         (frc_replaying),
+      .frc_late_event        (frc_late_event),
+      .frc_in_sector         (frc_in_sector),
+      .frc_next_tag          (frc_next_tag),
+      .frc_buf_state         (frc_buf_state),
+      .frc_replay_pending    (frc_replay_pending),
+      .frc_buf_tag           (frc_buf_tag),
+      .frc_buf_err           (frc_buf_err),
+      .frc_replay_done       (frc_replay_done),
+      .frc_fault_kinds       (frc_fault_kinds),
+      .frc_span_overflow     (frc_span_overflow),
+      .frc_sect_retimed      (frc_sect_retimed),
+      .frc_capt_lock_lost    (frc_capt_lock_lost),
+      .frc_capt_span_overflow(frc_capt_span_overflow),
+      .frc_span_count        (frc_span_count),
+      .sync_done             (sync_done),
+      .sync_found            (sync_found),
+      .sync_miss             (sync_miss),
+      .sync_short            (sync_short),
+      .sync_late             (sync_late),
+      .sync_replay           (sync_replay),
+      .sync_fault            (sync_fault),
+      .sync_abort            (sync_abort),
+      .sync_tag              (sync_tag),
+      .sync_pos              (sync_pos),
+      .sync_bytes            (sync_bytes),
+      .tr_lock               (tr_lock),
+      .tr_freq               (tr_freq),
+      .tr_phase              (tr_phase),
+      .sfe_gain              (sfe_gain),
+      .sfe_blw               (sfe_blw),
+      .eq_coef               (eq_coef)
   );
 
   // SCALAR SETTINGS
@@ -381,6 +409,11 @@ module crb_regs (
       .regs_tr_gain_trk      (regs_tr_gain_trk),
       .regs_tr_switch        (regs_tr_switch),
       .regs_tr_zps_target    (regs_tr_zps_target),
+      .regs_tr_lock          (regs_tr_lock),
+      .regs_alt_tr_mode      (regs_alt_tr_mode),
+      .regs_alt_tr_gain_acq  (regs_alt_tr_gain_acq),
+      .regs_alt_tr_gain_trk  (regs_alt_tr_gain_trk),
+      .regs_alt_span         (regs_alt_span),
       .regs_vit_mask         (regs_vit_mask),
       .regs_vit_bm_shift     (regs_vit_bm_shift),
       .regs_sync_pattern     (regs_sync_pattern),

@@ -30,6 +30,11 @@ module crb_regs_ctrl (
     frc_buf_err,
     frc_replay_done,
     frc_fault_kinds,
+    frc_span_overflow,
+    frc_sect_retimed,
+    frc_capt_lock_lost,
+    frc_capt_span_overflow,
+    frc_span_count,
     sync_done,
     sync_found,
     sync_miss,
@@ -37,6 +42,7 @@ module crb_regs_ctrl (
     sync_late,
     sync_replay,
     sync_fault,
+    sync_abort,
     sync_tag,
     sync_pos,
     sync_bytes,
@@ -74,6 +80,9 @@ module crb_regs_ctrl (
   localparam CMD_TAG_LSB = 8;
   localparam BUF_STATUS_PENDING = 3;
   localparam BUF_STATUS_TAG_LSB = 8;
+  localparam BUF_STATUS_LOCK_LOST = 16;
+  localparam BUF_STATUS_SPAN_OVERFLOW = 17;
+  localparam BUF_STATUS_SPAN_COUNT_LSB = 18;
   localparam SECT_FOUND = 8;
   localparam SECT_MISS = 9;
   localparam SECT_SHORT = 10;
@@ -81,8 +90,11 @@ module crb_regs_ctrl (
   localparam SECT_REPLAY = 12;
   localparam SECT_FAULT = 13;
   localparam SECT_LOCKED = 14;
+  localparam SECT_ABORT = 15;
   localparam SECT_KINDS_LSB = 16;
-  localparam SECT_STATUS_W = SECT_KINDS_LSB + FAULT_KINDS_W;
+  localparam SECT_SPAN_OVERFLOW = SECT_KINDS_LSB + FAULT_KINDS_W;
+  localparam SECT_RETIMED = SECT_SPAN_OVERFLOW + 1;
+  localparam SECT_STATUS_W = SECT_RETIMED + 1;
 
   input wire clk;
   input wire rst_n;
@@ -116,6 +128,11 @@ module crb_regs_ctrl (
   input wire [CRB_BUF_ERR_W-1:0] frc_buf_err;
   input wire frc_replay_done;
   input wire [FAULT_KINDS_W-1:0] frc_fault_kinds;
+  input wire frc_span_overflow;
+  input wire frc_sect_retimed;
+  input wire frc_capt_lock_lost;
+  input wire frc_capt_span_overflow;
+  input wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
   input wire sync_done;
   input wire sync_found;
   input wire sync_miss;
@@ -123,6 +140,7 @@ module crb_regs_ctrl (
   input wire sync_late;
   input wire sync_replay;
   input wire sync_fault;
+  input wire sync_abort;
   input wire [CRB_TAG_W-1:0] sync_tag;
   input wire [CRB_SYNC_WIN_W-1:0] sync_pos;
   input wire [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
@@ -257,7 +275,10 @@ module crb_regs_ctrl (
       regs_sect_status[SECT_REPLAY] <= sync_replay;
       regs_sect_status[SECT_FAULT] <= sync_fault;
       regs_sect_status[SECT_LOCKED] <= tr_lock;
+      regs_sect_status[SECT_ABORT] <= sync_abort;
       regs_sect_status[SECT_KINDS_LSB+:FAULT_KINDS_W] <= frc_fault_kinds;
+      regs_sect_status[SECT_SPAN_OVERFLOW] <= frc_span_overflow;
+      regs_sect_status[SECT_RETIMED] <= frc_sect_retimed;
       regs_sect_sync_pos <= sync_pos;
       regs_sect_bytes <= sync_bytes;
     end
@@ -349,6 +370,9 @@ module crb_regs_ctrl (
         regs_ctrl_rdata[BUF_STATE_W-1:0] = frc_buf_state;
         regs_ctrl_rdata[BUF_STATUS_PENDING] = frc_replay_pending;
         regs_ctrl_rdata[BUF_STATUS_TAG_LSB+:CRB_TAG_W] = frc_buf_tag;
+        regs_ctrl_rdata[BUF_STATUS_LOCK_LOST] = frc_capt_lock_lost;
+        regs_ctrl_rdata[BUF_STATUS_SPAN_OVERFLOW] = frc_capt_span_overflow;
+        regs_ctrl_rdata[BUF_STATUS_SPAN_COUNT_LSB+:CRB_SPAN_COUNT_W] = frc_span_count;
       end
       CRB_REG_BUF_ERR: regs_ctrl_rdata[CRB_BUF_ERR_W-1:0] = regs_buf_err;
       CRB_REG_SECT_STATUS: regs_ctrl_rdata[SECT_STATUS_W-1:0] = regs_sect_status;

@@ -31,6 +31,11 @@ module crb_regs_set (
     regs_tr_gain_trk,
     regs_tr_switch,
     regs_tr_zps_target,
+    regs_tr_lock,
+    regs_alt_tr_mode,
+    regs_alt_tr_gain_acq,
+    regs_alt_tr_gain_trk,
+    regs_alt_span,
     regs_vit_mask,
     regs_vit_bm_shift,
     regs_sync_pattern,
@@ -75,6 +80,7 @@ module crb_regs_set (
   localparam [31:0] FLT_TA_MASK = 32'h03FF_03FF;
   localparam [31:0] FLT_DROP_MASK = 32'h00FF_03FF;
   localparam [31:0] FLT_MASK_MASK = 32'h1F1F_1F1F;
+  localparam [CRB_ALT_SPAN_W-1:0] ALT_SPAN_MASK = 12'hFF1;
   localparam [COEF_BUS_W-1:0] EQ_COEF_DEF =
       {{(COEF_BUS_W - CRB_FIR_COEF_W) {1'b0}}, CRB_DEF_EQ_MAIN} << (CRB_DEF_EQ_MAIN_TAP * CRB_FIR_COEF_W);
 
@@ -109,6 +115,11 @@ module crb_regs_set (
   output reg [TR_GAIN_ALL_W-1:0] regs_tr_gain_trk;
   output reg [TR_SWITCH_W-1:0] regs_tr_switch;
   output reg [CRB_PHASE_W-1:0] regs_tr_zps_target;
+  output reg [CRB_TR_LOCK_W-1:0] regs_tr_lock;
+  output reg [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  output reg [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_acq;
+  output reg [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_trk;
+  output reg [CRB_ALT_SPAN_W-1:0] regs_alt_span;
   output reg [CRB_VIT_MASK_W-1:0] regs_vit_mask;
   output reg [CRB_VIT_SHIFT_W-1:0] regs_vit_bm_shift;
   output reg [CRB_SYNC_PAT_W-1:0] regs_sync_pattern;
@@ -153,6 +164,11 @@ module crb_regs_set (
   reg [TR_GAIN_ALL_W-1:0] regs_tr_gain_trk_shadow;
   reg [TR_SWITCH_W-1:0] regs_tr_switch_shadow;
   reg [CRB_PHASE_W-1:0] regs_tr_zps_target_shadow;
+  reg [CRB_TR_LOCK_W-1:0] regs_tr_lock_shadow;
+  reg [CRB_TR_MODE_W-1:0] regs_alt_tr_mode_shadow;
+  reg [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_acq_shadow;
+  reg [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_trk_shadow;
+  reg [CRB_ALT_SPAN_W-1:0] regs_alt_span_shadow;
   reg [CRB_VIT_MASK_W-1:0] regs_vit_mask_shadow;
   reg [CRB_VIT_SHIFT_W-1:0] regs_vit_bm_shift_shadow;
   reg [CRB_SYNC_PAT_W-1:0] regs_sync_pattern_shadow;
@@ -195,7 +211,7 @@ module crb_regs_set (
       CRB_REG_FE_GAIN, CRB_REG_FE_OFFSET, CRB_REG_FE_AGC, CRB_REG_FE_BLW,
       CRB_REG_EQ_TARGET, CRB_REG_EQ_LMS, CRB_REG_EQ_ADAPT_MASK,
       CRB_REG_TR_CTRL, CRB_REG_TR_PHASE, CRB_REG_TR_FREQ, CRB_REG_TR_GAIN_ACQ,
-      CRB_REG_TR_GAIN_TRK, CRB_REG_TR_SWITCH, CRB_REG_TR_ZPS_TARGET,
+      CRB_REG_TR_GAIN_TRK, CRB_REG_TR_SWITCH, CRB_REG_TR_ZPS_TARGET, CRB_REG_TR_LOCK,
       CRB_REG_VIT_MASK, CRB_REG_VIT_CTRL,
       CRB_REG_SYNC_PATTERN, CRB_REG_SYNC_CTRL, CRB_REG_SYNC_WIN_START,
       CRB_REG_SYNC_WIN_LEN, CRB_REG_SECTOR_BYTES, CRB_REG_ERASE_GUARD,
@@ -205,7 +221,8 @@ module crb_regs_set (
       CRB_REG_ALT_FE_GAIN, CRB_REG_ALT_FE_OFFSET, CRB_REG_ALT_FE_AGC,
       CRB_REG_ALT_FE_BLW, CRB_REG_ALT_FLT_TA, CRB_REG_ALT_FLT_TA_COMP,
       CRB_REG_ALT_EQ_LMS, CRB_REG_ALT_EQ_ADAPT_MASK, CRB_REG_ALT_SYNC_TOL,
-      CRB_REG_ALT_ERASE_GUARD:
+      CRB_REG_ALT_ERASE_GUARD, CRB_REG_ALT_TR_MODE, CRB_REG_ALT_TR_GAIN_ACQ,
+      CRB_REG_ALT_TR_GAIN_TRK, CRB_REG_ALT_SPAN:
       regs_set_hit = 1'b1;
       default: regs_set_hit = regs_coef_dec_hit;
     endcase
@@ -229,6 +246,7 @@ module crb_regs_set (
       CRB_REG_TR_GAIN_TRK: regs_set_rdata[TR_GAIN_ALL_W-1:0] = regs_tr_gain_trk_shadow;
       CRB_REG_TR_SWITCH: regs_set_rdata[TR_SWITCH_W-1:0] = regs_tr_switch_shadow;
       CRB_REG_TR_ZPS_TARGET: regs_set_rdata[CRB_PHASE_W-1:0] = regs_tr_zps_target_shadow;
+      CRB_REG_TR_LOCK: regs_set_rdata[CRB_TR_LOCK_W-1:0] = regs_tr_lock_shadow;
       CRB_REG_VIT_MASK: regs_set_rdata[CRB_VIT_MASK_W-1:0] = regs_vit_mask_shadow;
       CRB_REG_VIT_CTRL: regs_set_rdata[CRB_VIT_SHIFT_W-1:0] = regs_vit_bm_shift_shadow;
       CRB_REG_SYNC_PATTERN: regs_set_rdata = regs_sync_pattern_shadow;
@@ -258,6 +276,10 @@ module crb_regs_set (
       CRB_REG_ALT_EQ_ADAPT_MASK: regs_set_rdata[CRB_FIR_TAPS-1:0] = regs_alt_eq_adapt_mask_shadow;
       CRB_REG_ALT_SYNC_TOL: regs_set_rdata[CRB_SYNC_TOL_W-1:0] = regs_alt_sync_tol_shadow;
       CRB_REG_ALT_ERASE_GUARD: regs_set_rdata[CRB_GUARD_W-1:0] = regs_alt_erase_guard_shadow;
+      CRB_REG_ALT_TR_MODE: regs_set_rdata[CRB_TR_MODE_W-1:0] = regs_alt_tr_mode_shadow;
+      CRB_REG_ALT_TR_GAIN_ACQ: regs_set_rdata[TR_GAIN_ALL_W-1:0] = regs_alt_tr_gain_acq_shadow;
+      CRB_REG_ALT_TR_GAIN_TRK: regs_set_rdata[TR_GAIN_ALL_W-1:0] = regs_alt_tr_gain_trk_shadow;
+      CRB_REG_ALT_SPAN: regs_set_rdata[CRB_ALT_SPAN_W-1:0] = regs_alt_span_shadow;
       default: begin
         if (regs_coef_hit) begin
           regs_set_rdata[CRB_FIR_COEF_W-1:0] = regs_coef_shadow_word;
@@ -265,6 +287,14 @@ module crb_regs_set (
       end
     endcase
   end
+
+  // TIMING MODE WRITE
+  // Code 3 is not a mode, so a write of it stores automatic.
+  wire [CRB_TR_MODE_W-1:0] regs_tr_mode_merged =
+      (regs_alt_tr_mode_shadow & regs_wr_keep[CRB_TR_MODE_W-1:0]) |
+      regs_wr_bits[CRB_TR_MODE_W-1:0];
+  wire [CRB_TR_MODE_W-1:0] regs_tr_mode_written =
+      (regs_tr_mode_merged == {CRB_TR_MODE_W{1'b1}}) ? CRB_TR_MODE_AUTO : regs_tr_mode_merged;
 
   // SHADOW WRITES
   always @(posedge clk or negedge rst_n) begin
@@ -290,6 +320,11 @@ module crb_regs_set (
       regs_tr_gain_trk_shadow <= CRB_DEF_TR_GAIN_TRK;
       regs_tr_switch_shadow <= CRB_DEF_TR_SWITCH;
       regs_tr_zps_target_shadow <= {CRB_PHASE_W{1'b0}};
+      regs_tr_lock_shadow <= CRB_DEF_TR_LOCK;
+      regs_alt_tr_mode_shadow <= CRB_DEF_ALT_TR_MODE;
+      regs_alt_tr_gain_acq_shadow <= CRB_DEF_ALT_TR_GAIN_ACQ;
+      regs_alt_tr_gain_trk_shadow <= CRB_DEF_ALT_TR_GAIN_TRK;
+      regs_alt_span_shadow <= CRB_DEF_ALT_SPAN;
       regs_vit_mask_shadow <= CRB_DEF_VIT_MASK;
       regs_vit_bm_shift_shadow <= CRB_DEF_VIT_BM_SHIFT;
       regs_sync_pattern_shadow <= CRB_DEF_SYNC_PATTERN;
@@ -354,6 +389,9 @@ module crb_regs_set (
         CRB_REG_TR_ZPS_TARGET:
         regs_tr_zps_target_shadow <= (regs_tr_zps_target_shadow &
             regs_wr_keep[CRB_PHASE_W-1:0]) | regs_wr_bits[CRB_PHASE_W-1:0];
+        CRB_REG_TR_LOCK:
+        regs_tr_lock_shadow <= (regs_tr_lock_shadow & regs_wr_keep[CRB_TR_LOCK_W-1:0]) |
+            regs_wr_bits[CRB_TR_LOCK_W-1:0];
         CRB_REG_VIT_MASK:
         regs_vit_mask_shadow <= (regs_vit_mask_shadow & regs_wr_keep[CRB_VIT_MASK_W-1:0]) |
             regs_wr_bits[CRB_VIT_MASK_W-1:0];
@@ -431,6 +469,16 @@ module crb_regs_set (
         CRB_REG_ALT_ERASE_GUARD:
         regs_alt_erase_guard_shadow <= (regs_alt_erase_guard_shadow &
             regs_wr_keep[CRB_GUARD_W-1:0]) | regs_wr_bits[CRB_GUARD_W-1:0];
+        CRB_REG_ALT_TR_MODE: regs_alt_tr_mode_shadow <= regs_tr_mode_written;
+        CRB_REG_ALT_TR_GAIN_ACQ:
+        regs_alt_tr_gain_acq_shadow <= ((regs_alt_tr_gain_acq_shadow &
+            regs_wr_keep[TR_GAIN_ALL_W-1:0]) | regs_wr_bits[TR_GAIN_ALL_W-1:0]) & TR_GAIN_MASK;
+        CRB_REG_ALT_TR_GAIN_TRK:
+        regs_alt_tr_gain_trk_shadow <= ((regs_alt_tr_gain_trk_shadow &
+            regs_wr_keep[TR_GAIN_ALL_W-1:0]) | regs_wr_bits[TR_GAIN_ALL_W-1:0]) & TR_GAIN_MASK;
+        CRB_REG_ALT_SPAN:
+        regs_alt_span_shadow <= ((regs_alt_span_shadow & regs_wr_keep[CRB_ALT_SPAN_W-1:0]) |
+            regs_wr_bits[CRB_ALT_SPAN_W-1:0]) & ALT_SPAN_MASK;
         default: begin
           if (regs_coef_hit) begin
             regs_eq_coef_shadow[regs_coef_index*CRB_FIR_COEF_W+:CRB_FIR_COEF_W] <=
@@ -466,6 +514,11 @@ module crb_regs_set (
       regs_tr_gain_trk <= CRB_DEF_TR_GAIN_TRK;
       regs_tr_switch <= CRB_DEF_TR_SWITCH;
       regs_tr_zps_target <= {CRB_PHASE_W{1'b0}};
+      regs_tr_lock <= CRB_DEF_TR_LOCK;
+      regs_alt_tr_mode <= CRB_DEF_ALT_TR_MODE;
+      regs_alt_tr_gain_acq <= CRB_DEF_ALT_TR_GAIN_ACQ;
+      regs_alt_tr_gain_trk <= CRB_DEF_ALT_TR_GAIN_TRK;
+      regs_alt_span <= CRB_DEF_ALT_SPAN;
       regs_vit_mask <= CRB_DEF_VIT_MASK;
       regs_vit_bm_shift <= CRB_DEF_VIT_BM_SHIFT;
       regs_sync_pattern <= CRB_DEF_SYNC_PATTERN;
@@ -509,6 +562,11 @@ module crb_regs_set (
       regs_tr_gain_trk <= regs_tr_gain_trk_shadow;
       regs_tr_switch <= regs_tr_switch_shadow;
       regs_tr_zps_target <= regs_tr_zps_target_shadow;
+      regs_tr_lock <= regs_tr_lock_shadow;
+      regs_alt_tr_mode <= regs_alt_tr_mode_shadow;
+      regs_alt_tr_gain_acq <= regs_alt_tr_gain_acq_shadow;
+      regs_alt_tr_gain_trk <= regs_alt_tr_gain_trk_shadow;
+      regs_alt_span <= regs_alt_span_shadow;
       regs_vit_mask <= regs_vit_mask_shadow;
       regs_vit_bm_shift <= regs_vit_bm_shift_shadow;
       regs_sync_pattern <= regs_sync_pattern_shadow;

@@ -28,6 +28,7 @@ module crb_sync (
     sync_late,
     sync_replay,
     sync_fault,
+    sync_abort,
     sync_tag,
     sync_pos,
     sync_bytes
@@ -69,6 +70,7 @@ module crb_sync (
   output reg sync_late;
   output reg sync_replay;
   output reg sync_fault;
+  output reg sync_abort;  // the pass was pre-empted
   output reg [CRB_TAG_W-1:0] sync_tag;
   output reg [CRB_SYNC_WIN_W-1:0] sync_pos;
   output reg [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
@@ -359,6 +361,7 @@ module crb_sync (
       sync_late <= 1'b0;
       sync_replay <= 1'b0;
       sync_fault <= 1'b0;
+      sync_abort <= 1'b0;
       sync_tag <= {CRB_TAG_W{1'b0}};
       sync_pos <= {CRB_SYNC_WIN_W{1'b0}};
       sync_bytes <= {CRB_SECTOR_BYTES_W{1'b0}};
@@ -379,6 +382,7 @@ module crb_sync (
         sync_late <= sync_tail ? sync_sec_late : sync_sb_s2[CRB_SB_LATE];
         sync_replay <= sync_tail ? sync_sec_replay : sync_replay_s2;
         sync_fault <= sync_tail ? sync_sec_fault : sync_fault_now;
+        sync_abort <= sync_tail ? sync_sec_aborted : sync_aborted_now;
         sync_tag <= sync_tail ? sync_sec_tag : sync_tag_s2;
         sync_pos <= sync_found_now ? sync_pos_now : {CRB_SYNC_WIN_W{1'b0}};
         sync_bytes <= sync_count_now;

@@ -66,6 +66,7 @@ bind crb_sync crb_sync_sva u_crb_sync_sva (
     .sync_miss(sync_miss),
     .sync_short(sync_short),
     .sync_replay(sync_replay),
+    .sync_abort(sync_abort),
     .sync_tag(sync_tag),
     .sync_bytes(sync_bytes)
 );
@@ -130,7 +131,8 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
    regs_sync_win_start, regs_sync_win_len, regs_sector_bytes, regs_erase_guard, \
    regs_alt_erase_guard, regs_flt_sat, regs_flt_ta, regs_alt_flt_ta, regs_flt_drop, \
    regs_flt_lol, regs_flt_mask, regs_flt_holdoff, regs_flt_autolock, regs_flt_ta_comp, \
-   regs_alt_flt_ta_comp}
+   regs_alt_flt_ta_comp, regs_tr_lock, regs_alt_tr_mode, regs_alt_tr_gain_acq, \
+   regs_alt_tr_gain_trk, regs_alt_span}
 
 bind crb_regs crb_regs_sva #(
     .ACTIVE_W($bits(`CRB_REGS_ACTIVE_SET))

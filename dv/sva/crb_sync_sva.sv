@@ -1,28 +1,51 @@
 // Decoder stream and sector status checks for crb_sync.
 module crb_sync_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic [13:0] vit_sb,
-    input logic frc_preempt,
-    input logic [12:0] regs_sector_bytes,
-    input logic [7:0] dec_nrz,
-    input logic [7:0] dec_erasure,
-    input logic dec_valid,
-    input logic dec_first,
-    input logic dec_last,
-    input logic dec_replay,
-    input logic dec_abort,
-    input logic [7:0] dec_tag,
-    input logic sync_done,
-    input logic sync_found,
-    input logic sync_miss,
-    input logic sync_short,
-    input logic sync_replay,
-    input logic [7:0] sync_tag,
-    input logic [12:0] sync_bytes
+    clk,
+    rst_n,
+    vit_sb,
+    frc_preempt,
+    regs_sector_bytes,
+    dec_nrz,
+    dec_erasure,
+    dec_valid,
+    dec_first,
+    dec_last,
+    dec_replay,
+    dec_abort,
+    dec_tag,
+    sync_done,
+    sync_found,
+    sync_miss,
+    sync_short,
+    sync_replay,
+    sync_abort,
+    sync_tag,
+    sync_bytes
 );
 
   `include "crb_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [CRB_SB_W-1:0] vit_sb;
+  input logic frc_preempt;
+  input logic [CRB_SECTOR_BYTES_W-1:0] regs_sector_bytes;
+  input logic [CRB_LANES-1:0] dec_nrz;
+  input logic [CRB_LANES-1:0] dec_erasure;
+  input logic dec_valid;
+  input logic dec_first;
+  input logic dec_last;
+  input logic dec_replay;
+  input logic dec_abort;
+  input logic [CRB_TAG_W-1:0] dec_tag;
+  input logic sync_done;
+  input logic sync_found;
+  input logic sync_miss;
+  input logic sync_short;
+  input logic sync_replay;
+  input logic sync_abort;
+  input logic [CRB_TAG_W-1:0] sync_tag;
+  input logic [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
 
   localparam int LATENCY = 3;  // end beat in to status out, plus one for a short tail
 
@@ -32,9 +55,13 @@ module crb_sync_sva (
   logic [CRB_TAG_W-1:0] pass_tag;
   int unsigned beats_since_done;
   logic preempt_since_done;
+  logic preempt_open;  // a pre-emption not yet matched by a replay pass end
+  logic abort_beat_seen;
+  logic abort_beat_now;
   int unsigned beats_now;
 
   assign beats_now = beats_since_done + (dec_valid ? 1 : 0);
+  assign abort_beat_now = abort_beat_seen || dec_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -43,7 +70,15 @@ module crb_sync_sva (
       pass_tag <= '0;
       beats_since_done <= 0;
       preempt_since_done <= 1'b0;
+      preempt_open <= 1'b0;
+      abort_beat_seen <= 1'b0;
     end else begin
+      if (frc_preempt) begin
+        preempt_open <= 1'b1;
+      end else if (sync_done && sync_replay) begin
+        preempt_open <= 1'b0;
+      end
+      abort_beat_seen <= abort_beat_now && !sync_done;
       if (dec_valid) begin
         pass_open <= !dec_last;
       end
@@ -135,6 +170,23 @@ module crb_sync_sva (
       vit_sb[CRB_SB_VALID] && vit_sb[CRB_SB_EOS], LATENCY + 1
   ));
 
+  // ABORT STATUS
+  a_abort_replay_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_done && sync_abort |-> sync_replay && !sync_miss && !sync_short);
+
+  a_abort_after_preempt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_done && sync_abort |-> preempt_open);
+
+  // A pass cut after its output started closed its stream with abort
+  a_abort_closed_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_done && sync_abort && beats_now != 0 |-> abort_beat_now);
+
+  a_abort_beat_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_done && abort_beat_now |-> sync_abort);
+
   c_short_beat :
   cover property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_last && dec_erasure[7]);
 
@@ -146,5 +198,8 @@ module crb_sync_sva (
 
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) dec_abort);
+
+  c_abort_before_output :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_done && sync_abort && beats_now == 0);
 
 endmodule
