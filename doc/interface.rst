@@ -357,6 +357,12 @@ is complete, and its request is done, once its last beat or its sync-miss
 status leaves the framing stage. A read gate after that stops only the
 remaining pad reads of the pass.
 
+A pre-empted pass still posts a status when its end leaves the framing
+stage, whether or not its output had started. That status has
+``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear, and ``SECT_BYTES``
+counts the beats delivered, the abort beat included. A pass that was already
+complete when the read gate rose is not aborted.
+
 APB4
 ----
 
@@ -391,6 +397,18 @@ pending replay does not hold off the copy.
 A write to a shadow register while a sector is in flight changes the shadow
 copy only. Writing ``COMMIT`` again while it is pending has no further
 effect.
+
+A replay pass reads its alternate settings, the timing mode
+(``ALT_TR_MODE``), the retimed gains (``ALT_TR_GAIN_ACQ``,
+``ALT_TR_GAIN_TRK``) and the span settings (``ALT_SPAN``) among them, from
+the active set. The rule is that a pass uses the values that are active in
+the clock it starts, for its whole length. This holds because a pending
+replay does not start while a commit is pending, and a commit is not applied
+while a replay runs or the data path holds any of its beats. A ``COMMIT``
+that is pending when a replay could start is therefore applied first, and
+the pass uses the new values. A pass that is pre-empted and runs again takes
+the values active when it starts again, and the automatic timing mode is
+decided again at that start.
 
 Replay buffer and retry
 -----------------------
@@ -509,7 +527,10 @@ Control and status
      - 0
      - [0] ``SECTOR_DONE``, [1] ``SYNC_MISS``, [2] ``SHORT_SECTOR``,
        [3] ``LATE_START``, [4] ``FAULT``, [5] ``CMD_ERROR``, [6] ``OVERFLOW``,
-       [7] ``REPLAY_DONE``, [8] ``LOCK_LOST``.
+       [7] ``REPLAY_DONE``, [8] ``LOCK_LOST``. ``SECTOR_DONE`` is set when
+       any sector status is posted, and ``SYNC_MISS``, ``SHORT_SECTOR``,
+       ``FAULT`` and ``LOCK_LOST`` when the posted status has a sync miss, a
+       short sector, any fault or the loss-of-lock fault kind.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -527,7 +548,10 @@ Control and status
      - 0
      - [2:0] ``STATE`` (0 Empty, 1 Capturing, 2 Held, 3 Locked,
        4 Replaying, 5 Invalid), [3] ``REPLAY_PENDING``, [15:8] ``BUF_TAG``
-       (tag of the captured sector).
+       (tag of the captured sector), [16] ``LOCK_LOST`` (the captured sector
+       lost timing lock or never locked), [17] ``SPAN_OVERFLOW`` (it had
+       more than four defect spans), [20:18] ``SPAN_COUNT`` (defect spans
+       recorded for it, 0 to 4).
    * - 0x020
      - ``BUF_ERR``
      - W1C
@@ -542,8 +566,11 @@ Control and status
      - Last completed sector: [7:0] ``TAG``, [8] ``SYNC_FOUND``,
        [9] ``SYNC_MISS``, [10] ``SHORT``, [11] ``LATE``, [12] ``REPLAY``,
        [13] ``FAULT`` (any beat flagged), [14] ``LOCKED`` (timing lock at the
-       end), [19:16] fault kinds (saturation, thermal asperity, dropout,
-       loss of lock).
+       end), [15] ``ABORT`` (a pre-empted replay pass), [19:16] fault kinds
+       (saturation, thermal asperity, dropout, loss of lock),
+       [20] ``SPAN_OVERFLOW`` (more than four defect spans, the fifth and
+       later not recorded), [21] ``RETIMED`` (a replay pass that ran in
+       retimed timing mode).
    * - 0x028
      - ``SECT_SYNC_POS``
      - RO
@@ -690,6 +717,11 @@ replay pass uses.
      - ``TR_ZPS_TARGET``
      - 0
      - [6:0] target preamble phase for zero-phase start.
+   * - 0x19C
+     - ``TR_LOCK``
+     - 0x00100100
+     - [15:0] lock threshold, [23:16] lock count in beats, used by the lock
+       detector as the timing recovery section states.
    * - 0x1C0
      - ``VIT_MASK``
      - 0xFFFF
@@ -766,6 +798,40 @@ The alternate copies are at 0x280 onward, in this order: ``ALT_FE_GAIN``
 ``ALT_ERASE_GUARD`` (0x2A4). Each has the fields and reset value of its
 normal copy.
 
+The replay timing settings follow them. They are RWS too and are used only
+by replay passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 14 58
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x2A8
+     - ``ALT_TR_MODE``
+     - 0x2
+     - [1:0] timing mode of a replay pass: 0 held, 1 retimed, 2 automatic
+       (retimed if the captured sector lost lock or never locked, held
+       otherwise). A write of 3 stores 2.
+   * - 0x2AC
+     - ``ALT_TR_GAIN_ACQ``
+     - 0x0A04
+     - [4:0] proportional shift, [12:8] integral shift, acquisition gains
+       of a retimed pass.
+   * - 0x2B0
+     - ``ALT_TR_GAIN_TRK``
+     - 0x0C06
+     - [4:0] proportional shift, [12:8] integral shift, tracking gains of a
+       retimed pass.
+   * - 0x2B4
+     - ``ALT_SPAN``
+     - 0xF21
+     - [0] ``SPAN_EN`` (apply the recorded defect spans), [7:4]
+       ``SPAN_LEAD`` (beats before each span), [11:8] ``SPAN_FREEZE`` (loops
+       frozen inside a span: [8] timing, [9] LMS, [10] gain, [11] baseline).
+
 Tentative detector tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -817,12 +883,23 @@ Races and their outcomes
    * - ``COMMIT`` and a read gate rise in the same drained clock
      - Commit first. The new sector uses the new settings.
    * - ``COMMIT`` and a pending replay at drained
-     - Commit first. The replay starts on a later clock.
+     - Commit first. The replay starts on a later clock and uses the
+       committed settings, its timing mode and span settings included.
+   * - ``COMMIT`` written while a replay pass runs
+     - The commit waits until the pass has left the data path. The pass
+       keeps the settings that were active when it started.
+   * - Write to ``ALT_TR_MODE``, ``ALT_TR_GAIN_ACQ``, ``ALT_TR_GAIN_TRK``
+       or ``ALT_SPAN`` with the read gate high or during a replay pass
+     - Shadow only. The sector or pass in flight is unchanged.
+   * - ``COMMIT`` between a pre-emption and the rerun of the pass
+     - The rerun uses the committed settings, and automatic mode is decided
+       again when it starts.
    * - Read gate high in the clock a pending replay would start
      - The replay does not start. The live sector runs.
    * - Read gate rise during a replay
-     - The replay is pre-empted (abort marked if its output started, still
-       pending). The live sector starts after the gap.
+     - The replay is pre-empted and stays pending. Its status has
+       ``SECT_STATUS.ABORT`` set, and its stream ends with ``dec_abort`` if
+       its output had started. The live sector starts after the gap.
    * - Read gate rise after a replay pass has completed but while pad beats
        are being read
      - The pad reads stop and nothing stays pending. The live sector starts

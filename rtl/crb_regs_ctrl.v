@@ -213,7 +213,6 @@ module crb_regs_ctrl (
   wire [CRB_IRQ_W-1:0] regs_irq_clear =
       regs_wr_irq_status ? regs_wr_bits[CRB_IRQ_W-1:0] : {CRB_IRQ_W{1'b0}};
 
-  // Loss-of-lock detection is not built yet, so LOCK_LOST is never set.
   always @(*) begin
     regs_irq_set = {CRB_IRQ_W{1'b0}};
     regs_irq_set[CRB_IRQ_SECTOR_DONE] = sync_done;
@@ -224,7 +223,7 @@ module crb_regs_ctrl (
     regs_irq_set[CRB_IRQ_CMD_ERROR] = regs_cmd_rejected;
     regs_irq_set[CRB_IRQ_OVERFLOW] = frc_buf_err[CRB_BUF_ERR_OVERFLOW];
     regs_irq_set[CRB_IRQ_REPLAY_DONE] = frc_replay_done;
-    regs_irq_set[CRB_IRQ_LOCK_LOST] = 1'b0;
+    regs_irq_set[CRB_IRQ_LOCK_LOST] = sync_done && frc_fault_kinds[CRB_FAULT_LOL];
   end
 
   always @(posedge clk or negedge rst_n) begin

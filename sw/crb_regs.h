@@ -48,6 +48,7 @@
 #define CRB_REG_TR_GAIN_TRK    0x190u
 #define CRB_REG_TR_SWITCH      0x194u
 #define CRB_REG_TR_ZPS_TARGET  0x198u
+#define CRB_REG_TR_LOCK        0x19Cu
 #define CRB_REG_VIT_MASK       0x1C0u
 #define CRB_REG_VIT_CTRL       0x1C4u
 #define CRB_REG_SYNC_PATTERN   0x1D0u
@@ -76,6 +77,10 @@
 #define CRB_REG_ALT_EQ_ADAPT_MASK 0x29Cu
 #define CRB_REG_ALT_SYNC_TOL      0x2A0u
 #define CRB_REG_ALT_ERASE_GUARD   0x2A4u
+#define CRB_REG_ALT_TR_MODE       0x2A8u
+#define CRB_REG_ALT_TR_GAIN_ACQ   0x2ACu
+#define CRB_REG_ALT_TR_GAIN_TRK   0x2B0u
+#define CRB_REG_ALT_SPAN          0x2B4u
 
 /* TENTATIVE DETECTOR TABLES */
 #define CRB_FDTS_PLANES 16u
@@ -151,6 +156,10 @@
 #define CRB_BUF_STATUS_REPLAY_PENDING (1u << 3)
 #define CRB_BUF_STATUS_TAG_SHIFT   8u
 #define CRB_BUF_STATUS_TAG_MASK    (0xFFu << CRB_BUF_STATUS_TAG_SHIFT)
+#define CRB_BUF_STATUS_LOCK_LOST   (1u << 16)
+#define CRB_BUF_STATUS_SPAN_OVERFLOW (1u << 17)
+#define CRB_BUF_STATUS_SPAN_COUNT_SHIFT 18u
+#define CRB_BUF_STATUS_SPAN_COUNT_MASK (0x7u << CRB_BUF_STATUS_SPAN_COUNT_SHIFT)
 #define CRB_BUF_EMPTY     0u
 #define CRB_BUF_CAPTURING 1u
 #define CRB_BUF_HELD      2u
@@ -174,12 +183,15 @@
 #define CRB_SECT_REPLAY       (1u << 12)
 #define CRB_SECT_FAULT        (1u << 13)
 #define CRB_SECT_LOCKED       (1u << 14)
+#define CRB_SECT_ABORT        (1u << 15)
 #define CRB_SECT_KINDS_SHIFT  16u
 #define CRB_SECT_KINDS_MASK   (0xFu << CRB_SECT_KINDS_SHIFT)
 #define CRB_SECT_KIND_SAT     (1u << 16)
 #define CRB_SECT_KIND_TA      (1u << 17)
 #define CRB_SECT_KIND_DROPOUT (1u << 18)
 #define CRB_SECT_KIND_LOL     (1u << 19)
+#define CRB_SECT_SPAN_OVERFLOW (1u << 20)
+#define CRB_SECT_RETIMED      (1u << 21)
 #define CRB_SECT_SYNC_POS_MASK 0xFFFFu
 #define CRB_SECT_BYTES_MASK   0x1FFFu
 
@@ -214,6 +226,23 @@
 #define CRB_TR_GAIN_INT_MASK    (0x1Fu << CRB_TR_GAIN_INT_SHIFT)
 #define CRB_TR_SWITCH_MASK      0x7FFu
 #define CRB_TR_ZPS_TARGET_MASK  0x7Fu
+#define CRB_TR_LOCK_THRESHOLD_SHIFT 0u
+#define CRB_TR_LOCK_THRESHOLD_MASK (0xFFFFu << CRB_TR_LOCK_THRESHOLD_SHIFT)
+#define CRB_TR_LOCK_COUNT_SHIFT 16u
+#define CRB_TR_LOCK_COUNT_MASK  (0xFFu << CRB_TR_LOCK_COUNT_SHIFT)
+#define CRB_ALT_TR_MODE_MASK    0x3u
+#define CRB_TR_MODE_HELD        0u
+#define CRB_TR_MODE_RETIMED     1u
+#define CRB_TR_MODE_AUTO        2u
+#define CRB_ALT_SPAN_EN         (1u << 0)
+#define CRB_ALT_SPAN_LEAD_SHIFT 4u
+#define CRB_ALT_SPAN_LEAD_MASK  (0xFu << CRB_ALT_SPAN_LEAD_SHIFT)
+#define CRB_ALT_SPAN_FREEZE_SHIFT 8u
+#define CRB_ALT_SPAN_FREEZE_MASK (0xFu << CRB_ALT_SPAN_FREEZE_SHIFT)
+#define CRB_ALT_SPAN_FREEZE_TIMING (1u << 8)
+#define CRB_ALT_SPAN_FREEZE_LMS (1u << 9)
+#define CRB_ALT_SPAN_FREEZE_GAIN (1u << 10)
+#define CRB_ALT_SPAN_FREEZE_BLW (1u << 11)
 #define CRB_VIT_MASK_MASK       0xFFFFu
 #define CRB_VIT_BM_SHIFT_MASK   0x7u
 #define CRB_SYNC_LEN_SHIFT      0u
@@ -259,6 +288,45 @@
 #define CRB_FLT_AUTOLOCK_LOL       (1u << 3)
 #define CRB_FLT_AUTOLOCK_SYNC_MISS (1u << 4)
 #define CRB_FLT_TA_COMP_MODE       (1u << 0)
+
+/* RESET VALUES OF THE SHADOWED SETTINGS */
+#define CRB_RESET_FE_GAIN         0x00000100u
+#define CRB_RESET_FE_OFFSET       0x00000000u
+#define CRB_RESET_FE_AGC          0x00000008u
+#define CRB_RESET_FE_BLW          0x00000008u
+#define CRB_RESET_EQ_COEF3        0x00000066u /* 102, the other taps 0 */
+#define CRB_RESET_EQ_TARGET       0x00FD0D20u
+#define CRB_RESET_EQ_LMS          0x00000008u
+#define CRB_RESET_EQ_ADAPT_MASK   0x000003FFu
+#define CRB_RESET_TR_CTRL         0x00000000u
+#define CRB_RESET_TR_PHASE        0x00000000u
+#define CRB_RESET_TR_FREQ         0x00000000u
+#define CRB_RESET_TR_GAIN_ACQ     0x00000A04u
+#define CRB_RESET_TR_GAIN_TRK     0x00000C06u
+#define CRB_RESET_TR_SWITCH       0x00000100u
+#define CRB_RESET_TR_ZPS_TARGET   0x00000000u
+#define CRB_RESET_TR_LOCK         0x00100100u
+#define CRB_RESET_VIT_MASK        0x0000FFFFu
+#define CRB_RESET_VIT_CTRL        0x00000004u
+#define CRB_RESET_SYNC_PATTERN    0xDDE14975u
+#define CRB_RESET_SYNC_CTRL       0x00000220u
+#define CRB_RESET_SYNC_WIN_START  0x00000000u
+#define CRB_RESET_SYNC_WIN_LEN    0x00000800u
+#define CRB_RESET_SECTOR_BYTES    0x00001000u
+#define CRB_RESET_ERASE_GUARD     0x00000002u
+#define CRB_RESET_FLT_SAT         0x00001008u
+#define CRB_RESET_FLT_TA          0x00300040u
+#define CRB_RESET_FLT_DROP        0x00100008u
+#define CRB_RESET_FLT_LOL         0x00800400u
+#define CRB_RESET_FLT_MASK        0x1E1F1F1Fu
+#define CRB_RESET_FLT_HOLDOFF     0x00000008u
+#define CRB_RESET_FLT_AUTOLOCK    0x0000001Eu
+#define CRB_RESET_FLT_TA_COMP     0x00000001u
+/* Every other ALT_ register resets to the value of its normal copy. */
+#define CRB_RESET_ALT_TR_MODE     0x00000002u
+#define CRB_RESET_ALT_TR_GAIN_ACQ 0x00000A04u
+#define CRB_RESET_ALT_TR_GAIN_TRK 0x00000C06u
+#define CRB_RESET_ALT_SPAN        0x00000F21u
 
 /* ACCESS */
 static inline uint32_t crb_read(volatile const uint32_t *base, uint32_t offset)
