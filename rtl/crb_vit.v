@@ -19,15 +19,16 @@ module crb_vit #(
   `include "crb_defs.vh"
 
   localparam STATES = CRB_VIT_STATES;
-  localparam STATE_W = 3;
+  localparam STATE_W = $clog2(STATES);
   localparam PREDS = 4;
+  localparam PRED_W = $clog2(PREDS);
   localparam PATHS = STATES * PREDS;
   localparam BRANCHES = 2 * STATES;
-  localparam IDEAL_W = CRB_TARGET_W + 2;
+  localparam IDEAL_W = CRB_TARGET_W + $clog2(CRB_TARGET_TAPS);  // sum of the taps
   localparam ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam integer ENGINE_LAST_I = ENGINES - 1;
   localparam [ENGINE_W-1:0] ENGINE_LAST = ENGINE_LAST_I[ENGINE_W-1:0];
-  localparam PHASE_W = 3;  // beat within the 64 decided symbols of a window
+  localparam PHASE_W = $clog2(CRB_VIT_WIN_DECIDE / CRB_LANES);  // beat within the decided symbols
   localparam integer WARM_PHASE_I = (CRB_VIT_WIN_DECIDE - CRB_VIT_WIN_WARM) / CRB_LANES;
   localparam integer WARM_BEATS_I = CRB_VIT_WIN_WARM / CRB_LANES;
   localparam [PHASE_W-1:0] WARM_PHASE = WARM_PHASE_I[PHASE_W-1:0];
@@ -122,7 +123,7 @@ module crb_vit #(
     for (state = 0; state < STATES; state = state + 1) begin : g_state
       for (pred = 0; pred < PREDS; pred = pred + 1) begin : g_pred
         localparam [STATE_W-1:0] S = state;
-        localparam [1:0] K = pred;
+        localparam [PRED_W-1:0] K = pred;
         localparam FIRST = 4 * K + 2 * S[2] + S[1];
         localparam SECOND = 8 * K[0] + S;
 

@@ -15,13 +15,13 @@ module crb_vit_acs (
   `include "crb_defs.vh"
 
   localparam STATES = CRB_VIT_STATES;
-  localparam STATE_W = 3;
+  localparam STATE_W = $clog2(STATES);
   localparam PREDS = 4;  // two-step paths into a state
   localparam PATHS = STATES * PREDS;
   localparam PAIR_W = CRB_VIT_BM_W + 1;  // two branch metrics
   localparam PM_W = CRB_VIT_PM_W;
   localparam SUR_W = CRB_VIT_WIN_DECIDE;
-  localparam POS_W = 5;  // symbol pair within the decided span
+  localparam POS_W = $clog2(CRB_VIT_WIN_DECIDE / 2);  // symbol pair within the decided span
 
   input wire clk;
   input wire rst_n;

@@ -10,7 +10,7 @@ module crb_vit_bm (
   `include "crb_defs.vh"
 
   localparam BRANCHES = 2 * CRB_VIT_STATES;
-  localparam IDEAL_W = CRB_TARGET_W + 2;  // sum of four taps
+  localparam IDEAL_W = CRB_TARGET_W + $clog2(CRB_TARGET_TAPS);  // sum of the taps
   localparam DIFF_W = IDEAL_W + 1;
   localparam WIDE_W = IDEAL_W;  // distance magnitude before saturation
   localparam MAG_W = CRB_VIT_BM_W;
@@ -24,6 +24,7 @@ module crb_vit_bm (
   output wire [BRANCHES*CRB_VIT_BM_W-1:0] vit_bm;
 
   genvar branch;
+  genvar row;
 
   reg [BRANCHES*MAG_W-1:0] vit_mag_s1;
   reg [BRANCHES*CRB_VIT_BM_W-1:0] vit_bm_s2;
@@ -45,19 +46,31 @@ module crb_vit_bm (
       end
 
       // SQUARE, SCALE AND CLIP
-      wire [MAG_W-1:0] vit_mag_q = vit_mag_s1[branch*MAG_W+:MAG_W];
-      // Rows of the square with every cross term taken once, about half the
+      // The square is summed from one row per magnitude bit m[r]: its own
+      // square at 2^(2r), and its cross term with each higher bit m[c] at
+      // 2^(r+c+1). Each cross term appears in one row only, which halves the
       // partial products of a general multiply.
+      wire [MAG_W-1:0] vit_mag_q = vit_mag_s1[branch*MAG_W+:MAG_W];
+      wire [MAG_W*SQUARE_W-1:0] vit_rows;
+
+      for (row = 0; row < MAG_W; row = row + 1) begin : g_row
+        localparam [SQUARE_W-1:0] OWN = {{(SQUARE_W - 1) {1'b0}}, 1'b1} << (2 * row);
+        wire [SQUARE_W-1:0] vit_higher = {{MAG_W{1'b0}}, vit_mag_q} >> (row + 1);
+        wire [SQUARE_W-1:0] vit_cross = vit_higher << (2 * row + 2);
+
+        assign vit_rows[row*SQUARE_W+:SQUARE_W] = vit_mag_q[row] ? (vit_cross | OWN) : {SQUARE_W{1'b0}};
+      end
+
       reg [SQUARE_W-1:0] vit_square;
-      integer row;
+      integer sum_row;
 
       always @(*) begin
         vit_square = {SQUARE_W{1'b0}};
-        for (row = 0; row < MAG_W; row = row + 1) begin
-          vit_square = vit_square + ({SQUARE_W{vit_mag_q[row]}} &
-                                     (((({{MAG_W{1'b0}}, vit_mag_q} >> (row + 1)) << 2) | 1) << (2 * row)));
+        for (sum_row = 0; sum_row < MAG_W; sum_row = sum_row + 1) begin
+          vit_square = vit_square + vit_rows[sum_row*SQUARE_W+:SQUARE_W];
         end
       end
+
       wire [SQUARE_W-1:0] vit_scaled = vit_square >> vit_bm_shift;
       wire vit_clip = |vit_scaled[SQUARE_W-1:CRB_VIT_BM_W];
 

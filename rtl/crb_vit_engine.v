@@ -15,18 +15,20 @@ module crb_vit_engine (
   `include "crb_defs.vh"
 
   localparam STATES = CRB_VIT_STATES;
-  localparam STATE_W = 3;
+  localparam STATE_W = $clog2(STATES);
   localparam PREDS = 4;
+  localparam PRED_W = $clog2(PREDS);
   localparam PATHS = STATES * PREDS;
   localparam BRANCHES = 2 * STATES;
-  localparam IDEAL_W = CRB_TARGET_W + 2;
+  localparam IDEAL_W = CRB_TARGET_W + $clog2(CRB_TARGET_TAPS);  // sum of the taps
   localparam PAIR_W = CRB_VIT_BM_W + 1;
   localparam SYMBOL_PAIR_W = 2 * CRB_EQ_W;
   localparam WIN_SYMBOLS = CRB_VIT_WIN_WARM + CRB_VIT_WIN_DECIDE + CRB_VIT_WIN_TAIL;
   localparam SLOTS = WIN_SYMBOLS / CRB_LANES;  // beats held per window
-  localparam SLOT_W = 4;
-  localparam PAIR_IDX_W = 6;
-  localparam POS_W = 5;
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam SLOT_PAIR_W = $clog2(CRB_LANES / 2);  // symbol pair within a beat
+  localparam PAIR_IDX_W = SLOT_W + SLOT_PAIR_W;
+  localparam POS_W = $clog2(CRB_VIT_WIN_DECIDE / 2);
   localparam integer WARM_SLOTS_I = CRB_VIT_WIN_WARM / CRB_LANES;
   localparam integer LAST_SLOT_I = SLOTS - 1;
   localparam integer LAST_SLOT_W0_I = SLOTS - 1 - WARM_SLOTS_I;  // window 0 has no warm-up
@@ -109,8 +111,8 @@ module crb_vit_engine (
   reg vit_rd_active;
   reg [PAIR_IDX_W-1:0] vit_rd_pair;
 
-  wire [SLOT_W-1:0] vit_rd_slot = vit_rd_pair[PAIR_IDX_W-1:2];
-  wire vit_rd_last = vit_rd_active & vit_end_known & (vit_rd_slot == vit_end_slot) & (&vit_rd_pair[1:0]);
+  wire [SLOT_W-1:0] vit_rd_slot = vit_rd_pair[PAIR_IDX_W-1:SLOT_PAIR_W];
+  wire vit_rd_last = vit_rd_active & vit_end_known & (vit_rd_slot == vit_end_slot) & (&vit_rd_pair[SLOT_PAIR_W-1:0]);
   wire [PAIR_IDX_W-1:0] vit_rd_pos = vit_window0_q ? vit_rd_pair : vit_rd_pair - WARM_PAIRS;
 
   always @(posedge clk or negedge rst_n) begin
@@ -254,7 +256,7 @@ module crb_vit_engine (
     for (state = 0; state < STATES; state = state + 1) begin : g_state
       for (pred = 0; pred < PREDS; pred = pred + 1) begin : g_pred
         localparam [STATE_W-1:0] S = state;
-        localparam [1:0] K = pred;
+        localparam [PRED_W-1:0] K = pred;
         localparam FIRST = 4 * K + 2 * S[2] + S[1];
         localparam SECOND = 8 * K[0] + S;
 
