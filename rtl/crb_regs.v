@@ -110,21 +110,8 @@ module crb_regs (
   `include "crb_defs.vh"
   `include "crb_regmap.vh"
 
-  localparam BYTE_W = 8;
-  localparam STRB_W = CRB_APB_DATA_W / BYTE_W;
-  localparam WORD_LSB = 2;
-  localparam PROT_W = 3;
-  localparam CMD_OP_W = 3;
-  localparam BUF_STATE_W = 3;
-  localparam FAULT_KINDS_W = 4;
-  localparam LOOP_W = 9;
-  localparam LMS_W = 6;
-  localparam TR_CTRL_W = 2;
-  localparam TR_GAIN_ALL_W = 13;
-  localparam TR_SWITCH_W = 11;
-  localparam FLT_SAT_W = 16;
-  localparam FLT_HOLDOFF_W = 8;
-  localparam FLT_AUTOLOCK_W = 5;
+  localparam BYTE_W = CRB_APB_DATA_W / CRB_APB_STRB_W;
+  localparam WORD_LSB = $clog2(CRB_APB_STRB_W);
 
   // CLOCK, RESET AND APB
   input wire clk;
@@ -136,9 +123,9 @@ module crb_regs (
   input wire [CRB_APB_ADDR_W-1:0] paddr;  // byte lane bits [1:0] ignored
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CRB_APB_DATA_W-1:0] pwdata;
-  input wire [STRB_W-1:0] pstrb;
+  input wire [CRB_APB_STRB_W-1:0] pstrb;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [PROT_W-1:0] pprot;  // ignored by the specification
+  input wire [CRB_APB_PROT_W-1:0] pprot;  // ignored by the specification
   /* verilator lint_on UNUSEDSIGNAL */
   output reg [CRB_APB_DATA_W-1:0] prdata;
   output reg pready;
@@ -150,23 +137,23 @@ module crb_regs (
   output wire regs_auto_retry;
   output wire regs_auto_release;
   output wire regs_cmd_valid;
-  output wire [CMD_OP_W-1:0] regs_cmd_op;
+  output wire [CRB_CMD_OP_W-1:0] regs_cmd_op;
   output wire [CRB_TAG_W-1:0] regs_cmd_tag;
   output wire regs_commit_pending;
 
   // ACTIVE SETTINGS
   output wire [CRB_FE_GAIN_W-1:0] regs_fe_gain;
   output wire [CRB_FE_OFFSET_W-1:0] regs_fe_offset;
-  output wire [LOOP_W-1:0] regs_fe_agc;
-  output wire [LOOP_W-1:0] regs_fe_blw;
+  output wire [CRB_FE_LOOP_W-1:0] regs_fe_agc;
+  output wire [CRB_FE_LOOP_W-1:0] regs_fe_blw;
   output wire [CRB_FE_GAIN_W-1:0] regs_alt_fe_gain;
   output wire [CRB_FE_OFFSET_W-1:0] regs_alt_fe_offset;
-  output wire [LOOP_W-1:0] regs_alt_fe_agc;
-  output wire [LOOP_W-1:0] regs_alt_fe_blw;
+  output wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
+  output wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   output wire [CRB_FIR_TAPS*CRB_FIR_COEF_W-1:0] regs_eq_coef;
   output wire [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target;
-  output wire [LMS_W-1:0] regs_eq_lms;
-  output wire [LMS_W-1:0] regs_alt_eq_lms;
+  output wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
+  output wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   output wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
   output wire [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
   output wire [CRB_FDTS_PLANES*CRB_FDTS_TRIT_W-1:0] regs_fdts_trit;
@@ -174,17 +161,17 @@ module crb_regs (
   output wire [CRB_FDTS_PLANES*CRB_FDTS_FB_TAPS*CRB_FDTS_FB_W-1:0] regs_fdts_fb;
   output wire [CRB_FDTS_TERMS*CRB_FDTS_CODE_W-1:0] regs_fdts_code;
   output wire [CRB_FDTS_TERMS*CRB_FDTS_CTX-1:0] regs_fdts_ctx;
-  output wire [TR_CTRL_W-1:0] regs_tr_ctrl;
+  output wire [CRB_TR_CTRL_W-1:0] regs_tr_ctrl;
   output wire [CRB_PHASE_W-1:0] regs_tr_phase;
   output wire [CRB_FREQ_W-1:0] regs_tr_freq;
-  output wire [TR_GAIN_ALL_W-1:0] regs_tr_gain_acq;
-  output wire [TR_GAIN_ALL_W-1:0] regs_tr_gain_trk;
-  output wire [TR_SWITCH_W-1:0] regs_tr_switch;
+  output wire [CRB_TR_GAIN_REG_W-1:0] regs_tr_gain_acq;
+  output wire [CRB_TR_GAIN_REG_W-1:0] regs_tr_gain_trk;
+  output wire [CRB_TR_SWITCH_W-1:0] regs_tr_switch;
   output wire [CRB_PHASE_W-1:0] regs_tr_zps_target;
   output wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
   output wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
-  output wire [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_acq;
-  output wire [TR_GAIN_ALL_W-1:0] regs_alt_tr_gain_trk;
+  output wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_acq;
+  output wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_trk;
   output wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
   output wire [CRB_VIT_MASK_W-1:0] regs_vit_mask;
   output wire [CRB_VIT_SHIFT_W-1:0] regs_vit_bm_shift;
@@ -197,14 +184,14 @@ module crb_regs (
   output wire [CRB_SECTOR_BYTES_W-1:0] regs_sector_bytes;
   output wire [CRB_GUARD_W-1:0] regs_erase_guard;
   output wire [CRB_GUARD_W-1:0] regs_alt_erase_guard;
-  output wire [FLT_SAT_W-1:0] regs_flt_sat;
-  output wire [CRB_APB_DATA_W-1:0] regs_flt_ta;
-  output wire [CRB_APB_DATA_W-1:0] regs_alt_flt_ta;
-  output wire [CRB_APB_DATA_W-1:0] regs_flt_drop;
-  output wire [CRB_APB_DATA_W-1:0] regs_flt_lol;
-  output wire [CRB_APB_DATA_W-1:0] regs_flt_mask;
-  output wire [FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
-  output wire [FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
+  output wire [CRB_FLT_SAT_W-1:0] regs_flt_sat;
+  output wire [CRB_FLT_REG_W-1:0] regs_flt_ta;
+  output wire [CRB_FLT_REG_W-1:0] regs_alt_flt_ta;
+  output wire [CRB_FLT_REG_W-1:0] regs_flt_drop;
+  output wire [CRB_FLT_REG_W-1:0] regs_flt_lol;
+  output wire [CRB_FLT_REG_W-1:0] regs_flt_mask;
+  output wire [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
+  output wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   output wire regs_flt_ta_comp;
   output wire regs_alt_flt_ta_comp;
 
@@ -214,12 +201,12 @@ module crb_regs (
   input wire frc_late_event;
   input wire frc_in_sector;
   input wire [CRB_TAG_W-1:0] frc_next_tag;
-  input wire [BUF_STATE_W-1:0] frc_buf_state;
+  input wire [CRB_BUF_STATE_W-1:0] frc_buf_state;
   input wire frc_replay_pending;
   input wire [CRB_TAG_W-1:0] frc_buf_tag;
   input wire [CRB_BUF_ERR_W-1:0] frc_buf_err;
   input wire frc_replay_done;
-  input wire [FAULT_KINDS_W-1:0] frc_fault_kinds;
+  input wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
   input wire frc_span_overflow;
   input wire frc_sect_retimed;
   input wire frc_capt_lock_lost;
@@ -311,13 +298,17 @@ module crb_regs (
   integer byte_index;
 
   always @(*) begin
-    for (byte_index = 0; byte_index < STRB_W; byte_index = byte_index + 1) begin
+    for (byte_index = 0; byte_index < CRB_APB_STRB_W; byte_index = byte_index + 1) begin
       regs_wr_mask[byte_index*BYTE_W+:BYTE_W] = {BYTE_W{pstrb[byte_index]}};
     end
   end
 
   wire [CRB_APB_DATA_W-1:0] regs_wr_bits = pwdata & regs_wr_mask;
   wire [CRB_APB_DATA_W-1:0] regs_wr_keep = ~regs_wr_mask;
+
+  // The read mux already selects the addressed register, so one merge of the
+  // strobed bytes into its value serves every shadow register.
+  wire [CRB_APB_DATA_W-1:0] regs_wr_word = (regs_rdata & regs_wr_keep) | regs_wr_bits;
   wire regs_commit_apply;
 
   // CONTROL AND STATUS
@@ -383,8 +374,7 @@ module crb_regs (
       .regs_dec_addr         (regs_dec_addr),
       .regs_addr             (regs_addr),
       .regs_wr_fire          (regs_set_wr_fire),
-      .regs_wr_bits          (regs_wr_bits),
-      .regs_wr_keep          (regs_wr_keep),
+      .regs_wr_word          (regs_wr_word),
       .regs_commit_apply     (regs_commit_apply),
       .regs_set_hit          (regs_set_dec_hit),
       .regs_set_rdata        (regs_set_rdata),
@@ -444,8 +434,7 @@ module crb_regs (
       .regs_dec_addr    (regs_dec_addr),
       .regs_addr        (regs_addr),
       .regs_wr_fire     (regs_fdts_wr_fire),
-      .regs_wr_bits     (regs_wr_bits),
-      .regs_wr_keep     (regs_wr_keep),
+      .regs_wr_word     (regs_wr_word),
       .regs_commit_apply(regs_commit_apply),
       .regs_fdts_hit    (regs_fdts_dec_hit),
       .regs_fdts_rdata  (regs_fdts_rdata),

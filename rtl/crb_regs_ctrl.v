@@ -57,14 +57,12 @@ module crb_regs_ctrl (
   `include "crb_defs.vh"
   `include "crb_regmap.vh"
 
-  localparam CMD_OP_W = 3;
-  localparam BUF_STATE_W = 3;
-  localparam FAULT_KINDS_W = 4;
-  localparam COUNT_W = 32;
-  localparam COEF_INDEX_W = 4;
-  localparam COEF_BLOCK_LSB = 6;
+  localparam COUNT_W = CRB_APB_DATA_W;
+  localparam WORD_LSB = $clog2(CRB_APB_STRB_W);
+  localparam COEF_INDEX_W = $clog2(CRB_FIR_TAPS);
+  localparam COEF_BLOCK_LSB = WORD_LSB + COEF_INDEX_W;
   localparam [CRB_APB_ADDR_W-1:0] COEF_BLOCK_MASK = {CRB_APB_ADDR_W{1'b1}} << COEF_BLOCK_LSB;
-  localparam BYTE_W = 8;
+  localparam BYTE_W = CRB_APB_DATA_W / CRB_APB_STRB_W;
   localparam CTRL_W = 3;
   localparam [CTRL_W-1:0] CTRL_DEF = 3'b001;  // capture enabled
 
@@ -92,7 +90,7 @@ module crb_regs_ctrl (
   localparam SECT_LOCKED = 14;
   localparam SECT_ABORT = 15;
   localparam SECT_KINDS_LSB = 16;
-  localparam SECT_SPAN_OVERFLOW = SECT_KINDS_LSB + FAULT_KINDS_W;
+  localparam SECT_SPAN_OVERFLOW = SECT_KINDS_LSB + CRB_FAULT_KINDS_W;
   localparam SECT_RETIMED = SECT_SPAN_OVERFLOW + 1;
   localparam SECT_STATUS_W = SECT_RETIMED + 1;
 
@@ -105,7 +103,7 @@ module crb_regs_ctrl (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_APB_DATA_W-1:0] regs_wr_keep;  // shared bus, only the narrow fields here
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [CRB_APB_DATA_W/BYTE_W-1:0] regs_wr_strb;
+  input wire [CRB_APB_STRB_W-1:0] regs_wr_strb;
   output reg regs_ctrl_hit;
   output reg [CRB_APB_DATA_W-1:0] regs_ctrl_rdata;
   output wire regs_commit_apply;
@@ -114,7 +112,7 @@ module crb_regs_ctrl (
   output wire regs_auto_retry;
   output wire regs_auto_release;
   output reg regs_cmd_valid;
-  output reg [CMD_OP_W-1:0] regs_cmd_op;
+  output reg [CRB_CMD_OP_W-1:0] regs_cmd_op;
   output reg [CRB_TAG_W-1:0] regs_cmd_tag;
   output reg irq;
   input wire frc_drained;
@@ -122,12 +120,12 @@ module crb_regs_ctrl (
   input wire frc_late_event;
   input wire frc_in_sector;
   input wire [CRB_TAG_W-1:0] frc_next_tag;
-  input wire [BUF_STATE_W-1:0] frc_buf_state;
+  input wire [CRB_BUF_STATE_W-1:0] frc_buf_state;
   input wire frc_replay_pending;
   input wire [CRB_TAG_W-1:0] frc_buf_tag;
   input wire [CRB_BUF_ERR_W-1:0] frc_buf_err;
   input wire frc_replay_done;
-  input wire [FAULT_KINDS_W-1:0] frc_fault_kinds;
+  input wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
   input wire frc_span_overflow;
   input wire frc_sect_retimed;
   input wire frc_capt_lock_lost;
@@ -194,12 +192,12 @@ module crb_regs_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_cmd_valid <= 1'b0;
-      regs_cmd_op <= {CMD_OP_W{1'b0}};
+      regs_cmd_op <= {CRB_CMD_OP_W{1'b0}};
       regs_cmd_tag <= {CRB_TAG_W{1'b0}};
     end else begin
       regs_cmd_valid <= regs_wr_buf_cmd && regs_wr_strb[CMD_OP_LSB/BYTE_W];
       if (regs_wr_buf_cmd && regs_wr_strb[CMD_OP_LSB/BYTE_W]) begin
-        regs_cmd_op  <= regs_wr_bits[CMD_OP_LSB+:CMD_OP_W];
+        regs_cmd_op  <= regs_wr_bits[CMD_OP_LSB+:CRB_CMD_OP_W];
         regs_cmd_tag <= regs_wr_bits[CMD_TAG_LSB+:CRB_TAG_W];
       end
     end
@@ -275,7 +273,7 @@ module crb_regs_ctrl (
       regs_sect_status[SECT_FAULT] <= sync_fault;
       regs_sect_status[SECT_LOCKED] <= tr_lock;
       regs_sect_status[SECT_ABORT] <= sync_abort;
-      regs_sect_status[SECT_KINDS_LSB+:FAULT_KINDS_W] <= frc_fault_kinds;
+      regs_sect_status[SECT_KINDS_LSB+:CRB_FAULT_KINDS_W] <= frc_fault_kinds;
       regs_sect_status[SECT_SPAN_OVERFLOW] <= frc_span_overflow;
       regs_sect_status[SECT_RETIMED] <= frc_sect_retimed;
       regs_sect_sync_pos <= sync_pos;
@@ -329,11 +327,11 @@ module crb_regs_ctrl (
   // ADDRESS DECODE
   wire regs_coef_dec_hit =
       ((regs_dec_addr & COEF_BLOCK_MASK) == CRB_REG_RB_COEF0) &&
-      (regs_dec_addr[COEF_BLOCK_LSB-1:2] < CRB_FIR_TAPS);
+      (regs_dec_addr[COEF_BLOCK_LSB-1:WORD_LSB] < CRB_FIR_TAPS);
   wire regs_coef_hit =
       ((regs_addr & COEF_BLOCK_MASK) == CRB_REG_RB_COEF0) &&
-      (regs_addr[COEF_BLOCK_LSB-1:2] < CRB_FIR_TAPS);
-  wire [COEF_INDEX_W-1:0] regs_coef_index = regs_addr[COEF_BLOCK_LSB-1:2];
+      (regs_addr[COEF_BLOCK_LSB-1:WORD_LSB] < CRB_FIR_TAPS);
+  wire [COEF_INDEX_W-1:0] regs_coef_index = regs_addr[COEF_BLOCK_LSB-1:WORD_LSB];
 
   always @(*) begin
     case (regs_dec_addr)
@@ -366,7 +364,7 @@ module crb_regs_ctrl (
       CRB_REG_IRQ_STATUS: regs_ctrl_rdata[CRB_IRQ_W-1:0] = regs_irq_status;
       CRB_REG_IRQ_ENABLE: regs_ctrl_rdata[CRB_IRQ_W-1:0] = regs_irq_enable;
       CRB_REG_BUF_STATUS: begin
-        regs_ctrl_rdata[BUF_STATE_W-1:0] = frc_buf_state;
+        regs_ctrl_rdata[CRB_BUF_STATE_W-1:0] = frc_buf_state;
         regs_ctrl_rdata[BUF_STATUS_PENDING] = frc_replay_pending;
         regs_ctrl_rdata[BUF_STATUS_TAG_LSB+:CRB_TAG_W] = frc_buf_tag;
         regs_ctrl_rdata[BUF_STATUS_LOCK_LOST] = frc_capt_lock_lost;

@@ -5,8 +5,7 @@ module crb_regs_fdts (
     regs_dec_addr,
     regs_addr,
     regs_wr_fire,
-    regs_wr_bits,
-    regs_wr_keep,
+    regs_wr_word,
     regs_commit_apply,
     regs_fdts_hit,
     regs_fdts_rdata,
@@ -33,8 +32,9 @@ module crb_regs_fdts (
   localparam TERM_LSB = $clog2(CRB_REG_FDTS_MAP_STRIDE);
   localparam TERM_INDEX_W = $clog2(CRB_FDTS_TERMS);
   localparam TERM_BLOCK_LSB = TERM_LSB + TERM_INDEX_W;
-  localparam PLANE_FIELD_W = PLANE_LSB - 2;
-  localparam TERM_FIELD_W = TERM_LSB - 2;
+  localparam WORD_LSB = $clog2(CRB_APB_STRB_W);
+  localparam PLANE_FIELD_W = PLANE_LSB - WORD_LSB;
+  localparam TERM_FIELD_W = TERM_LSB - WORD_LSB;
   localparam [CRB_APB_ADDR_W-1:0] PLANE_BLOCK_MASK = {CRB_APB_ADDR_W{1'b1}} << PLANE_BLOCK_LSB;
   localparam [CRB_APB_ADDR_W-1:0] TERM_BLOCK_MASK = {CRB_APB_ADDR_W{1'b1}} << TERM_BLOCK_LSB;
 
@@ -51,8 +51,7 @@ module crb_regs_fdts (
   input wire [CRB_APB_ADDR_W-1:0] regs_dec_addr;
   input wire [CRB_APB_ADDR_W-1:0] regs_addr;
   input wire regs_wr_fire;
-  input wire [CRB_APB_DATA_W-1:0] regs_wr_bits;
-  input wire [CRB_APB_DATA_W-1:0] regs_wr_keep;
+  input wire [CRB_APB_DATA_W-1:0] regs_wr_word;  // written bytes merged into the old value
   input wire regs_commit_apply;
   output wire regs_fdts_hit;
   output reg [CRB_APB_DATA_W-1:0] regs_fdts_rdata;
@@ -70,7 +69,7 @@ module crb_regs_fdts (
 
   // ADDRESS DECODE
   // Offsets 0x14 to 0x1C of a plane block are unmapped.
-  wire [PLANE_FIELD_W-1:0] regs_dec_plane_field = regs_dec_addr[PLANE_LSB-1:2];
+  wire [PLANE_FIELD_W-1:0] regs_dec_plane_field = regs_dec_addr[PLANE_LSB-1:WORD_LSB];
   wire regs_dec_plane_hit =
       ((regs_dec_addr & PLANE_BLOCK_MASK) == CRB_REG_FDTS_PLANE0) &&
       (regs_dec_plane_field <= FIELD_FB2);
@@ -78,10 +77,10 @@ module crb_regs_fdts (
   assign regs_fdts_hit = regs_dec_plane_hit | regs_dec_term_hit;
 
   wire [PLANE_INDEX_W-1:0] regs_plane = regs_addr[PLANE_LSB+:PLANE_INDEX_W];
-  wire [PLANE_FIELD_W-1:0] regs_plane_field = regs_addr[PLANE_LSB-1:2];
+  wire [PLANE_FIELD_W-1:0] regs_plane_field = regs_addr[PLANE_LSB-1:WORD_LSB];
   wire regs_plane_block = (regs_addr & PLANE_BLOCK_MASK) == CRB_REG_FDTS_PLANE0;
   wire [TERM_INDEX_W-1:0] regs_term = regs_addr[TERM_LSB+:TERM_INDEX_W];
-  wire [TERM_FIELD_W-1:0] regs_term_field = regs_addr[TERM_LSB-1:2];
+  wire [TERM_FIELD_W-1:0] regs_term_field = regs_addr[TERM_LSB-1:WORD_LSB];
   wire regs_term_block = (regs_addr & TERM_BLOCK_MASK) == CRB_REG_FDTS_MAP0;
 
   wire regs_trit_sel = regs_plane_block && (regs_plane_field == FIELD_TRIT);
@@ -92,7 +91,7 @@ module crb_regs_fdts (
   wire regs_ctx_sel = regs_term_block && (regs_term_field == FIELD_CTX);
 
   // Plane p coefficient k sits at word 3p+k of the coefficient bus.
-  localparam FB_WORD_W = PLANE_INDEX_W + 2;
+  localparam FB_WORD_W = $clog2(CRB_FDTS_PLANES * CRB_FDTS_FB_TAPS);
   wire [FB_WORD_W-1:0] regs_fb_tap = {
     {(FB_WORD_W - PLANE_FIELD_W) {1'b0}}, regs_plane_field - FIELD_FB0
   };
@@ -139,28 +138,19 @@ module crb_regs_fdts (
       regs_fdts_ctx_shadow  <= CRB_FDTS_DEF_CTX;
     end else if (regs_wr_fire) begin
       if (regs_trit_sel) begin
-        regs_fdts_trit_shadow[regs_plane*CRB_FDTS_TRIT_W+:CRB_FDTS_TRIT_W] <=
-            (regs_trit_word & regs_wr_keep[CRB_FDTS_TRIT_W-1:0]) |
-            regs_wr_bits[CRB_FDTS_TRIT_W-1:0];
+        regs_fdts_trit_shadow[regs_plane*CRB_FDTS_TRIT_W+:CRB_FDTS_TRIT_W] <= regs_wr_word[CRB_FDTS_TRIT_W-1:0];
       end
       if (regs_base_sel) begin
-        regs_fdts_base_shadow[regs_plane*CRB_FDTS_BASE_W+:CRB_FDTS_BASE_W] <=
-            (regs_base_word & regs_wr_keep[CRB_FDTS_BASE_W-1:0]) |
-            regs_wr_bits[CRB_FDTS_BASE_W-1:0];
+        regs_fdts_base_shadow[regs_plane*CRB_FDTS_BASE_W+:CRB_FDTS_BASE_W] <= regs_wr_word[CRB_FDTS_BASE_W-1:0];
       end
       if (regs_fb_sel) begin
-        regs_fdts_fb_shadow[regs_fb_word*CRB_FDTS_FB_W+:CRB_FDTS_FB_W] <=
-            (regs_fb_word_value & regs_wr_keep[CRB_FDTS_FB_W-1:0]) |
-            regs_wr_bits[CRB_FDTS_FB_W-1:0];
+        regs_fdts_fb_shadow[regs_fb_word*CRB_FDTS_FB_W+:CRB_FDTS_FB_W] <= regs_wr_word[CRB_FDTS_FB_W-1:0];
       end
       if (regs_code_sel) begin
-        regs_fdts_code_shadow[regs_term*CRB_FDTS_CODE_W+:CRB_FDTS_CODE_W] <=
-            (regs_code_word & regs_wr_keep[CRB_FDTS_CODE_W-1:0]) |
-            regs_wr_bits[CRB_FDTS_CODE_W-1:0];
+        regs_fdts_code_shadow[regs_term*CRB_FDTS_CODE_W+:CRB_FDTS_CODE_W] <= regs_wr_word[CRB_FDTS_CODE_W-1:0];
       end
       if (regs_ctx_sel) begin
-        regs_fdts_ctx_shadow[regs_term*CRB_FDTS_CTX+:CRB_FDTS_CTX] <=
-            (regs_ctx_word & regs_wr_keep[CRB_FDTS_CTX-1:0]) | regs_wr_bits[CRB_FDTS_CTX-1:0];
+        regs_fdts_ctx_shadow[regs_term*CRB_FDTS_CTX+:CRB_FDTS_CTX] <= regs_wr_word[CRB_FDTS_CTX-1:0];
       end
     end
   end

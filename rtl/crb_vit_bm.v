@@ -48,15 +48,17 @@ module crb_vit_bm (
       // SQUARE, SCALE AND CLIP
       // The square is summed from one row per magnitude bit m[r]: its own
       // square at 2^(2r), and its cross term with each higher bit m[c] at
-      // 2^(r+c+1). Each cross term appears in one row only, which halves the
-      // partial products of a general multiply.
+      // 2^(r+c+1), which is m[c] in place moved up by r+1. Each cross term
+      // appears in one row only, which halves the partial products of a
+      // general multiply.
       wire [MAG_W-1:0] vit_mag_q = vit_mag_s1[branch*MAG_W+:MAG_W];
+      wire [SQUARE_W-1:0] vit_mag_wide = {{(SQUARE_W - MAG_W) {1'b0}}, vit_mag_q};
       wire [MAG_W*SQUARE_W-1:0] vit_rows;
 
       for (row = 0; row < MAG_W; row = row + 1) begin : g_row
         localparam [SQUARE_W-1:0] OWN = {{(SQUARE_W - 1) {1'b0}}, 1'b1} << (2 * row);
-        wire [SQUARE_W-1:0] vit_higher = {{MAG_W{1'b0}}, vit_mag_q} >> (row + 1);
-        wire [SQUARE_W-1:0] vit_cross = vit_higher << (2 * row + 2);
+        localparam [SQUARE_W-1:0] HIGHER = {SQUARE_W{1'b1}} << (row + 1);
+        wire [SQUARE_W-1:0] vit_cross = (vit_mag_wide & HIGHER) << (row + 1);
 
         assign vit_rows[row*SQUARE_W+:SQUARE_W] = vit_mag_q[row] ? (vit_cross | OWN) : {SQUARE_W{1'b0}};
       end
