@@ -36,7 +36,7 @@ module crb_sync (
 
   `include "crb_defs.vh"
 
-  localparam LANE_W = 3;
+  localparam LANE_W = $clog2(CRB_LANES);
   localparam BEAT_W = CRB_SYNC_WIN_W - LANE_W;
   localparam [LANE_W-1:0] LANE_LAST = {LANE_W{1'b1}};
   localparam [LANE_W-1:0] LANE_ONE = 1;

@@ -20,9 +20,11 @@ module crb_sync_search (
   localparam SPAN_W = HIST_W + CRB_LANES;
   localparam GROUP_W = 8;  // bits per first-stage popcount
   localparam GROUPS = CRB_SYNC_PAT_W / GROUP_W;
-  localparam GROUP_CNT_W = 4;
-  localparam CNT_W = GROUP_CNT_W + 1;  // four groups, up to 32 differences
-  localparam LANE_W = 3;
+  localparam GROUP_CNT_W = $clog2(GROUP_W) + 1;
+  localparam CNT_W = GROUP_CNT_W + $clog2(GROUPS);  // up to a whole pattern of differences
+  localparam PAIR_CNT_W = 2;
+  localparam QUAD_CNT_W = 3;
+  localparam LANE_W = $clog2(CRB_LANES);
   localparam BEAT_W = CRB_SYNC_WIN_W - LANE_W;
   localparam BEAT_CNT_W = BEAT_W + 1;  // top bit marks symbols past the index range
   localparam WIN_END_W = CRB_SYNC_WIN_W + 1;
@@ -119,8 +121,8 @@ module crb_sync_search (
   // Adder tree over eight bits
   function automatic [GROUP_CNT_W-1:0] sync_count8;
     input [GROUP_W-1:0] bits;
-    reg [1:0] pair0, pair1, pair2, pair3;
-    reg [2:0] quad0, quad1;
+    reg [PAIR_CNT_W-1:0] pair0, pair1, pair2, pair3;
+    reg [QUAD_CNT_W-1:0] quad0, quad1;
     begin
       pair0 = {1'b0, bits[0]} + {1'b0, bits[1]};
       pair1 = {1'b0, bits[2]} + {1'b0, bits[3]};
@@ -183,8 +185,13 @@ module crb_sync_search (
       end
 
       // Stage 2: total against the tolerance
-      wire [CNT_W-1:0] sync_total = ({1'b0, sync_group_cnt_s1[0]} + {1'b0, sync_group_cnt_s1[1]})
-          + ({1'b0, sync_group_cnt_s1[2]} + {1'b0, sync_group_cnt_s1[3]});
+      // The total is one bit wider than a sum of two groups, so that a
+      // complemented 32-bit mark counts 32 and does not wrap to a match.
+      wire [CNT_W-1:0] sync_total =
+          ({{(CNT_W - GROUP_CNT_W) {1'b0}}, sync_group_cnt_s1[0]} +
+           {{(CNT_W - GROUP_CNT_W) {1'b0}}, sync_group_cnt_s1[1]}) +
+          ({{(CNT_W - GROUP_CNT_W) {1'b0}}, sync_group_cnt_s1[2]} +
+           {{(CNT_W - GROUP_CNT_W) {1'b0}}, sync_group_cnt_s1[3]});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

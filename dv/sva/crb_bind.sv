@@ -151,6 +151,7 @@ bind crb_regs crb_regs_sva #(
     .irq(irq),
     .regs_cmd_valid(regs_cmd_valid),
     .regs_commit_pending(regs_commit_pending),
+    .regs_alt_tr_mode(regs_alt_tr_mode),
     .frc_drained(frc_drained),
     .frc_replaying(frc_replaying),
     .regs_active(`CRB_REGS_ACTIVE_SET)

@@ -2,31 +2,54 @@
 module crb_regs_sva #(
     parameter int ACTIVE_W = 1
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic psel,
-    input logic penable,
-    input logic pwrite,
-    // Only the word address, COMMIT bit and byte 0 strobe matter here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [11:0] paddr,
-    input logic [31:0] pwdata,
-    input logic [3:0] pstrb,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [31:0] prdata,
-    input logic pready,
-    input logic pslverr,
-    input logic irq,
-    input logic regs_cmd_valid,
-    input logic regs_commit_pending,
-    input logic frc_drained,
-    input logic frc_replaying,
-    input logic [ACTIVE_W-1:0] regs_active  // every active setting, concatenated
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    regs_cmd_valid,
+    regs_commit_pending,
+    regs_alt_tr_mode,
+    frc_drained,
+    frc_replaying,
+    regs_active
 );
 
+  `include "crb_defs.vh"
   `include "crb_regmap.vh"
 
-  wire [11:0] word_addr = {paddr[11:2], 2'b00};
+  localparam int WORD_LSB = $clog2(CRB_APB_STRB_W);
+
+  input logic clk;
+  input logic rst_n;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  // Only the word address, COMMIT bit and byte 0 strobe matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [CRB_APB_ADDR_W-1:0] paddr;
+  input logic [CRB_APB_DATA_W-1:0] pwdata;
+  input logic [CRB_APB_STRB_W-1:0] pstrb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [CRB_APB_DATA_W-1:0] prdata;
+  input logic pready;
+  input logic pslverr;
+  input logic irq;
+  input logic regs_cmd_valid;
+  input logic regs_commit_pending;
+  input logic [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  input logic frc_drained;
+  input logic frc_replaying;
+  input logic [ACTIVE_W-1:0] regs_active;  // every active setting, concatenated
+
+  wire [CRB_APB_ADDR_W-1:0] word_addr = {paddr[CRB_APB_ADDR_W-1:WORD_LSB], {WORD_LSB{1'b0}}};
   wire commit_bit = pwdata[0];
   wire byte0_strobe = pstrb[0];
 
@@ -46,22 +69,13 @@ module crb_regs_sva #(
   wire cmd_write = write_done && (word_addr == CRB_REG_BUF_CMD) && byte0_strobe;
   wire commit_ready = regs_commit_pending && frc_drained && !frc_replaying;
 
-  // The reset check samples rst_n in the clock, and the other assertions are
-  // disabled by it, which the lint takes for a synchronous use of that reset.
+  // The assertions are disabled by rst_n, which the lint takes for a
+  // synchronous use of that reset.
   /* verilator lint_off SYNCASYNCNET */
 
   // APB4 RESPONSE
-  // A reset that is already low at time zero gives the flops no falling edge,
-  // so the simulator resets them only at the first clock. The check starts
-  // after that clock.
-  /* verilator lint_off PROCASSINIT */
-  reg clocked_q = 1'b0;
-  always @(posedge clk) clocked_q <= 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  ap_reset_quiet :
-  assert property (@(posedge clk) clocked_q && !rst_n |-> !pready && !pslverr && prdata == 32'd0);
-
+  // The response in reset is checked at the block's port by the APB master
+  // checker, which also covers the clocks until the synchronized release.
   ap_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, prdata, irq}));
 
@@ -81,10 +95,10 @@ module crb_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) setup_q && access && !pwrite |=> pready);
 
   ap_rdata_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == '0);
 
   ap_rdata_error_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
 
   // BUFFER COMMAND
   ap_cmd_from_write :
@@ -115,6 +129,12 @@ module crb_regs_sva #(
   ap_pending_only_on_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       !regs_commit_pending && !commit_write |=> !regs_commit_pending);
+
+  // REPLAY TIMING MODE
+  // Code 3 is never stored, so the sequencer sees only held, retimed or
+  // automatic.
+  ap_tr_mode_defined :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_alt_tr_mode != {CRB_TR_MODE_W{1'b1}});
 
   // COVER
   cp_commit_applied :
