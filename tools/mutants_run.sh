@@ -92,15 +92,25 @@ mutant_one() { # id file line old new target unit
     result=no-test
   elif [ "${baseline[$target]:-}" != pass ]; then
     result=baseline-fail
-  elif ! OLD=$old NEW=$new LINE=$line perl -i -ne '
-      if ($. == $ENV{LINE}) {
-        my ($indent, $code) = /^(\s*)(.*?)\s*$/;
+  elif ! OLD=$old NEW=$new LINE=$line perl -i -e '
+      # The row names its line by number and text. Edits above it move the
+      # text, so a row whose number no longer matches takes the one line of
+      # the file that still holds exactly that text, and is gone otherwise.
+      my @lines = <>;
+      my @hits;
+      for my $i (0 .. $#lines) {
+        my ($code) = $lines[$i] =~ /^\s*(.*?)\s*$/;
         $code =~ s{\s*//.*$}{};
-        $found = 1 if $code eq $ENV{OLD};
-        $_ = $indent . $ENV{NEW} . "\n" if $found;
+        push @hits, $i if $code eq $ENV{OLD};
       }
-      print;
-      END { exit($found ? 0 : 1) }' "$copy/$file"; then
+      my $at = (grep { $_ == $ENV{LINE} - 1 } @hits) ? $ENV{LINE} - 1
+             : (@hits == 1 ? $hits[0] : -1);
+      if ($at >= 0) {
+        my ($indent) = $lines[$at] =~ /^(\s*)/;
+        $lines[$at] = $indent . $ENV{NEW} . "\n";
+      }
+      print @lines;
+      exit($at >= 0 ? 0 : 1);' "$copy/$file"; then
     result=line-gone
   elif ! (cd "$copy" && make --no-print-directory lint-verilator-sim BUILD="$copy/build") \
     >"$copy/build.log" 2>&1; then
