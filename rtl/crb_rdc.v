@@ -27,23 +27,8 @@ module crb_rdc (
 );
 
   `include "crb_defs.vh"
+  `include "crb_regmap.vh"
 
-  localparam APB_STRB_W = CRB_APB_DATA_W / 8;
-  localparam APB_PROT_W = 3;
-  localparam CMD_OP_W = 3;
-  localparam FE_LOOP_W = 9;  // step shift and enable
-  localparam EQ_LMS_W = 6;
-  localparam TR_CTRL_W = 2;
-  localparam TR_GAIN_W = 13;
-  localparam TR_SWITCH_W = 11;
-  localparam FLT_SAT_W = 16;
-  localparam FLT_W = 32;
-  localparam FLT_HOLDOFF_W = 8;
-  localparam FLT_AUTOLOCK_W = 5;
-  localparam FREEZE_W = 4;
-  localparam FAULT_KINDS_W = 4;
-  localparam BUF_STATE_W = 3;
-  localparam BUF_ERR_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -63,8 +48,8 @@ module crb_rdc (
   input wire pwrite;
   input wire [CRB_APB_ADDR_W-1:0] paddr;
   input wire [CRB_APB_DATA_W-1:0] pwdata;
-  input wire [APB_STRB_W-1:0] pstrb;
-  input wire [APB_PROT_W-1:0] pprot;
+  input wire [CRB_APB_STRB_W-1:0] pstrb;
+  input wire [CRB_APB_PROT_W-1:0] pprot;
   output wire [CRB_APB_DATA_W-1:0] prdata;
   output wire pready;
   output wire pslverr;
@@ -78,21 +63,21 @@ module crb_rdc (
   wire regs_auto_retry;
   wire regs_auto_release;
   wire regs_cmd_valid;
-  wire [CMD_OP_W-1:0] regs_cmd_op;
+  wire [CRB_CMD_OP_W-1:0] regs_cmd_op;
   wire [CRB_TAG_W-1:0] regs_cmd_tag;
   wire regs_commit_pending;
   wire [CRB_FE_GAIN_W-1:0] regs_fe_gain;
   wire [CRB_FE_OFFSET_W-1:0] regs_fe_offset;
-  wire [FE_LOOP_W-1:0] regs_fe_agc;
-  wire [FE_LOOP_W-1:0] regs_fe_blw;
+  wire [CRB_FE_LOOP_W-1:0] regs_fe_agc;
+  wire [CRB_FE_LOOP_W-1:0] regs_fe_blw;
   wire [CRB_FE_GAIN_W-1:0] regs_alt_fe_gain;
   wire [CRB_FE_OFFSET_W-1:0] regs_alt_fe_offset;
-  wire [FE_LOOP_W-1:0] regs_alt_fe_agc;
-  wire [FE_LOOP_W-1:0] regs_alt_fe_blw;
+  wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
+  wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   wire [CRB_FIR_TAPS*CRB_FIR_COEF_W-1:0] regs_eq_coef;
   wire [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target;
-  wire [EQ_LMS_W-1:0] regs_eq_lms;
-  wire [EQ_LMS_W-1:0] regs_alt_eq_lms;
+  wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
+  wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
   wire [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
   wire [CRB_FDTS_PLANES*CRB_FDTS_TRIT_W-1:0] regs_fdts_trit;
@@ -100,13 +85,18 @@ module crb_rdc (
   wire [CRB_FDTS_PLANES*CRB_FDTS_FB_TAPS*CRB_FDTS_FB_W-1:0] regs_fdts_fb;
   wire [CRB_FDTS_TERMS*CRB_FDTS_CODE_W-1:0] regs_fdts_code;
   wire [CRB_FDTS_TERMS*CRB_FDTS_CTX-1:0] regs_fdts_ctx;
-  wire [TR_CTRL_W-1:0] regs_tr_ctrl;
+  wire [CRB_TR_CTRL_W-1:0] regs_tr_ctrl;
   wire [CRB_PHASE_W-1:0] regs_tr_phase;
   wire [CRB_FREQ_W-1:0] regs_tr_freq;
-  wire [TR_GAIN_W-1:0] regs_tr_gain_acq;
-  wire [TR_GAIN_W-1:0] regs_tr_gain_trk;
-  wire [TR_SWITCH_W-1:0] regs_tr_switch;
+  wire [CRB_TR_GAIN_REG_W-1:0] regs_tr_gain_acq;
+  wire [CRB_TR_GAIN_REG_W-1:0] regs_tr_gain_trk;
+  wire [CRB_TR_SWITCH_W-1:0] regs_tr_switch;
   wire [CRB_PHASE_W-1:0] regs_tr_zps_target;
+  wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
+  wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_acq;
+  wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_trk;
+  wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
   wire [CRB_VIT_MASK_W-1:0] regs_vit_mask;
   wire [CRB_VIT_SHIFT_W-1:0] regs_vit_bm_shift;
   wire [CRB_SYNC_PAT_W-1:0] regs_sync_pattern;
@@ -118,23 +108,26 @@ module crb_rdc (
   wire [CRB_SECTOR_BYTES_W-1:0] regs_sector_bytes;
   wire [CRB_GUARD_W-1:0] regs_erase_guard;
   wire [CRB_GUARD_W-1:0] regs_alt_erase_guard;
-  wire [FLT_SAT_W-1:0] regs_flt_sat;
-  wire [FLT_W-1:0] regs_flt_ta;
-  wire [FLT_W-1:0] regs_alt_flt_ta;
-  wire [FLT_W-1:0] regs_flt_drop;
-  wire [FLT_W-1:0] regs_flt_lol;
-  wire [FLT_W-1:0] regs_flt_mask;
-  wire [FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
-  wire [FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
+  wire [CRB_FLT_SAT_W-1:0] regs_flt_sat;
+  wire [CRB_FLT_REG_W-1:0] regs_flt_ta;
+  wire [CRB_FLT_REG_W-1:0] regs_alt_flt_ta;
+  wire [CRB_FLT_REG_W-1:0] regs_flt_drop;
+  wire [CRB_FLT_REG_W-1:0] regs_flt_lol;
+  wire [CRB_FLT_REG_W-1:0] regs_flt_mask;
+  wire [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
+  wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   wire regs_flt_ta_comp;
   wire regs_alt_flt_ta_comp;
 
   // SEQUENCER AND REPLAY CONTROL
   wire [CRB_ADC_BUS_W-1:0] frc_adc_data;
-  wire [CRB_ADC_BUS_W-1:0] frc_rpl_data;
+  wire [CRB_RPL_BUS_W-1:0] frc_rpl_data;
+  wire [CRB_LANES-1:0] frc_rpl_fullscale;
+  wire frc_rpl_retimed;
+  wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
   wire [CRB_SB_W-1:0] frc_sb;
   wire frc_beat_fault;
-  wire [FREEZE_W-1:0] frc_freeze;
+  wire [CRB_FREEZE_W-1:0] frc_freeze;
   wire frc_ta_mode;
   wire frc_preempt;
   wire frc_drained;
@@ -142,12 +135,36 @@ module crb_rdc (
   wire frc_late_event;
   wire frc_in_sector;
   wire [CRB_TAG_W-1:0] frc_next_tag;
-  wire [BUF_STATE_W-1:0] frc_buf_state;
+  wire [CRB_BUF_STATE_W-1:0] frc_buf_state;
   wire frc_replay_pending;
   wire [CRB_TAG_W-1:0] frc_buf_tag;
-  wire [BUF_ERR_W-1:0] frc_buf_err;
+  wire [CRB_BUF_ERR_W-1:0] frc_buf_err;
   wire frc_replay_done;
-  wire [FAULT_KINDS_W-1:0] frc_fault_kinds;
+  wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
+  wire frc_span_overflow;
+  wire frc_sect_retimed;
+  wire frc_capt_lock_lost;
+  wire frc_capt_span_overflow;
+  wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
+
+  // REPLAY STREAM AND INTERPOLATOR
+  wire frc_raw_valid;
+  wire [CRB_ADC_BUS_W-1:0] frc_raw_data;
+  wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
+  wire frc_raw_last;
+  wire frc_pass_start;
+  wire frc_pass_retimed;
+  wire frc_pass_abort;
+  wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_span_first;
+  wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_span_last;
+  wire [CRB_SPANS-1:0] frc_span_valid;
+  wire itp_raw_ready;
+  wire itp_valid;
+  wire itp_sos;
+  wire itp_eos;
+  wire [CRB_RPL_BUS_W-1:0] itp_data;
+  wire [CRB_LANES-1:0] itp_fullscale;
+  wire itp_span;
 
   // REPLAY BUFFER RAM
   wire ram_ce;
@@ -182,6 +199,8 @@ module crb_rdc (
   wire tr_lol;
   wire [CRB_FREQ_W-1:0] tr_freq;
   wire [CRB_PHASE_ACC_W-1:0] tr_phase;
+  wire tr_slew_done;
+  wire [CRB_PHASE_W-1:0] tr_itp_phase;
 
   // MAIN DETECTOR
   wire [CRB_LANES-1:0] vit_bits;
@@ -196,6 +215,7 @@ module crb_rdc (
   wire sync_late;
   wire sync_replay;
   wire sync_fault;
+  wire sync_abort;
   wire [CRB_TAG_W-1:0] sync_tag;
   wire [CRB_SYNC_WIN_W-1:0] sync_pos;
   wire [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
@@ -255,6 +275,11 @@ module crb_rdc (
       .regs_tr_gain_trk(regs_tr_gain_trk),
       .regs_tr_switch(regs_tr_switch),
       .regs_tr_zps_target(regs_tr_zps_target),
+      .regs_tr_lock(regs_tr_lock),
+      .regs_alt_tr_mode(regs_alt_tr_mode),
+      .regs_alt_tr_gain_acq(regs_alt_tr_gain_acq),
+      .regs_alt_tr_gain_trk(regs_alt_tr_gain_trk),
+      .regs_alt_span(regs_alt_span),
       .regs_vit_mask(regs_vit_mask),
       .regs_vit_bm_shift(regs_vit_bm_shift),
       .regs_sync_pattern(regs_sync_pattern),
@@ -287,6 +312,11 @@ module crb_rdc (
       .frc_buf_err(frc_buf_err),
       .frc_replay_done(frc_replay_done),
       .frc_fault_kinds(frc_fault_kinds),
+      .frc_span_overflow(frc_span_overflow),
+      .frc_sect_retimed(frc_sect_retimed),
+      .frc_capt_lock_lost(frc_capt_lock_lost),
+      .frc_capt_span_overflow(frc_capt_span_overflow),
+      .frc_span_count(frc_span_count),
       .sync_done(sync_done),
       .sync_found(sync_found),
       .sync_miss(sync_miss),
@@ -294,6 +324,7 @@ module crb_rdc (
       .sync_late(sync_late),
       .sync_replay(sync_replay),
       .sync_fault(sync_fault),
+      .sync_abort(sync_abort),
       .sync_tag(sync_tag),
       .sync_pos(sync_pos),
       .sync_bytes(sync_bytes),
@@ -322,25 +353,35 @@ module crb_rdc (
       .regs_flt_ta(regs_flt_ta),
       .regs_alt_flt_ta(regs_alt_flt_ta),
       .regs_flt_drop(regs_flt_drop),
-      .regs_flt_lol(regs_flt_lol),
       .regs_flt_mask(regs_flt_mask),
       .regs_flt_holdoff(regs_flt_holdoff),
       .regs_flt_autolock(regs_flt_autolock),
       .regs_flt_ta_comp(regs_flt_ta_comp),
       .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_alt_tr_mode(regs_alt_tr_mode),
+      .regs_alt_span(regs_alt_span),
       .sfe_sb(sfe_sb),
       .sfe_fullscale(sfe_fullscale),
       .sfe_envelope(sfe_envelope),
       .sfe_baseline(sfe_baseline),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
+      .tr_slew_done(tr_slew_done),
       .sync_done(sync_done),
       .sync_miss(sync_miss),
       .sync_replay(sync_replay),
       .sync_tag(sync_tag),
       .ram_rdata(ram_rdata),
+      .itp_raw_ready(itp_raw_ready),
+      .itp_valid(itp_valid),
+      .itp_sos(itp_sos),
+      .itp_eos(itp_eos),
+      .itp_data(itp_data),
+      .itp_fullscale(itp_fullscale),
+      .itp_span(itp_span),
       .frc_adc_data(frc_adc_data),
       .frc_rpl_data(frc_rpl_data),
+      .frc_rpl_fullscale(frc_rpl_fullscale),
       .frc_sb(frc_sb),
       .frc_beat_fault(frc_beat_fault),
       .frc_freeze(frc_freeze),
@@ -357,10 +398,52 @@ module crb_rdc (
       .frc_buf_err(frc_buf_err),
       .frc_replay_done(frc_replay_done),
       .frc_fault_kinds(frc_fault_kinds),
+      .frc_span_overflow(frc_span_overflow),
+      .frc_sect_retimed(frc_sect_retimed),
+      .frc_capt_lock_lost(frc_capt_lock_lost),
+      .frc_capt_span_overflow(frc_capt_span_overflow),
+      .frc_span_count(frc_span_count),
+      .frc_rpl_retimed(frc_rpl_retimed),
+      .frc_slew_beat(frc_slew_beat),
+      .frc_raw_valid(frc_raw_valid),
+      .frc_raw_data(frc_raw_data),
+      .frc_raw_beat(frc_raw_beat),
+      .frc_raw_last(frc_raw_last),
+      .frc_pass_start(frc_pass_start),
+      .frc_pass_retimed(frc_pass_retimed),
+      .frc_pass_abort(frc_pass_abort),
+      .frc_span_first(frc_span_first),
+      .frc_span_last(frc_span_last),
+      .frc_span_valid(frc_span_valid),
       .ram_ce(ram_ce),
       .ram_we(ram_we),
       .ram_addr(ram_addr),
       .ram_wdata(ram_wdata)
+  );
+
+  // REPLAY INTERPOLATOR
+  crb_itp u_itp (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .frc_raw_valid(frc_raw_valid),
+      .frc_raw_data(frc_raw_data),
+      .frc_raw_beat(frc_raw_beat),
+      .frc_raw_last(frc_raw_last),
+      .frc_pass_start(frc_pass_start),
+      .frc_pass_retimed(frc_pass_retimed),
+      .frc_pass_abort(frc_pass_abort),
+      .frc_span_first(frc_span_first),
+      .frc_span_last(frc_span_last),
+      .frc_span_valid(frc_span_valid),
+      .regs_alt_span(regs_alt_span),
+      .tr_itp_phase(tr_itp_phase),
+      .itp_raw_ready(itp_raw_ready),
+      .itp_valid(itp_valid),
+      .itp_sos(itp_sos),
+      .itp_eos(itp_eos),
+      .itp_data(itp_data),
+      .itp_fullscale(itp_fullscale),
+      .itp_span(itp_span)
   );
 
   // FRONT END
@@ -369,6 +452,7 @@ module crb_rdc (
       .rst_n(rst_sync_n),
       .frc_adc_data(frc_adc_data),
       .frc_rpl_data(frc_rpl_data),
+      .frc_rpl_fullscale(frc_rpl_fullscale),
       .frc_sb(frc_sb),
       .regs_fe_gain(regs_fe_gain),
       .regs_fe_offset(regs_fe_offset),
@@ -451,11 +535,19 @@ module crb_rdc (
       .regs_tr_gain_trk(regs_tr_gain_trk),
       .regs_tr_switch(regs_tr_switch),
       .regs_tr_zps_target(regs_tr_zps_target),
+      .regs_tr_lock(regs_tr_lock),
+      .regs_alt_tr_gain_acq(regs_alt_tr_gain_acq),
+      .regs_alt_tr_gain_trk(regs_alt_tr_gain_trk),
+      .regs_flt_lol(regs_flt_lol),
+      .frc_rpl_retimed(frc_rpl_retimed),
+      .frc_slew_beat(frc_slew_beat),
       .phase_word(phase_word),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
       .tr_freq(tr_freq),
-      .tr_phase(tr_phase)
+      .tr_phase(tr_phase),
+      .tr_slew_done(tr_slew_done),
+      .tr_itp_phase(tr_itp_phase)
   );
 
   // MAIN DETECTOR
@@ -506,6 +598,7 @@ module crb_rdc (
       .sync_late(sync_late),
       .sync_replay(sync_replay),
       .sync_fault(sync_fault),
+      .sync_abort(sync_abort),
       .sync_tag(sync_tag),
       .sync_pos(sync_pos),
       .sync_bytes(sync_bytes)
