@@ -27,6 +27,7 @@ module crb_rdc (
 );
 
   `include "crb_defs.vh"
+  `include "crb_regmap.vh"
 
   localparam APB_STRB_W = CRB_APB_DATA_W / 8;
   localparam APB_PROT_W = 3;
@@ -182,6 +183,11 @@ module crb_rdc (
   wire tr_lol;
   wire [CRB_FREQ_W-1:0] tr_freq;
   wire [CRB_PHASE_ACC_W-1:0] tr_phase;
+  // The sequencer and the replay interpolator do not take these yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tr_slew_done;
+  wire [CRB_PHASE_W-1:0] tr_itp_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // MAIN DETECTOR
   wire [CRB_LANES-1:0] vit_bits;
@@ -451,11 +457,19 @@ module crb_rdc (
       .regs_tr_gain_trk(regs_tr_gain_trk),
       .regs_tr_switch(regs_tr_switch),
       .regs_tr_zps_target(regs_tr_zps_target),
+      .regs_tr_lock(CRB_DEF_TR_LOCK),
+      .regs_flt_lol(regs_flt_lol),
+      .regs_alt_tr_gain_acq(CRB_DEF_ALT_TR_GAIN_ACQ),
+      .regs_alt_tr_gain_trk(CRB_DEF_ALT_TR_GAIN_TRK),
+      .frc_rpl_retimed(1'b0),
+      .frc_slew_beat({CRB_BEAT_IDX_W{1'b0}}),
       .phase_word(phase_word),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
       .tr_freq(tr_freq),
-      .tr_phase(tr_phase)
+      .tr_phase(tr_phase),
+      .tr_slew_done(tr_slew_done),
+      .tr_itp_phase(tr_itp_phase)
   );
 
   // MAIN DETECTOR

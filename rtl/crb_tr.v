@@ -17,11 +17,19 @@ module crb_tr (
     regs_tr_gain_trk,
     regs_tr_switch,
     regs_tr_zps_target,
+    regs_tr_lock,
+    regs_flt_lol,
+    regs_alt_tr_gain_acq,
+    regs_alt_tr_gain_trk,
+    frc_rpl_retimed,
+    frc_slew_beat,
     phase_word,
     tr_lock,
     tr_lol,
     tr_freq,
-    tr_phase
+    tr_phase,
+    tr_slew_done,
+    tr_itp_phase
 );
 
   `include "crb_defs.vh"
@@ -71,12 +79,20 @@ module crb_tr (
   input wire [GAIN_REG_W-1:0] regs_tr_gain_trk;
   input wire [SWITCH_W-1:0] regs_tr_switch;
   input wire [CRB_PHASE_W-1:0] regs_tr_zps_target;
+  input wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
+  input wire [CRB_FLT_REG_W-1:0] regs_flt_lol;
+  input wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_acq;
+  input wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_trk;
+  input wire frc_rpl_retimed;
+  input wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg [CRB_PHASE_W-1:0] phase_word;
   output wire tr_lock;
   output wire tr_lol;
   output wire [CRB_FREQ_W-1:0] tr_freq;
   output wire [CRB_PHASE_ACC_W-1:0] tr_phase;
+  output wire tr_slew_done;
+  output wire [CRB_PHASE_W-1:0] tr_itp_phase;
 
   wire tr_live_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS] & ~frc_sb[CRB_SB_REPLAY];
   wire tr_replay = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_REPLAY];
@@ -188,6 +204,12 @@ module crb_tr (
   // LOCK
   // Lock and loss-of-lock detection is not built, so neither is reported.
   assign tr_lock = 1'b0;
-  assign tr_lol  = 1'b0;
+  assign tr_lol = 1'b0;
+
+  // REPLAY RETIMING
+  // Zero-phase start and the retimed mode are not built, so no slew is
+  // reported and the replay interpolator stays at phase 0.
+  assign tr_slew_done = 1'b0;
+  assign tr_itp_phase = {CRB_PHASE_W{1'b0}};
 
 endmodule
