@@ -15,6 +15,10 @@ rtl/crb_fdts_chain.v
 rtl/crb_fdts_ctx_offset.v
 rtl/crb_fdts_lane.v
 rtl/crb_tr.v
+rtl/crb_tr_cordic.v
+rtl/crb_tr_det.v
+rtl/crb_tr_lock.v
+rtl/crb_tr_slew.v
 rtl/crb_vit.v
 rtl/crb_vit_acs.v
 rtl/crb_vit_bm.v

@@ -1,4 +1,4 @@
-// Timing recovery loop filter, phase accumulator and slew-limited phase word.
+// Timing recovery: zero-phase start, phase detectors, second-order loop and lock.
 module crb_tr (
     clk,
     rst_n,
@@ -34,128 +34,394 @@ module crb_tr (
 
   `include "crb_defs.vh"
 
-  localparam CTRL_W = 2;
-  localparam CTRL_LOOP_EN = 0;
-  localparam FREEZE_W = 4;
-  localparam FREEZE_TIMING = 0;
-  localparam GAIN_REG_W = 13;
-  localparam GAIN_PROP_LSB = 0;
-  localparam GAIN_INT_LSB = 8;
-  localparam SWITCH_W = 11;
-  localparam SYMBOL_W = SWITCH_W + 1;
-  localparam BEAT_SYMBOLS = CRB_LANES;
-  localparam DET_W = CRB_PHASE_ACC_W;  // detector error, 2^-16 steps
-  localparam FREQ_SUM_W = DET_W + 1;
-  localparam STEP_W = CRB_PHASE_W;
-  localparam HALF_TURN = 1 << (CRB_PHASE_W - 1);
+  localparam SYMBOL_SHIFT = 3;  // symbols per beat, as a shift
+  localparam SYMBOL_W = CRB_BEAT_IDX_W + SYMBOL_SHIFT;
+  localparam FREQ_SUM_W = CRB_TR_ERR_W + 1;
+  localparam MOVE_W = CRB_PHASE_W + 1;
+  localparam TAG_W = 2;
+  localparam TAG_ACQ = 0;
+  localparam TAG_ZPS = 1;
+  localparam POST_W = 6;
+  localparam SLEW_COUNT_W = 3;
+  localparam ITP_SLEW = 31;  // under a quarter UI per clock
 
-  // Integrator range is +-500 ppm of the sample clock, 0.512 steps per clock.
+  // Measurement beats of a live sector, after two settling beats.
+  localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
+
+  // The detector restarts on front-end beats this many clocks after the slew
+  // ends: the external interpolator delay, two clocks to the front end and
+  // two front-end stages, with two clocks of margin.
+  localparam [POST_W-1:0] BLANK = CRB_INTERP_DELAY + 6;
+
+  // Tracking waits until equalized beats taken after the jump reach the
+  // Mueller-Muller sum.
+  localparam [POST_W-1:0] TRK_BLANK = BLANK + CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 3;
+  localparam [POST_W-1:0] POST_MAX = {POST_W{1'b1}};
+
+  // The Mueller-Muller beat sum is scaled so that its slope at the nominal
+  // signal level is close to the acquisition detector's, 2^23 per UI.
+  localparam TRK_SHIFT = 4;
+  localparam ACQ_SHIFT = CRB_PHASE_ACC_W - CRB_TR_ANGLE_W;
+  localparam MAG_SHIFT = CRB_PHASE_ACC_W - 12;  // magnitude in 2^-12 UI
+
+  // Integrator ranges, 500 ppm live and 1,000 ppm retimed, in 2^-16 steps
+  // per clock.
   localparam [FREQ_SUM_W-1:0] FREQ_LIMIT = 33554;
+  localparam [FREQ_SUM_W-1:0] FREQ_LIMIT_RETIMED = 67109;
   localparam [CRB_FREQ_W-1:0] FREQ_MAX = FREQ_LIMIT[CRB_FREQ_W-1:0];
+  localparam [CRB_FREQ_W-1:0] FREQ_MAX_RETIMED = FREQ_LIMIT_RETIMED[CRB_FREQ_W-1:0];
   localparam [CRB_FREQ_W-1:0] FREQ_MIN = -FREQ_MAX;
-
-  localparam [STEP_W-1:0] SLEW_MAX = CRB_PHASE_SLEW;
-  localparam [STEP_W-1:0] HALF_TURN_STEPS = HALF_TURN;
-  localparam [SYMBOL_W-1:0] SYMBOL_STEP = BEAT_SYMBOLS;
+  localparam [CRB_FREQ_W-1:0] FREQ_MIN_RETIMED = -FREQ_MAX_RETIMED;
 
   input wire clk;
   input wire rst_n;
   input wire [CRB_SB_W-1:0] frc_sb;
-  // The phase detectors, zero-phase start and lock detector are not built,
-  // so the sample, decision and zero-phase inputs are unused, and so are the
-  // unassigned bits of the control and gain registers.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_FE_BUS_W-1:0] sfe_data;
+  // Only valid, start, end and replay of the sidebands are used. The
+  // decisions enter through the ideal samples, which are formed from them.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_SB_W-1:0] sfe_sb;
   input wire [CRB_EQ_BUS_W-1:0] fdts_eq;
   input wire [CRB_EQ_BUS_W-1:0] fdts_ideal;
   input wire [CRB_LANES-1:0] fdts_dec;
   input wire [CRB_SB_W-1:0] fdts_sb;
-  input wire [FREEZE_W-1:0] frc_freeze;
-  input wire [CTRL_W-1:0] regs_tr_ctrl;
+  input wire [CRB_FREEZE_W-1:0] frc_freeze;
+  input wire [CRB_TR_CTRL_W-1:0] regs_tr_ctrl;
   input wire [CRB_PHASE_W-1:0] regs_tr_phase;
   input wire [CRB_FREQ_W-1:0] regs_tr_freq;
-  input wire [GAIN_REG_W-1:0] regs_tr_gain_acq;
-  input wire [GAIN_REG_W-1:0] regs_tr_gain_trk;
-  input wire [SWITCH_W-1:0] regs_tr_switch;
+  input wire [CRB_TR_GAIN_REG_W-1:0] regs_tr_gain_acq;
+  input wire [CRB_TR_GAIN_REG_W-1:0] regs_tr_gain_trk;
+  input wire [CRB_TR_SWITCH_W-1:0] regs_tr_switch;
   input wire [CRB_PHASE_W-1:0] regs_tr_zps_target;
   input wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
   input wire [CRB_FLT_REG_W-1:0] regs_flt_lol;
   input wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_acq;
   input wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire frc_rpl_retimed;
   input wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output reg [CRB_PHASE_W-1:0] phase_word;
+  output wire [CRB_PHASE_W-1:0] phase_word;
   output wire tr_lock;
   output wire tr_lol;
   output wire [CRB_FREQ_W-1:0] tr_freq;
   output wire [CRB_PHASE_ACC_W-1:0] tr_phase;
-  output wire tr_slew_done;
+  output reg tr_slew_done;
   output wire [CRB_PHASE_W-1:0] tr_itp_phase;
 
-  wire tr_live_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS] & ~frc_sb[CRB_SB_REPLAY];
-  wire tr_replay = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_REPLAY];
-  wire tr_loop_en = regs_tr_ctrl[CTRL_LOOP_EN];
+  wire tr_loop_en = regs_tr_ctrl[CRB_TR_CTRL_LOOP_EN];
+  wire tr_zps_en = regs_tr_ctrl[CRB_TR_CTRL_ZPS_EN];
+  wire tr_frozen = frc_freeze[CRB_FREEZE_TIMING];
 
-  // GAIN SCHEDULE
-  // Acquisition gains hold for TR_SWITCH symbols of a live sector.
-  reg [SYMBOL_W-1:0] tr_symbols_q;
-  wire tr_tracking = (tr_symbols_q >= {1'b0, regs_tr_switch});
+  // REPLAY HOLD
+  // The live phase holds from the first beat of a replay pass at the front
+  // end until the next live sector starts there.
+  wire tr_frc_live_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS] & ~frc_sb[CRB_SB_REPLAY];
+  wire tr_frc_replay = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_REPLAY];
+  reg  tr_replay_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_symbols_q <= {SYMBOL_W{1'b0}};
-    end else if (tr_live_sos) begin
-      tr_symbols_q <= SYMBOL_STEP;
-    end else if (frc_sb[CRB_SB_VALID] && !frc_sb[CRB_SB_REPLAY] && !tr_tracking) begin
-      tr_symbols_q <= tr_symbols_q + SYMBOL_STEP;
+      tr_replay_hold_q <= 1'b0;
+    end else if (tr_frc_replay && frc_sb[CRB_SB_SOS]) begin
+      tr_replay_hold_q <= 1'b1;
+    end else if (tr_frc_live_sos) begin
+      tr_replay_hold_q <= 1'b0;
     end
   end
 
-  wire [CRB_TR_GAIN_W-1:0] tr_prop_shift = tr_tracking ?
-      regs_tr_gain_trk[GAIN_PROP_LSB+:CRB_TR_GAIN_W] : regs_tr_gain_acq[GAIN_PROP_LSB+:CRB_TR_GAIN_W];
-  wire [CRB_TR_GAIN_W-1:0] tr_int_shift = tr_tracking ?
-      regs_tr_gain_trk[GAIN_INT_LSB+:CRB_TR_GAIN_W] : regs_tr_gain_acq[GAIN_INT_LSB+:CRB_TR_GAIN_W];
+  wire tr_live_hold = tr_replay_hold_q | tr_frc_replay;
 
-  // DETECTOR INPUT
-  // No phase detector drives the filter, so its error is zero. A frozen or
-  // disabled loop also sees zero error and coasts at its frequency.
-  wire [DET_W-1:0] tr_det_err = {DET_W{1'b0}};
-  wire tr_det_en = tr_loop_en & ~frc_freeze[FREEZE_TIMING];
-  wire [DET_W-1:0] tr_err = tr_det_en ? tr_det_err : {DET_W{1'b0}};
-
-  // PROPORTIONAL AND INTEGRAL PATHS
-  reg [DET_W-1:0] tr_prop_s1;
-  reg [DET_W-1:0] tr_int_s1;
+  // Retimed flag aligned with the front-end output.
+  reg  tr_retimed_s1;
+  reg  tr_retimed_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_prop_s1 <= {DET_W{1'b0}};
-      tr_int_s1  <= {DET_W{1'b0}};
+      tr_retimed_s1 <= 1'b0;
+      tr_retimed_s2 <= 1'b0;
     end else begin
-      tr_prop_s1 <= $unsigned($signed(tr_err) >>> tr_prop_shift);
+      tr_retimed_s1 <= frc_rpl_retimed;
+      tr_retimed_s2 <= tr_retimed_s1;
+    end
+  end
+
+  // SECTOR MODE AND BEAT COUNT
+  wire tr_beat = sfe_sb[CRB_SB_VALID];
+  wire tr_sos = tr_beat & sfe_sb[CRB_SB_SOS];
+  wire tr_eos = tr_beat & sfe_sb[CRB_SB_EOS];
+  reg tr_replay_q;
+  reg tr_retimed_q;
+  reg tr_retimed_pass_q;
+  reg [CRB_BEAT_IDX_W-1:0] tr_next_beat_q;
+  wire [CRB_BEAT_IDX_W-1:0] tr_beat_index = tr_sos ? {CRB_BEAT_IDX_W{1'b0}} : tr_next_beat_q;
+  wire tr_count_full = &tr_next_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_replay_q <= 1'b0;
+      tr_retimed_q <= 1'b0;
+      tr_retimed_pass_q <= 1'b0;
+      tr_next_beat_q <= {CRB_BEAT_IDX_W{1'b0}};
+    end else if (tr_sos) begin
+      tr_replay_q <= sfe_sb[CRB_SB_REPLAY];
+      tr_retimed_q <= sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2;
+      tr_retimed_pass_q <= sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2 & ~sfe_sb[CRB_SB_EOS];
+      tr_next_beat_q <= {{(CRB_BEAT_IDX_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      if (tr_eos) begin
+        tr_retimed_pass_q <= 1'b0;
+      end
+      if (tr_beat && !tr_count_full) begin
+        tr_next_beat_q <= tr_next_beat_q + 1'b1;
+      end
+    end
+  end
+
+  wire tr_live = ~tr_replay_q;
+  wire tr_held = tr_replay_q & ~tr_retimed_q;
+
+  // Gains and integrator range of the pass. Bits 7 to 5 of the gain
+  // registers are not assigned.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CRB_TR_GAIN_REG_W-1:0] tr_gain_acq = tr_retimed_q ? regs_alt_tr_gain_acq : regs_tr_gain_acq;
+  wire [CRB_TR_GAIN_REG_W-1:0] tr_gain_trk = tr_retimed_q ? regs_alt_tr_gain_trk : regs_tr_gain_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FREQ_SUM_W-1:0] tr_freq_limit = tr_retimed_q ? FREQ_LIMIT_RETIMED : FREQ_LIMIT;
+
+  // ZERO-PHASE START
+  // Two preamble beats are measured: beats 2 and 3 of a live sector, and in
+  // a retimed pass the two beats after the recorded slew beat.
+  wire [CRB_BEAT_IDX_W-1:0] tr_zps_first = tr_retimed_q ? frc_slew_beat + 1'b1 : ZPS_BEAT;
+  wire tr_meas_first = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first);
+  wire tr_meas_second = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first + 1'b1);
+  reg tr_meas_first_s1;
+  reg tr_meas_second_s1;
+  reg tr_zps_go_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_meas_first_s1 <= 1'b0;
+      tr_meas_second_s1 <= 1'b0;
+      tr_zps_go_q <= 1'b0;
+    end else begin
+      tr_meas_first_s1 <= tr_meas_first;
+      tr_meas_second_s1 <= tr_meas_second;
+      tr_zps_go_q <= tr_meas_second_s1;
+    end
+  end
+
+  wire det_vec_valid;
+  wire [CRB_TR_VEC_W-1:0] det_vec_i;
+  wire [CRB_TR_VEC_W-1:0] det_vec_q;
+  wire det_mm_valid;
+  wire [CRB_TR_MM_W-1:0] det_mm;
+  reg [CRB_TR_VEC_W-1:0] tr_zps_i_q;
+  reg [CRB_TR_VEC_W-1:0] tr_zps_q_q;
+
+  always @(posedge clk) begin
+    if (tr_meas_first_s1) begin
+      tr_zps_i_q <= det_vec_i;
+      tr_zps_q_q <= det_vec_q;
+    end else if (tr_meas_second_s1) begin
+      tr_zps_i_q <= tr_zps_i_q + det_vec_i;
+      tr_zps_q_q <= tr_zps_q_q + det_vec_q;
+    end
+  end
+
+  // DETECTORS
+  crb_tr_det u_det (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sfe_data(sfe_data),
+      .sfe_valid(tr_beat),
+      .fdts_eq(fdts_eq),
+      .fdts_ideal(fdts_ideal),
+      .fdts_valid(fdts_sb[CRB_SB_VALID]),
+      .det_vec_valid(det_vec_valid),
+      .det_vec_i(det_vec_i),
+      .det_vec_q(det_vec_q),
+      .det_mm_valid(det_mm_valid),
+      .det_mm(det_mm)
+  );
+
+  // BLANKING AND SCHEDULE
+  // The slew counter runs in every mode, so blanking and the acquisition
+  // start follow the same schedule whether or not the phase moved.
+  reg [SLEW_COUNT_W-1:0] tr_slew_count_q;
+  reg tr_slew_end_q;
+  reg tr_post_run_q;
+  reg [POST_W-1:0] tr_post_q;
+  reg tr_tracking_q;
+  wire tr_acq_open = tr_post_run_q & (tr_post_q >= BLANK);
+  wire tr_trk_open = tr_post_run_q & (tr_post_q >= TRK_BLANK) & tr_tracking_q;
+  wire [SYMBOL_W-1:0] tr_symbols = {tr_beat_index, {SYMBOL_SHIFT{1'b0}}};
+  wire tr_switch_due = tr_symbols >= {{(SYMBOL_W - CRB_TR_SWITCH_W) {1'b0}}, regs_tr_switch};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_post_run_q <= 1'b0;
+      tr_post_q <= {POST_W{1'b0}};
+      tr_tracking_q <= 1'b0;
+    end else if (tr_sos) begin
+      tr_post_run_q <= 1'b0;
+      tr_post_q <= {POST_W{1'b0}};
+      tr_tracking_q <= 1'b0;
+    end else begin
+      if (tr_slew_end_q) begin
+        tr_post_run_q <= 1'b1;
+        tr_post_q <= {{(POST_W - 1) {1'b0}}, 1'b1};
+      end else if (tr_post_run_q && tr_post_q != POST_MAX) begin
+        tr_post_q <= tr_post_q + 1'b1;
+      end
+      if (tr_beat && tr_switch_due) begin
+        tr_tracking_q <= 1'b1;
+      end
+    end
+  end
+
+  // PREAMBLE ANGLE
+  wire tr_acq_beat = det_vec_valid & tr_acq_open & ~tr_tracking_q;
+  wire [CRB_TR_VEC_W-1:0] tr_cordic_i = tr_zps_go_q ? tr_zps_i_q : det_vec_i;
+  wire [CRB_TR_VEC_W-1:0] tr_cordic_q = tr_zps_go_q ? tr_zps_q_q : det_vec_q;
+  wire [TAG_W-1:0] tr_cordic_tag;
+  assign tr_cordic_tag[TAG_ACQ] = tr_acq_beat & ~tr_zps_go_q;
+  assign tr_cordic_tag[TAG_ZPS] = tr_zps_go_q;
+  wire angle_valid;
+  wire [TAG_W-1:0] angle_tag;
+  wire [CRB_TR_ANGLE_W-1:0] angle;
+
+  crb_tr_cordic #(
+      .TAG_W(TAG_W)
+  ) u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vec_valid(tr_zps_go_q | tr_acq_beat),
+      .vec_tag(tr_cordic_tag),
+      .vec_i(tr_cordic_i),
+      .vec_q(tr_cordic_q),
+      .angle_valid(angle_valid),
+      .angle_tag(angle_tag),
+      .angle(angle)
+  );
+
+  // ZERO-PHASE MOVE
+  // The measured phase is rounded to the nearest step, and the move to the
+  // target is read as a signed 7-bit number.
+  wire [CRB_PHASE_W-1:0] tr_zps_phase = angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
+      {{(CRB_PHASE_W - 1) {1'b0}}, angle[CRB_TR_ANGLE_W-CRB_PHASE_W-1]};
+  wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
+  wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
+  wire tr_zps_apply_now = tr_zps_result & tr_zps_en & ~tr_held;
+  reg tr_zps_apply_q;
+  reg [CRB_PHASE_W-1:0] tr_zps_move_q;
+  reg tr_zps_retimed_q;
+
+  wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
+      -{tr_zps_diff[CRB_PHASE_W-1], tr_zps_diff} : {1'b0, tr_zps_diff};
+  wire [MOVE_W-1:0] tr_move_size_used = tr_zps_apply_now ? tr_move_size : {MOVE_W{1'b0}};
+  wire [SLEW_COUNT_W-1:0] tr_slew_clocks_live =
+      (tr_move_size_used <= CRB_PHASE_SLEW) ? 1 : (tr_move_size_used <= 2 * CRB_PHASE_SLEW) ? 2 :
+      (tr_move_size_used <= 3 * CRB_PHASE_SLEW) ? 3 : 4;
+  wire [SLEW_COUNT_W-1:0] tr_slew_clocks_itp =
+      (tr_move_size_used <= ITP_SLEW) ? 1 : (tr_move_size_used <= 2 * ITP_SLEW) ? 2 : 3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_zps_apply_q <= 1'b0;
+      tr_zps_move_q <= {CRB_PHASE_W{1'b0}};
+      tr_zps_retimed_q <= 1'b0;
+      tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
+      tr_slew_end_q <= 1'b0;
+      tr_slew_done <= 1'b0;
+    end else begin
+      tr_zps_apply_q <= tr_zps_apply_now;
+      tr_zps_move_q <= tr_zps_diff;
+      tr_zps_retimed_q <= tr_retimed_q;
+      if (tr_sos) begin
+        tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
+      end else if (tr_zps_result) begin
+        tr_slew_count_q <= tr_retimed_q ? tr_slew_clocks_itp : tr_slew_clocks_live;
+      end else if (tr_slew_count_q != {SLEW_COUNT_W{1'b0}}) begin
+        tr_slew_count_q <= tr_slew_count_q - 1'b1;
+      end
+      tr_slew_end_q <= ~tr_sos & (tr_slew_count_q == 1);
+      tr_slew_done  <= ~tr_sos & (tr_slew_count_q == 1) & tr_live;
+    end
+  end
+
+  wire [CRB_PHASE_ACC_W-1:0] tr_move_acc = {tr_zps_move_q, {CRB_PHASE_FRAC{1'b0}}};
+  wire [CRB_PHASE_ACC_W-1:0] tr_live_move =
+      (tr_zps_apply_q && !tr_zps_retimed_q) ? tr_move_acc : {CRB_PHASE_ACC_W{1'b0}};
+  wire [CRB_PHASE_ACC_W-1:0] tr_itp_move =
+      (tr_zps_apply_q && tr_zps_retimed_q) ? tr_move_acc : {CRB_PHASE_ACC_W{1'b0}};
+
+  // LOOP ERROR
+  // Acquisition uses the preamble angle against the target, tracking the
+  // Mueller-Muller sum. Both are in 2^-16 steps, positive when the sampling
+  // instant must move later.
+  wire [CRB_TR_ANGLE_W-1:0] tr_acq_angle_err = {regs_tr_zps_target, 3'b000} - angle;
+  wire [CRB_TR_ERR_W-1:0] tr_acq_err = {
+    {(CRB_TR_ERR_W - CRB_TR_ANGLE_W - ACQ_SHIFT) {tr_acq_angle_err[CRB_TR_ANGLE_W-1]}},
+    tr_acq_angle_err,
+    {ACQ_SHIFT{1'b0}}
+  };
+  wire [CRB_TR_ERR_W-1:0] tr_trk_err = {
+    {(CRB_TR_ERR_W - CRB_TR_MM_W - TRK_SHIFT) {det_mm[CRB_TR_MM_W-1]}}, det_mm, {TRK_SHIFT{1'b0}}
+  };
+  wire tr_acq_use = angle_valid & angle_tag[TAG_ACQ] & tr_acq_open;
+  wire tr_trk_use = det_mm_valid & tr_trk_open;
+  wire tr_err_sample = tr_loop_en & ~tr_frozen & (tr_acq_use | tr_trk_use);
+  wire tr_err_loop = tr_err_sample & ~tr_held;
+  wire [CRB_TR_ERR_W-1:0] tr_err = tr_trk_use ? tr_trk_err : tr_acq_err;
+  wire [CRB_TR_GAIN_W-1:0] tr_prop_shift = tr_trk_use ? tr_gain_trk[0+:CRB_TR_GAIN_W] :
+      tr_gain_acq[0+:CRB_TR_GAIN_W];
+  wire [CRB_TR_GAIN_W-1:0] tr_int_shift = tr_trk_use ?
+      tr_gain_trk[CRB_TR_GAIN_INT_LSB+:CRB_TR_GAIN_W] : tr_gain_acq[CRB_TR_GAIN_INT_LSB+:CRB_TR_GAIN_W];
+
+  // PROPORTIONAL AND INTEGRAL PATHS
+  // The phase is modulo one UI, so the proportional term keeps only the
+  // accumulator's width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CRB_TR_ERR_W-1:0] tr_prop_full = $unsigned($signed(tr_err) >>> tr_prop_shift);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CRB_PHASE_ACC_W-1:0] tr_prop_s1;
+  reg [CRB_TR_ERR_W-1:0] tr_int_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_prop_s1 <= {CRB_PHASE_ACC_W{1'b0}};
+      tr_int_s1  <= {CRB_TR_ERR_W{1'b0}};
+    end else if (tr_err_loop) begin
+      tr_prop_s1 <= tr_prop_full[CRB_PHASE_ACC_W-1:0];
       tr_int_s1  <= $unsigned($signed(tr_err) >>> tr_int_shift);
+    end else begin
+      tr_prop_s1 <= {CRB_PHASE_ACC_W{1'b0}};
+      tr_int_s1  <= {CRB_TR_ERR_W{1'b0}};
     end
   end
 
   // FREQUENCY INTEGRATOR
-  // The loop restarts from TR_FREQ on every live sector start and follows it
-  // while disabled. Only the integrated value saturates.
+  // The integrator restarts at every sector: from TR_FREQ on a live sector
+  // and from zero on a retimed pass. It follows TR_FREQ while the loop is
+  // disabled.
   reg [CRB_FREQ_W-1:0] tr_freq_q;
   wire [FREQ_SUM_W-1:0] tr_freq_sum = {
     {(FREQ_SUM_W - CRB_FREQ_W) {tr_freq_q[CRB_FREQ_W-1]}}, tr_freq_q
-  } + {{(FREQ_SUM_W - DET_W) {tr_int_s1[DET_W-1]}}, tr_int_s1};
-  wire tr_freq_high = $signed(tr_freq_sum) > $signed(FREQ_LIMIT);
-  wire tr_freq_low = $signed(tr_freq_sum) < $signed(-FREQ_LIMIT);
-  wire [CRB_FREQ_W-1:0] tr_freq_clamped = tr_freq_high ? FREQ_MAX :
-                                          tr_freq_low ? FREQ_MIN : tr_freq_sum[CRB_FREQ_W-1:0];
+  } + {tr_int_s1[CRB_TR_ERR_W-1], tr_int_s1};
+  wire tr_freq_high = $signed(tr_freq_sum) > $signed(tr_freq_limit);
+  wire tr_freq_low = $signed(tr_freq_sum) < $signed(-tr_freq_limit);
+  wire [CRB_FREQ_W-1:0] tr_freq_max = tr_retimed_q ? FREQ_MAX_RETIMED : FREQ_MAX;
+  wire [CRB_FREQ_W-1:0] tr_freq_min = tr_retimed_q ? FREQ_MIN_RETIMED : FREQ_MIN;
+  wire [CRB_FREQ_W-1:0] tr_freq_clamped = tr_freq_high ? tr_freq_max :
+      tr_freq_low ? tr_freq_min : tr_freq_sum[CRB_FREQ_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_freq_q <= {CRB_FREQ_W{1'b0}};
-    end else if (!tr_loop_en || tr_live_sos) begin
+    end else if (!tr_loop_en) begin
       tr_freq_q <= regs_tr_freq;
+    end else if (tr_sos) begin
+      tr_freq_q <= (sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2) ? {CRB_FREQ_W{1'b0}} : regs_tr_freq;
     end else begin
       tr_freq_q <= tr_freq_clamped;
     end
@@ -163,53 +429,89 @@ module crb_tr (
 
   assign tr_freq = tr_freq_q;
 
-  // PHASE ACCUMULATOR
+  // LIVE PHASE ACCUMULATOR
   // A disabled loop adds TR_FREQ itself, so a new value acts in its first
-  // clock.
+  // clock, and loads TR_PHASE at every live sector start.
   reg [CRB_PHASE_ACC_W-1:0] tr_acc_q;
   wire [CRB_FREQ_W-1:0] tr_acc_freq = tr_loop_en ? tr_freq_q : regs_tr_freq;
   wire [CRB_PHASE_ACC_W-1:0] tr_acc_step = {
     {(CRB_PHASE_ACC_W - CRB_FREQ_W) {tr_acc_freq[CRB_FREQ_W-1]}}, tr_acc_freq
   };
+  wire [CRB_PHASE_ACC_W-1:0] tr_prop_acc = tr_prop_s1;
+  wire [CRB_PHASE_ACC_W-1:0] tr_live_prop = tr_live ? tr_prop_acc : {CRB_PHASE_ACC_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_acc_q <= {CRB_PHASE_ACC_W{1'b0}};
-    end else if (tr_live_sos) begin
+    end else if (tr_frc_live_sos && !tr_loop_en) begin
       tr_acc_q <= {regs_tr_phase, {CRB_PHASE_FRAC{1'b0}}};
-    end else begin
-      tr_acc_q <= tr_acc_q + tr_acc_step + tr_prop_s1;
+    end else if (!tr_live_hold) begin
+      tr_acc_q <= tr_acc_q + tr_acc_step + tr_live_prop + tr_live_move;
     end
   end
 
   assign tr_phase = tr_acc_q;
 
-  // PHASE WORD SLEW
-  // The word takes the shorter way to the accumulator, up on a half turn.
-  wire [STEP_W-1:0] tr_ahead = tr_acc_q[CRB_PHASE_ACC_W-1:CRB_PHASE_FRAC] - phase_word;
-  wire [STEP_W-1:0] tr_behind = phase_word - tr_acc_q[CRB_PHASE_ACC_W-1:CRB_PHASE_FRAC];
-  wire tr_move_up = (tr_ahead <= HALF_TURN_STEPS);
-  wire [STEP_W-1:0] tr_up_step = (tr_ahead > SLEW_MAX) ? SLEW_MAX : tr_ahead;
-  wire [STEP_W-1:0] tr_down_step = (tr_behind > SLEW_MAX) ? SLEW_MAX : tr_behind;
-  wire [STEP_W-1:0] tr_word_next = tr_move_up ? phase_word + tr_up_step : phase_word - tr_down_step;
+  crb_tr_slew #(
+      .LIMIT(CRB_PHASE_SLEW)
+  ) u_word_slew (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold(tr_live_hold),
+      .target(tr_acc_q[CRB_PHASE_ACC_W-1-:CRB_PHASE_W]),
+      .word(phase_word)
+  );
+
+  // REPLAY PHASE ACCUMULATOR
+  // It runs only between the first and last beat of a retimed pass at the
+  // front-end output and is zero otherwise.
+  reg [CRB_PHASE_ACC_W-1:0] tr_itp_acc_q;
+  wire [CRB_PHASE_ACC_W-1:0] tr_itp_step = {
+    {(CRB_PHASE_ACC_W - CRB_FREQ_W) {tr_freq_q[CRB_FREQ_W-1]}}, tr_freq_q
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_word <= {CRB_PHASE_W{1'b0}};
-    end else if (!tr_replay) begin
-      phase_word <= tr_word_next;
+      tr_itp_acc_q <= {CRB_PHASE_ACC_W{1'b0}};
+    end else if (!tr_retimed_pass_q || !tr_loop_en) begin
+      tr_itp_acc_q <= {CRB_PHASE_ACC_W{1'b0}};
+    end else begin
+      tr_itp_acc_q <= tr_itp_acc_q + tr_itp_step + tr_prop_acc + tr_itp_move;
     end
   end
 
-  // LOCK
-  // Lock and loss-of-lock detection is not built, so neither is reported.
-  assign tr_lock = 1'b0;
-  assign tr_lol = 1'b0;
+  crb_tr_slew #(
+      .LIMIT(ITP_SLEW)
+  ) u_itp_slew (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold(1'b0),
+      .target(tr_itp_acc_q[CRB_PHASE_ACC_W-1-:CRB_PHASE_W]),
+      .word(tr_itp_phase)
+  );
 
-  // REPLAY RETIMING
-  // Zero-phase start and the retimed mode are not built, so no slew is
-  // reported and the replay interpolator stays at phase 0.
-  assign tr_slew_done = 1'b0;
-  assign tr_itp_phase = {CRB_PHASE_W{1'b0}};
+  // LOCK
+  wire [CRB_TR_ERR_W-1:0] tr_err_abs = tr_err[CRB_TR_ERR_W-1] ? -tr_err : tr_err;
+  wire [CRB_TR_ERR_W-1:0] tr_err_mag = tr_err_abs >> MAG_SHIFT;
+  wire tr_mag_over = |tr_err_mag[CRB_TR_ERR_W-1:CRB_TR_MAG_W];
+  wire [CRB_TR_MAG_W-1:0] tr_lock_mag = tr_mag_over ? {CRB_TR_MAG_W{1'b1}} :
+      tr_err_mag[CRB_TR_MAG_W-1:0];
+  wire tr_lol_due = tr_loop_en & tr_beat & ~tr_sos &
+      ({{(CRB_FLT_LOL_LIMIT_W - CRB_BEAT_IDX_W) {1'b0}}, tr_beat_index} ==
+       regs_flt_lol[CRB_FLT_LOL_LIMIT_LSB+:CRB_FLT_LOL_LIMIT_W]);
+
+  crb_tr_lock u_lock (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lock_start(tr_sos | ~tr_loop_en),
+      .lock_sample(tr_err_sample),
+      .lock_tracking(tr_trk_use),
+      .lock_limit(tr_lol_due),
+      .lock_mag(tr_lock_mag),
+      .regs_tr_lock(regs_tr_lock),
+      .lock_lol_threshold(regs_flt_lol[CRB_TR_MAG_W-1:0]),
+      .tr_lock(tr_lock),
+      .tr_lol(tr_lol)
+  );
 
 endmodule

@@ -155,3 +155,14 @@ localparam CRB_APB_ADDR_W     = 12;
 localparam CRB_APB_DATA_W     = 32;
 localparam CRB_APB_STRB_W     = CRB_APB_DATA_W / 8;
 localparam CRB_APB_PROT_W     = 3;
+
+// TIMING DETECTORS AND LOCK
+localparam CRB_TR_VEC_W       = 12;                      // preamble DFT component
+localparam CRB_TR_ANGLE_W     = 10;                      // 2^-10 UI, modulo 1 UI
+localparam CRB_TR_MM_W        = 20;                      // Mueller-Muller beat sum
+localparam CRB_TR_ERR_W       = 26;                      // loop error, 2^-16 steps
+localparam CRB_TR_MAG_W       = 16;                      // error magnitude, 2^-12 UI
+localparam CRB_TR_LOCK_COUNT_LSB = 16;
+localparam CRB_TR_LOCK_COUNT_W = 8;
+localparam CRB_FLT_LOL_LIMIT_LSB = 16;
+localparam CRB_FLT_LOL_LIMIT_W = 16;

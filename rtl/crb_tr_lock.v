@@ -1,0 +1,90 @@
+// Timing lock and loss-of-lock detector on the averaged loop error.
+module crb_tr_lock (
+    clk,
+    rst_n,
+    lock_start,
+    lock_sample,
+    lock_tracking,
+    lock_limit,
+    lock_mag,
+    regs_tr_lock,
+    lock_lol_threshold,
+    tr_lock,
+    tr_lol
+);
+
+  `include "crb_defs.vh"
+
+  localparam AVG_FRAC = 3;
+  localparam AVG_W = CRB_TR_MAG_W + AVG_FRAC + 1;
+  localparam COUNT_MAX = (1 << CRB_TR_LOCK_COUNT_W) - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lock_start;
+  input wire lock_sample;
+  input wire lock_tracking;
+  input wire lock_limit;
+  input wire [CRB_TR_MAG_W-1:0] lock_mag;
+  input wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
+  input wire [CRB_TR_MAG_W-1:0] lock_lol_threshold;
+  output reg tr_lock;
+  output reg tr_lol;
+
+  wire [CRB_TR_MAG_W-1:0] lock_threshold = regs_tr_lock[CRB_TR_MAG_W-1:0];
+  wire [CRB_TR_LOCK_COUNT_W-1:0] lock_count_min =
+      regs_tr_lock[CRB_TR_LOCK_COUNT_LSB+:CRB_TR_LOCK_COUNT_W];
+
+  // ERROR AVERAGE
+  // A first-order average over about eight samples, with three fraction bits.
+  reg [AVG_W-1:0] lock_avg_q;
+  wire [AVG_W-1:0] lock_mag_ext = {1'b0, lock_mag, {AVG_FRAC{1'b0}}};
+  wire [AVG_W-1:0] lock_diff = lock_mag_ext - lock_avg_q;
+  wire [AVG_W-1:0] lock_avg_next = lock_avg_q + $unsigned($signed(lock_diff) >>> AVG_FRAC);
+  wire [CRB_TR_MAG_W-1:0] lock_mean = lock_avg_next[AVG_FRAC+:CRB_TR_MAG_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_avg_q <= {AVG_W{1'b0}};
+    end else if (lock_start) begin
+      lock_avg_q <= {AVG_W{1'b0}};
+    end else if (lock_sample) begin
+      lock_avg_q <= lock_avg_next;
+    end
+  end
+
+  // LOCK
+  reg [CRB_TR_LOCK_COUNT_W-1:0] lock_count_q;
+  wire lock_good = (lock_mean <= lock_threshold);
+  wire [CRB_TR_LOCK_COUNT_W-1:0] lock_count_next = !lock_good ? {CRB_TR_LOCK_COUNT_W{1'b0}} :
+      (lock_count_q == COUNT_MAX[CRB_TR_LOCK_COUNT_W-1:0]) ? lock_count_q : lock_count_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_count_q <= {CRB_TR_LOCK_COUNT_W{1'b0}};
+      tr_lock <= 1'b0;
+    end else if (lock_start) begin
+      lock_count_q <= {CRB_TR_LOCK_COUNT_W{1'b0}};
+      tr_lock <= 1'b0;
+    end else if (lock_sample) begin
+      lock_count_q <= lock_count_next;
+      tr_lock <= lock_good && (lock_count_next >= lock_count_min);
+    end
+  end
+
+  // LOSS OF LOCK
+  // Raised once per sector and held until the next sector starts.
+  wire lol_error = lock_sample & lock_tracking & (lock_mean > lock_lol_threshold);
+  wire lol_late = lock_limit & ~tr_lock;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_lol <= 1'b0;
+    end else if (lock_start) begin
+      tr_lol <= 1'b0;
+    end else if (lol_error || lol_late) begin
+      tr_lol <= 1'b1;
+    end
+  end
+
+endmodule
