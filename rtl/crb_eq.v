@@ -1,4 +1,4 @@
-// Ten-tap FIR equalizer over eight lanes of the continuous front-end stream.
+// Ten-tap FIR equalizer over eight lanes of the continuous front-end stream, with adapted coefficients.
 module crb_eq (
     clk,
     rst_n,
@@ -23,8 +23,6 @@ module crb_eq (
 
   localparam COEF_BUS_W = CRB_FIR_TAPS * CRB_FIR_COEF_W;
   localparam TARGET_BUS_W = CRB_TARGET_TAPS * CRB_TARGET_W;
-  localparam LMS_W = 6;
-  localparam FREEZE_W = 4;
   localparam HISTORY = CRB_FIR_TAPS - 1;  // past samples each output needs
   localparam WINDOW = CRB_LANES + HISTORY;
   localparam PROD_W = CRB_FE_W + CRB_FIR_COEF_W;
@@ -43,18 +41,17 @@ module crb_eq (
   input wire [CRB_SB_W-1:0] sfe_sb;
   input wire frc_beat_fault;
   input wire [COEF_BUS_W-1:0] regs_eq_coef;
-  // LMS adaptation is not built, so its settings and the error feedback are
-  // unused.
+  // The target acts through the detector's error only.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TARGET_BUS_W-1:0] regs_eq_target;
-  input wire [LMS_W-1:0] regs_eq_lms;
-  input wire [LMS_W-1:0] regs_alt_eq_lms;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
+  input wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   input wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
   input wire [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
-  input wire [FREEZE_W-1:0] frc_freeze;
+  input wire [CRB_FREEZE_W-1:0] frc_freeze;
   input wire [CRB_ERR_BUS_W-1:0] fdts_err;
   input wire [CRB_SB_W-1:0] fdts_sb;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [CRB_EQ_BUS_W-1:0] eq_data;
   output wire [CRB_SB_W-1:0] eq_sb;
   output wire [COEF_BUS_W-1:0] eq_coef;
@@ -87,22 +84,25 @@ module crb_eq (
 
   assign eq_sb = eq_sb_s4;
 
-  // LIVE COEFFICIENTS
-  // The live set loads the table on every sector start. The start beat
-  // itself already multiplies with the table.
-  reg [COEF_BUS_W-1:0] eq_coef_q;
-  wire eq_sos = sfe_sb[CRB_SB_VALID] & sfe_sb[CRB_SB_SOS];
-  wire [COEF_BUS_W-1:0] eq_beat_coef = eq_sos ? regs_eq_coef : eq_coef_q;
+  // COEFFICIENTS
+  wire [COEF_BUS_W-1:0] eq_beat_coef;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_coef_q <= {COEF_BUS_W{1'b0}};
-    end else begin
-      eq_coef_q <= eq_beat_coef;
-    end
-  end
-
-  assign eq_coef = eq_coef_q;
+  crb_eq_lms u_lms (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sfe_data(sfe_data),
+      .sfe_sb(sfe_sb),
+      .regs_eq_coef(regs_eq_coef),
+      .regs_eq_lms(regs_eq_lms),
+      .regs_alt_eq_lms(regs_alt_eq_lms),
+      .regs_eq_adapt_mask(regs_eq_adapt_mask),
+      .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
+      .frc_freeze(frc_freeze),
+      .fdts_err(fdts_err),
+      .fdts_sb(fdts_sb),
+      .eq_beat_coef(eq_beat_coef),
+      .eq_coef(eq_coef)
+  );
 
   // SAMPLE HISTORY
   // Reset keeps the stream defined from the first beat after reset.

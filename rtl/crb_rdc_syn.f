@@ -10,6 +10,7 @@ rtl/crb_frc.v
 rtl/crb_frc_seq.v
 rtl/crb_sfe.v
 rtl/crb_eq.v
+rtl/crb_eq_lms.v
 rtl/crb_fdts.v
 rtl/crb_fdts_chain.v
 rtl/crb_fdts_ctx_offset.v

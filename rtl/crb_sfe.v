@@ -1,9 +1,10 @@
-// Sample front end with input select, offset and baseline removal, digital gain and beat measures.
+// Sample front end with input select, offset and baseline removal, digital gain, its loops and beat measures.
 module crb_sfe (
     clk,
     rst_n,
     frc_adc_data,
     frc_rpl_data,
+    frc_rpl_fullscale,
     frc_sb,
     regs_fe_gain,
     regs_fe_offset,
@@ -30,47 +31,63 @@ module crb_sfe (
   `include "crb_defs.vh"
   `include "crb_regmap.vh"
 
-  localparam LOOP_CTRL_W = 9;  // step shift and enable
-  localparam LOOP_ENABLE = 8;
-  localparam FREEZE_W = 4;
   localparam BIAS_W = CRB_FE_OFFSET_W + 1;  // offset plus estimate
-  localparam LANE_PROD_W = CRB_ADC_W + CRB_FE_GAIN_W + 1;
+  localparam LANE_PROD_W = CRB_RPL_W + CRB_FE_GAIN_W + 1;
   localparam BIAS_PROD_W = BIAS_W + CRB_FE_GAIN_W + 1;
   localparam SUM_W = BIAS_PROD_W + 1;
   localparam ROUND_SHIFT = 8;
   localparam SCALED_W = SUM_W - ROUND_SHIFT;
-  localparam CODE_SHIFT = 2;  // ADC codes to quarter codes
-  localparam BEAT_SUM_W = CRB_ADC_W + 3;
+  localparam BEAT_SUM_W = CRB_RPL_W + 3;
+  localparam PAIR_SUM_W = BEAT_SUM_W + 1;
+  localparam MEAN_SHIFT = 4;  // two beats of quarter codes to one quarter code
+  localparam MEAN_W = PAIR_SUM_W - MEAN_SHIFT;
   localparam ABS_SUM_W = CRB_FE_W + 3;
   localparam ENV_SHIFT = 3;
   localparam ENV_USED_W = ABS_SUM_W - ENV_SHIFT;
+  localparam GAIN_ACC_W = CRB_FE_GAIN_W + CRB_FE_LOOP_FRAC;
+  localparam BLW_ACC_W = CRB_FE_BLW_W + CRB_FE_LOOP_FRAC;
+  localparam ERR_PROD_W = CRB_ERR_W + CRB_EQ_W;
+  localparam ERR_PROD_SUM_W = ERR_PROD_W + 3;
+  localparam ERR_SUM_W = CRB_ERR_W + 3;
+  localparam GAIN_STEP_W = ERR_PROD_SUM_W + CRB_FE_AGC_SCALE;
+  localparam BLW_STEP_W = ERR_SUM_W + CRB_FE_LOOP_FRAC;
 
   localparam [SUM_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
+  localparam [PAIR_SUM_W-1:0] MEAN_HALF = 1 << (MEAN_SHIFT - 1);
   localparam [CRB_FE_W-1:0] FE_MAX = {1'b0, {(CRB_FE_W - 1) {1'b1}}};
   localparam [CRB_FE_W-1:0] FE_MIN = {1'b1, {(CRB_FE_W - 1) {1'b0}}};
   localparam [CRB_ADC_W-1:0] ADC_MIN_CODE = CRB_ADC_MIN[CRB_ADC_W-1:0];
   localparam [CRB_ADC_W-1:0] ADC_MAX_CODE = CRB_ADC_MAX[CRB_ADC_W-1:0];
+  localparam [CRB_FE_BLW_W-1:0] BLW_MAX = {1'b0, {(CRB_FE_BLW_W - 1) {1'b1}}};
+  localparam [CRB_FE_BLW_W-1:0] BLW_MIN = {1'b1, {(CRB_FE_BLW_W - 1) {1'b0}}};
+  localparam [GAIN_ACC_W-1:0] GAIN_ACC_MAX = {GAIN_ACC_W{1'b1}};
+  localparam [BLW_ACC_W-1:0] BLW_ACC_MAX = {1'b0, {(BLW_ACC_W - 1) {1'b1}}};
+  localparam [BLW_ACC_W-1:0] BLW_ACC_MIN = {1'b1, {(BLW_ACC_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
   input wire [CRB_ADC_BUS_W-1:0] frc_adc_data;
-  input wire [CRB_ADC_BUS_W-1:0] frc_rpl_data;
+  input wire [CRB_RPL_BUS_W-1:0] frc_rpl_data;
+  input wire [CRB_LANES-1:0] frc_rpl_fullscale;
   input wire [CRB_SB_W-1:0] frc_sb;
   input wire [CRB_FE_GAIN_W-1:0] regs_fe_gain;
   input wire [CRB_FE_OFFSET_W-1:0] regs_fe_offset;
   input wire [CRB_FE_GAIN_W-1:0] regs_alt_fe_gain;
   input wire [CRB_FE_OFFSET_W-1:0] regs_alt_fe_offset;
-  // The gain and baseline loops are not built, so their step shifts, the
-  // freeze and compensation controls and the detector feedback are unused.
+  // Bits 7:5 of the loop registers are reserved.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [LOOP_CTRL_W-1:0] regs_fe_agc;
-  input wire [LOOP_CTRL_W-1:0] regs_alt_fe_agc;
-  input wire [LOOP_CTRL_W-1:0] regs_fe_blw;
-  input wire [LOOP_CTRL_W-1:0] regs_alt_fe_blw;
-  input wire [FREEZE_W-1:0] frc_freeze;
+  input wire [CRB_FE_LOOP_W-1:0] regs_fe_agc;
+  input wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
+  input wire [CRB_FE_LOOP_W-1:0] regs_fe_blw;
+  input wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
+  // Only the gain and baseline freezes act here.
+  input wire [CRB_FREEZE_W-1:0] frc_freeze;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire frc_ta_mode;
   input wire [CRB_ERR_BUS_W-1:0] fdts_err;
   input wire [CRB_EQ_BUS_W-1:0] fdts_ideal;
+  // The tag and the fault and late flags of the error beat are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_SB_W-1:0] fdts_sb;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg [CRB_FE_BUS_W-1:0] sfe_data;
@@ -79,31 +96,250 @@ module crb_sfe (
   output reg [CRB_FE_ENV_W-1:0] sfe_envelope;
   output reg [CRB_FE_BASE_W-1:0] sfe_baseline;
   output wire [CRB_FE_GAIN_W-1:0] sfe_gain;
-  output wire [CRB_FE_OFFSET_W-1:0] sfe_blw;
+  output wire [CRB_FE_BLW_W-1:0] sfe_blw;
 
   genvar lane;
 
   // BEAT SETTINGS
   wire sfe_replay = frc_sb[CRB_SB_REPLAY];
   wire sfe_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS];
-  wire [CRB_ADC_BUS_W-1:0] sfe_raw = sfe_replay ? frc_rpl_data : frc_adc_data;
   wire [CRB_FE_GAIN_W-1:0] sfe_prog_gain = sfe_replay ? regs_alt_fe_gain : regs_fe_gain;
   wire [CRB_FE_OFFSET_W-1:0] sfe_offset = sfe_replay ? regs_alt_fe_offset : regs_fe_offset;
-  wire sfe_agc_en = sfe_replay ? regs_alt_fe_agc[LOOP_ENABLE] : regs_fe_agc[LOOP_ENABLE];
-  wire sfe_blw_en = sfe_replay ? regs_alt_fe_blw[LOOP_ENABLE] : regs_fe_blw[LOOP_ENABLE];
+  wire sfe_agc_en = sfe_replay ? regs_alt_fe_agc[CRB_FE_LOOP_EN] : regs_fe_agc[CRB_FE_LOOP_EN];
+  wire sfe_blw_en = sfe_replay ? regs_alt_fe_blw[CRB_FE_LOOP_EN] : regs_fe_blw[CRB_FE_LOOP_EN];
 
-  // LIVE GAIN AND BASELINE ESTIMATE
-  // Both restart from their programmed state on a sector start and follow
-  // the programmed values while their loop is disabled.
+  // QUARTER-CODE SAMPLES
+  // Live codes carry no fraction, so a held replay of a sector repeats it exactly.
+  wire [CRB_RPL_BUS_W-1:0] sfe_live;
+
+  generate
+    for (lane = 0; lane < CRB_LANES; lane = lane + 1) begin : g_live
+      assign sfe_live[lane*CRB_RPL_W+:CRB_RPL_W] = {
+        frc_adc_data[lane*CRB_ADC_W+:CRB_ADC_W], {CRB_RPL_FRAC{1'b0}}
+      };
+    end
+  endgenerate
+
+  wire [CRB_RPL_BUS_W-1:0] sfe_raw = sfe_replay ? frc_rpl_data : sfe_live;
+
+  // BASELINE MEASURE
+  // Beat sums stay in quarter codes. The measure and the fast estimate round
+  // only after adding two beats.
+  reg [BEAT_SUM_W-1:0] sfe_beat_sum_s1;
+  reg [BEAT_SUM_W-1:0] sfe_beat_sum_s2;
+  reg [BEAT_SUM_W-1:0] sfe_beat_sum;
+  reg [CRB_RPL_W-1:0] sfe_sum_code;
+  integer code_index;
+
+  always @(*) begin
+    sfe_beat_sum = {BEAT_SUM_W{1'b0}};
+    for (code_index = 0; code_index < CRB_LANES; code_index = code_index + 1) begin
+      sfe_sum_code = sfe_raw[code_index*CRB_RPL_W+:CRB_RPL_W];
+      sfe_beat_sum = sfe_beat_sum + {{(BEAT_SUM_W - CRB_RPL_W) {sfe_sum_code[CRB_RPL_W-1]}}, sfe_sum_code};
+    end
+  end
+
+  always @(posedge clk) begin
+    sfe_beat_sum_s1 <= sfe_beat_sum;
+    sfe_beat_sum_s2 <= sfe_beat_sum_s1;
+  end
+
+  // FAST BASELINE ESTIMATE
+  // Mean of the two beats before the current one, used in thermal-asperity mode.
+  reg [MEAN_W-1:0] sfe_mean_q;
+  // The fraction bits only carry into the rounded mean.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIR_SUM_W-1:0] sfe_pair_sum = {sfe_beat_sum[BEAT_SUM_W-1], sfe_beat_sum} +
+                                        {sfe_beat_sum_s1[BEAT_SUM_W-1], sfe_beat_sum_s1} + MEAN_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfe_mean_q <= {MEAN_W{1'b0}};
+    end else begin
+      sfe_mean_q <= sfe_pair_sum[PAIR_SUM_W-1:MEAN_SHIFT];
+    end
+  end
+
+  wire [BIAS_W-1:0] sfe_ta_diff = {{(BIAS_W - MEAN_W) {sfe_mean_q[MEAN_W-1]}}, sfe_mean_q} -
+                                  {sfe_offset[CRB_FE_OFFSET_W-1], sfe_offset};
+  wire sfe_ta_in_range = (sfe_ta_diff[BIAS_W-1] == sfe_ta_diff[BIAS_W-2]);
+  wire [CRB_FE_BLW_W-1:0] sfe_ta_blw = sfe_ta_in_range ? sfe_ta_diff[CRB_FE_BLW_W-1:0] :
+                                       sfe_ta_diff[BIAS_W-1] ? BLW_MIN : BLW_MAX;
+
+  // LOOP STATE
+  // Both loops restart from their programmed state on a sector start. A
+  // disabled loop uses the programmed value for every beat.
+  reg [GAIN_ACC_W-1:0] sfe_gain_acc_q;
+  reg [BLW_ACC_W-1:0] sfe_blw_acc_q;
+  wire [CRB_FE_GAIN_W-1:0] sfe_loop_gain = sfe_gain_acc_q[GAIN_ACC_W-1:CRB_FE_LOOP_FRAC];
+  wire [CRB_FE_BLW_W-1:0] sfe_loop_blw = sfe_blw_acc_q[BLW_ACC_W-1:CRB_FE_LOOP_FRAC];
+  wire [CRB_FE_GAIN_W-1:0] sfe_beat_gain = (sfe_agc_en && !sfe_sos) ? sfe_loop_gain : sfe_prog_gain;
+  wire [CRB_FE_BLW_W-1:0] sfe_beat_blw = sfe_sos ? {CRB_FE_BLW_W{1'b0}} :
+                                         frc_ta_mode ? sfe_ta_blw :
+                                         sfe_blw_en ? sfe_loop_blw : {CRB_FE_BLW_W{1'b0}};
+
+  // ERROR BEAT SELECTION
+  // Errors count only from the first error beat of the sector now entering,
+  // so the tail of the sector before never steers the restarted loops.
+  reg sfe_err_own_q;
+  wire sfe_err_sos = fdts_sb[CRB_SB_VALID] & fdts_sb[CRB_SB_SOS];
+  wire sfe_err_own = !sfe_sos && (sfe_err_sos || sfe_err_own_q);
+  wire sfe_err_use = sfe_err_own && fdts_sb[CRB_SB_VALID];
+  wire sfe_err_replay = fdts_sb[CRB_SB_REPLAY];
+  wire [CRB_FE_LOOP_W-1:0] sfe_err_agc = sfe_err_replay ? regs_alt_fe_agc : regs_fe_agc;
+  wire [CRB_FE_LOOP_W-1:0] sfe_err_blw = sfe_err_replay ? regs_alt_fe_blw : regs_fe_blw;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfe_err_own_q <= 1'b0;
+    end else begin
+      sfe_err_own_q <= sfe_err_own;
+    end
+  end
+
+  // ERROR PRODUCTS
+  reg [CRB_LANES*ERR_PROD_W-1:0] sfe_err_prod_s1;
+  reg [ERR_SUM_W-1:0] sfe_err_sum_s1;
+  reg [ERR_SUM_W-1:0] sfe_err_sum;
+  reg [CRB_ERR_W-1:0] sfe_sum_err;
+  integer err_index;
+
+  generate
+    for (lane = 0; lane < CRB_LANES; lane = lane + 1) begin : g_err
+      wire [ CRB_ERR_W-1:0] sfe_e = fdts_err[lane*CRB_ERR_W+:CRB_ERR_W];
+      wire [  CRB_EQ_W-1:0] sfe_i = fdts_ideal[lane*CRB_EQ_W+:CRB_EQ_W];
+      wire [ERR_PROD_W-1:0] sfe_e_ext = {{(ERR_PROD_W - CRB_ERR_W) {sfe_e[CRB_ERR_W-1]}}, sfe_e};
+      wire [ERR_PROD_W-1:0] sfe_i_ext = {{(ERR_PROD_W - CRB_EQ_W) {sfe_i[CRB_EQ_W-1]}}, sfe_i};
+
+      always @(posedge clk) begin
+        sfe_err_prod_s1[lane*ERR_PROD_W+:ERR_PROD_W] <=
+            $unsigned($signed(sfe_e_ext) * $signed(sfe_i_ext));
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    sfe_err_sum = {ERR_SUM_W{1'b0}};
+    for (err_index = 0; err_index < CRB_LANES; err_index = err_index + 1) begin
+      sfe_sum_err = fdts_err[err_index*CRB_ERR_W+:CRB_ERR_W];
+      sfe_err_sum = sfe_err_sum + {{(ERR_SUM_W - CRB_ERR_W) {sfe_sum_err[CRB_ERR_W-1]}}, sfe_sum_err};
+    end
+  end
+
+  always @(posedge clk) begin
+    sfe_err_sum_s1 <= sfe_err_sum;
+  end
+
+  // BEAT TERMS
+  reg [ERR_PROD_SUM_W-1:0] sfe_prod_sum;
+  reg [ERR_PROD_W-1:0] sfe_sum_prod;
+  reg [ERR_PROD_SUM_W-1:0] sfe_prod_sum_s2;
+  reg [ERR_SUM_W-1:0] sfe_err_sum_s2;
+  integer prod_index;
+
+  always @(*) begin
+    sfe_prod_sum = {ERR_PROD_SUM_W{1'b0}};
+    for (prod_index = 0; prod_index < CRB_LANES; prod_index = prod_index + 1) begin
+      sfe_sum_prod = sfe_err_prod_s1[prod_index*ERR_PROD_W+:ERR_PROD_W];
+      sfe_prod_sum = sfe_prod_sum +
+                     {{(ERR_PROD_SUM_W - ERR_PROD_W) {sfe_sum_prod[ERR_PROD_W-1]}}, sfe_sum_prod};
+    end
+  end
+
+  always @(posedge clk) begin
+    sfe_prod_sum_s2 <= sfe_prod_sum;
+    sfe_err_sum_s2  <= sfe_err_sum_s1;
+  end
+
+  // UPDATE CONTROL
+  // A sector start drops the updates still in flight.
+  reg sfe_agc_upd_s1;
+  reg sfe_agc_upd_s2;
+  reg sfe_blw_upd_s1;
+  reg sfe_blw_upd_s2;
+  reg [CRB_FE_STEP_W-1:0] sfe_agc_step_s1;
+  reg [CRB_FE_STEP_W-1:0] sfe_agc_step_s2;
+  reg [CRB_FE_STEP_W-1:0] sfe_blw_step_s1;
+  reg [CRB_FE_STEP_W-1:0] sfe_blw_step_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfe_agc_upd_s1 <= 1'b0;
+      sfe_agc_upd_s2 <= 1'b0;
+      sfe_blw_upd_s1 <= 1'b0;
+      sfe_blw_upd_s2 <= 1'b0;
+    end else begin
+      sfe_agc_upd_s1 <= sfe_err_use && sfe_err_agc[CRB_FE_LOOP_EN];
+      sfe_agc_upd_s2 <= sfe_agc_upd_s1 && !sfe_sos;
+      sfe_blw_upd_s1 <= sfe_err_use && sfe_err_blw[CRB_FE_LOOP_EN];
+      sfe_blw_upd_s2 <= sfe_blw_upd_s1 && !sfe_sos;
+    end
+  end
+
+  always @(posedge clk) begin
+    sfe_agc_step_s1 <= sfe_err_agc[CRB_FE_STEP_W-1:0];
+    sfe_agc_step_s2 <= sfe_agc_step_s1;
+    sfe_blw_step_s1 <= sfe_err_blw[CRB_FE_STEP_W-1:0];
+    sfe_blw_step_s2 <= sfe_blw_step_s1;
+  end
+
+  // GAIN LOOP
+  wire [GAIN_STEP_W-1:0] sfe_gain_scaled = {sfe_prod_sum_s2, {CRB_FE_AGC_SCALE{1'b0}}};
+  wire [GAIN_STEP_W-1:0] sfe_gain_step = $unsigned($signed(sfe_gain_scaled) >>> sfe_agc_step_s2);
+  wire [GAIN_STEP_W:0] sfe_gain_next = {{(GAIN_STEP_W + 1 - GAIN_ACC_W) {1'b0}}, sfe_gain_acc_q} -
+                                       {sfe_gain_step[GAIN_STEP_W-1], sfe_gain_step};
+  wire sfe_gain_low = sfe_gain_next[GAIN_STEP_W];
+  wire sfe_gain_high = |sfe_gain_next[GAIN_STEP_W-1:GAIN_ACC_W];
+  wire [GAIN_ACC_W-1:0] sfe_gain_sat = sfe_gain_low ? {GAIN_ACC_W{1'b0}} :
+                                       sfe_gain_high ? GAIN_ACC_MAX : sfe_gain_next[GAIN_ACC_W-1:0];
+  wire sfe_gain_frozen = frc_freeze[CRB_FREEZE_GAIN];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfe_gain_acc_q <= {CRB_DEF_FE_GAIN, {CRB_FE_LOOP_FRAC{1'b0}}};
+    end else if (sfe_sos) begin
+      sfe_gain_acc_q <= {sfe_prog_gain, {CRB_FE_LOOP_FRAC{1'b0}}};
+    end else if (sfe_agc_upd_s2 && !sfe_gain_frozen) begin
+      sfe_gain_acc_q <= sfe_gain_sat;
+    end
+  end
+
+  // BASELINE LOOP
+  // Thermal-asperity mode overrides the loop and the freeze, and the loop
+  // goes on from the last fast estimate when the mode ends.
+  wire [BLW_STEP_W-1:0] sfe_blw_scaled = {sfe_err_sum_s2, {CRB_FE_LOOP_FRAC{1'b0}}};
+  wire [BLW_STEP_W-1:0] sfe_blw_step = $unsigned($signed(sfe_blw_scaled) >>> sfe_blw_step_s2);
+  wire [BLW_STEP_W:0] sfe_blw_next = {
+    {(BLW_STEP_W + 1 - BLW_ACC_W) {sfe_blw_acc_q[BLW_ACC_W-1]}}, sfe_blw_acc_q
+  } + {sfe_blw_step[BLW_STEP_W-1], sfe_blw_step};
+  wire sfe_blw_in_range = (sfe_blw_next[BLW_STEP_W:BLW_ACC_W-1] == {(BLW_STEP_W - BLW_ACC_W + 2) {1'b0}}) ||
+                          (sfe_blw_next[BLW_STEP_W:BLW_ACC_W-1] == {(BLW_STEP_W - BLW_ACC_W + 2) {1'b1}});
+  wire [BLW_ACC_W-1:0] sfe_blw_sat = sfe_blw_in_range ? sfe_blw_next[BLW_ACC_W-1:0] :
+                                     sfe_blw_next[BLW_STEP_W] ? BLW_ACC_MIN : BLW_ACC_MAX;
+  wire sfe_blw_frozen = frc_freeze[CRB_FREEZE_BASELINE];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfe_blw_acc_q <= {BLW_ACC_W{1'b0}};
+    end else if (sfe_sos) begin
+      sfe_blw_acc_q <= {BLW_ACC_W{1'b0}};
+    end else if (frc_ta_mode) begin
+      sfe_blw_acc_q <= {sfe_ta_blw, {CRB_FE_LOOP_FRAC{1'b0}}};
+    end else if (sfe_blw_upd_s2 && !sfe_blw_frozen) begin
+      sfe_blw_acc_q <= sfe_blw_sat;
+    end
+  end
+
+  // READBACK
+  // The gain and estimate applied to the last beat, in or out of a sector.
   reg [CRB_FE_GAIN_W-1:0] sfe_gain_q;
-  reg [CRB_FE_OFFSET_W-1:0] sfe_blw_q;
-  wire [CRB_FE_GAIN_W-1:0] sfe_beat_gain = (sfe_agc_en && !sfe_sos) ? sfe_gain_q : sfe_prog_gain;
-  wire [CRB_FE_OFFSET_W-1:0] sfe_beat_blw = (sfe_blw_en && !sfe_sos) ? sfe_blw_q : {CRB_FE_OFFSET_W{1'b0}};
+  reg [ CRB_FE_BLW_W-1:0] sfe_blw_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfe_gain_q <= CRB_DEF_FE_GAIN;
-      sfe_blw_q  <= {CRB_FE_OFFSET_W{1'b0}};
+      sfe_blw_q  <= {CRB_FE_BLW_W{1'b0}};
     end else begin
       sfe_gain_q <= sfe_beat_gain;
       sfe_blw_q  <= sfe_beat_blw;
@@ -115,9 +351,9 @@ module crb_sfe (
 
   // BIAS PRODUCT
   // The bias is multiplied once per beat and subtracted after the lane
-  // multiplies, so those stay 6 x 10 bits.
+  // multiplies, so those stay 8 x 10 bits.
   wire [BIAS_W-1:0] sfe_bias = {sfe_offset[CRB_FE_OFFSET_W-1], sfe_offset} +
-                               {sfe_beat_blw[CRB_FE_OFFSET_W-1], sfe_beat_blw};
+                               {sfe_beat_blw[CRB_FE_BLW_W-1], sfe_beat_blw};
   wire [BIAS_PROD_W-1:0] sfe_bias_ext = {{(BIAS_PROD_W - BIAS_W) {sfe_bias[BIAS_W-1]}}, sfe_bias};
   wire [BIAS_PROD_W-1:0] sfe_bias_gain = {{(BIAS_PROD_W - CRB_FE_GAIN_W) {1'b0}}, sfe_beat_gain};
   reg [BIAS_PROD_W-1:0] sfe_bias_prod_s1;
@@ -146,39 +382,21 @@ module crb_sfe (
 
   generate
     for (lane = 0; lane < CRB_LANES; lane = lane + 1) begin : g_mul
-      wire [CRB_ADC_W-1:0] sfe_code = sfe_raw[lane*CRB_ADC_W+:CRB_ADC_W];
+      wire [CRB_RPL_W-1:0] sfe_code = sfe_raw[lane*CRB_RPL_W+:CRB_RPL_W];
+      wire [CRB_ADC_W-1:0] sfe_adc_code = frc_adc_data[lane*CRB_ADC_W+:CRB_ADC_W];
       wire [LANE_PROD_W-1:0] sfe_code_ext = {
-        {(LANE_PROD_W - CRB_ADC_W) {sfe_code[CRB_ADC_W-1]}}, sfe_code
+        {(LANE_PROD_W - CRB_RPL_W) {sfe_code[CRB_RPL_W-1]}}, sfe_code
       };
+      wire sfe_live_fullscale = (sfe_adc_code == ADC_MIN_CODE) || (sfe_adc_code == ADC_MAX_CODE);
 
       always @(posedge clk) begin
         sfe_lane_prod_s1[lane*LANE_PROD_W+:LANE_PROD_W] <= $unsigned(
             $signed(sfe_code_ext) * $signed(sfe_lane_gain)
         );
-        sfe_fullscale_s1[lane] <= (sfe_code == ADC_MIN_CODE) || (sfe_code == ADC_MAX_CODE);
+        sfe_fullscale_s1[lane] <= sfe_replay ? frc_rpl_fullscale[lane] : sfe_live_fullscale;
       end
     end
   endgenerate
-
-  // BASELINE MEASURE
-  reg [BEAT_SUM_W-1:0] sfe_beat_sum_s1;
-  reg [BEAT_SUM_W-1:0] sfe_beat_sum_s2;
-  reg [BEAT_SUM_W-1:0] sfe_beat_sum;
-  reg [CRB_ADC_W-1:0] sfe_sum_code;
-  integer code_index;
-
-  always @(*) begin
-    sfe_beat_sum = {BEAT_SUM_W{1'b0}};
-    for (code_index = 0; code_index < CRB_LANES; code_index = code_index + 1) begin
-      sfe_sum_code = sfe_raw[code_index*CRB_ADC_W+:CRB_ADC_W];
-      sfe_beat_sum = sfe_beat_sum + {{(BEAT_SUM_W - CRB_ADC_W) {sfe_sum_code[CRB_ADC_W-1]}}, sfe_sum_code};
-    end
-  end
-
-  always @(posedge clk) begin
-    sfe_beat_sum_s1 <= sfe_beat_sum;
-    sfe_beat_sum_s2 <= sfe_beat_sum_s1;
-  end
 
   // ROUND AND SATURATE
   wire [CRB_FE_BUS_W-1:0] sfe_x;
@@ -189,9 +407,9 @@ module crb_sfe (
       wire [LANE_PROD_W-1:0] sfe_prod = sfe_lane_prod_s1[lane*LANE_PROD_W+:LANE_PROD_W];
       // The fraction bits only carry into the rounded value.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUM_W-1:0] sfe_sum = {
-        {(SUM_W - LANE_PROD_W - CODE_SHIFT) {sfe_prod[LANE_PROD_W-1]}}, sfe_prod, {CODE_SHIFT{1'b0}}
-      } - {{(SUM_W - BIAS_PROD_W) {sfe_bias_prod_s1[BIAS_PROD_W-1]}}, sfe_bias_prod_s1} + ROUND_HALF;
+      wire [SUM_W-1:0] sfe_sum = {{(SUM_W - LANE_PROD_W) {sfe_prod[LANE_PROD_W-1]}}, sfe_prod} -
+                                 {{(SUM_W - BIAS_PROD_W) {sfe_bias_prod_s1[BIAS_PROD_W-1]}}, sfe_bias_prod_s1} +
+                                 ROUND_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [SCALED_W-1:0] sfe_scaled = sfe_sum[SUM_W-1:ROUND_SHIFT];
       wire sfe_negative = sfe_scaled[SCALED_W-1];
@@ -220,6 +438,12 @@ module crb_sfe (
 
   // OUTPUT STAGE
   // Data resets to zero, so the stream is zero outside sectors from reset on.
+  // The measure drops the fraction of replayed samples.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIR_SUM_W-1:0] sfe_measure_sum = {sfe_beat_sum_s1[BEAT_SUM_W-1], sfe_beat_sum_s1} +
+                                          {sfe_beat_sum_s2[BEAT_SUM_W-1], sfe_beat_sum_s2};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfe_data <= {CRB_FE_BUS_W{1'b0}};
@@ -230,9 +454,8 @@ module crb_sfe (
 
   always @(posedge clk) begin
     sfe_fullscale <= sfe_fullscale_s1;
-    sfe_envelope <= {{(CRB_FE_ENV_W - ENV_USED_W) {1'b0}}, sfe_abs_sum[ABS_SUM_W-1:ENV_SHIFT]};
-    sfe_baseline  <= {{(CRB_FE_BASE_W - BEAT_SUM_W) {sfe_beat_sum_s1[BEAT_SUM_W-1]}}, sfe_beat_sum_s1} +
-                     {{(CRB_FE_BASE_W - BEAT_SUM_W) {sfe_beat_sum_s2[BEAT_SUM_W-1]}}, sfe_beat_sum_s2};
+    sfe_envelope  <= {{(CRB_FE_ENV_W - ENV_USED_W) {1'b0}}, sfe_abs_sum[ABS_SUM_W-1:ENV_SHIFT]};
+    sfe_baseline  <= sfe_measure_sum[PAIR_SUM_W-1:CRB_RPL_FRAC];
   end
 
 endmodule

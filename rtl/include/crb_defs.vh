@@ -155,3 +155,11 @@ localparam CRB_APB_ADDR_W     = 12;
 localparam CRB_APB_DATA_W     = 32;
 localparam CRB_APB_STRB_W     = CRB_APB_DATA_W / 8;
 localparam CRB_APB_PROT_W     = 3;
+
+// LOOP ACCUMULATORS
+localparam CRB_FE_LOOP_FRAC   = 16;                      // gain and baseline fraction bits
+localparam CRB_FE_AGC_SCALE   = 12;                      // gain-loop term shifted up before the step
+localparam CRB_FE_BLW_W       = CRB_FE_OFFSET_W;         // baseline estimate, quarter codes
+localparam CRB_EQ_LMS_FRAC    = 18;                      // coefficient fraction bits below the LSB
+localparam CRB_EQ_LMS_SCALE   = 15;                      // LMS term shifted up before the step
+localparam CRB_LMS_ERR_DELAY  = CRB_EQ_LATENCY + CRB_FDTS_LATENCY;
