@@ -461,6 +461,203 @@ Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial
 pass is marked with ``dec_abort``.
 
+Replay interpolator
+-------------------
+
+A replay pass reaches the front end through the replay interpolator
+(``crb_itp``). It reads the raw codes of the captured sector in order and
+produces one beat of eight replayed samples per clock, each an 8-tap
+polyphase interpolation of the raw codes in quarter codes. In a held pass
+the interpolator sits at phase 0 and reproduces the captured codes exactly.
+In a retimed pass the timing loop steers its phase (``tr_itp_phase``), and
+each output beat consumes seven, eight or nine raw samples as the phase
+wraps. Live samples do not pass through it.
+
+Interpolator ports
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``frc_raw_valid``
+     - in
+     - 1
+     - A raw beat is offered.
+   * - ``frc_raw_data``
+     - in
+     - 48
+     - Eight raw ADC codes of the beat, lane 0 in bits [5:0].
+   * - ``frc_raw_beat``
+     - in
+     - 13
+     - Captured beat index of the beat, 0 for the first beat of the sector.
+   * - ``frc_raw_last``
+     - in
+     - 1
+     - The beat is the last captured beat.
+   * - ``itp_raw_ready``
+     - out
+     - 1
+     - A raw beat is taken in a clock where ``frc_raw_valid`` and
+       ``itp_raw_ready`` are both high. Registered.
+   * - ``frc_pass_start``
+     - in
+     - 1
+     - One-clock pulse that starts a pass.
+   * - ``frc_pass_retimed``
+     - in
+     - 1
+     - The pass is retimed. Sampled with ``frc_pass_start``.
+   * - ``frc_pass_abort``
+     - in
+     - 1
+     - One-clock pulse that ends the pass at once.
+   * - ``frc_span_first``, ``frc_span_last``
+     - in
+     - 4 x 13
+     - First and last captured beat of each recorded span, span *i* in bits
+       [13 *i* + 12 : 13 *i*].
+   * - ``frc_span_valid``
+     - in
+     - 4
+     - Span *i* is recorded.
+   * - ``regs_alt_span``
+     - in
+     - 12
+     - Active ``ALT_SPAN`` (enable in bit 0, lead in bits [7:4]).
+   * - ``tr_itp_phase``
+     - in
+     - 7
+     - Interpolator phase, 1/128 UI per step, modulo 1 UI.
+   * - ``itp_valid``, ``itp_sos``, ``itp_eos``
+     - out
+     - 1 each
+     - Output beat, first beat and last beat of the pass.
+   * - ``itp_data``
+     - out
+     - 64
+     - Eight replayed samples, 8-bit signed quarter codes, lane 0 in bits
+       [7:0].
+   * - ``itp_fullscale``
+     - out
+     - 8
+     - Per lane, the nearest raw code is full scale (-32 or +31).
+   * - ``itp_span``
+     - out
+     - 1
+     - The beat lies inside a recorded span, lead included.
+
+Every output is registered. The span inputs, ``regs_alt_span`` and
+``frc_pass_retimed`` must not change during a pass.
+
+Sample indexing and phase
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass reads the *N* captured beats of the sector. The raw samples are
+numbered ``r[n]`` for 0 <= *n* < 8 *N*, where ``r[8k + l]`` is lane *l* of
+captured beat *k*. A sample outside that range reads as 0.
+
+The output beats of a pass are numbered *m* = 0, 1, ... Beat *m* has a phase
+``phi[m]`` (7 bits). In a retimed pass ``phi[m]`` is the value of
+``tr_itp_phase`` in the clock three clocks before the clock in which beat *m*
+is on ``itp_data``. In a held pass ``phi[m]`` is 0 for every beat. One phase
+applies to all eight lanes of a beat. A larger phase samples later.
+
+The slip of a beat tells whether the phase wrapped since the previous beat.
+``s[0]`` = 0, and for *m* >= 1, with
+``delta = ((phi[m] - phi[m-1] + 64) mod 128) - 64``:
+
+- ``s[m]`` = +1 when ``phi[m-1] + delta >= 128`` (wrapped forward),
+- ``s[m]`` = -1 when ``phi[m-1] + delta < 0`` (wrapped back),
+- ``s[m]`` = 0 otherwise.
+
+``tr_itp_phase`` must move by less than 32 steps per clock, so that
+``delta`` is the true move and a beat slips at most once. The base sample
+of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is the sum of ``s[0]``
+to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples after beat *m* - 1.
+
+Interpolation
+~~~~~~~~~~~~~
+
+Lane *l* of beat *m* is the interpolated value at instant
+``n + p/32`` with ``n = b[m] + l`` and table row ``p = phi[m] >> 2``
+(the phase truncated to 1/32 UI):
+
+- ``sum = c[p][0]*r[n-3] + c[p][1]*r[n-2] + ... + c[p][7]*r[n+4]``,
+  exact,
+- ``y = sat8((sum + 32) >> 6)``, clipped to [-128, 127].
+
+The coefficients ``c[p][j]`` are 10-bit signed with 8 fraction bits (256 is
+1.0). They form a constant table of 32 rows of 8 taps, a Kaiser-windowed
+sinc (half-width 4.5 samples, shape 3.0) with each row scaled to a DC gain
+of exactly 256 after rounding. The table is the generated include
+``rtl/include/crb_itp_coef.vh``, in which ``c[p][j]`` is the 10-bit field
+at bit ``(8p + j) * 10`` of ``CRB_ITP_COEF``. Its generator is
+``dv/model/itp_coef.py``. Row 0 is the unit impulse ``c[0][3]`` = 256, so
+``y = 4*r[n]`` at phase 0, which is the live code with zero fraction bits.
+
+Lane *l* of ``itp_fullscale`` is set when the nearest raw code,
+``r[n]`` for *p* < 16 and ``r[n + 1]`` for *p* >= 16, is -32 or +31.
+
+Recorded spans
+~~~~~~~~~~~~~~
+
+Beat *m* covers the captured beats ``q0 = b[m] >> 3`` to
+``q1 = (b[m] + 7) >> 3``. With lead *L* (``ALT_SPAN`` bits [7:4]),
+``itp_span`` is set on beat *m* when ``ALT_SPAN`` bit 0 is set and, for some
+span *i* with its valid bit set, ``q0 <= last[i]`` and
+``q1 + L >= first[i]``. A span is thus applied from *L* captured beats ahead
+of its first beat to its last beat, whatever the slips. Spans are expected
+with ``first[i] <= last[i]``.
+
+Pass length
+~~~~~~~~~~~
+
+A held pass has exactly *N* output beats. ``itp_eos`` is on beat *N* - 1,
+the beat made from the raw beat that carried ``frc_raw_last``.
+
+A retimed pass ends when the next beat could no longer be formed from
+captured samples. Its last beat is the first beat *m* with
+``8m + D[m] + 20 >= 8N``, and it carries ``itp_eos``. At zero slip a
+retimed pass has *N* - 1 beats, and each net slip of eight samples makes it
+one beat shorter (forward) or longer (back).
+
+``itp_sos`` is on beat 0. ``itp_valid`` is high in every clock from beat 0
+to the last beat and low outside a pass.
+
+Handshake and timing
+~~~~~~~~~~~~~~~~~~~~
+
+``frc_pass_start`` clears the interpolator and starts a pass.
+``itp_raw_ready`` rises in the next clock. The interpolator holds up to 16
+raw beats ahead of the beats in use and drops ``itp_raw_ready`` while that
+buffer is full. It is low at reset, outside a pass and from the clock after
+the beat with ``frc_raw_last`` is taken.
+
+Let *K* be 2 for a held pass and 16 for a retimed one. If the *K*-th raw
+beat of the pass, or the last raw beat if that comes first, is taken in
+clock *t*, beat 0 is on ``itp_data`` in clock *t* + 4 and beat *m* in clock
+*t* + 4 + *m*. The phase of beat *m* is therefore ``tr_itp_phase`` in clock
+*t* + 1 + *m*. The phase in earlier clocks has no effect.
+
+From the first raw beat of a pass to its last, the replay buffer must offer
+a beat (``frc_raw_valid`` high) in every clock in which ``itp_raw_ready``
+is high. A beat needed and not yet taken reads as zeros and the output of
+that pass is then invalid. With that supply the buffer headroom covers any
+backward slip and a net forward slip ``D[m]`` of up to 90 samples, which is
+about 2,200 ppm over the longest sector.
+
+``frc_pass_abort`` empties the interpolator at once. ``itp_valid`` is low
+from the next clock until beat 0 of a later pass, a raw beat taken in the
+abort clock is dropped, and ``itp_raw_ready`` stays low until the next
+``frc_pass_start``. A ``frc_pass_start`` during a pass abandons that pass in
+the same way before starting the new one.
+
 Register map
 ------------
 

@@ -15,6 +15,7 @@ rtl/crb_fdts_chain.v
 rtl/crb_fdts_ctx_offset.v
 rtl/crb_fdts_lane.v
 rtl/crb_tr.v
+rtl/crb_itp.v
 rtl/crb_vit.v
 rtl/crb_vit_acs.v
 rtl/crb_vit_bm.v

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Stimulus for the crb_itp unit testbench, with expected beats from the model.
+
+Writes one vector file per case and a case list into --out. Run from the
+repository root:
+  python3 dv/unit/itp/itp_cases.py --out build/unit/itp/cases
+"""
+
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+import itp_model  # noqa: E402
+
+LANES = 8
+SPANS = 4
+PHASE_STEPS = 128
+NO_ABORT = -1
+
+
+def random_codes(rng, beats, full_scale=0.05):
+    """Raw beats of random codes with a share of full-scale codes."""
+    raw = []
+    for _ in range(beats):
+        beat = []
+        for _ in range(LANES):
+            if rng.random() < full_scale:
+                beat.append(rng.choice((-32, 31)))
+            else:
+                beat.append(rng.randint(-32, 31))
+        raw.append(beat)
+    return raw
+
+
+def channel_codes(rng, beats, amplitude=20.0, noise=1.0):
+    """A band-limited PR-like read-back, so interpolated values stay in range."""
+    symbols = [rng.choice((-1, 1)) for _ in range(beats * LANES + 8)]
+    taps = (0.3, 1.0, 0.4, -0.1)
+    raw = []
+    for index in range(beats):
+        beat = []
+        for lane in range(LANES):
+            n = index * LANES + lane + 4
+            value = sum(tap * symbols[n - k] for k, tap in enumerate(taps)) * amplitude * 0.8
+            value += rng.gauss(0.0, noise)
+            beat.append(max(-32, min(31, int(round(value)))))
+        raw.append(beat)
+    return raw
+
+
+def offset_phases(rng, count, ppm, start=None, jitter=0):
+    """Phase per output beat for a constant frequency offset in ppm."""
+    start = rng.randrange(PHASE_STEPS) if start is None else start
+    step = LANES * PHASE_STEPS * ppm * 1e-6
+    phases = []
+    for beat in range(count):
+        value = start + step * beat + (rng.randint(-jitter, jitter) if jitter else 0)
+        phases.append(int(value) % PHASE_STEPS)
+    return phases
+
+
+def walk_phases(rng, count, largest=31):
+    """Random steps of less than a quarter UI per beat."""
+    value = rng.randrange(PHASE_STEPS)
+    phases = []
+    for _ in range(count):
+        phases.append(value)
+        value = (value + rng.randint(-largest, largest)) % PHASE_STEPS
+    return phases
+
+
+def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=NO_ABORT):
+    first = [0] * SPANS
+    last = [0] * SPANS
+    valid = 0
+    for index, (span_first, span_last) in enumerate(spans):
+        if span_first is None:
+            continue
+        first[index] = span_first
+        last[index] = span_last
+        valid |= 1 << index
+    expected = itp_model.run_pass(raw, phases, retimed, alt_span, first, last, valid,
+                                  delay=delay, abort=None if abort == NO_ABORT else abort)
+    lines = ["P %d %03X %X %s %d %d" % (int(retimed), alt_span, valid,
+                                       " ".join(f"{a} {b}" for a, b in zip(first, last)), delay, abort)]
+    for index, beat in enumerate(raw):
+        word = 0
+        for lane, code in enumerate(beat):
+            word |= (code & 0x3F) << (6 * lane)
+        lines.append(f"R {index} {int(index == len(raw) - 1)} {word:012X}")
+    lines.extend(f"H {value}" for value in phases)
+    for beat in expected:
+        word = 0
+        full = 0
+        for lane in range(LANES):
+            word |= (beat["data"][lane] & 0xFF) << (8 * lane)
+            full |= int(bool(beat["fullscale"][lane])) << lane
+        lines.append(f"O {int(beat['sos'])} {int(beat['eos'])} {word:016X} {full:02X} {int(bool(beat['span']))}")
+    return lines
+
+
+def cases(rng):
+    """Named cases, each a list of passes."""
+    table = {}
+
+    # Held passes are bit-exact, whatever the phase input does
+    table["held_short"] = [pass_lines(rng, random_codes(rng, beats), walk_phases(rng, beats + 8), False,
+                                      delay=rng.randint(1, 3)) for beats in (1, 2, 3, 5, 17)]
+    table["held_long"] = [pass_lines(rng, random_codes(rng, 600, 0.2), walk_phases(rng, 620), False)]
+
+    # Every table row, held still for a whole pass
+    rows = []
+    for row in range(32):
+        phase = 4 * row + rng.randrange(4)
+        rows.append(pass_lines(rng, channel_codes(rng, 40), [phase] * 60, True, delay=rng.randint(1, 3)))
+    table["retimed_rows"] = rows
+    table["retimed_full_scale"] = [pass_lines(rng, random_codes(rng, 80, 0.3), walk_phases(rng, 100), True)
+                                   for _ in range(4)]
+
+    # Frequency offsets, slips in both directions
+    for ppm in (1000, -1000, 2000, -2000):
+        name = f"retimed_{'plus' if ppm > 0 else 'minus'}{abs(ppm)}ppm"
+        table[name] = [pass_lines(rng, channel_codes(rng, 5120), offset_phases(rng, 5140, ppm), True)]
+    for ppm in (20000, -20000, 28000, -28000):
+        name = f"retimed_{'plus' if ppm > 0 else 'minus'}{abs(ppm)}ppm"
+        beats = 200 if abs(ppm) > 20000 else 400
+        table[name] = [pass_lines(rng, channel_codes(rng, beats), offset_phases(rng, beats + 40, ppm, jitter=2),
+                                  True) for _ in range(2)]
+    table["retimed_walk"] = [pass_lines(rng, channel_codes(rng, 200), walk_phases(rng, 240), True)
+                             for _ in range(6)]
+    table["retimed_short"] = [pass_lines(rng, channel_codes(rng, beats), walk_phases(rng, beats + 8), True)
+                              for beats in (1, 2, 3, 8, 15, 16, 17)]
+
+    # Spans with lead, disabled spans and spans near both ends
+    span_passes = []
+    for retimed in (False, True):
+        for lead in (0, 2, 15):
+            alt_span = 0x001 | (lead << 4) | 0xF00
+            spans = [(0, 1), (40, 44), (None, None), (117, 119)]
+            span_passes.append(pass_lines(rng, channel_codes(rng, 120), offset_phases(rng, 140, 20000), retimed,
+                                          alt_span=alt_span, spans=spans))
+        span_passes.append(pass_lines(rng, channel_codes(rng, 120), offset_phases(rng, 140, -20000), retimed,
+                                      alt_span=0xF20, spans=[(10, 20), (30, 30), (50, 60), (70, 80)]))
+        span_passes.append(pass_lines(rng, channel_codes(rng, 120), offset_phases(rng, 140, -20000), retimed,
+                                      alt_span=0x031, spans=[(3, 3), (60, 61), (64, 64), (100, 118)]))
+    table["spans"] = span_passes
+
+    # Aborts before the output, at its first beat, in mid-pass and at its last
+    abort_passes = []
+    for retimed in (False, True):
+        fill = 16 if retimed else 2
+        for abort in (0, 1, fill, fill + 4, fill + 30, fill + 4 + 99, fill + 4 + 100):
+            abort_passes.append(pass_lines(rng, channel_codes(rng, 100), offset_phases(rng, 120, 5000), retimed,
+                                           delay=1, abort=abort))
+            abort_passes.append(pass_lines(rng, channel_codes(rng, 30), walk_phases(rng, 40), retimed))
+    table["abort"] = abort_passes
+    return table
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=2011)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    listing = []
+    for name, passes in cases(rng).items():
+        path = os.path.abspath(os.path.join(args.out, f"{name}.txt"))
+        with open(path, "w", encoding="ascii") as handle:
+            for lines in passes:
+                handle.write("\n".join(lines) + "\n")
+        listing.append(f"{name} {path}")
+    with open(os.path.join(args.out, "cases.list"), "w", encoding="ascii") as handle:
+        handle.write("\n".join(listing) + "\n")
+    print(f"itp cases: wrote {len(listing)} cases to {args.out}")
+
+
+if __name__ == "__main__":
+    main()
