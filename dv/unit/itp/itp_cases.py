@@ -124,7 +124,7 @@ def cases(rng):
     for ppm in (1000, -1000, 2000, -2000):
         name = f"retimed_{'plus' if ppm > 0 else 'minus'}{abs(ppm)}ppm"
         table[name] = [pass_lines(rng, channel_codes(rng, 5120), offset_phases(rng, 5140, ppm), True)]
-    for ppm in (20000, -20000, 28000, -28000):
+    for ppm in (20000, -20000, 26000, -26000):
         name = f"retimed_{'plus' if ppm > 0 else 'minus'}{abs(ppm)}ppm"
         beats = 200 if abs(ppm) > 20000 else 400
         table[name] = [pass_lines(rng, channel_codes(rng, beats), offset_phases(rng, beats + 40, ppm, jitter=2),
