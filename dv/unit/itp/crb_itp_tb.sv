@@ -9,6 +9,9 @@ module crb_itp_tb;
   localparam FILL_RETIMED = 16;
   localparam SOS_DELAY = 4;  // K-th raw beat taken to beat 0 on the outputs
   localparam QUIET_CLOCKS = 12;
+  localparam CUT_NONE = 0;
+  localparam CUT_RESET = 1;  // rst_n for two clocks, next pass in the first clock after
+  localparam CUT_RESTART = 2;  // next pass starts during this one
 
   // CLOCK AND RESET
   reg clk;
@@ -83,6 +86,9 @@ module crb_itp_tb;
   integer pass_last[0:CRB_SPANS-1];
   integer pass_delay;
   integer pass_abort;
+  integer pass_cut;  // how the pass is cut short other than by an abort
+  integer pass_cut_clock;
+  reg chain_start;  // the next pass starts in the current clock
 
   reg itp_raw_ready_prev;
   integer errors = 0;
@@ -105,15 +111,21 @@ module crb_itp_tb;
     integer span;
     reg offered;
     reg done;
+    reg wait_edge;
+    reg chained;
     begin
       fill = (pass_retimed != 0) ? FILL_RETIMED : FILL_HELD;
       if (raw_count < fill) fill = raw_count;
 
       // Idle gap with a wandering phase
-      repeat ($urandom_range(6, 2)) begin
-        @(negedge clk);
-        tr_itp_phase = CRB_PHASE_W'($urandom_range(2 ** CRB_PHASE_W - 1));
+      if (!chain_start) begin
+        repeat ($urandom_range(6, 2)) begin
+          @(negedge clk);
+          tr_itp_phase = CRB_PHASE_W'($urandom_range(2 ** CRB_PHASE_W - 1));
+        end
       end
+      wait_edge = !chain_start;
+      chain_start = 1'b0;
 
       for (span = 0; span < CRB_SPANS; span = span + 1) begin
         frc_span_first[span*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] = pass_first[span][CRB_BEAT_IDX_W-1:0];
@@ -131,7 +143,11 @@ module crb_itp_tb;
       offered = 1'b0;
       done = 1'b0;
       while (!done) begin
-        @(negedge clk);
+        // A chained start shares its first clock with the cut pass, whose
+        // outputs in that clock were checked there.
+        chained = !wait_edge;
+        if (wait_edge) @(negedge clk);
+        wait_edge = 1'b1;
 
         // Handshake of the previous clock
         if (offered && itp_raw_ready_prev) begin
@@ -140,7 +156,7 @@ module crb_itp_tb;
         end
 
         // Outputs of this clock
-        if (itp_valid) begin
+        if (!chained && itp_valid) begin
           if (got >= exp_count) begin
             fail("extra beat", got);
           end else begin
@@ -156,15 +172,31 @@ module crb_itp_tb;
             beats_checked = beats_checked + 1;
           end
           got = got + 1;
-        end else if (got > 0 && got < exp_count) begin
+        end else if (!chained && got > 0 && got < exp_count) begin
           fail("gap", got);
           got = exp_count + 1;
+        end
+
+        // Reset and restart cuts
+        if (pass_cut == CUT_RESET && clock > pass_cut_clock && (itp_valid !== 1'b0 || itp_raw_ready !== 1'b0)) begin
+          fail("outputs in reset", got);
+        end
+        if (pass_cut == CUT_RESET && clock == pass_cut_clock) rst_n = 1'b0;
+        if (pass_cut == CUT_RESET && clock == pass_cut_clock + 2) begin
+          rst_n = 1'b1;
+          chain_start = 1'b1;
+          done = 1'b1;
+        end
+        if (pass_cut == CUT_RESTART && clock == pass_cut_clock) begin
+          chain_start = 1'b1;
+          done = 1'b1;
         end
 
         // Inputs of this clock
         frc_pass_start = (clock == 0);
         frc_pass_abort = (clock == pass_abort);
-        offered = (clock >= pass_delay) && (taken < raw_count) && (pass_abort < 0 || clock < pass_abort);
+        offered = (clock >= pass_delay) && (taken < raw_count) && (pass_abort < 0 || clock < pass_abort) &&
+            (pass_cut == CUT_NONE || clock < pass_cut_clock);
         frc_raw_valid = offered;
         frc_raw_data = offered ? raw_data[taken] : {CRB_ADC_BUS_W{1'b0}};
         frc_raw_beat = offered ? taken[CRB_BEAT_IDX_W-1:0] : {CRB_BEAT_IDX_W{1'b0}};
@@ -186,7 +218,7 @@ module crb_itp_tb;
         clock = clock + 1;
       end
 
-      if (fill_clock >= 0 && fill_clock != pass_delay - 1 + fill && (pass_abort < 0 || pass_abort > fill_clock)) begin
+      if (fill_clock >= 0 && fill_clock != pass_delay - 1 + fill) begin
         fail("fill clock", fill_clock);
       end
       if (got != exp_count) begin
@@ -233,6 +265,8 @@ module crb_itp_tb;
               $fatal(1);
             end
             have_pass = 1'b1;
+            pass_cut = CUT_NONE;
+            pass_cut_clock = -1;
             raw_count = 0;
             phase_count = 0;
             exp_count = 0;
@@ -253,6 +287,12 @@ module crb_itp_tb;
             end
             phase[phase_count] = value[0][CRB_PHASE_W-1:0];
             phase_count = phase_count + 1;
+          end else if (kind == "C") begin
+            status = $sscanf(line, "C %d %d", pass_cut, pass_cut_clock);
+            if (status != 2 || pass_cut < CUT_RESET || pass_cut > CUT_RESTART || pass_cut_clock < 1) begin
+              $display("itp unit: bad C line in %0s", path);
+              $fatal(1);
+            end
           end else if (kind == "O") begin
             status = $sscanf(line, "O %d %d %h %h %d", value[0], value[1], wide, full_bits, value[2]);
             if (status != 5 || exp_count >= MAX_OUT) begin
@@ -299,6 +339,7 @@ module crb_itp_tb;
     tr_itp_phase = {CRB_PHASE_W{1'b0}};
     rst_n = 1'b0;
     itp_raw_ready_prev = 1'b0;
+    chain_start = 1'b0;
 
     if (!$value$plusargs("cases=%s", list_path)) begin
       $display("itp unit: no +cases= list");

@@ -72,7 +72,16 @@ def walk_phases(rng, count, largest=31):
     return phases
 
 
-def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=NO_ABORT):
+CUTS = {"reset": 1, "restart": 2}
+
+
+def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=NO_ABORT, cut=None):
+    """One pass: P line, raw beats, phases and the model's expected beats.
+
+    An abort, a reset (cut=("reset", clock)) or the next pass's start
+    (cut=("restart", clock)) in clock c of the pass keeps the beats presented
+    up to and including clock c.
+    """
     first = [0] * SPANS
     last = [0] * SPANS
     valid = 0
@@ -82,10 +91,13 @@ def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=N
         first[index] = span_first
         last[index] = span_last
         valid |= 1 << index
+    stop = cut[1] if cut else abort
     expected = itp_model.run_pass(raw, phases, retimed, alt_span, first, last, valid,
-                                  delay=delay, abort=None if abort == NO_ABORT else abort)
+                                  delay=delay, abort=None if stop == NO_ABORT else stop)
     lines = ["P %d %03X %X %s %d %d" % (int(retimed), alt_span, valid,
                                        " ".join(f"{a} {b}" for a, b in zip(first, last)), delay, abort)]
+    if cut:
+        lines.append(f"C {CUTS[cut[0]]} {cut[1]}")
     for index, beat in enumerate(raw):
         word = 0
         for lane, code in enumerate(beat):
@@ -157,6 +169,18 @@ def cases(rng):
                                            delay=1, abort=abort))
             abort_passes.append(pass_lines(rng, channel_codes(rng, 30), walk_phases(rng, 40), retimed))
     table["abort"] = abort_passes
+
+    # Reset in mid-pass with a pass in the first clock after it, and a start
+    # that abandons the pass before it
+    cut_passes = []
+    for retimed in (False, True):
+        fill = 16 if retimed else 2
+        for kind in ("reset", "restart"):
+            for clock in (1, fill + 2, fill + 5, fill + 40):
+                cut_passes.append(pass_lines(rng, channel_codes(rng, 60), offset_phases(rng, 80, -5000), retimed,
+                                             cut=(kind, clock)))
+                cut_passes.append(pass_lines(rng, channel_codes(rng, 20), walk_phases(rng, 30), not retimed))
+    table["reset_restart"] = cut_passes
     return table
 
 
