@@ -11,9 +11,13 @@ import os
 import random
 import sys
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import itp_model  # noqa: E402
+
+# The model reads the table of the tree under test.
+itp_model.use_coef(os.path.join(ROOT, "rtl", "include", "crb_itp_coef.vh"))
 
 LANES = 8
 SPANS = 4
