@@ -59,9 +59,14 @@ module crb_itp (
   localparam signed [SUM_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam signed [SUM_W-1:0] SAMPLE_MAX = 127;
   localparam signed [SUM_W-1:0] SAMPLE_MIN = -128;
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_FILL = 2'd1;
-  localparam [1:0] STATE_RUN = 2'd2;
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
+  localparam [STATE_W-1:0] STATE_FILL = 2'd1;
+  localparam [STATE_W-1:0] STATE_RUN = 2'd2;
+  localparam ADVANCE_W = 2;  // raw beats moved into the window per output beat
+  localparam [ADVANCE_W-1:0] ADVANCE_HOLD = 2'd0;
+  localparam [ADVANCE_W-1:0] ADVANCE_ONE = 2'd1;
+  localparam [ADVANCE_W-1:0] ADVANCE_TWO = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -86,7 +91,7 @@ module crb_itp (
   output reg itp_span;
 
   // PASS STATE
-  reg [1:0] itp_state;
+  reg [STATE_W-1:0] itp_state;
   reg itp_retimed;
   reg itp_last_seen;  // the raw beat with frc_raw_last was taken
   reg [CRB_BEAT_IDX_W-1:0] itp_last_beat;
@@ -130,36 +135,36 @@ module crb_itp (
   wire itp_slip_down = itp_wrap_down && !itp_first;
 
   // WINDOW ADVANCE
-  reg [1:0] itp_advance;
+  reg [ADVANCE_W-1:0] itp_advance;
   reg [OFFSET_W-1:0] itp_offset_next;
   reg [WIN_W-1:0] itp_win_next;
 
   always @(*) begin
-    itp_advance = 2'd1;
+    itp_advance = ADVANCE_ONE;
     itp_offset_next = itp_offset;
     if (itp_first) begin
-      itp_advance = 2'd2;
+      itp_advance = ADVANCE_TWO;
     end else if (itp_slip_down && (itp_offset == {OFFSET_W{1'b0}})) begin
-      itp_advance = 2'd0;
+      itp_advance = ADVANCE_HOLD;
       itp_offset_next = {OFFSET_W{1'b1}};
     end else if (itp_slip_down) begin
       itp_offset_next = itp_offset - 1'b1;
     end else if (itp_slip_up && (itp_offset == {OFFSET_W{1'b1}})) begin
-      itp_advance = 2'd2;
+      itp_advance = ADVANCE_TWO;
       itp_offset_next = {OFFSET_W{1'b0}};
     end else if (itp_slip_up) begin
       itp_offset_next = itp_offset + 1'b1;
     end
 
     case (itp_advance)
-      2'd0: itp_win_next = itp_win;
-      2'd1: itp_win_next = {itp_head0, itp_win[WIN_W-1:CRB_ADC_BUS_W]};
+      ADVANCE_HOLD: itp_win_next = itp_win;
+      ADVANCE_ONE: itp_win_next = {itp_head0, itp_win[WIN_W-1:CRB_ADC_BUS_W]};
       default: itp_win_next = {itp_head1, itp_head0, itp_win[WIN_W-1:2*CRB_ADC_BUS_W]};
     endcase
   end
 
   // Real beats leave the buffer, zero beats past its level do not.
-  wire [LEVEL_W-1:0] itp_advance_level = {{(LEVEL_W - 2) {1'b0}}, itp_advance};
+  wire [LEVEL_W-1:0] itp_advance_level = {{(LEVEL_W - ADVANCE_W) {1'b0}}, itp_advance};
   wire [LEVEL_W-1:0] itp_pop = !itp_go ? {LEVEL_W{1'b0}} : (itp_advance_level > itp_level) ? itp_level : itp_advance_level;
   wire [LEVEL_W-1:0] itp_level_next = itp_level - itp_pop + {{(LEVEL_W - 1) {1'b0}}, itp_push};
 
@@ -238,7 +243,7 @@ module crb_itp (
 
       if (itp_go) begin
         itp_offset <= itp_offset_next;
-        itp_popped <= itp_popped + {{(POS_W - 2) {1'b0}}, itp_advance};
+        itp_popped <= itp_popped + {{(POS_W - ADVANCE_W) {1'b0}}, itp_advance};
         itp_phase_prev <= itp_phase;
       end
     end
@@ -272,7 +277,7 @@ module crb_itp (
       itp_sos_s1   <= itp_go && itp_first;
       if (itp_go) begin
         itp_offset_s1 <= itp_offset_next;
-        itp_popped_s1 <= itp_popped + {{(POS_W - 2) {1'b0}}, itp_advance};
+        itp_popped_s1 <= itp_popped + {{(POS_W - ADVANCE_W) {1'b0}}, itp_advance};
       end
     end
   end
@@ -358,22 +363,23 @@ module crb_itp (
   reg signed [SUM_W-1:0] itp_sum;
   reg signed [SUM_W-1:0] itp_rounded;
   reg [CRB_RPL_BUS_W-1:0] itp_data_next;
+  integer out_lane;
   integer tap;
 
   always @(*) begin
-    for (lane = 0; lane < CRB_LANES; lane = lane + 1) begin
+    for (out_lane = 0; out_lane < CRB_LANES; out_lane = out_lane + 1) begin
       itp_sum = {SUM_W{1'b0}};
       for (tap = 0; tap < CRB_ITP_TAPS; tap = tap + 1) begin
-        itp_sum = itp_sum + {{(SUM_W - PROD_W) {itp_prod_s2[(lane*CRB_ITP_TAPS+tap+1)*PROD_W-1]}},
-                             itp_prod_s2[(lane*CRB_ITP_TAPS+tap)*PROD_W+:PROD_W]};
+        itp_sum = itp_sum + {{(SUM_W - PROD_W) {itp_prod_s2[(out_lane*CRB_ITP_TAPS+tap+1)*PROD_W-1]}},
+                             itp_prod_s2[(out_lane*CRB_ITP_TAPS+tap)*PROD_W+:PROD_W]};
       end
       itp_rounded = (itp_sum + ROUND_HALF) >>> ROUND_SHIFT;
       if (itp_rounded > SAMPLE_MAX) begin
-        itp_data_next[lane*CRB_RPL_W+:CRB_RPL_W] = SAMPLE_MAX[CRB_RPL_W-1:0];
+        itp_data_next[out_lane*CRB_RPL_W+:CRB_RPL_W] = SAMPLE_MAX[CRB_RPL_W-1:0];
       end else if (itp_rounded < SAMPLE_MIN) begin
-        itp_data_next[lane*CRB_RPL_W+:CRB_RPL_W] = SAMPLE_MIN[CRB_RPL_W-1:0];
+        itp_data_next[out_lane*CRB_RPL_W+:CRB_RPL_W] = SAMPLE_MIN[CRB_RPL_W-1:0];
       end else begin
-        itp_data_next[lane*CRB_RPL_W+:CRB_RPL_W] = itp_rounded[CRB_RPL_W-1:0];
+        itp_data_next[out_lane*CRB_RPL_W+:CRB_RPL_W] = itp_rounded[CRB_RPL_W-1:0];
       end
     end
   end
