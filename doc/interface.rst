@@ -504,7 +504,7 @@ Interpolator ports
      - out
      - 1
      - A raw beat is taken in a clock where ``frc_raw_valid`` and
-       ``itp_raw_ready`` are both high. Registered.
+       ``itp_raw_ready`` are both high.
    * - ``frc_pass_start``
      - in
      - 1
