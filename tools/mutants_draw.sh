@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
-# Usage: tools/mutants_draw.sh [COUNT] [SEED]
+# Usage: tools/mutants_draw.sh [COUNT] [SEED] [UNITS]
+# UNITS (space separated) limits the draw to those units' lines, for the
+# share of a unit that joins later.
 set -euo pipefail
 
 count=${1:-30}
@@ -9,7 +11,8 @@ cd "$(git rev-parse --show-toplevel)"
 
 table=dv/mutants/table.tsv
 targets=dv/mutants/targets.txt
-units="crb_sfe crb_eq crb_fdts crb_tr crb_vit crb_sync crb_frc crb_regs"
+units="crb_sfe crb_eq crb_fdts crb_tr crb_vit crb_sync crb_frc crb_regs crb_itp"
+draw_units=${3:-}
 
 command -v openssl >/dev/null || { echo "mutants_draw: openssl is not on PATH" >&2; exit 1; }
 compgen -G "rtl/*.v" >/dev/null || { echo "mutants_draw: no rtl/*.v" >&2; exit 1; }
@@ -82,6 +85,13 @@ for file in rtl/*.v; do
     print join("\t", $ENV{FILE}, $line, $ENV{UNIT}, $class, $code, $text), "\n";
   ' "$file" >>"$candidates"
 done
+
+if [ -n "$draw_units" ]; then
+  awk -F'\t' -v keep="$draw_units" 'BEGIN { n = split(keep, list, " "); for (i = 1; i <= n; i++) wanted[list[i]] = 1 }
+              ($3 in wanted)' "$candidates" >"$candidates.new"
+  mv "$candidates.new" "$candidates"
+  [ -s "$candidates" ] || { echo "mutants_draw: no candidate lines in $draw_units" >&2; exit 1; }
+fi
 
 # Lines already in the table are not drawn again.
 if [ -f "$table" ]; then
