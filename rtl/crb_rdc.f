@@ -20,6 +20,7 @@ rtl/crb_tr_cordic.v
 rtl/crb_tr_det.v
 rtl/crb_tr_lock.v
 rtl/crb_tr_slew.v
+rtl/crb_itp.v
 rtl/crb_vit.v
 rtl/crb_vit_acs.v
 rtl/crb_vit_bm.v
