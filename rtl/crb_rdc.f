@@ -7,6 +7,8 @@ rtl/crb_regs_ctrl.v
 rtl/crb_regs_fdts.v
 rtl/crb_regs_set.v
 rtl/crb_frc.v
+rtl/crb_frc_fault.v
+rtl/crb_frc_fault_span.v
 rtl/crb_frc_seq.v
 rtl/crb_sfe.v
 rtl/crb_eq.v

@@ -1,0 +1,422 @@
+// Fault detectors with loop freeze, beat erasure, sector fault status and defect spans.
+module crb_frc_fault (
+    clk,
+    rst_n,
+    regs_flt_sat,
+    regs_flt_ta,
+    regs_alt_flt_ta,
+    regs_flt_drop,
+    regs_flt_mask,
+    regs_flt_holdoff,
+    regs_flt_ta_comp,
+    regs_alt_flt_ta_comp,
+    regs_alt_span,
+    frc_sb,
+    frc_rpl_span,
+    sfe_sb,
+    sfe_fullscale,
+    sfe_envelope,
+    sfe_baseline,
+    tr_lock,
+    tr_lol,
+    sync_done,
+    frc_beat_fault,
+    frc_freeze,
+    frc_ta_mode,
+    frc_fault_kinds,
+    frc_span_overflow,
+    frc_sect_lock_lost,
+    frc_rec_done,
+    frc_rec_tag,
+    frc_rec_first,
+    frc_rec_last,
+    frc_rec_valid,
+    frc_rec_kinds,
+    frc_rec_count,
+    frc_rec_overflow
+);
+
+  `include "crb_defs.vh"
+
+  // Register fields
+  localparam SAT_COUNT_W = 8;
+  localparam SAT_WINDOW_LSB = 8;
+  localparam SAT_WINDOW_W = 8;
+  localparam TA_W = CRB_FE_BASE_W;
+  localparam TA_CLEAR_LSB = 16;
+  localparam DROP_W = CRB_FE_ENV_W;
+  localparam DROP_TIME_LSB = 16;
+  localparam DROP_TIME_W = 8;
+  localparam MASK_STRIDE = 8;
+  localparam SPAN_FREEZE_LSB = CRB_ALT_SPAN_FREEZE_LSB;
+
+  // Counters and queue
+  localparam FULL_W = 4;  // full-scale codes of one beat
+  localparam SAT_CNT_W = SAT_COUNT_W + 1;  // saturates above any count
+  localparam [SAT_CNT_W-1:0] SAT_CNT_MAX = {SAT_CNT_W{1'b1}};
+  localparam [SAT_WINDOW_W-1:0] WINDOW_ONE = 1;
+  localparam [DROP_TIME_W-1:0] RUN_ONE = 1;
+  localparam [DROP_TIME_W-1:0] RUN_MAX = {DROP_TIME_W{1'b1}};
+  localparam [CRB_FLT_HOLDOFF_W-1:0] HOLD_ONE = 1;
+  localparam ID_W = 3;  // sectors told apart inside the loss-of-lock delay
+  localparam [ID_W-1:0] ID_ONE = 1;
+  localparam QUEUE_W = 4;  // sectors between the front end and sync_done
+  localparam QUEUE_DEPTH = 1 << QUEUE_W;
+  localparam [QUEUE_W-1:0] QUEUE_ONE = 1;
+  localparam ENTRY_W = 6;
+  localparam ENTRY_OVERFLOW = 3;
+  localparam ENTRY_LOL = 4;
+  localparam ENTRY_LOCK_LOST = 5;
+  localparam LOL_LINE_W = ID_W + 3;  // id, valid, start, end
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CRB_FLT_SAT_W-1:0] regs_flt_sat;
+  // Only the defined fields of these registers are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CRB_FLT_REG_W-1:0] regs_flt_ta;
+  input wire [CRB_FLT_REG_W-1:0] regs_alt_flt_ta;
+  input wire [CRB_FLT_REG_W-1:0] regs_flt_drop;
+  input wire [CRB_FLT_REG_W-1:0] regs_flt_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
+  input wire regs_flt_ta_comp;
+  input wire regs_alt_flt_ta_comp;
+  input wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
+  input wire [CRB_SB_W-1:0] frc_sb;  // beat entering the front end
+  input wire frc_rpl_span;  // replay beat inside a recorded span, with frc_sb
+  input wire [CRB_SB_W-1:0] sfe_sb;
+  input wire [CRB_LANES-1:0] sfe_fullscale;
+  input wire [CRB_FE_ENV_W-1:0] sfe_envelope;
+  input wire [CRB_FE_BASE_W-1:0] sfe_baseline;
+  input wire tr_lock;
+  input wire tr_lol;
+  input wire sync_done;
+  output wire frc_beat_fault;
+  output reg [CRB_FREEZE_W-1:0] frc_freeze;
+  output reg frc_ta_mode;
+  output wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
+  output wire frc_span_overflow;
+  output wire frc_sect_lock_lost;
+  output wire frc_rec_done;
+  output wire [CRB_TAG_W-1:0] frc_rec_tag;
+  output wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_first;
+  output wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_last;
+  output wire [CRB_SPANS-1:0] frc_rec_valid;
+  output wire [CRB_SPANS*CRB_SPAN_KINDS_W-1:0] frc_rec_kinds;
+  output wire [CRB_SPAN_COUNT_W-1:0] frc_rec_count;
+  output wire frc_rec_overflow;
+
+  integer lane;
+
+  // BEAT AT THE FRONT-END OUTPUT
+  wire frc_flt_valid = sfe_sb[CRB_SB_VALID];
+  wire frc_flt_sos = frc_flt_valid & sfe_sb[CRB_SB_SOS];
+  wire frc_flt_eos = frc_flt_valid & sfe_sb[CRB_SB_EOS];
+  wire frc_flt_replay = sfe_sb[CRB_SB_REPLAY];
+  wire frc_flt_entry_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS];
+
+  // REPLAY SPAN FLAG
+  // The flag enters with the beat at the front-end input and is delayed
+  // here by the front-end latency to meet the beat's measures.
+  reg [CRB_SFE_LATENCY-1:0] frc_flt_span_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_flt_span_line <= {CRB_SFE_LATENCY{1'b0}};
+    end else begin
+      frc_flt_span_line <= {
+        frc_flt_span_line[CRB_SFE_LATENCY-2:0], frc_rpl_span & frc_sb[CRB_SB_VALID]
+      };
+    end
+  end
+
+  wire frc_flt_span_en = regs_alt_span[CRB_ALT_SPAN_EN];
+  wire frc_flt_span = frc_flt_valid & frc_flt_replay & frc_flt_span_en &
+      frc_flt_span_line[CRB_SFE_LATENCY-1];
+
+  // SATURATION
+  wire [SAT_COUNT_W-1:0] frc_sat_need = regs_flt_sat[SAT_COUNT_W-1:0];
+  wire [SAT_WINDOW_W-1:0] frc_sat_window = regs_flt_sat[SAT_WINDOW_LSB+:SAT_WINDOW_W];
+  wire [SAT_WINDOW_W-1:0] frc_sat_window_last = (frc_sat_window == {SAT_WINDOW_W{1'b0}}) ?
+      {SAT_WINDOW_W{1'b0}} : frc_sat_window - WINDOW_ONE;
+
+  reg [SAT_WINDOW_W-1:0] frc_sat_pos_q;  // window position of the last beat
+  reg [SAT_CNT_W-1:0] frc_sat_cnt_q;  // full-scale codes so far in the window
+  reg frc_sat_reached_q;  // this window has reached the count
+  reg frc_sat_prev_q;  // the window before this one reached the count
+  reg [FULL_W-1:0] frc_sat_full;
+
+  always @(*) begin
+    frc_sat_full = {FULL_W{1'b0}};
+    for (lane = 0; lane < CRB_LANES; lane = lane + 1) begin
+      frc_sat_full = frc_sat_full + {{(FULL_W - 1) {1'b0}}, sfe_fullscale[lane]};
+    end
+  end
+
+  wire frc_sat_new_window = frc_flt_sos | (frc_sat_pos_q >= frc_sat_window_last);
+  wire [SAT_WINDOW_W-1:0] frc_sat_pos = frc_sat_new_window ? {SAT_WINDOW_W{1'b0}} : frc_sat_pos_q + WINDOW_ONE;
+  wire [SAT_CNT_W-1:0] frc_sat_cnt_base = frc_sat_new_window ? {SAT_CNT_W{1'b0}} : frc_sat_cnt_q;
+  wire [SAT_CNT_W:0] frc_sat_cnt_sum = {1'b0, frc_sat_cnt_base} + {{(SAT_CNT_W + 1 - FULL_W) {1'b0}}, frc_sat_full};
+  wire [SAT_CNT_W-1:0] frc_sat_cnt = frc_sat_cnt_sum[SAT_CNT_W] ? SAT_CNT_MAX : frc_sat_cnt_sum[SAT_CNT_W-1:0];
+  wire frc_sat_reached = (frc_sat_need != {SAT_COUNT_W{1'b0}}) &&
+      (frc_sat_cnt >= {1'b0, frc_sat_need});
+  wire frc_sat_prev = frc_flt_sos ? 1'b0 : frc_sat_new_window ? frc_sat_reached_q : frc_sat_prev_q;
+  wire frc_sat_active = frc_flt_valid & (frc_sat_reached | frc_sat_prev);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_sat_pos_q <= {SAT_WINDOW_W{1'b0}};
+      frc_sat_cnt_q <= {SAT_CNT_W{1'b0}};
+      frc_sat_reached_q <= 1'b0;
+      frc_sat_prev_q <= 1'b0;
+    end else if (frc_flt_valid) begin
+      frc_sat_pos_q <= frc_sat_pos;
+      frc_sat_cnt_q <= frc_sat_cnt;
+      frc_sat_reached_q <= frc_sat_reached;
+      frc_sat_prev_q <= frc_sat_prev;
+    end
+  end
+
+  // THERMAL ASPERITY
+  wire [TA_W-1:0] frc_ta_set = frc_flt_replay ? regs_alt_flt_ta[TA_W-1:0] : regs_flt_ta[TA_W-1:0];
+  wire [TA_W-1:0] frc_ta_clear = frc_flt_replay ? regs_alt_flt_ta[TA_CLEAR_LSB+:TA_W] :
+      regs_flt_ta[TA_CLEAR_LSB+:TA_W];
+  wire frc_ta_above = $signed(sfe_baseline) > $signed(frc_ta_set);
+  wire frc_ta_below = $signed(sfe_baseline) < $signed(frc_ta_clear);
+
+  reg frc_ta_q;  // asperity state after the last beat
+
+  wire frc_ta_prev = frc_ta_q & ~frc_flt_sos;
+  wire frc_ta_active = frc_flt_valid & (frc_ta_prev ? ~frc_ta_below : frc_ta_above);
+  wire frc_ta_raise = frc_ta_active & ~frc_ta_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_ta_q <= 1'b0;
+    end else if (frc_flt_valid) begin
+      frc_ta_q <= frc_ta_active;
+    end
+  end
+
+  // DROPOUT
+  wire [DROP_W-1:0] frc_drop_level = regs_flt_drop[DROP_W-1:0];
+  wire [DROP_TIME_W-1:0] frc_drop_time = regs_flt_drop[DROP_TIME_LSB+:DROP_TIME_W];
+  wire [DROP_TIME_W-1:0] frc_drop_need = (frc_drop_time == {DROP_TIME_W{1'b0}}) ? RUN_ONE : frc_drop_time;
+  wire frc_drop_low = sfe_envelope < frc_drop_level;
+
+  reg [DROP_TIME_W-1:0] frc_drop_run_q;  // low beats in a row up to the last beat
+
+  wire [DROP_TIME_W-1:0] frc_drop_run_base = frc_flt_sos ? {DROP_TIME_W{1'b0}} : frc_drop_run_q;
+  wire [DROP_TIME_W-1:0] frc_drop_run = !frc_drop_low ? {DROP_TIME_W{1'b0}} :
+      (frc_drop_run_base == RUN_MAX) ? RUN_MAX : frc_drop_run_base + RUN_ONE;
+  wire frc_drop_active = frc_flt_valid & frc_drop_low & (frc_drop_run >= frc_drop_need);
+  wire frc_drop_prev = frc_flt_valid & (frc_drop_run_base >= frc_drop_need);
+  wire frc_drop_raise = frc_drop_active & ~frc_drop_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_drop_run_q <= {DROP_TIME_W{1'b0}};
+    end else if (frc_flt_valid) begin
+      frc_drop_run_q <= frc_drop_run;
+    end
+  end
+
+  // LOSS OF LOCK
+  // tr_lol describes the sector that was at this stage CRB_TR_LOL_DELAY
+  // clocks earlier. A numbered copy of the sideband follows that delay, and
+  // the level counts only for the sector now here, so a level left over
+  // from the sector before never erases or freezes the next one.
+  reg [ID_W-1:0] frc_lol_id_q;
+  reg [CRB_TR_LOL_DELAY*LOL_LINE_W-1:0] frc_lol_line;
+  reg frc_lol_seen_q;  // lock lost in the sector at the delayed stage
+
+  wire [ID_W-1:0] frc_lol_id = frc_flt_sos ? frc_lol_id_q + ID_ONE : frc_lol_id_q;
+  wire [LOL_LINE_W-1:0] frc_lol_out = frc_lol_line[(CRB_TR_LOL_DELAY-1)*LOL_LINE_W+:LOL_LINE_W];
+  wire [ID_W-1:0] frc_lol_late_id = frc_lol_out[ID_W-1:0];
+  wire frc_lol_late_valid = frc_lol_out[ID_W];
+  wire frc_lol_late_sos = frc_lol_out[ID_W+1];
+  wire frc_lol_late_eos = frc_lol_out[ID_W+2];
+  wire frc_lol_active = frc_flt_valid & tr_lol & (frc_lol_late_id == frc_lol_id);
+  wire frc_lol_seen = (frc_lol_seen_q & ~frc_lol_late_sos) | (frc_lol_late_valid & tr_lol);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_lol_id_q   <= {ID_W{1'b0}};
+      frc_lol_line   <= {(CRB_TR_LOL_DELAY * LOL_LINE_W) {1'b0}};
+      frc_lol_seen_q <= 1'b0;
+    end else begin
+      frc_lol_id_q <= frc_lol_id;
+      frc_lol_line <= {
+        frc_lol_line[(CRB_TR_LOL_DELAY-1)*LOL_LINE_W-1:0],
+        frc_flt_eos,
+        frc_flt_sos,
+        frc_flt_valid,
+        frc_lol_id
+      };
+      frc_lol_seen_q <= frc_lol_seen;
+    end
+  end
+
+  // ERASURE AND FREEZE
+  wire [CRB_FAULT_KINDS_W-1:0] frc_flt_active = {
+    frc_lol_active, frc_drop_active, frc_ta_active, frc_sat_active
+  };
+  reg [CRB_FAULT_KINDS_W-1:0] frc_flt_erase;
+  reg [CRB_FREEZE_W-1:0] frc_flt_cause;
+  integer kind;
+
+  always @(*) begin
+    frc_flt_erase = {CRB_FAULT_KINDS_W{1'b0}};
+    frc_flt_cause = frc_flt_span ? regs_alt_span[SPAN_FREEZE_LSB+:CRB_FREEZE_W] : {CRB_FREEZE_W{1'b0}};
+    for (kind = 0; kind < CRB_FAULT_KINDS_W; kind = kind + 1) begin
+      frc_flt_erase[kind] = frc_flt_active[kind] & regs_flt_mask[kind*MASK_STRIDE+CRB_FLT_MASK_ERASE];
+      if (frc_flt_active[kind]) begin
+        frc_flt_cause = frc_flt_cause | regs_flt_mask[kind*MASK_STRIDE+:CRB_FREEZE_W];
+      end
+    end
+  end
+
+  wire frc_flt_any = (|frc_flt_active) | frc_flt_span;
+
+  assign frc_beat_fault = (|frc_flt_erase) | frc_flt_span;
+
+  // HOLDOFF
+  // Masks gathered since the last beat with no fault stay frozen until the
+  // holdoff has run out on fault-free beats.
+  reg [CRB_FREEZE_W-1:0] frc_hold_mask_q;
+  reg [CRB_FLT_HOLDOFF_W-1:0] frc_hold_left_q;
+
+  wire [CRB_FREEZE_W-1:0] frc_hold_mask_base = frc_flt_sos ? {CRB_FREEZE_W{1'b0}} : frc_hold_mask_q;
+  wire [CRB_FLT_HOLDOFF_W-1:0] frc_hold_left_base = frc_flt_sos ? {CRB_FLT_HOLDOFF_W{1'b0}} : frc_hold_left_q;
+  wire frc_hold_on = frc_hold_left_base != {CRB_FLT_HOLDOFF_W{1'b0}};
+  wire [CRB_FREEZE_W-1:0] frc_beat_freeze = frc_flt_any ? (frc_hold_mask_base | frc_flt_cause) :
+      frc_hold_on ? frc_hold_mask_base : {CRB_FREEZE_W{1'b0}};
+  wire [CRB_FLT_HOLDOFF_W-1:0] frc_hold_left = frc_flt_any ? regs_flt_holdoff :
+      frc_hold_on ? frc_hold_left_base - HOLD_ONE : {CRB_FLT_HOLDOFF_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_hold_mask_q <= {CRB_FREEZE_W{1'b0}};
+      frc_hold_left_q <= {CRB_FLT_HOLDOFF_W{1'b0}};
+    end else if (frc_flt_valid) begin
+      frc_hold_mask_q <= frc_beat_freeze;
+      frc_hold_left_q <= frc_hold_left;
+    end
+  end
+
+  // LOOP CONTROLS
+  // Both drop when the next sector enters the front end, so its first beats
+  // run unfrozen and in normal baseline mode.
+  wire frc_ta_comp = frc_flt_replay ? regs_alt_flt_ta_comp : regs_flt_ta_comp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_freeze  <= {CRB_FREEZE_W{1'b0}};
+      frc_ta_mode <= 1'b0;
+    end else if (frc_flt_entry_sos) begin
+      frc_freeze  <= {CRB_FREEZE_W{1'b0}};
+      frc_ta_mode <= 1'b0;
+    end else if (frc_flt_valid) begin
+      frc_freeze  <= frc_beat_freeze;
+      frc_ta_mode <= frc_ta_active & frc_ta_comp;
+    end
+  end
+
+  // SECTOR FAULT KINDS
+  reg [CRB_SPAN_KINDS_W-1:0] frc_kinds_q;
+
+  wire [CRB_SPAN_KINDS_W-1:0] frc_kinds = (frc_flt_sos ? {CRB_SPAN_KINDS_W{1'b0}} : frc_kinds_q) |
+      frc_flt_active[CRB_SPAN_KINDS_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_kinds_q <= {CRB_SPAN_KINDS_W{1'b0}};
+    end else if (frc_flt_valid) begin
+      frc_kinds_q <= frc_kinds;
+    end
+  end
+
+  // DEFECT SPANS
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_back_drop = {
+    {(CRB_BEAT_IDX_W - DROP_TIME_W) {1'b0}}, frc_drop_run - RUN_ONE
+  };
+  wire frc_span_overflow_now;
+
+  crb_frc_fault_span u_span (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frc_flt_valid(frc_flt_valid),
+      .frc_flt_sos(frc_flt_sos),
+      .frc_flt_eos(frc_flt_eos),
+      .frc_flt_replay(frc_flt_replay),
+      .frc_flt_tag(sfe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
+      .frc_span_kinds(frc_flt_active[CRB_SPAN_KINDS_W-1:0]),
+      .frc_span_ta_raise(frc_ta_raise),
+      .frc_span_drop_raise(frc_drop_raise),
+      .frc_span_back_drop(frc_span_back_drop),
+      .frc_span_overflow_now(frc_span_overflow_now),
+      .frc_rec_done(frc_rec_done),
+      .frc_rec_tag(frc_rec_tag),
+      .frc_rec_first(frc_rec_first),
+      .frc_rec_last(frc_rec_last),
+      .frc_rec_valid(frc_rec_valid),
+      .frc_rec_kinds(frc_rec_kinds),
+      .frc_rec_count(frc_rec_count),
+      .frc_rec_overflow(frc_rec_overflow)
+  );
+
+  // SECTOR STATUS QUEUE
+  // An entry is written when a sector's last beat leaves the front end, its
+  // loss-of-lock bits when the same beat reaches the delayed stage, and it
+  // is read in the clock sync_done posts that sector.
+  reg [QUEUE_DEPTH*ENTRY_W-1:0] frc_queue;
+  reg [QUEUE_W-1:0] frc_queue_wr_q;
+  reg [QUEUE_W-1:0] frc_queue_lol_q;
+  reg [QUEUE_W-1:0] frc_queue_rd_q;
+  genvar slot;
+
+  generate
+    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_queue
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          frc_queue[slot*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
+        end else begin
+          if (frc_flt_eos && (frc_queue_wr_q == slot)) begin
+            frc_queue[slot*ENTRY_W+:CRB_SPAN_KINDS_W] <= frc_kinds;
+            frc_queue[slot*ENTRY_W+ENTRY_OVERFLOW] <= frc_span_overflow_now;
+          end
+          if (frc_lol_late_eos && (frc_queue_lol_q == slot)) begin
+            frc_queue[slot*ENTRY_W+ENTRY_LOL] <= frc_lol_seen;
+            frc_queue[slot*ENTRY_W+ENTRY_LOCK_LOST] <= frc_lol_seen | ~tr_lock;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_queue_wr_q  <= {QUEUE_W{1'b0}};
+      frc_queue_lol_q <= {QUEUE_W{1'b0}};
+      frc_queue_rd_q  <= {QUEUE_W{1'b0}};
+    end else begin
+      if (frc_flt_eos) begin
+        frc_queue_wr_q <= frc_queue_wr_q + QUEUE_ONE;
+      end
+      if (frc_lol_late_eos) begin
+        frc_queue_lol_q <= frc_queue_lol_q + QUEUE_ONE;
+      end
+      if (sync_done) begin
+        frc_queue_rd_q <= frc_queue_rd_q + QUEUE_ONE;
+      end
+    end
+  end
+
+  wire [ENTRY_W-1:0] frc_queue_head = frc_queue[frc_queue_rd_q*ENTRY_W+:ENTRY_W];
+
+  assign frc_fault_kinds = {frc_queue_head[ENTRY_LOL], frc_queue_head[CRB_SPAN_KINDS_W-1:0]};
+  assign frc_span_overflow = frc_queue_head[ENTRY_OVERFLOW];
+  assign frc_sect_lock_lost = frc_queue_head[ENTRY_LOCK_LOST];
+
+endmodule

@@ -1,0 +1,159 @@
+// Defect span recorder for the sector at the front-end output.
+module crb_frc_fault_span (
+    clk,
+    rst_n,
+    frc_flt_valid,
+    frc_flt_sos,
+    frc_flt_eos,
+    frc_flt_replay,
+    frc_flt_tag,
+    frc_span_kinds,
+    frc_span_ta_raise,
+    frc_span_drop_raise,
+    frc_span_back_drop,
+    frc_span_overflow_now,
+    frc_rec_done,
+    frc_rec_tag,
+    frc_rec_first,
+    frc_rec_last,
+    frc_rec_valid,
+    frc_rec_kinds,
+    frc_rec_count,
+    frc_rec_overflow
+);
+
+  `include "crb_defs.vh"
+
+  localparam [CRB_BEAT_IDX_W-1:0] IDX_ONE = 1;
+  localparam [CRB_BEAT_IDX_W-1:0] IDX_MAX = {CRB_BEAT_IDX_W{1'b1}};
+  localparam [CRB_SPAN_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [CRB_SPAN_COUNT_W-1:0] COUNT_FULL = CRB_SPANS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire frc_flt_valid;
+  input wire frc_flt_sos;
+  input wire frc_flt_eos;
+  input wire frc_flt_replay;
+  input wire [CRB_TAG_W-1:0] frc_flt_tag;
+  input wire [CRB_SPAN_KINDS_W-1:0] frc_span_kinds;  // faults active on the beat
+  input wire frc_span_ta_raise;
+  input wire frc_span_drop_raise;
+  input wire [CRB_BEAT_IDX_W-1:0] frc_span_back_drop;  // earlier low beats of a dropout
+  output wire frc_span_overflow_now;  // sector overflow including this beat
+  output reg frc_rec_done;
+  output reg [CRB_TAG_W-1:0] frc_rec_tag;
+  output reg [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_first;
+  output reg [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_last;
+  output wire [CRB_SPANS-1:0] frc_rec_valid;
+  output reg [CRB_SPANS*CRB_SPAN_KINDS_W-1:0] frc_rec_kinds;
+  output reg [CRB_SPAN_COUNT_W-1:0] frc_rec_count;
+  output reg frc_rec_overflow;
+
+  genvar slot;
+
+  // BEAT INDEX
+  reg  [CRB_BEAT_IDX_W-1:0] frc_span_idx_q;
+
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_idx = frc_flt_sos ? {CRB_BEAT_IDX_W{1'b0}} : frc_span_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_span_idx_q <= {CRB_BEAT_IDX_W{1'b0}};
+    end else if (frc_flt_valid) begin
+      frc_span_idx_q <= (frc_span_idx == IDX_MAX) ? IDX_MAX : frc_span_idx + IDX_ONE;
+    end
+  end
+
+  // SPAN STATE
+  reg frc_span_open_q;  // the last beat was inside a span
+  reg frc_span_kept_q;  // the open span has a slot
+  reg [CRB_BEAT_IDX_W-1:0] frc_span_floor_q;  // first beat after the last span
+
+  wire frc_span_defect = |frc_span_kinds;
+  wire frc_span_open_prev = frc_span_open_q & ~frc_flt_sos;
+  wire [CRB_SPAN_COUNT_W-1:0] frc_span_count_base = frc_flt_sos ? {CRB_SPAN_COUNT_W{1'b0}} : frc_rec_count;
+  wire frc_span_overflow_base = frc_rec_overflow & ~frc_flt_sos;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_floor = frc_flt_sos ? {CRB_BEAT_IDX_W{1'b0}} : frc_span_floor_q;
+  wire frc_span_start = frc_span_defect & ~frc_span_open_prev;
+  wire frc_span_room = frc_span_count_base < COUNT_FULL;
+  wire frc_span_new = frc_span_start & frc_span_room;
+  wire frc_span_extend = frc_span_defect & frc_span_open_prev & frc_span_kept_q;
+
+  // FIRST BEAT
+  // A dropout is known only after its low beats and an asperity measure
+  // spans two beats, so the first beat is moved back to where the defect
+  // began, but never into the span before.
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_back_ta = {{(CRB_BEAT_IDX_W - 1) {1'b0}}, frc_span_ta_raise};
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_back_dp = frc_span_drop_raise ? frc_span_back_drop : {CRB_BEAT_IDX_W{1'b0}};
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_back = (frc_span_back_dp > frc_span_back_ta) ? frc_span_back_dp : frc_span_back_ta;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_early = (frc_span_back > frc_span_idx) ? {CRB_BEAT_IDX_W{1'b0}} :
+      frc_span_idx - frc_span_back;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_first = (frc_span_early < frc_span_floor) ? frc_span_floor : frc_span_early;
+
+  assign frc_span_overflow_now = frc_span_overflow_base | (frc_span_start & ~frc_span_room);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_span_open_q <= 1'b0;
+      frc_span_kept_q <= 1'b0;
+      frc_span_floor_q <= {CRB_BEAT_IDX_W{1'b0}};
+      frc_rec_count <= {CRB_SPAN_COUNT_W{1'b0}};
+      frc_rec_overflow <= 1'b0;
+    end else if (frc_flt_valid) begin
+      frc_span_open_q <= frc_span_defect;
+      frc_span_kept_q <= frc_span_start ? frc_span_room : frc_span_kept_q & frc_span_open_prev;
+      frc_span_floor_q <= (frc_span_open_prev && !frc_span_defect) ? frc_span_idx : frc_span_floor;
+      frc_rec_count <= frc_span_count_base + (frc_span_new ? COUNT_ONE : {CRB_SPAN_COUNT_W{1'b0}});
+      frc_rec_overflow <= frc_span_overflow_now;
+    end
+  end
+
+  // SPAN SLOTS
+  generate
+    for (slot = 0; slot < CRB_SPANS; slot = slot + 1) begin : g_slot
+      wire frc_slot_new = frc_span_new && (frc_span_count_base == slot);
+      wire frc_slot_extend = frc_span_extend && (frc_span_count_base == slot + 1);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          frc_rec_first[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] <= {CRB_BEAT_IDX_W{1'b0}};
+          frc_rec_last[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] <= {CRB_BEAT_IDX_W{1'b0}};
+          frc_rec_kinds[slot*CRB_SPAN_KINDS_W+:CRB_SPAN_KINDS_W] <= {CRB_SPAN_KINDS_W{1'b0}};
+        end else if (frc_flt_valid) begin
+          if (frc_slot_new) begin
+            frc_rec_first[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] <= frc_span_first;
+            frc_rec_last[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] <= frc_span_idx;
+            frc_rec_kinds[slot*CRB_SPAN_KINDS_W+:CRB_SPAN_KINDS_W] <= frc_span_kinds;
+          end else if (frc_slot_extend) begin
+            frc_rec_last[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] <= frc_span_idx;
+            frc_rec_kinds[slot*CRB_SPAN_KINDS_W+:CRB_SPAN_KINDS_W] <=
+                frc_rec_kinds[slot*CRB_SPAN_KINDS_W+:CRB_SPAN_KINDS_W] | frc_span_kinds;
+          end else if (frc_flt_sos) begin
+            frc_rec_first[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] <= {CRB_BEAT_IDX_W{1'b0}};
+            frc_rec_last[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W] <= {CRB_BEAT_IDX_W{1'b0}};
+            frc_rec_kinds[slot*CRB_SPAN_KINDS_W+:CRB_SPAN_KINDS_W] <= {CRB_SPAN_KINDS_W{1'b0}};
+          end
+        end
+      end
+
+      assign frc_rec_valid[slot] = frc_rec_count > slot;
+    end
+  endgenerate
+
+  // RECORD HANDOFF
+  // The record is complete in the clock after a live sector's last beat
+  // and stays until the next sector reaches this stage.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_rec_done <= 1'b0;
+      frc_rec_tag  <= {CRB_TAG_W{1'b0}};
+    end else begin
+      frc_rec_done <= frc_flt_eos & ~frc_flt_replay;
+      if (frc_flt_sos) begin
+        frc_rec_tag <= frc_flt_tag;
+      end
+    end
+  end
+
+endmodule

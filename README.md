@@ -120,11 +120,9 @@ Features that are not built yet:
   bit of `EQ_LMS` has no effect) and the front-end gain is the programmed
   gain. `tr_lock` is 0, so `SECT_STATUS.LOCKED` and the `LOCK_LOST`
   interrupt never set.
-- The fault detectors (saturation, thermal asperity, dropout, loss of lock),
-  loop freeze and release, fault erasures from detected faults, and the replay
-  buffer with capture, the buffer commands and retry. The registers exist and
-  `BUF_STATUS` stays Empty. The top-level tests `stale_tag` and
-  `saturation_fault` fail for this reason and are listed as known failures in
+- The replay buffer with capture, the buffer commands and retry. The
+  registers exist and `BUF_STATUS` stays Empty. The top-level test
+  `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
