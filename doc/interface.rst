@@ -392,6 +392,127 @@ A write to a shadow register while a sector is in flight changes the shadow
 copy only. Writing ``COMMIT`` again while it is pending has no further
 effect.
 
+Faults, freeze and erasures
+---------------------------
+
+Four fault detectors watch every sector, live or replayed. Saturation,
+thermal asperity and dropout judge each beat as it leaves the front end,
+from its full-scale flags, envelope measure and baseline measure (see Front
+end). Loss of lock is declared by timing recovery. Beats outside a sector
+are ignored. At the first beat of a sector every fault is inactive, every
+count is zero and no loop is frozen, and that beat is judged from this
+clean state. Below, beat *n* is the beat numbered *n* from 0 within its
+sector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 24
+
+   * - Fault
+     - Active on beat *n* when
+     - Settings
+   * - Saturation
+     - Windows of *W* beats tile the sector from beat 0. The fault is active
+       when the full-scale flags counted in the window of beat *n*, from its
+       first beat up to and including beat *n*, number at least *C*, or when
+       the window before it ended with at least *C*.
+     - ``FLT_SAT``: *C* = [7:0], *W* = [15:8]. *C* = 0 disables the
+       detector, *W* = 0 acts as 1.
+   * - Thermal asperity
+     - The fault is raised on a beat whose baseline measure is greater than
+       the set threshold. Once raised it stays active until a beat whose
+       measure is less than the clear threshold, and it is inactive on that
+       beat. The measure and both thresholds are signed.
+     - ``FLT_TA``: set [9:0], clear [25:16]. A replay pass uses
+       ``ALT_FLT_TA``.
+   * - Dropout
+     - The envelope measure is less than the threshold on beat *n* and on
+       the *T* - 1 beats before it in the sector. The first beat whose
+       envelope is not below the threshold clears the fault.
+     - ``FLT_DROP``: threshold [9:0] unsigned, *T* = [23:16], *T* = 0 acts
+       as 1.
+   * - Loss of lock
+     - Timing recovery has declared loss of lock for the sector by the
+       clock in which beat *n* leaves the front end. The fault then stays
+       active to the end of the sector.
+     - ``FLT_LOL`` (timing recovery)
+
+Timing recovery judges a beat 12 clocks after it leaves the front end, so the
+loss-of-lock fault is active only from the beat that leaves the front end
+once the loss is declared. The beats already past are not flagged by it,
+apart from those the erasure guard covers. A loss of lock that is still
+declared from the sector before never affects the next sector.
+
+Response
+~~~~~~~~
+
+Each fault has a 5-bit response in ``FLT_MASK``: freeze timing, freeze LMS,
+freeze gain, freeze baseline, erase.
+
+- A beat is flagged when a fault that is active on it has its erase bit set.
+  The main detector erases the bits of a flagged beat and of
+  ``ERASE_GUARD`` beats on either side (see Main detector), and a sector
+  with a flagged beat sets ``SECT_STATUS.FAULT``.
+- A loop is frozen while a fault whose mask names it is active. After the
+  last beat with an active fault, every loop named by a fault since the last
+  fault-free beat stays frozen for ``FLT_HOLDOFF`` more beats. A holdoff of
+  0 releases the loops on the first fault-free beat. A fault that starts
+  during the holdoff extends it and adds its own mask.
+- The thermal-asperity mode of the baseline loop is on while the asperity
+  fault is active and ``FLT_TA_COMP`` [0] is set (``ALT_FLT_TA_COMP`` on a
+  replay pass).
+- The freeze and the asperity mode caused by a beat act on the loop updates
+  from the clock after that beat leaves the front end. Both drop in the
+  clock after the first beat of the next sector enters the front end.
+
+The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
+loops and erases, and it leaves timing running.
+
+Sector fault status
+~~~~~~~~~~~~~~~~~~~
+
+``SECT_STATUS`` [19:16] holds one bit per fault (saturation, thermal
+asperity, dropout, loss of lock), set when the fault was active on at least
+one beat of the sector. The loss-of-lock bit is also set when timing
+recovery declares the loss after the sector's last beat has left the front
+end but while it is still judging that sector. ``SECT_STATUS.SPAN_OVERFLOW``
+is set when the sector had more than four defect spans. Both are posted
+with the rest of the sector status, also for replay passes.
+
+Defect spans
+~~~~~~~~~~~~
+
+A defect span is a run of consecutive beats on each of which saturation,
+thermal asperity or dropout is active. Loss of lock never forms a span. A
+span records its first beat, its last beat and its kinds (saturation,
+asperity and dropout, each set when that fault was active on a beat of the
+span). Because a dropout is only known after its low beats, and the
+baseline measure covers two beats, the first beat is moved back:
+
+- to beat *n* - *T* + 1 when the span starts with a dropout raised on beat
+  *n*,
+- to beat *n* - 1 when it starts with an asperity raised on beat *n*,
+- to the earlier of the two when both are raised on the same beat,
+
+but never before beat 0 and never onto the previous span, so that it is at
+least the beat after that span's last beat. Spans are kept in order. The
+first four spans of a sector are recorded. A fifth and every later span is
+dropped and the sector's span overflow is set.
+
+The spans of a live sector are stored with its capture, with the overflow,
+the span count, and whether the sector lost lock or never locked (loss of
+lock declared in the sector, or timing recovery not locked when it has
+judged the sector's last beat). Replay passes record no spans.
+
+Spans in a replay pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+In a replay pass with ``ALT_SPAN`` [0] set, every beat that the interpolator
+marks as inside a recorded span, lead included, is flagged for erasure and
+freezes the loops in ``ALT_SPAN`` [11:8], with the same holdoff as a fault.
+Such a beat sets no fault kind. The detectors run on the replayed beats as
+on a live sector.
+
 Replay buffer and retry
 -----------------------
 
@@ -725,16 +846,18 @@ replay pass uses.
    * - 0x200
      - ``FLT_SAT``
      - 0x1008
-     - [7:0] full-scale count, [15:8] window in beats.
+     - [7:0] full-scale count (0 disables), [15:8] window in beats (0
+       acts as 1).
    * - 0x204
      - ``FLT_TA``
      - 0x00300040
-     - [9:0] set threshold, [25:16] clear threshold (baseline measure).
-       *alt*
+     - [9:0] set threshold, [25:16] clear threshold, both signed
+       (baseline measure). *alt*
    * - 0x208
      - ``FLT_DROP``
      - 0x00100008
-     - [9:0] envelope threshold, [23:16] time in beats.
+     - [9:0] envelope threshold, unsigned, [23:16] time in beats (0
+       acts as 1).
    * - 0x20C
      - ``FLT_LOL``
      - 0x00800400
@@ -748,7 +871,7 @@ replay pass uses.
    * - 0x214
      - ``FLT_HOLDOFF``
      - 0x8
-     - [7:0] release holdoff in beats.
+     - [7:0] release holdoff in fault-free beats.
    * - 0x218
      - ``FLT_AUTOLOCK``
      - 0x1E
@@ -757,7 +880,8 @@ replay pass uses.
    * - 0x21C
      - ``FLT_TA_COMP``
      - 0x1
-     - [0] thermal-asperity compensation mode. *alt*
+     - [0] thermal-asperity mode of the baseline loop during an asperity
+       fault. *alt*
 
 The alternate copies are at 0x280 onward, in this order: ``ALT_FE_GAIN``
 (0x280), ``ALT_FE_OFFSET`` (0x284), ``ALT_FE_AGC`` (0x288), ``ALT_FE_BLW``
