@@ -1,4 +1,4 @@
-// Fault and retry control around the sector sequencer.
+// Fault and retry control around the sector sequencer and the replay buffer.
 module crb_frc (
     clk,
     rst_n,
@@ -15,25 +15,36 @@ module crb_frc (
     regs_flt_ta,
     regs_alt_flt_ta,
     regs_flt_drop,
-    regs_flt_lol,
     regs_flt_mask,
     regs_flt_holdoff,
     regs_flt_autolock,
     regs_flt_ta_comp,
     regs_alt_flt_ta_comp,
+    regs_alt_tr_mode,
+    regs_alt_span,
     sfe_sb,
     sfe_fullscale,
     sfe_envelope,
     sfe_baseline,
     tr_lock,
     tr_lol,
+    tr_slew_done,
     sync_done,
     sync_miss,
     sync_replay,
     sync_tag,
+    sync_abort,
+    itp_raw_ready,
+    itp_valid,
+    itp_sos,
+    itp_eos,
+    itp_data,
+    itp_fullscale,
+    itp_span,
     ram_rdata,
     frc_adc_data,
     frc_rpl_data,
+    frc_rpl_fullscale,
     frc_sb,
     frc_beat_fault,
     frc_freeze,
@@ -50,6 +61,23 @@ module crb_frc (
     frc_buf_err,
     frc_replay_done,
     frc_fault_kinds,
+    frc_span_overflow,
+    frc_sect_retimed,
+    frc_capt_lock_lost,
+    frc_capt_span_overflow,
+    frc_span_count,
+    frc_rpl_retimed,
+    frc_slew_beat,
+    frc_raw_valid,
+    frc_raw_data,
+    frc_raw_beat,
+    frc_raw_last,
+    frc_pass_start,
+    frc_pass_retimed,
+    frc_pass_abort,
+    frc_span_first,
+    frc_span_last,
+    frc_span_valid,
     ram_ce,
     ram_we,
     ram_addr,
@@ -59,8 +87,7 @@ module crb_frc (
   `include "crb_defs.vh"
   `include "crb_regmap.vh"
 
-  localparam FREEZE_W = 4;
-  localparam FAULT_KINDS_W = 4;
+  localparam SPAN_BUS_W = CRB_SPANS * CRB_BEAT_IDX_W;
 
   input wire clk;
   input wire rst_n;
@@ -70,35 +97,46 @@ module crb_frc (
   input wire regs_auto_retry;
   input wire regs_auto_release;
   input wire regs_cmd_valid;
-  input wire [2:0] regs_cmd_op;
+  input wire [CRB_CMD_OP_W-1:0] regs_cmd_op;
   input wire [CRB_TAG_W-1:0] regs_cmd_tag;
   input wire regs_commit_pending;
-  input wire [15:0] regs_flt_sat;
-  input wire [31:0] regs_flt_ta;
-  input wire [31:0] regs_alt_flt_ta;
-  input wire [31:0] regs_flt_drop;
-  input wire [31:0] regs_flt_lol;
-  input wire [31:0] regs_flt_mask;
-  input wire [7:0] regs_flt_holdoff;
-  input wire [4:0] regs_flt_autolock;
+  input wire [CRB_FLT_SAT_W-1:0] regs_flt_sat;
+  input wire [CRB_FLT_REG_W-1:0] regs_flt_ta;
+  input wire [CRB_FLT_REG_W-1:0] regs_alt_flt_ta;
+  input wire [CRB_FLT_REG_W-1:0] regs_flt_drop;
+  input wire [CRB_FLT_REG_W-1:0] regs_flt_mask;
+  input wire [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
+  input wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   input wire regs_flt_ta_comp;
   input wire regs_alt_flt_ta_comp;
+  input wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  input wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
   input wire [CRB_SB_W-1:0] sfe_sb;
-  input wire [7:0] sfe_fullscale;
+  input wire [CRB_LANES-1:0] sfe_fullscale;
   input wire [CRB_FE_ENV_W-1:0] sfe_envelope;
   input wire [CRB_FE_BASE_W-1:0] sfe_baseline;
   input wire tr_lock;
   input wire tr_lol;
+  input wire tr_slew_done;
   input wire sync_done;
   input wire sync_miss;
   input wire sync_replay;
   input wire [CRB_TAG_W-1:0] sync_tag;
+  input wire sync_abort;
+  input wire itp_raw_ready;
+  input wire itp_valid;
+  input wire itp_sos;
+  input wire itp_eos;
+  input wire [CRB_RPL_BUS_W-1:0] itp_data;
+  input wire [CRB_LANES-1:0] itp_fullscale;
+  input wire itp_span;
   input wire [CRB_RAM_DATA_W-1:0] ram_rdata;
   output wire [CRB_ADC_BUS_W-1:0] frc_adc_data;
-  output wire [CRB_ADC_BUS_W-1:0] frc_rpl_data;
+  output reg [CRB_RPL_BUS_W-1:0] frc_rpl_data;
+  output reg [CRB_LANES-1:0] frc_rpl_fullscale;
   output wire [CRB_SB_W-1:0] frc_sb;
   output wire frc_beat_fault;
-  output wire [FREEZE_W-1:0] frc_freeze;
+  output wire [CRB_FREEZE_W-1:0] frc_freeze;
   output wire frc_ta_mode;
   output wire frc_preempt;
   output wire frc_drained;
@@ -106,70 +144,101 @@ module crb_frc (
   output wire frc_late_event;
   output wire frc_in_sector;
   output wire [CRB_TAG_W-1:0] frc_next_tag;
-  output wire [2:0] frc_buf_state;
+  output wire [CRB_BUF_STATE_W-1:0] frc_buf_state;
   output wire frc_replay_pending;
   output wire [CRB_TAG_W-1:0] frc_buf_tag;
   output wire [CRB_BUF_ERR_W-1:0] frc_buf_err;
   output wire frc_replay_done;
-  output wire [FAULT_KINDS_W-1:0] frc_fault_kinds;
+  output wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
+  output wire frc_span_overflow;
+  output wire frc_sect_retimed;
+  output wire frc_capt_lock_lost;
+  output wire frc_capt_span_overflow;
+  output wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
+  output reg frc_rpl_retimed;
+  output wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  output wire frc_raw_valid;
+  output wire [CRB_ADC_BUS_W-1:0] frc_raw_data;
+  output wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
+  output wire frc_raw_last;
+  output wire frc_pass_start;
+  output wire frc_pass_retimed;
+  output wire frc_pass_abort;
+  output wire [SPAN_BUS_W-1:0] frc_span_first;
+  output wire [SPAN_BUS_W-1:0] frc_span_last;
+  output wire [CRB_SPANS-1:0] frc_span_valid;
   output wire ram_ce;
   output wire ram_we;
   output wire [CRB_RAM_ADDR_W-1:0] ram_addr;
   output wire [CRB_RAM_DATA_W-1:0] ram_wdata;
 
-  // REPLAY BUFFER AND FAULTS
-  // Capture, replay and fault detection are not built yet. Their outputs sit
-  // at the idle values of an empty buffer with no fault, and no tag is locked.
-  wire frc_buf_locked = 1'b0;
-  wire [CRB_TAG_W-1:0] frc_locked_tag = {CRB_TAG_W{1'b0}};
+  // SEQUENCER AND BUFFER WIRES
+  wire frc_tag_skip;
+  wire [CRB_TAG_W-1:0] frc_skip_tag;
+  wire frc_gap_met;
+  wire rpl_beat;
+  wire rpl_eos;
+  wire rpl_busy;
+  wire [CRB_TAG_W-1:0] rpl_tag;
+  wire rpl_sos = rpl_beat && itp_sos;
+  wire capt_beat;
+  wire capt_first;
+  wire [CRB_RAM_ADDR_W-1:0] capt_start_addr;
+  wire capt_kill;
+  wire capt_open_word;
+  wire [CRB_RAM_ADDR_W-1:0] capt_open_addr;
+  wire capt_we;
+  wire [CRB_RAM_ADDR_W-1:0] capt_addr;
+  wire read_start;
+  wire read_stop;
+  wire [CRB_RAM_ADDR_W-1:0] read_start_addr;
+  wire [CRB_BEAT_IDX_W-1:0] read_beats;
+  wire read_re;
+  wire [CRB_RAM_ADDR_W-1:0] read_addr;
 
-  assign frc_rpl_data = {CRB_ADC_BUS_W{1'b0}};
+  // FAULT DETECTION
+  // Record of a live sector, valid with sync_done, and the span flag of the
+  // replay beat on frc_sb.
+  wire [CRB_FAULT_KINDS_W-1:0] flt_kinds;
+  wire flt_lock_lost;
+  wire [SPAN_BUS_W-1:0] flt_span_first;
+  wire [SPAN_BUS_W-1:0] flt_span_last;
+  wire [CRB_SPANS-1:0] flt_span_valid;
+  wire flt_span_overflow;
+  reg rpl_span_q;
+
+  // The fault detectors are not built yet. Their outputs sit at the values
+  // of a sector with no fault and no recorded span.
+  assign flt_kinds = {CRB_FAULT_KINDS_W{1'b0}};
+  assign flt_lock_lost = 1'b0;
+  assign flt_span_first = {SPAN_BUS_W{1'b0}};
+  assign flt_span_last = {SPAN_BUS_W{1'b0}};
+  assign flt_span_valid = {CRB_SPANS{1'b0}};
+  assign flt_span_overflow = 1'b0;
   assign frc_beat_fault = 1'b0;
-  assign frc_freeze = {FREEZE_W{1'b0}};
+  assign frc_freeze = {CRB_FREEZE_W{1'b0}};
   assign frc_ta_mode = 1'b0;
-  assign frc_preempt = 1'b0;
-  assign frc_replaying = 1'b0;
-  assign frc_buf_state = CRB_BUF_EMPTY;
-  assign frc_replay_pending = 1'b0;
-  assign frc_buf_tag = {CRB_TAG_W{1'b0}};
-  assign frc_buf_err = {CRB_BUF_ERR_W{1'b0}};
-  assign frc_replay_done = 1'b0;
-  assign frc_fault_kinds = {FAULT_KINDS_W{1'b0}};
-  assign ram_ce = 1'b0;
-  assign ram_we = 1'b0;
-  assign ram_addr = {CRB_RAM_ADDR_W{1'b0}};
-  assign ram_wdata = {CRB_RAM_DATA_W{1'b0}};
 
-  wire frc_unused = &{
+  wire flt_unused = &{
     1'b0,
-    regs_capture_en,
-    regs_auto_retry,
-    regs_auto_release,
-    regs_cmd_valid,
-    regs_cmd_op,
-    regs_cmd_tag,
-    regs_commit_pending,
     regs_flt_sat,
     regs_flt_ta,
     regs_alt_flt_ta,
     regs_flt_drop,
-    regs_flt_lol,
     regs_flt_mask,
     regs_flt_holdoff,
-    regs_flt_autolock,
     regs_flt_ta_comp,
     regs_alt_flt_ta_comp,
+    regs_alt_span,
     sfe_sb,
     sfe_fullscale,
     sfe_envelope,
     sfe_baseline,
-    tr_lock,
-    tr_lol,
-    sync_miss,
-    sync_replay,
-    sync_tag,
-    ram_rdata
+    rpl_span_q
   };
+
+  assign frc_fault_kinds   = flt_kinds;
+  assign frc_span_overflow = flt_span_overflow;
 
   // SECTOR SEQUENCER
   crb_frc_seq u_seq (
@@ -178,14 +247,169 @@ module crb_frc (
       .adc_data(adc_data),
       .read_gate(read_gate),
       .sync_done(sync_done),
-      .frc_tag_skip(frc_buf_locked),
-      .frc_skip_tag(frc_locked_tag),
+      .frc_tag_skip(frc_tag_skip),
+      .frc_skip_tag(frc_skip_tag),
+      .rpl_beat(rpl_beat),
+      .rpl_sos(rpl_sos),
+      .rpl_eos(rpl_eos),
+      .rpl_busy(rpl_busy),
+      .rpl_tag(rpl_tag),
       .frc_adc_data(frc_adc_data),
       .frc_sb(frc_sb),
       .frc_drained(frc_drained),
       .frc_late_event(frc_late_event),
       .frc_in_sector(frc_in_sector),
-      .frc_next_tag(frc_next_tag)
+      .frc_next_tag(frc_next_tag),
+      .frc_gap_met(frc_gap_met)
   );
+
+  // BUFFER CONTROLLER
+  // The live beat on frc_sb is the one captured.
+  wire seq_beat = frc_sb[CRB_SB_VALID] && !frc_sb[CRB_SB_REPLAY];
+
+  crb_frc_buf #(
+      .BUF_WORDS(CRB_RAM_WORDS),
+      .ADDR_W(CRB_RAM_ADDR_W),
+      .IDX_W(CRB_BEAT_IDX_W)
+  ) u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_capture_en(regs_capture_en),
+      .regs_auto_retry(regs_auto_retry),
+      .regs_auto_release(regs_auto_release),
+      .regs_cmd_valid(regs_cmd_valid),
+      .regs_cmd_op(regs_cmd_op),
+      .regs_cmd_tag(regs_cmd_tag),
+      .regs_commit_pending(regs_commit_pending),
+      .regs_flt_autolock(regs_flt_autolock),
+      .regs_alt_tr_mode(regs_alt_tr_mode),
+      .read_gate(read_gate),
+      .seq_beat(seq_beat),
+      .seq_first(frc_sb[CRB_SB_SOS]),
+      .seq_last(frc_sb[CRB_SB_EOS]),
+      .seq_tag(frc_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
+      .seq_drained(frc_drained),
+      .seq_gap_met(frc_gap_met),
+      .sync_done(sync_done),
+      .sync_miss(sync_miss),
+      .sync_replay(sync_replay),
+      .sync_tag(sync_tag),
+      .sync_abort(sync_abort),
+      .flt_kinds(flt_kinds),
+      .flt_lock_lost(flt_lock_lost),
+      .flt_span_first(flt_span_first),
+      .flt_span_last(flt_span_last),
+      .flt_span_valid(flt_span_valid),
+      .flt_span_overflow(flt_span_overflow),
+      .tr_lock(tr_lock),
+      .tr_lol(tr_lol),
+      .tr_slew_done(tr_slew_done),
+      .itp_valid(itp_valid),
+      .itp_sos(itp_sos),
+      .itp_eos(itp_eos),
+      .capt_open_word(capt_open_word),
+      .capt_open_addr(capt_open_addr),
+      .capt_beat(capt_beat),
+      .capt_first(capt_first),
+      .capt_start_addr(capt_start_addr),
+      .capt_kill(capt_kill),
+      .read_start(read_start),
+      .read_stop(read_stop),
+      .read_start_addr(read_start_addr),
+      .read_beats(read_beats),
+      .rpl_beat(rpl_beat),
+      .rpl_eos(rpl_eos),
+      .rpl_busy(rpl_busy),
+      .rpl_tag(rpl_tag),
+      .frc_pass_start(frc_pass_start),
+      .frc_pass_retimed(frc_pass_retimed),
+      .frc_pass_abort(frc_pass_abort),
+      .frc_preempt(frc_preempt),
+      .frc_replaying(frc_replaying),
+      .frc_tag_skip(frc_tag_skip),
+      .frc_skip_tag(frc_skip_tag),
+      .frc_buf_state(frc_buf_state),
+      .frc_replay_pending(frc_replay_pending),
+      .frc_buf_tag(frc_buf_tag),
+      .frc_buf_err(frc_buf_err),
+      .frc_replay_done(frc_replay_done),
+      .frc_sect_retimed(frc_sect_retimed),
+      .frc_slew_beat(frc_slew_beat),
+      .frc_span_first(frc_span_first),
+      .frc_span_last(frc_span_last),
+      .frc_span_valid(frc_span_valid),
+      .frc_capt_lock_lost(frc_capt_lock_lost),
+      .frc_capt_span_overflow(frc_capt_span_overflow),
+      .frc_span_count(frc_span_count)
+  );
+
+  // CAPTURE PACKER
+  crb_frc_buf_capt #(
+      .BEAT_W(CRB_ADC_BUS_W),
+      .WORD_W(CRB_RAM_DATA_W),
+      .ADDR_W(CRB_RAM_ADDR_W)
+  ) u_capt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .capt_beat(capt_beat),
+      .capt_first(capt_first),
+      .capt_last(frc_sb[CRB_SB_EOS]),
+      .capt_data(frc_adc_data),
+      .capt_start_addr(capt_start_addr),
+      .capt_kill(capt_kill),
+      .capt_open_word(capt_open_word),
+      .capt_open_addr(capt_open_addr),
+      .capt_we(capt_we),
+      .capt_addr(capt_addr),
+      .capt_wdata(ram_wdata)
+  );
+
+  // REPLAY READER
+  crb_frc_buf_read #(
+      .BEAT_W(CRB_ADC_BUS_W),
+      .WORD_W(CRB_RAM_DATA_W),
+      .ADDR_W(CRB_RAM_ADDR_W),
+      .IDX_W (CRB_BEAT_IDX_W)
+  ) u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_start(read_start),
+      .read_stop(read_stop),
+      .read_start_addr(read_start_addr),
+      .read_beats(read_beats),
+      .ram_rdata(ram_rdata),
+      .itp_raw_ready(itp_raw_ready),
+      .read_re(read_re),
+      .read_addr(read_addr),
+      .frc_raw_valid(frc_raw_valid),
+      .frc_raw_data(frc_raw_data),
+      .frc_raw_beat(frc_raw_beat),
+      .frc_raw_last(frc_raw_last)
+  );
+
+  // RAM PORT
+  // Capture and replay never overlap, because a capture needs an unlocked
+  // buffer and a pass needs a locked one.
+  assign ram_ce   = capt_we || read_re;
+  assign ram_we   = capt_we;
+  assign ram_addr = capt_we ? capt_addr : read_addr;
+
+  // REPLAY BEAT INTO THE FRONT END
+  always @(posedge clk) begin
+    if (rpl_beat) begin
+      frc_rpl_data <= itp_data;
+      frc_rpl_fullscale <= itp_fullscale;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_rpl_retimed <= 1'b0;
+      rpl_span_q <= 1'b0;
+    end else begin
+      frc_rpl_retimed <= rpl_beat && frc_pass_retimed;
+      rpl_span_q <= rpl_beat && itp_span;
+    end
+  end
 
 endmodule

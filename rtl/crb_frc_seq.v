@@ -7,12 +7,18 @@ module crb_frc_seq (
     sync_done,
     frc_tag_skip,
     frc_skip_tag,
+    rpl_beat,
+    rpl_sos,
+    rpl_eos,
+    rpl_busy,
+    rpl_tag,
     frc_adc_data,
     frc_sb,
     frc_drained,
     frc_late_event,
     frc_in_sector,
-    frc_next_tag
+    frc_next_tag,
+    frc_gap_met
 );
 
   `include "crb_defs.vh"
@@ -31,12 +37,18 @@ module crb_frc_seq (
   input wire sync_done;
   input wire frc_tag_skip;  // a locked sector holds frc_skip_tag
   input wire [CRB_TAG_W-1:0] frc_skip_tag;
+  input wire rpl_beat;  // replay beat from the interpolator this clock
+  input wire rpl_sos;
+  input wire rpl_eos;
+  input wire rpl_busy;  // a replay pass owns the front-end input
+  input wire [CRB_TAG_W-1:0] rpl_tag;
   output reg [CRB_ADC_BUS_W-1:0] frc_adc_data;
   output reg [CRB_SB_W-1:0] frc_sb;
   output reg frc_drained;
   output reg frc_late_event;
   output reg frc_in_sector;
   output wire [CRB_TAG_W-1:0] frc_next_tag;
+  output wire frc_gap_met;
 
   // SAMPLED BEAT
   reg [CRB_ADC_BUS_W-1:0] frc_adc_s1;
@@ -54,10 +66,18 @@ module crb_frc_seq (
 
   // START AND END
   // The s1 beat is the last of its sector when the gate sampled after it is
-  // low, so the end is known one clock after the beat was sampled.
-  wire frc_sector_end = frc_live_s1 && !read_gate;
+  // low, so the end is known one clock after the beat was sampled. A replay
+  // beat taken this clock enters the front end in the same clock as an s1
+  // beat would.
+  wire frc_live_end = frc_live_s1 && !read_gate;
+  wire frc_rpl_end = rpl_beat && rpl_eos;
+  wire frc_sector_end = frc_live_end || frc_rpl_end;
   wire [GAP_W-1:0] frc_gap_dist = frc_sector_end ? GAP_ONE : frc_gap_cnt;
-  wire frc_gap_met = (frc_gap_dist == GAP_MET);
+  wire frc_gap_open = (frc_gap_dist == GAP_MET);
+
+  // A read gate that rises while a replay pass runs waits for the gap after
+  // the replay's last beat, so it counts as a rise inside the gap.
+  assign frc_gap_met = frc_gap_open && !rpl_busy;
   wire frc_rise = read_gate && !frc_gate_prev;
   wire frc_start = frc_gap_met && read_gate && (frc_rise || frc_rise_pending) && !frc_live_s1;
   wire frc_late_now = frc_gap_met && frc_rise_pending;
@@ -70,7 +90,8 @@ module crb_frc_seq (
   wire frc_tag_after_skip = frc_tag_skip && (frc_tag_after == frc_skip_tag);
 
   // SECTORS IN FLIGHT
-  wire [FLIGHT_W-1:0] frc_flight_next = frc_flight_cnt + (frc_start ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
+  wire frc_enter = frc_start || (rpl_beat && rpl_sos);
+  wire [FLIGHT_W-1:0] frc_flight_next = frc_flight_cnt + (frc_enter ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
       - (sync_done ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
 
   // A gate already high at reset release shows no rising edge. Any rise
@@ -85,7 +106,7 @@ module crb_frc_seq (
       frc_flight_cnt <= {FLIGHT_W{1'b0}};
     end else begin
       frc_gate_prev <= read_gate;
-      frc_gap_cnt <= frc_gap_met ? GAP_MET : frc_gap_dist + GAP_ONE;
+      frc_gap_cnt <= frc_gap_open ? GAP_MET : frc_gap_dist + GAP_ONE;
       frc_rise_pending <= !frc_gap_met && (frc_rise_pending || frc_rise);
       if (frc_start) begin
         frc_tag_next <= frc_tag_after_skip ? frc_tag_after + TAG_ONE : frc_tag_after;
@@ -130,10 +151,15 @@ module crb_frc_seq (
       frc_in_sector <= 1'b0;
     end else begin
       frc_sb <= {CRB_SB_W{1'b0}};
-      frc_sb[CRB_SB_VALID] <= frc_live_s1;
-      frc_sb[CRB_SB_SOS] <= frc_sos_s1;
+      frc_sb[CRB_SB_VALID] <= frc_live_s1 || rpl_beat;
+      frc_sb[CRB_SB_SOS] <= frc_live_s1 ? frc_sos_s1 : rpl_beat && rpl_sos;
       frc_sb[CRB_SB_EOS] <= frc_sector_end;
-      frc_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] <= frc_live_s1 ? frc_tag_s1 : {CRB_TAG_W{1'b0}};
+      frc_sb[CRB_SB_REPLAY] <= !frc_live_s1 && rpl_beat;
+      if (frc_live_s1) begin
+        frc_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] <= frc_tag_s1;
+      end else if (rpl_beat) begin
+        frc_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] <= rpl_tag;
+      end
       frc_sb[CRB_SB_LATE] <= frc_live_s1 && frc_late_s1;
       frc_drained <= (frc_flight_next == {FLIGHT_W{1'b0}});
       frc_late_event <= frc_late_now;

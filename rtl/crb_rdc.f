@@ -8,6 +8,9 @@ rtl/crb_regs_fdts.v
 rtl/crb_regs_set.v
 rtl/crb_frc.v
 rtl/crb_frc_seq.v
+rtl/crb_frc_buf.v
+rtl/crb_frc_buf_capt.v
+rtl/crb_frc_buf_read.v
 rtl/crb_sfe.v
 rtl/crb_eq.v
 rtl/crb_fdts.v

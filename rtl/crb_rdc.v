@@ -27,6 +27,7 @@ module crb_rdc (
 );
 
   `include "crb_defs.vh"
+  `include "crb_regmap.vh"
 
   localparam APB_STRB_W = CRB_APB_DATA_W / 8;
   localparam APB_PROT_W = 3;
@@ -131,7 +132,75 @@ module crb_rdc (
 
   // SEQUENCER AND REPLAY CONTROL
   wire [CRB_ADC_BUS_W-1:0] frc_adc_data;
-  wire [CRB_ADC_BUS_W-1:0] frc_rpl_data;
+  wire [CRB_RPL_BUS_W-1:0] frc_rpl_data;
+  wire [CRB_LANES-1:0] frc_rpl_fullscale;
+  wire frc_span_overflow;
+  wire frc_sect_retimed;
+  wire frc_capt_lock_lost;
+  wire frc_capt_span_overflow;
+  wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
+  wire frc_rpl_retimed;
+  wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  wire frc_raw_valid;
+  wire [CRB_ADC_BUS_W-1:0] frc_raw_data;
+  wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
+  wire frc_raw_last;
+  wire frc_pass_start;
+  wire frc_pass_retimed;
+  wire frc_pass_abort;
+  wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_span_first;
+  wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_span_last;
+  wire [CRB_SPANS-1:0] frc_span_valid;
+
+  // REPLAY PATH TIE-OFFS
+  // The interpolator, the new register fields, the timing unit's slew pulse
+  // and the framing abort status are not wired yet, so a replay pass has no
+  // output beats and never ends. The front end takes the integer part of
+  // each replayed sample.
+  wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode = CRB_DEF_ALT_TR_MODE;
+  wire [CRB_ALT_SPAN_W-1:0] regs_alt_span = CRB_DEF_ALT_SPAN;
+  wire tr_slew_done = 1'b0;
+  wire sync_abort = 1'b0;
+  wire itp_raw_ready = 1'b0;
+  wire itp_valid = 1'b0;
+  wire itp_sos = 1'b0;
+  wire itp_eos = 1'b0;
+  wire [CRB_RPL_BUS_W-1:0] itp_data = {CRB_RPL_BUS_W{1'b0}};
+  wire [CRB_LANES-1:0] itp_fullscale = {CRB_LANES{1'b0}};
+  wire itp_span = 1'b0;
+  wire [CRB_ADC_BUS_W-1:0] frc_rpl_codes;
+
+  genvar rpl_lane;
+  generate
+    for (rpl_lane = 0; rpl_lane < CRB_LANES; rpl_lane = rpl_lane + 1) begin : g_rpl_codes
+      assign frc_rpl_codes[rpl_lane*CRB_ADC_W+:CRB_ADC_W] =
+          frc_rpl_data[rpl_lane*CRB_RPL_W+CRB_RPL_FRAC+:CRB_ADC_W];
+    end
+  endgenerate
+
+  wire rdc_replay_unused = &{
+    1'b0,
+    regs_flt_lol,
+    frc_rpl_data,
+    frc_rpl_fullscale,
+    frc_span_overflow,
+    frc_sect_retimed,
+    frc_capt_lock_lost,
+    frc_capt_span_overflow,
+    frc_span_count,
+    frc_rpl_retimed,
+    frc_slew_beat,
+    frc_raw_valid,
+    frc_raw_data,
+    frc_raw_beat,
+    frc_raw_last,
+    frc_pass_start,
+    frc_pass_retimed,
+    frc_pass_abort,
+    frc_span_first,
+    frc_span_last,
+    frc_span_valid
+  };
   wire [CRB_SB_W-1:0] frc_sb;
   wire frc_beat_fault;
   wire [FREEZE_W-1:0] frc_freeze;
@@ -322,25 +391,36 @@ module crb_rdc (
       .regs_flt_ta(regs_flt_ta),
       .regs_alt_flt_ta(regs_alt_flt_ta),
       .regs_flt_drop(regs_flt_drop),
-      .regs_flt_lol(regs_flt_lol),
       .regs_flt_mask(regs_flt_mask),
       .regs_flt_holdoff(regs_flt_holdoff),
       .regs_flt_autolock(regs_flt_autolock),
       .regs_flt_ta_comp(regs_flt_ta_comp),
       .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_alt_tr_mode(regs_alt_tr_mode),
+      .regs_alt_span(regs_alt_span),
       .sfe_sb(sfe_sb),
       .sfe_fullscale(sfe_fullscale),
       .sfe_envelope(sfe_envelope),
       .sfe_baseline(sfe_baseline),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
+      .tr_slew_done(tr_slew_done),
       .sync_done(sync_done),
       .sync_miss(sync_miss),
       .sync_replay(sync_replay),
       .sync_tag(sync_tag),
+      .sync_abort(sync_abort),
+      .itp_raw_ready(itp_raw_ready),
+      .itp_valid(itp_valid),
+      .itp_sos(itp_sos),
+      .itp_eos(itp_eos),
+      .itp_data(itp_data),
+      .itp_fullscale(itp_fullscale),
+      .itp_span(itp_span),
       .ram_rdata(ram_rdata),
       .frc_adc_data(frc_adc_data),
       .frc_rpl_data(frc_rpl_data),
+      .frc_rpl_fullscale(frc_rpl_fullscale),
       .frc_sb(frc_sb),
       .frc_beat_fault(frc_beat_fault),
       .frc_freeze(frc_freeze),
@@ -357,6 +437,23 @@ module crb_rdc (
       .frc_buf_err(frc_buf_err),
       .frc_replay_done(frc_replay_done),
       .frc_fault_kinds(frc_fault_kinds),
+      .frc_span_overflow(frc_span_overflow),
+      .frc_sect_retimed(frc_sect_retimed),
+      .frc_capt_lock_lost(frc_capt_lock_lost),
+      .frc_capt_span_overflow(frc_capt_span_overflow),
+      .frc_span_count(frc_span_count),
+      .frc_rpl_retimed(frc_rpl_retimed),
+      .frc_slew_beat(frc_slew_beat),
+      .frc_raw_valid(frc_raw_valid),
+      .frc_raw_data(frc_raw_data),
+      .frc_raw_beat(frc_raw_beat),
+      .frc_raw_last(frc_raw_last),
+      .frc_pass_start(frc_pass_start),
+      .frc_pass_retimed(frc_pass_retimed),
+      .frc_pass_abort(frc_pass_abort),
+      .frc_span_first(frc_span_first),
+      .frc_span_last(frc_span_last),
+      .frc_span_valid(frc_span_valid),
       .ram_ce(ram_ce),
       .ram_we(ram_we),
       .ram_addr(ram_addr),
@@ -368,7 +465,7 @@ module crb_rdc (
       .clk(clk),
       .rst_n(rst_sync_n),
       .frc_adc_data(frc_adc_data),
-      .frc_rpl_data(frc_rpl_data),
+      .frc_rpl_data(frc_rpl_codes),
       .frc_sb(frc_sb),
       .regs_fe_gain(regs_fe_gain),
       .regs_fe_offset(regs_fe_offset),

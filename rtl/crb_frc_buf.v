@@ -1,0 +1,492 @@
+// Replay buffer controller for capture records, buffer commands, retry and replay passes.
+module crb_frc_buf #(
+    parameter BUF_WORDS = 1024,
+    parameter ADDR_W = 10,
+    parameter IDX_W = 13
+) (
+    clk,
+    rst_n,
+    regs_capture_en,
+    regs_auto_retry,
+    regs_auto_release,
+    regs_cmd_valid,
+    regs_cmd_op,
+    regs_cmd_tag,
+    regs_commit_pending,
+    regs_flt_autolock,
+    regs_alt_tr_mode,
+    read_gate,
+    seq_beat,
+    seq_first,
+    seq_last,
+    seq_tag,
+    seq_drained,
+    seq_gap_met,
+    sync_done,
+    sync_miss,
+    sync_replay,
+    sync_tag,
+    sync_abort,
+    flt_kinds,
+    flt_lock_lost,
+    flt_span_first,
+    flt_span_last,
+    flt_span_valid,
+    flt_span_overflow,
+    tr_lock,
+    tr_lol,
+    tr_slew_done,
+    itp_valid,
+    itp_sos,
+    itp_eos,
+    capt_open_word,
+    capt_open_addr,
+    capt_beat,
+    capt_first,
+    capt_start_addr,
+    capt_kill,
+    read_start,
+    read_stop,
+    read_start_addr,
+    read_beats,
+    rpl_beat,
+    rpl_eos,
+    rpl_busy,
+    rpl_tag,
+    frc_pass_start,
+    frc_pass_retimed,
+    frc_pass_abort,
+    frc_preempt,
+    frc_replaying,
+    frc_tag_skip,
+    frc_skip_tag,
+    frc_buf_state,
+    frc_replay_pending,
+    frc_buf_tag,
+    frc_buf_err,
+    frc_replay_done,
+    frc_sect_retimed,
+    frc_slew_beat,
+    frc_span_first,
+    frc_span_last,
+    frc_span_valid,
+    frc_capt_lock_lost,
+    frc_capt_span_overflow,
+    frc_span_count
+);
+
+  `include "crb_defs.vh"
+  `include "crb_regmap.vh"
+
+  localparam [IDX_W-1:0] BUF_BEATS = BUF_WORDS * CRB_RAM_BEATS_PER_WORD;
+  localparam [IDX_W-1:0] IDX_ONE = 1;
+  localparam [ADDR_W-1:0] ADDR_ONE = 1;
+  localparam SPAN_BUS_W = CRB_SPANS * CRB_BEAT_IDX_W;
+  localparam SLEW_DELAY = CRB_INTERP_DELAY;
+
+  input wire clk;
+  input wire rst_n;
+  input wire regs_capture_en;
+  input wire regs_auto_retry;
+  input wire regs_auto_release;
+  input wire regs_cmd_valid;
+  input wire [CRB_CMD_OP_W-1:0] regs_cmd_op;
+  input wire [CRB_TAG_W-1:0] regs_cmd_tag;
+  input wire regs_commit_pending;
+  input wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
+  input wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  input wire read_gate;
+  input wire seq_beat;  // live beat entering the front end
+  input wire seq_first;
+  input wire seq_last;
+  input wire [CRB_TAG_W-1:0] seq_tag;
+  input wire seq_drained;
+  input wire seq_gap_met;
+  input wire sync_done;
+  input wire sync_miss;
+  input wire sync_replay;
+  input wire [CRB_TAG_W-1:0] sync_tag;
+  input wire sync_abort;
+  input wire [CRB_FAULT_KINDS_W-1:0] flt_kinds;
+  input wire flt_lock_lost;
+  input wire [SPAN_BUS_W-1:0] flt_span_first;
+  input wire [SPAN_BUS_W-1:0] flt_span_last;
+  input wire [CRB_SPANS-1:0] flt_span_valid;
+  input wire flt_span_overflow;
+  input wire tr_lock;
+  input wire tr_lol;
+  input wire tr_slew_done;
+  input wire itp_valid;
+  input wire itp_sos;
+  input wire itp_eos;
+  input wire capt_open_word;
+  input wire [ADDR_W-1:0] capt_open_addr;
+  output wire capt_beat;
+  output wire capt_first;
+  output wire [ADDR_W-1:0] capt_start_addr;
+  output wire capt_kill;
+  output wire read_start;
+  output wire read_stop;
+  output wire [ADDR_W-1:0] read_start_addr;
+  output wire [IDX_W-1:0] read_beats;
+  output wire rpl_beat;  // replay output beat taken this clock
+  output wire rpl_eos;
+  output wire rpl_busy;  // a pass owns the front-end input
+  output wire [CRB_TAG_W-1:0] rpl_tag;
+  output reg frc_pass_start;
+  output reg frc_pass_retimed;
+  output reg frc_pass_abort;
+  output reg frc_preempt;
+  output wire frc_replaying;
+  output wire frc_tag_skip;
+  output wire [CRB_TAG_W-1:0] frc_skip_tag;
+  output reg [CRB_BUF_STATE_W-1:0] frc_buf_state;
+  output wire frc_replay_pending;
+  output wire [CRB_TAG_W-1:0] frc_buf_tag;
+  output reg [CRB_BUF_ERR_W-1:0] frc_buf_err;
+  output reg frc_replay_done;
+  output wire frc_sect_retimed;
+  output wire [IDX_W-1:0] frc_slew_beat;
+  output wire [SPAN_BUS_W-1:0] frc_span_first;
+  output wire [SPAN_BUS_W-1:0] frc_span_last;
+  output wire [CRB_SPANS-1:0] frc_span_valid;
+  output wire frc_capt_lock_lost;
+  output wire frc_capt_span_overflow;
+  output wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
+
+  // CAPTURE IN PROGRESS
+  reg cap_active;
+  reg [CRB_TAG_W-1:0] cap_tag;
+  reg [ADDR_W-1:0] cap_start;
+  reg [IDX_W-1:0] cap_count;  // beats captured so far
+  reg cap_lock_req;  // LOCK or REPLAY accepted for this capture
+  reg cap_rpl_req;  // REPLAY accepted for this capture
+  reg cap_lol;  // loss of lock seen during the capture
+  reg cap_slew_seen;
+  reg [IDX_W-1:0] cap_slew;
+  reg [ADDR_W-1:0] cap_next;  // first word of the next capture
+
+  // HELD SECTOR
+  reg held_valid;
+  reg held_locked;
+  reg held_decided;  // its status has been posted
+  reg buf_invalid;  // the last capture overflowed
+  reg [CRB_TAG_W-1:0] held_tag;
+  reg [ADDR_W-1:0] held_start;
+  reg [IDX_W-1:0] held_count;
+  reg [IDX_W-1:0] held_slew;
+  reg held_lock_lost;
+  reg [SPAN_BUS_W-1:0] held_span_first;
+  reg [SPAN_BUS_W-1:0] held_span_last;
+  reg [CRB_SPANS-1:0] held_span_valid;
+  reg held_span_overflow;
+
+  // REPLAY REQUEST AND PASS
+  reg rpl_pend;  // accepted, waiting to start
+  reg rpl_run;  // pass reading the buffer (Replaying)
+  reg rpl_wait;  // pass stream ended, its status not yet posted
+  reg pass_stream;  // the pass's first beat has entered the front end
+  reg pass_preempted;
+  reg pass_stop;
+
+  reg [SLEW_DELAY-1:0] slew_pipe;
+
+  // COMMANDS
+  wire cmd_lock = regs_cmd_valid && (regs_cmd_op == CRB_CMD_LOCK);
+  wire cmd_replay = regs_cmd_valid && (regs_cmd_op == CRB_CMD_REPLAY);
+  wire cmd_release = regs_cmd_valid && (regs_cmd_op == CRB_CMD_RELEASE);
+  wire cmd_cancel = regs_cmd_valid && (regs_cmd_op == CRB_CMD_CANCEL);
+  wire cmd_tag_cap = cap_active && (regs_cmd_tag == cap_tag);
+  wire cmd_tag_held = held_valid && (regs_cmd_tag == held_tag);
+  wire rpl_busy_any = rpl_pend || cap_rpl_req || rpl_run || rpl_wait;
+
+  wire replay_busy = cmd_replay && rpl_busy_any;
+  wire replay_cap = cmd_replay && !rpl_busy_any && cmd_tag_cap;
+  wire replay_held = cmd_replay && !rpl_busy_any && !cmd_tag_cap && cmd_tag_held;
+  wire replay_bad_tag = cmd_replay && !rpl_busy_any && !cmd_tag_cap && !cmd_tag_held;
+  wire lock_cap = cmd_lock && cmd_tag_cap;
+  wire lock_held = cmd_lock && !cmd_tag_cap && cmd_tag_held;
+  wire lock_bad_tag = cmd_lock && !cmd_tag_cap && !cmd_tag_held;
+  wire release_busy = cmd_release && rpl_busy_any;
+  wire release_ok = cmd_release && !rpl_busy_any;
+
+  // STATUS OF A LIVE SECTOR
+  wire [CRB_FLT_AUTOLOCK_W-1:0] decide_seen = {sync_miss, flt_kinds};
+  wire decide_now = sync_done && !sync_replay && held_valid && !held_decided && (sync_tag == held_tag);
+  wire decide_lock = decide_now && |(decide_seen & regs_flt_autolock);
+  wire decide_retry = decide_lock && regs_auto_retry && !rpl_run && !rpl_wait;
+
+  // The held sector locks in this clock. A capture still running is then
+  // discarded, because the held sector's words lie ahead of it.
+  wire held_lock_now = lock_held || replay_held || decide_lock;
+
+  // CAPTURE
+  wire live_first = seq_beat && seq_first;
+  wire cap_start_now = live_first && regs_capture_en && !held_locked && !rpl_run && !held_lock_now;
+  wire cap_on = cap_start_now || cap_active;
+  wire cap_in = seq_beat && cap_on;
+  wire [IDX_W-1:0] cap_index = cap_start_now ? {IDX_W{1'b0}} : cap_count;
+  wire cap_overflow = cap_in && (cap_index == BUF_BEATS);
+  wire cap_discard = cap_active && held_lock_now;
+  wire cap_stop = cap_overflow || cap_discard;
+  wire cap_end = cap_in && seq_last && !cap_stop;
+  wire cap_req_any = cap_lock_req || cap_rpl_req || lock_cap || replay_cap;
+
+  // A capture's first write to the held sector's first word overwrites it
+  wire held_overwrite = held_valid && capt_beat && capt_open_word && (capt_open_addr == held_start);
+
+  assign capt_beat = cap_in && !cap_stop;
+  assign capt_first = cap_start_now;
+  assign capt_start_addr = cap_next;
+  assign capt_kill = cap_stop;
+
+  // SLEW BEAT
+  // The beat that left the interpolator at the slew end enters the front end
+  // a fixed delay after tr_slew_done.
+  wire slew_hit = slew_pipe[SLEW_DELAY-1] && capt_beat && !(cap_slew_seen && !cap_start_now);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_pipe <= {SLEW_DELAY{1'b0}};
+    end else begin
+      slew_pipe <= {slew_pipe[SLEW_DELAY-2:0], tr_slew_done};
+    end
+  end
+
+  // PASS
+  wire pass_go = rpl_pend && !rpl_run && !rpl_wait && held_valid && held_locked && !cap_active &&
+      seq_drained && seq_gap_met && !read_gate && !regs_commit_pending;
+  wire pass_preempt = rpl_run && read_gate;
+  wire pass_out = rpl_run && itp_valid;
+  wire pass_sos = pass_out && itp_sos;
+  wire pass_started = pass_stream || pass_sos;
+  wire pass_end = pass_out && itp_eos && !pass_preempt;
+  wire pass_retimed_pick = (regs_alt_tr_mode == CRB_TR_MODE_RETIMED) ||
+      ((regs_alt_tr_mode == CRB_TR_MODE_AUTO) && held_lock_lost);
+
+  assign rpl_beat = pass_out;
+  assign rpl_eos  = pass_out && (itp_eos || pass_preempt);
+  assign rpl_busy = rpl_run;
+  assign rpl_tag  = held_tag;
+
+  // STATUS OF A REPLAY PASS
+  wire verdict = sync_done && sync_replay && rpl_wait;
+  wire verdict_done = verdict && !sync_abort;
+
+  // Auto-release frees the buffer once the pass is complete. A pass that was
+  // pre-empted is complete only when its status says so.
+  wire held_unlock = regs_auto_release && (pass_end || (verdict_done && pass_preempted));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_active <= 1'b0;
+      cap_tag <= {CRB_TAG_W{1'b0}};
+      cap_start <= {ADDR_W{1'b0}};
+      cap_count <= {IDX_W{1'b0}};
+      cap_lock_req <= 1'b0;
+      cap_rpl_req <= 1'b0;
+      cap_lol <= 1'b0;
+      cap_slew_seen <= 1'b0;
+      cap_slew <= {IDX_W{1'b0}};
+      cap_next <= {ADDR_W{1'b0}};
+      held_valid <= 1'b0;
+      held_locked <= 1'b0;
+      held_decided <= 1'b0;
+      buf_invalid <= 1'b0;
+      held_tag <= {CRB_TAG_W{1'b0}};
+      held_start <= {ADDR_W{1'b0}};
+      held_count <= {IDX_W{1'b0}};
+      held_slew <= {IDX_W{1'b0}};
+      held_lock_lost <= 1'b0;
+      held_span_first <= {SPAN_BUS_W{1'b0}};
+      held_span_last <= {SPAN_BUS_W{1'b0}};
+      held_span_valid <= {CRB_SPANS{1'b0}};
+      held_span_overflow <= 1'b0;
+      rpl_pend <= 1'b0;
+      rpl_run <= 1'b0;
+      rpl_wait <= 1'b0;
+      pass_stream <= 1'b0;
+      pass_preempted <= 1'b0;
+      pass_stop <= 1'b0;
+      frc_pass_start <= 1'b0;
+      frc_pass_retimed <= 1'b0;
+      frc_pass_abort <= 1'b0;
+      frc_preempt <= 1'b0;
+      frc_buf_err <= {CRB_BUF_ERR_W{1'b0}};
+      frc_replay_done <= 1'b0;
+    end else begin
+      // Capture in progress
+      if (cap_start_now) begin
+        cap_active <= 1'b1;
+        cap_tag <= seq_tag;
+        cap_start <= cap_next;
+        cap_lock_req <= 1'b0;
+        cap_rpl_req <= 1'b0;
+        cap_lol <= 1'b0;
+        cap_slew_seen <= 1'b0;
+        buf_invalid <= 1'b0;
+      end
+      if (capt_beat) begin
+        cap_count <= cap_index + IDX_ONE;
+        if (tr_lol) begin
+          cap_lol <= 1'b1;
+        end
+        cap_next <= capt_open_addr + ADDR_ONE;
+      end
+      if (slew_hit) begin
+        cap_slew_seen <= 1'b1;
+        cap_slew <= cap_index;
+      end
+      if (lock_cap || replay_cap) begin
+        cap_lock_req <= 1'b1;
+      end
+      if (replay_cap) begin
+        cap_rpl_req <= 1'b1;
+      end
+      if (release_ok) begin
+        cap_lock_req <= 1'b0;
+      end
+      if (cmd_cancel) begin
+        cap_rpl_req <= 1'b0;
+      end
+      if (cap_stop || cap_end) begin
+        cap_active   <= 1'b0;
+        cap_lock_req <= 1'b0;
+        cap_rpl_req  <= 1'b0;
+      end
+
+      // Held sector
+      if (held_overwrite) begin
+        held_valid  <= 1'b0;
+        held_locked <= 1'b0;
+      end
+      if (release_ok || held_unlock) begin
+        held_locked <= 1'b0;
+      end
+      if (held_lock_now) begin
+        held_locked <= 1'b1;
+      end
+      if (decide_now) begin
+        held_decided <= 1'b1;
+        held_lock_lost <= held_lock_lost || flt_lock_lost;
+        held_span_first <= flt_span_first;
+        held_span_last <= flt_span_last;
+        held_span_valid <= flt_span_valid;
+        held_span_overflow <= flt_span_overflow;
+      end
+      if (cap_end) begin
+        held_valid <= 1'b1;
+        held_locked <= cap_lock_req || lock_cap || replay_cap;
+        held_decided <= 1'b0;
+        held_tag <= cap_tag;
+        held_start <= cap_start_now ? cap_next : cap_start;
+        held_count <= cap_index + IDX_ONE;
+        held_slew <= slew_hit ? cap_index : cap_slew;
+        held_lock_lost <= cap_lol || tr_lol || !tr_lock;
+        held_span_first <= {SPAN_BUS_W{1'b0}};
+        held_span_last <= {SPAN_BUS_W{1'b0}};
+        held_span_valid <= {CRB_SPANS{1'b0}};
+        held_span_overflow <= 1'b0;
+      end
+      if (cap_overflow) begin
+        held_valid  <= 1'b0;
+        held_locked <= 1'b0;
+        buf_invalid <= 1'b1;
+      end
+
+      // Replay request
+      if (replay_held || decide_retry || (cap_end && (cap_rpl_req || replay_cap))) begin
+        rpl_pend <= 1'b1;
+      end
+      if (cmd_cancel) begin
+        rpl_pend <= 1'b0;
+      end
+      if (pass_go) begin
+        rpl_pend <= 1'b0;
+        rpl_run <= 1'b1;
+        pass_stream <= 1'b0;
+        pass_preempted <= 1'b0;
+        frc_pass_retimed <= pass_retimed_pick;
+      end
+      if (pass_sos) begin
+        pass_stream <= 1'b1;
+      end
+      if (pass_preempt) begin
+        rpl_run <= 1'b0;
+        rpl_pend <= 1'b1;
+        rpl_wait <= pass_started;
+        pass_preempted <= 1'b1;
+      end
+      if (pass_end) begin
+        rpl_run  <= 1'b0;
+        rpl_wait <= 1'b1;
+      end
+      if (verdict) begin
+        rpl_wait <= 1'b0;
+      end
+      if (verdict_done) begin
+        rpl_pend <= 1'b0;
+      end
+
+      // Pulses
+      frc_pass_start <= pass_go;
+      frc_pass_abort <= pass_preempt;
+      frc_preempt <= pass_preempt && pass_started;
+      pass_stop <= pass_preempt || pass_end;
+      frc_replay_done <= verdict_done;
+      frc_buf_err <= {CRB_BUF_ERR_W{1'b0}};
+      frc_buf_err[CRB_BUF_ERR_TAG] <= replay_bad_tag || lock_bad_tag;
+      frc_buf_err[CRB_BUF_ERR_BUSY] <= replay_busy || release_busy;
+      frc_buf_err[CRB_BUF_ERR_OVERFLOW] <= cap_overflow;
+      frc_buf_err[CRB_BUF_ERR_CANCELLED] <= cap_stop && cap_req_any;
+    end
+  end
+
+  // PASS INTERFACE
+  assign read_start = frc_pass_start;
+  assign read_stop = pass_stop;
+  assign read_start_addr = held_start;
+  assign read_beats = held_count;
+
+  // BUFFER STATUS
+  always @(*) begin
+    if (rpl_run) begin
+      frc_buf_state = CRB_BUF_REPLAYING;
+    end else if (cap_active) begin
+      frc_buf_state = CRB_BUF_CAPTURING;
+    end else if (held_valid && held_locked) begin
+      frc_buf_state = CRB_BUF_LOCKED;
+    end else if (held_valid) begin
+      frc_buf_state = CRB_BUF_HELD;
+    end else if (buf_invalid) begin
+      frc_buf_state = CRB_BUF_INVALID;
+    end else begin
+      frc_buf_state = CRB_BUF_EMPTY;
+    end
+  end
+
+  reg [CRB_SPAN_COUNT_W-1:0] span_count;
+  integer span;
+
+  always @(*) begin
+    span_count = {CRB_SPAN_COUNT_W{1'b0}};
+    for (span = 0; span < CRB_SPANS; span = span + 1) begin
+      span_count = span_count + {{(CRB_SPAN_COUNT_W - 1) {1'b0}}, held_span_valid[span]};
+    end
+  end
+
+  assign frc_replaying = rpl_run;
+  assign frc_tag_skip = held_valid && held_locked;
+  assign frc_skip_tag = held_tag;
+  assign frc_replay_pending = rpl_pend || cap_rpl_req;
+  assign frc_buf_tag = cap_active ? cap_tag : held_tag;
+  assign frc_sect_retimed = sync_replay && frc_pass_retimed;
+  assign frc_slew_beat = held_slew;
+  assign frc_span_first = held_span_first;
+  assign frc_span_last = held_span_last;
+  assign frc_span_valid = held_span_valid;
+  assign frc_capt_lock_lost = held_lock_lost;
+  assign frc_capt_span_overflow = held_span_overflow;
+  assign frc_span_count = span_count;
+
+endmodule
