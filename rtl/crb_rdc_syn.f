@@ -10,6 +10,9 @@ rtl/crb_frc.v
 rtl/crb_frc_fault.v
 rtl/crb_frc_fault_span.v
 rtl/crb_frc_seq.v
+rtl/crb_frc_buf.v
+rtl/crb_frc_buf_capt.v
+rtl/crb_frc_buf_read.v
 rtl/crb_sfe.v
 rtl/crb_eq.v
 rtl/crb_eq_lms.v
