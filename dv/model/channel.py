@@ -119,3 +119,75 @@ def equalized_samples(bits, target, snr_db, rng, history_bits=3):
     real = clean + (rng.normal(0.0, sigma, size=clean.shape) if sigma else 0.0)
     quantized = np.clip(np.floor(real + 0.5), -128, 127).astype(np.int64)
     return real, quantized
+
+
+# LORENTZIAN CHANNEL
+# The head model of the top-level testbench uses the same response: the
+# transition into symbol k sits at k - 0.5, so an isolated symbol is centred
+# on its own sample, and outside the written bits the 2T preamble continues.
+REACH = 24  # transitions summed on each side of a sample
+
+
+def lorentzian(u, pw50):
+    return 1.0 / (1.0 + (2.0 * np.asarray(u, dtype=float) / pw50) ** 2)
+
+
+def written_symbol(bits, k):
+    if 0 <= k < len(bits):
+        return 2.0 * float(bits[k]) - 1.0
+    return 1.0 if (k % 4) < 2 else -1.0
+
+
+def lorentzian_signal(bits, times, pw50, amplitude):
+    """Noiseless head signal in ADC codes at the given times (in symbols)."""
+    out = np.zeros(len(times))
+    for i, t in enumerate(times):
+        center = int(math.floor(t))
+        k = np.arange(center - REACH, center + REACH + 1)
+        step = np.array([written_symbol(bits, j) - written_symbol(bits, j - 1) for j in k])
+        out[i] = amplitude * np.sum(0.5 * step * lorentzian(t - k + 0.5, pw50))
+    return out
+
+
+def lorentzian_symbol_response(pw50, amplitude, phase=0.0, reach=REACH):
+    """Sampled response to one +1 symbol, in codes, from sample -reach to reach."""
+    m = np.arange(-reach, reach + 1) + phase
+    return amplitude * 0.5 * (lorentzian(m + 0.5, pw50) - lorentzian(m - 0.5, pw50))
+
+
+def preamble_peak(pw50, amplitude, grid=64):
+    """Peak of the noiseless 2T preamble signal over a whole period, in codes."""
+    bits = np.resize(np.array(PREAMBLE_UNIT, dtype=np.uint8), 4 * (REACH + 8))
+    times = 2 * REACH + np.arange(4 * grid) / grid
+    return float(np.max(np.abs(lorentzian_signal(bits, times, pw50, amplitude))))
+
+
+def equalizer_table(pw50, amplitude, target, taps=10, delays=range(1, 8)):
+    """FIR table that takes the Lorentzian channel to the target at phase 0.
+
+    Least squares on the combined response, with the front end at unity gain
+    (four times the code) and 8 fraction bits, over every delay in delays.
+    Returns (coefficients, delay, residual) of the best delay, where the
+    equalized sample n approximates the target output of symbol n - delay.
+    """
+    h = lorentzian_symbol_response(pw50, amplitude)
+    rows = len(h) + taps - 1
+    matrix = np.zeros((rows, taps))
+    for k in range(taps):
+        matrix[k : k + len(h), k] = 4.0 * h / 256.0
+    best = None
+    for delay in delays:
+        want = np.zeros(rows)
+        for j, tap in enumerate(target):
+            want[REACH + delay + j] = tap
+        coef, *_ = np.linalg.lstsq(matrix, want, rcond=None)
+        coef = np.clip(np.round(coef), -512, 511).astype(int)
+        residual = float(np.linalg.norm(matrix @ coef - want))
+        if best is None or residual < best[2]:
+            best = (tuple(int(c) for c in coef), delay, residual)
+    return best
+
+
+def lorentzian_sigma(pw50, amplitude, snr_db):
+    """Noise deviation in codes for an SNR at the ADC (symbol response energy over noise)."""
+    return noise_sigma(lorentzian_symbol_response(pw50, amplitude), snr_db)

@@ -6,24 +6,33 @@ module crb_head_model (
     output logic read_gate
 );
 
+  import crb_head_pkg::*;
+
   localparam int INTERP_DELAY = 4;
   localparam int SLEW = 16;
   localparam int HALF = 64;
 
+  head_sector sectors[$];
+  head_sector building;
+  head_sector started[$];  // sectors whose first beat was driven, for the monitors
+
   // BEAT QUEUE
-  // Beats are written by the stimulus with their read gate. With the queue
-  // empty the gate is low and the bus carries random codes, which the block
-  // must ignore.
+  // Beats are written by the stimulus with their read gate, either as codes
+  // or as a beat of a modelled sector. With the queue empty the gate is low
+  // and the bus carries random codes, which the block must ignore.
   typedef struct packed {
     logic gate;
     logic [47:0] codes;
+    logic modelled;
+    logic [31:0] sector;
+    logic [31:0] index;
   } beat_t;
 
   beat_t beats[$];
   int unsigned driven;
 
   function automatic void push(input logic gate, input logic [47:0] codes);
-    beats.push_back('{gate: gate, codes: codes});
+    beats.push_back('{gate: gate, codes: codes, modelled: 1'b0, sector: '0, index: '0});
   endfunction
 
   function automatic int unsigned pending();
@@ -32,53 +41,132 @@ module crb_head_model (
 
   function automatic void flush();
     beats.delete();
+    started.delete();
   endfunction
+
+  // SECTOR COMMANDS
+  function automatic void open_sector(input string name);
+    building = new();
+    building.name = name;
+  endfunction
+
+  function automatic bit set_channel(input string key, input real value);
+    if (building == null) return 1'b0;
+    case (key)
+      "pw50": building.pw50 = value;
+      "amplitude": building.amplitude = value;
+      "noise": building.noise = value;
+      "ppm": building.ppm = value;
+      "phase": building.phase = value;
+      "reference": building.reference = int'(value);
+      "gain": building.gain = value;
+      "corner": building.corner = value;
+      "offset": building.offset = value;
+      "ta_tau": building.ta_tau = value;
+      "ta_floor": building.ta_floor = value;
+      "seed": building.noise_state = 64'h9E3779B97F4A7C15 ^ longint'(value);
+      "lock_from": building.lock_from = int'(value);
+      "preamble": building.preamble = int'(value);
+      "eq_delay": building.eq_delay = int'(value);
+      "tolerance": building.tolerance = value;
+      "check_lock": building.check_lock = value != 0.0;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Bits come in chunks of up to 256, bit 0 first.
+  function automatic bit add_bits(input int count, input logic [255:0] chunk);
+    if (building == null || count < 1 || count > 256) return 1'b0;
+    for (int k = 0; k < count; k++) building.bits.push_back(chunk[k]);
+    return 1'b1;
+  endfunction
+
+  function automatic bit add_event(input int kind, input int first, input int last, input real a,
+                                   input real b);
+    if (building == null || kind < EVENT_GAIN || kind > EVENT_ASPERITY) return 1'b0;
+    building.event_kind.push_back(kind);
+    building.event_first.push_back(first);
+    building.event_last.push_back(last);
+    building.event_a.push_back(a);
+    building.event_b.push_back(b);
+    return 1'b1;
+  endfunction
+
+  // The sector is played for ceil(bits / 8) beats with the gate high.
+  function automatic bit play_sector();
+    int count;
+    if (building == null || building.bits.size() == 0) return 1'b0;
+    count = (building.bits.size() + LANES - 1) / LANES;
+    building.beats = count;
+    sectors.push_back(building);
+    for (int k = 0; k < count; k++) begin
+      beats.push_back('{gate: 1'b1, codes: '0, modelled: 1'b1, sector: 32'(sectors.size() - 1),
+                      index: 32'(k)});
+    end
+    building = null;
+    return 1'b1;
+  endfunction
+
+  // INTERPOLATOR
+  // A word that the block's register sets at one rising edge is applied to
+  // the beat the block samples four edges later. The applied phase moves toward it the shorter way by at most 16
+  // steps per beat and is kept unwrapped, so a turning word moves the
+  // sampling instant steadily and never gains or loses a sample.
+  logic [6:0] word_delay[INTERP_DELAY-1];
+  logic [6:0] applied_phase;
+  longint applied_steps;
+  int unsigned phase_moves;
 
   initial begin
     adc_data = '0;
     read_gate = 1'b0;
     driven = 0;
-  end
-
-  always @(negedge clk) begin
-    if (beats.size() != 0) begin
-      beat_t beat;
-      beat = beats.pop_front();
-      read_gate <= beat.gate;
-      adc_data <= beat.codes;
-      driven <= driven + 1;
-    end else begin
-      read_gate <= 1'b0;
-      adc_data  <= {16'($urandom()), $urandom()};
-    end
-  end
-
-  // INTERPOLATOR
-  // The word is applied INTERP_DELAY clocks after it leaves the port and
-  // slewed the shorter way. The head model runs at a fixed sampling phase,
-  // so the applied phase is only recorded.
-  logic [6:0] word_delay[INTERP_DELAY];
-  logic [6:0] applied_phase;
-  int unsigned phase_moves;
-
-  initial begin
     applied_phase = '0;
-    phase_moves   = 0;
-    for (int k = 0; k < INTERP_DELAY; k++) word_delay[k] = '0;
+    applied_steps = 0;
+    phase_moves = 0;
+    building = null;
+    for (int k = 0; k < INTERP_DELAY - 1; k++) word_delay[k] = '0;
   end
 
   always @(posedge clk) begin
-    logic [6:0] diff;
-    int step;
-    for (int k = INTERP_DELAY - 1; k > 0; k--) word_delay[k] <= word_delay[k-1];
+    for (int k = INTERP_DELAY - 2; k > 0; k--) word_delay[k] <= word_delay[k-1];
     word_delay[0] <= phase_word;
-    diff = word_delay[INTERP_DELAY-1] - applied_phase;
-    step = (int'(diff) >= HALF) ? int'(diff) - 2 * HALF : int'(diff);
-    if (diff == 7'(HALF)) step = HALF;
-    if (step > SLEW) step = SLEW;
-    if (step < -SLEW) step = -SLEW;
-    if (step != 0) phase_moves <= phase_moves + 1;
-    applied_phase <= applied_phase + 7'(step);
   end
+
+  initial
+    forever begin
+      logic [6:0] diff;
+      int step;
+      @(negedge clk);
+      diff = word_delay[INTERP_DELAY-2] - applied_phase;
+      step = (int'(diff) >= HALF) ? int'(diff) - STEPS : int'(diff);
+      if (diff == 7'(HALF)) step = HALF;
+      if (step > SLEW) step = SLEW;
+      if (step < -SLEW) step = -SLEW;
+      if (step != 0) phase_moves++;
+      applied_steps += longint'(step);
+      applied_phase = applied_phase + 7'(step);
+
+      if (beats.size() != 0) begin
+        beat_t beat;
+        beat = beats.pop_front();
+        read_gate <= beat.gate;
+        if (beat.modelled) begin
+          head_sector sector;
+          logic [47:0] codes;
+          sector = sectors[beat.sector];
+          if (beat.index == 0) started.push_back(sector);
+          codes = sector.beat(int'(beat.index), applied_steps);
+          adc_data <= codes;
+        end else begin
+          adc_data <= beat.codes;
+        end
+        driven <= driven + 1;
+      end else begin
+        read_gate <= 1'b0;
+        adc_data  <= {16'($urandom()), $urandom()};
+      end
+    end
 
 endmodule

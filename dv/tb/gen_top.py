@@ -959,6 +959,10 @@ TESTS = {
 }
 NEEDS_FDTS_IMAGE = ("reset_mid_sector", "pslverr")
 
+import gen_loops  # noqa: E402
+
+gen_loops.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables

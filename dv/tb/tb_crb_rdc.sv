@@ -194,6 +194,110 @@ module tb_crb_rdc;
       end
     end
 
+  // LOCK MONITOR
+  // The tentative decisions of every modelled sector are kept with the
+  // sector the head model played, in the order the sectors started. At the
+  // end of a sector that asks for it, the lock rule is applied: the sampling
+  // phase stays within the tolerance of its settled value (its mean from the
+  // lock symbol on) and the preamble decisions are right from the lock
+  // symbol on. A loop that settles a whole symbol away delivers the written
+  // bits that many symbols later, so the decisions are compared at that
+  // offset.
+  crb_head_pkg::head_sector lock_sector;
+  logic [7:0] lock_decisions[$];
+  int unsigned lock_runs;
+  int unsigned lock_failures;
+  int unsigned lock_checked;
+  real lock_worst_excursion;
+  int lock_latest_correct;
+
+  initial begin
+    lock_sector = null;
+    lock_runs = 0;
+    lock_failures = 0;
+    lock_checked = 0;
+    lock_worst_excursion = 0.0;
+    lock_latest_correct = 0;
+  end
+
+  function automatic void check_lock(crb_head_pkg::head_sector sector);
+    real settled;
+    real worst;
+    int count;
+    int offset;
+    int last_wrong;
+    int data_errors;
+    bit locked;
+    settled = 0.0;
+    count = 0;
+    foreach (sector.phase_error[b]) begin
+      if (8 * b >= sector.lock_from) begin
+        settled += sector.phase_error[b];
+        count++;
+      end
+    end
+    if (count == 0) begin
+      $display("[%0t] LOCK %s: sector ends before symbol %0d", $time, sector.name,
+               sector.lock_from);
+      lock_failures++;
+      lock_runs++;
+      return;
+    end
+    settled = settled / count;
+    worst = 0.0;
+    foreach (sector.phase_error[b]) begin
+      if (8 * b >= sector.lock_from && crb_head_pkg::magnitude(sector.phase_error[b] - settled) > worst) begin
+        worst = crb_head_pkg::magnitude(sector.phase_error[b] - settled);
+      end
+    end
+    offset = $rtoi($floor(settled + 0.5));
+    last_wrong = -1;
+    data_errors = 0;
+    foreach (lock_decisions[b]) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        int symbol;
+        symbol = 8 * b + lane - sector.eq_delay + offset;
+        if (symbol >= 0 && symbol < sector.bits.size()
+            && lock_decisions[b][lane] !== sector.bits[symbol]) begin
+          if (symbol < sector.preamble) last_wrong = symbol;
+          else data_errors++;
+        end
+      end
+    end
+    locked = worst <= sector.tolerance && last_wrong + 1 <= sector.lock_from
+        && lock_decisions.size() == sector.beats;
+    $display(
+        "LOCK %s: start %.3f UI, %.0f ppm, settled %.3f UI, worst excursion %.3f UI after symbol %0d, first correct symbol %0d, data-field tentative errors %0d, %0d of %0d beats: %s",
+        sector.name, sector.phase, sector.ppm, settled, worst, sector.lock_from, last_wrong + 1,
+        data_errors, lock_decisions.size(), sector.beats, locked ? "LOCKED" : "NOT LOCKED");
+    lock_runs++;
+    if (!locked) lock_failures++;
+    if (worst > lock_worst_excursion) lock_worst_excursion = worst;
+    if (last_wrong + 1 > lock_latest_correct) lock_latest_correct = last_wrong + 1;
+  endfunction
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n && fdts_sb[SB_VALID]) begin
+        if (fdts_sb[SB_SOS]) begin
+          lock_sector = null;
+          if (u_head.started.size() != 0) begin
+            lock_sector = u_head.started.pop_front();
+            lock_decisions.delete();
+          end
+        end
+        if (lock_sector != null) begin
+          lock_decisions.push_back(fdts_dec);
+          if (fdts_sb[SB_EOS]) begin
+            if (lock_sector.check_lock) check_lock(lock_sector);
+            lock_checked++;
+            lock_sector = null;
+          end
+        end
+      end
+    end
+
   // COMMIT TIMING
   // The clock in which COMMIT_PENDING falls and the clock in which the
   // gate of a sector is first sampled high are both recorded. Both are
@@ -269,6 +373,7 @@ module tb_crb_rdc;
     u_scoreboard.flush();
     decisions.delete();
     fdts_checking = 1'b0;
+    lock_sector = null;
     #1;
     check_reset_outputs();
     repeat (clocks) @(posedge clk);
@@ -422,6 +527,51 @@ module tb_crb_rdc;
               ));
         end
       end
+      // Modelled sectors: HN opens one, HC sets a channel or check value, HB
+      // adds written bits, HE adds an event, HS plays it. WL waits until the
+      // detector has passed the end of every modelled sector played so far.
+      "HN": begin
+        string name;
+        void'($sscanf(line, "%s %s", op, name));
+        u_head.open_sector(name);
+      end
+      "HC": begin
+        string key;
+        real value;
+        key = "";
+        value = 0.0;
+        if ($sscanf(line, "%s %s %f", op, key, value) != 3 || !u_head.set_channel(key, value)) begin
+          fail_command($sformatf("bad channel setting '%s'", line));
+        end
+      end
+      "HB": begin
+        logic [255:0] chunk;
+        int count;
+        if ($sscanf(line, "%s %d %h", op, count, chunk) != 3 || !u_head.add_bits(count, chunk)) begin
+          fail_command($sformatf("bad bits '%s'", line));
+        end
+      end
+      "HE": begin
+        int kind, first, last;
+        real value_a, value_b;
+        if ($sscanf(line, "%s %d %d %d %f %f", op, kind, first, last, value_a, value_b) != 6
+            || !u_head.add_event(kind, first, last, value_a, value_b)) begin
+          fail_command($sformatf("bad event '%s'", line));
+        end
+      end
+      "HS": if (!u_head.play_sector()) fail_command("HS without an open sector and its bits");
+      "WL": begin
+        longint unsigned start;
+        start = cycle;
+        while (lock_checked < u_head.sectors.size()) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command($sformatf("%0d modelled sectors never left the detector",
+                                   u_head.sectors.size() - lock_checked));
+            break;
+          end
+        end
+      end
       "END": ;
       default: fail_command($sformatf("unknown command '%s'", op));
     endcase
@@ -478,7 +628,14 @@ module tb_crb_rdc;
       fail_command($sformatf("%0d expected decoder beats never came", u_scoreboard.pending()));
     end
     if (decisions.size() != 0) fail_command("expected decisions left over");
-    errors = u_apb.errors + u_scoreboard.errors + fdts_errors + reset_errors + command_errors;
+    if (lock_runs != 0) begin
+      $display(
+          "LOCK SUMMARY %s: %0d runs, %0d locked, worst excursion after the lock symbol %.3f UI, latest first correct symbol %0d",
+          test_name, lock_runs, lock_runs - lock_failures, lock_worst_excursion,
+          lock_latest_correct);
+    end
+    errors = u_apb.errors + u_scoreboard.errors + fdts_errors + reset_errors + command_errors
+        + lock_failures;
     $display(
         "TEST %s: %0d clocks, %0d APB transfers, %0d decoder beats, %0d sectors, %0d phase moves",
         test_name, cycle, u_apb.transfers, u_scoreboard.beats_seen, u_scoreboard.sectors_seen,
@@ -487,9 +644,10 @@ module tb_crb_rdc;
       $display("TEST %s PASS", test_name);
       $finish;
     end else begin
-      $display("TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d checks",
-               test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors,
-               command_errors);
+      $display(
+          "TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d checks, %0d lock",
+          test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors, command_errors,
+          lock_failures);
       $fatal(1, "test failed");
     end
   end

@@ -5,9 +5,10 @@
 .PHONY: test-top
 TEST_TARGETS += test-top
 
-TOP_TESTS := random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
+TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
 	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
 	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
+TOP_TESTS += head_open_loop lock_target
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not built yet. Each stays in the
@@ -15,14 +16,15 @@ TOP_SEED := 20261220
 # passes fails the run, so the list cannot go stale.
 #  stale_tag: the replay buffer and its tag check are not built.
 #  saturation_fault: the fault detectors are not built.
-TOP_KNOWN_FAIL := stale_tag saturation_fault
+#  lock_target: the timing-recovery detectors are not built.
+TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
 TOP_STIM := $(TOP_BUILD)/stim
 TOP_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SIM_LIST))
 TOP_SVA := $(wildcard dv/sva/*.sv)
-TOP_TB := dv/tb/crb_head_model.sv dv/tb/crb_apb_driver.sv dv/tb/crb_scoreboard.sv \
+TOP_TB := dv/tb/crb_head_pkg.sv dv/tb/crb_head_model.sv dv/tb/crb_apb_driver.sv dv/tb/crb_scoreboard.sv \
 	dv/tb/tb_crb_rdc.sv
 
 # Waivers:
@@ -40,7 +42,7 @@ $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(SIM_LIST) $(wildcard rtl/include/*
 	mkdir -p $(TOP_BUILD)/obj
 	verilator $(TOP_FLAGS) --Mdir $(TOP_BUILD)/obj -f $(SIM_LIST) $(TOP_SVA) $(TOP_TB)
 
-$(TOP_STIM)/stamp: dv/tb/gen_top.py $(wildcard dv/model/*.py)
+$(TOP_STIM)/stamp: $(wildcard dv/tb/gen_*.py) $(wildcard dv/model/*.py)
 	mkdir -p $(TOP_STIM)
 	python3 dv/tb/gen_top.py --out $(TOP_STIM)
 	touch $@

@@ -126,6 +126,9 @@ Features that are not built yet:
   `BUF_STATUS` stays Empty. The top-level tests `stale_tag` and
   `saturation_fault` fail for this reason and are listed as known failures in
   `dv/tb/top.mk`.
+- The top-level test `lock_target` (lock within 256 preamble symbols from
+  +-0.5 UI at +-200 ppm) fails because the timing-recovery detectors are not
+  built, and is listed as a known failure in `dv/tb/top.mk`.
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
   built.
