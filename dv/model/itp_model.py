@@ -1,0 +1,174 @@
+import os
+import re
+
+import numpy as np
+
+LANES = 8
+TAPS = 8
+CENTER = 3
+ROWS = 32
+PHASE_MOD = 128
+COEF_W = 10
+HELD_FILL = 2  # raw beats taken before a held pass starts its output
+RETIMED_FILL = 16
+OUTPUT_DELAY = 4  # clocks from the fill beat to beat 0
+PHASE_LEAD = 3  # clocks from the phase to its beat on itp_data
+END_MARGIN = 20
+ADC_MIN = -32
+ADC_MAX = 31
+
+COEF_PATH = os.path.join(
+    os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "include", "crb_itp_coef.vh"
+)
+
+
+class ItpError(ValueError):
+    pass
+
+
+def load_coef(path=COEF_PATH):
+    """Coefficient rows c[p][j] from the CRB_ITP_COEF field of the include."""
+    with open(path) as handle:
+        text = handle.read()
+    match = re.search(r"localparam\s*\[(\d+):0\]\s*CRB_ITP_COEF\s*=\s*(\d+)'h([0-9A-Fa-f_]+)\s*;", text)
+    if not match:
+        raise ItpError(f"no CRB_ITP_COEF constant in {path}")
+    width = int(match.group(2))
+    if int(match.group(1)) + 1 != width or width != ROWS * TAPS * COEF_W:
+        raise ItpError("CRB_ITP_COEF has the wrong width")
+    word = int(match.group(3).replace("_", ""), 16)
+    coef = np.zeros((ROWS, TAPS), dtype=np.int64)
+    for p in range(ROWS):
+        for j in range(TAPS):
+            field = (word >> ((TAPS * p + j) * COEF_W)) & ((1 << COEF_W) - 1)
+            coef[p, j] = field - (1 << COEF_W) if field >> (COEF_W - 1) else field
+    if list(coef[0]) != [256 if j == CENTER else 0 for j in range(TAPS)]:
+        raise ItpError("row 0 is not the unit impulse")
+    return coef
+
+
+_COEF = None
+
+
+def use_coef(path):
+    global _COEF
+    _COEF = load_coef(path)
+
+
+def coefficients():
+    global _COEF
+    if _COEF is None:
+        _COEF = load_coef()
+    return _COEF
+
+
+def slips(phases):
+    """s[m] of each beat from the beat phases."""
+    out = [0]
+    for m in range(1, len(phases)):
+        before = int(phases[m - 1])
+        delta = ((int(phases[m]) - before + 64) % PHASE_MOD) - 64
+        if before + delta >= PHASE_MOD:
+            out.append(1)
+        elif before + delta < 0:
+            out.append(-1)
+        else:
+            out.append(0)
+    return out
+
+
+def check_phase_steps(phases):
+    for m in range(1, len(phases)):
+        delta = ((int(phases[m]) - int(phases[m - 1]) + 64) % PHASE_MOD) - 64
+        if abs(delta) >= 32:
+            raise ItpError(f"phase moves by {delta} steps at beat {m}")
+
+
+def beat_count(n_beats, retimed, phases):
+    """Number of output beats and the base sample of each."""
+    if not retimed:
+        return n_beats, [8 * m for m in range(n_beats)]
+    slip = slips(phases)
+    base = []
+    total = 0
+    for m in range(len(phases)):
+        total += slip[m]
+        base.append(8 * m + total)
+        if 8 * m + total + END_MARGIN >= 8 * n_beats:
+            return m + 1, base
+    raise ItpError("too few phases for the retimed pass")
+
+
+def span_flag(base, alt_span, span_first, span_last, span_valid):
+    if not alt_span & 1:
+        return False
+    lead = (alt_span >> 4) & 0xF
+    q0 = base >> 3
+    q1 = (base + 7) >> 3
+    for i in range(4):
+        if (span_valid >> i) & 1 and q0 <= span_last[i] and q1 + lead >= span_first[i]:
+            return True
+    return False
+
+
+def output_clock(n_beats, retimed, delay, m):
+    """Clock of beat m on itp_data, counted from the start clock."""
+    fill = RETIMED_FILL if retimed else HELD_FILL
+    taken = delay - 1 + min(fill, n_beats)
+    return taken + OUTPUT_DELAY + m
+
+
+def run_pass(raw, phases, retimed, alt_span, span_first, span_last, span_valid, delay=1,
+             abort=None):
+    """Expected output beats of one pass.
+
+    raw holds the N captured beats (eight codes each), phases the phase of
+    each output beat in order (ignored in a held pass). Beats presented after
+    an abort clock are left out.
+    """
+    raw = np.asarray(raw, dtype=np.int64).reshape(-1, LANES)
+    n_beats = len(raw)
+    if n_beats == 0:
+        raise ItpError("a pass has at least one beat")
+    if raw.min() < ADC_MIN or raw.max() > ADC_MAX:
+        raise ItpError("raw code out of range")
+    if delay < 1:
+        raise ItpError("the first raw beat comes at least one clock after the start")
+    coef = coefficients()
+    if retimed:
+        check_phase_steps(phases)
+        beat_phase = [int(p) % PHASE_MOD for p in phases]
+    else:
+        beat_phase = [0] * n_beats
+    count, base = beat_count(n_beats, retimed, beat_phase)
+
+    samples = raw.reshape(-1)
+    pad = np.zeros(64, dtype=np.int64)
+    padded = np.concatenate((pad, samples, pad))
+
+    def r(n):
+        return int(padded[n + len(pad)]) if -len(pad) <= n < len(samples) + len(pad) else 0
+
+    out = []
+    for m in range(count):
+        if abort is not None and output_clock(n_beats, retimed, delay, m) > abort:
+            break
+        row = beat_phase[m] >> 2
+        data = []
+        fullscale = []
+        for lane in range(LANES):
+            n = base[m] + lane
+            total = sum(int(coef[row, j]) * r(n - CENTER + j) for j in range(TAPS))
+            data.append(int(np.clip((total + 32) >> 6, -128, 127)))
+            nearest = r(n + 1) if row >= 16 else r(n)
+            fullscale.append(nearest in (ADC_MIN, ADC_MAX))
+        out.append(
+            {
+                "data": data,
+                "fullscale": fullscale,
+                "span": span_flag(base[m], alt_span, span_first, span_last, span_valid),
+                "sos": m == 0,
+                "eos": m == count - 1,
+            }
+        )
+    return out
