@@ -31,6 +31,36 @@ SB_LATE = 13
 SB_W = 14
 
 
+# REGISTERS FOR REPLAY TIMING AND SPANS
+# Offset, reset value and the bits that hold a value, from the register map.
+TR_LOCK = 0x19C
+ALT_TR_MODE = 0x2A8
+ALT_TR_GAIN_ACQ = 0x2AC
+ALT_TR_GAIN_TRK = 0x2B0
+ALT_SPAN = 0x2B4
+TIMING_REGISTERS = (
+    (TR_LOCK, 0x100100, 0xFFFFFF),
+    (ALT_TR_MODE, 0x2, 0x3),
+    (ALT_TR_GAIN_ACQ, 0x0A04, 0x1F1F),
+    (ALT_TR_GAIN_TRK, 0x0C06, 0x1F1F),
+    (ALT_SPAN, 0xF21, 0xFF1),
+)
+TR_MODE_HELD = 0
+TR_MODE_RETIMED = 1
+TR_MODE_AUTO = 2
+
+# STATUS BITS
+SECT_REPLAY = 1 << 12
+SECT_ABORT = 1 << 15
+SECT_SPAN_OVERFLOW = 1 << 20
+SECT_RETIMED = 1 << 21
+BUF_PENDING = 1 << 3
+BUF_LOCK_LOST = 1 << 16
+BUF_SPAN_OVERFLOW = 1 << 17
+BUF_SPAN_COUNT_LSB = 18
+BUF_SPAN_COUNT_MASK = 0x7 << BUF_SPAN_COUNT_LSB
+
+
 class ModelError(ValueError):
     pass
 
@@ -56,6 +86,7 @@ class Settings:
     sync_win_start: int = 0
     sync_win_len: int = 0x800
     sector_bytes: int = 0x1000
+    alt_tr_mode: int = TR_MODE_AUTO
 
 
 # FIELD HELPERS

@@ -958,6 +958,8 @@ TESTS = {
     "tags": test_tags,
 }
 NEEDS_FDTS_IMAGE = ("reset_mid_sector", "pslverr")
+import gen_retry  # noqa: E402
+gen_retry.register(globals())
 
 
 def fdts_reset_image():

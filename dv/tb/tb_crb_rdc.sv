@@ -423,7 +423,247 @@ module tb_crb_rdc;
         end
       end
       "END": ;
-      default: fail_command($sformatf("unknown command '%s'", op));
+      default: begin
+        logic known;
+        run_retry_command(op, a, b, known);
+        if (!known) fail_command($sformatf("unknown command '%s'", op));
+      end
+    endcase
+  endtask
+
+  // RETRY COMMANDS
+  // Sectors are watched where they enter the front end (frc_sb) and where
+  // they leave it (sfe_sb). Clocks are counted as the commit monitor counts
+  // them, on the falling edge after the clock.
+  localparam int SB_REPLAY = 3;
+  localparam int SB_LATE = 13;
+
+  logic [13:0] retry_frc_sb;
+  logic [13:0] retry_sfe_sb;
+  logic [63:0] retry_sfe_data;
+  logic retry_replaying;
+  assign retry_frc_sb = dut.frc_sb;
+  assign retry_sfe_sb = dut.sfe_sb;
+  assign retry_sfe_data = dut.sfe_data;
+  assign retry_replaying = dut.frc_replaying;
+
+  longint unsigned retry_live_sos;  // front-end input clocks of the latest sectors
+  longint unsigned retry_replay_sos;
+  longint unsigned retry_replay_eos;
+  longint unsigned retry_replay_first;  // first clock of the latest Replaying
+  longint unsigned retry_gate_rise;
+  longint signed retry_latency;  // gate sample to front-end input, live
+  int unsigned retry_replay_starts;
+  int unsigned retry_gap_errors;
+  int unsigned retry_aborts_armed;
+  logic retry_previous_replaying;
+  logic retry_previous_gate;
+  longint unsigned retry_previous_eos;
+  logic [63:0] retry_live_beats[$];
+  logic [63:0] retry_replay_beats[$];
+  logic [63:0] retry_sector_beats[$];
+
+  initial begin
+    retry_live_sos = 0;
+    retry_replay_sos = 0;
+    retry_replay_eos = 0;
+    retry_replay_first = 0;
+    retry_gate_rise = 0;
+    retry_latency = -1;
+    retry_replay_starts = 0;
+    retry_gap_errors = 0;
+    retry_aborts_armed = 0;
+    retry_previous_replaying = 1'b0;
+    retry_previous_gate = 1'b0;
+    retry_previous_eos = 0;
+  end
+
+  // Front-end input: sector clocks and the minimum gap
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        retry_previous_eos = 0;
+        retry_previous_replaying = 1'b0;
+        retry_sector_beats.delete();
+        continue;
+      end
+      if (!retry_previous_gate && read_gate) retry_gate_rise = cycle;
+      retry_previous_gate = read_gate;
+      if (retry_replaying && !retry_previous_replaying) retry_replay_first = cycle;
+      retry_previous_replaying = retry_replaying;
+      if (retry_frc_sb[SB_VALID] && retry_frc_sb[SB_SOS]) begin
+        if (retry_previous_eos != 0 && cycle - retry_previous_eos < 8) begin
+          $display("[%0t] RETRY: sector starts %0d clocks after the last one ended", $time,
+                   cycle - retry_previous_eos);
+          retry_gap_errors++;
+        end
+        if (retry_frc_sb[SB_REPLAY]) begin
+          retry_replay_sos = cycle;
+          retry_replay_starts++;
+        end else begin
+          retry_live_sos = cycle;
+          if (!retry_frc_sb[SB_LATE] && retry_gate_rise != 0)
+            retry_latency = cycle - retry_gate_rise;
+        end
+      end
+      if (retry_frc_sb[SB_VALID] && retry_frc_sb[SB_EOS]) begin
+        retry_previous_eos = cycle;
+        if (retry_frc_sb[SB_REPLAY]) retry_replay_eos = cycle;
+      end
+    end
+
+  // Front-end output: samples of the latest live and replayed sector
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n && retry_sfe_sb[SB_VALID]) begin
+        if (retry_sfe_sb[SB_SOS]) retry_sector_beats.delete();
+        retry_sector_beats.push_back(retry_sfe_data);
+        if (retry_sfe_sb[SB_EOS]) begin
+          if (retry_sfe_sb[SB_REPLAY]) retry_replay_beats = retry_sector_beats;
+          else retry_live_beats = retry_sector_beats;
+        end
+      end
+    end
+
+  // Aborted passes
+  // When an armed abort beat appears, the expected beats left of the aborted
+  // pass are dropped from the scoreboard and the abort beat is expected in
+  // their place, ahead of the beats that follow.
+  initial
+    forever begin
+      @(posedge clk);
+      #1;
+      if (rst_n && dec_valid && dec_last && dec_abort && retry_aborts_armed != 0) begin
+        logic [27:0] rest  [$];
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [27:0] entry;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic [ 7:0] tag;
+        rest.delete();
+        retry_aborts_armed--;
+        tag = dec_tag;
+        forever begin
+          if (u_scoreboard.expected.size() == 0) break;
+          entry = u_scoreboard.expected.pop_front();
+          tag   = entry[7:0];
+          if (entry[10]) break;
+        end
+        while (u_scoreboard.expected.size() != 0) rest.push_back(u_scoreboard.expected.pop_front());
+        u_scoreboard.push(8'h00, 8'hFF, 4'b1110, tag);
+        foreach (rest[k]) begin
+          u_scoreboard.push(rest[k][27:20], rest[k][19:12], {
+                            rest[k][8], rest[k][9], rest[k][10], rest[k][11]}, rest[k][7:0]);
+        end
+      end
+    end
+
+  // Wait until the queued beats are sampled in clock target
+  task automatic retry_place(input longint unsigned target);
+    if (target <= cycle + 1) begin
+      fail_command($sformatf("gate placement for clock %0d comes too late", target));
+      return;
+    end
+    forever begin
+      @(posedge clk);
+      #1;
+      if (cycle + 1 >= target) break;
+    end
+  endtask
+
+  task automatic run_retry_command(input string op, input longint unsigned a,
+                                   input longint unsigned b, output logic known);
+    longint unsigned start;
+    known = 1'b1;
+    start = cycle;
+    case (op)
+      // XABORT n: n pre-empted passes are expected from here on
+      "XABORT": retry_aborts_armed += int'(a);
+      "XABORTCHK": begin
+        if (retry_aborts_armed != 0) begin
+          fail_command($sformatf("%0d expected abort beats never came", retry_aborts_armed));
+          retry_aborts_armed = 0;
+        end
+      end
+      // XSTARTS n: replay passes that entered the front end in the whole test
+      "XSTARTS": begin
+        if (retry_replay_starts != int'(a)) begin
+          fail_command($sformatf("%0d replay passes started, expected %0d", retry_replay_starts, a
+                       ));
+        end
+      end
+      // XGAP g: clocks from the end of the latest replay to the next live start
+      "XGAP": begin
+        if (retry_live_sos - retry_replay_eos != a) begin
+          fail_command($sformatf(
+                       "live sector enters %0d clocks after the replay, expected %0d",
+                       longint'(retry_live_sos - retry_replay_eos),
+                       a
+                       ));
+        end
+      end
+      // XCOMMIT: the latest commit came before the latest replay started
+      "XCOMMIT": begin
+        if (commit_cycle == 0 || retry_replay_first <= commit_cycle) begin
+          fail_command(
+              $sformatf(
+              "commit in clock %0d, replay started in clock %0d", commit_cycle, retry_replay_first
+              ));
+        end
+      end
+      // XHELD: the latest replay left the front end exactly as its live pass
+      "XHELD": begin
+        if (retry_replay_beats.size() != retry_live_beats.size()) begin
+          fail_command($sformatf(
+                       "replay has %0d front-end beats, live pass %0d",
+                       retry_replay_beats.size(),
+                       retry_live_beats.size()
+                       ));
+        end else begin
+          int unsigned differ;
+          differ = 0;
+          foreach (retry_live_beats[k]) if (retry_replay_beats[k] !== retry_live_beats[k]) differ++;
+          if (differ != 0) fail_command($sformatf("%0d replayed front-end beats differ", differ));
+        end
+      end
+      // WRPL t: until a replayed decoder beat is seen
+      "WRPL": begin
+        while (!(rst_n && dec_valid && dec_replay)) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command("no replayed decoder beat came");
+            break;
+          end
+        end
+      end
+      // WRPLLAST t: until a replayed decoder beat with dec_last is seen
+      "WRPLLAST": begin
+        while (!(rst_n && dec_valid && dec_replay && dec_last)) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command("no replayed last beat came");
+            break;
+          end
+        end
+      end
+      // WRPLSTART n t: until n replay passes have entered the front end
+      "WRPLSTART": begin
+        while (retry_replay_starts < int'(a)) begin
+          @(posedge clk);
+          if (cycle - start > b) begin
+            fail_command($sformatf("replay pass %0d never started", a));
+            break;
+          end
+        end
+      end
+      // WGAP n k: beats queued next enter the front end k clocks after the
+      // last beat of the latest replay pass, which is n beats long
+      "WGAP": begin
+        if (retry_latency < 0) fail_command("WGAP before any live sector was timed");
+        else retry_place(retry_replay_sos + a - 1 + b - longint'(retry_latency));
+      end
+      default:  known = 1'b0;
     endcase
   endtask
 

@@ -5,7 +5,7 @@
 .PHONY: test-top
 TEST_TARGETS += test-top
 
-TOP_TESTS := random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
+TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
 	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
 	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
 TOP_SEED := 20261220
@@ -15,7 +15,7 @@ TOP_SEED := 20261220
 # passes fails the run, so the list cannot go stale.
 #  stale_tag: the replay buffer and its tag check are not built.
 #  saturation_fault: the fault detectors are not built.
-TOP_KNOWN_FAIL := stale_tag saturation_fault
+TOP_KNOWN_FAIL += stale_tag saturation_fault
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc

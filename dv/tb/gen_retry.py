@@ -1,0 +1,750 @@
+import dataclasses
+import types
+
+import numpy as np
+
+import channel as ch
+import crb_model as cm
+
+# gen_top's namespace, filled by register()
+top = types.SimpleNamespace()
+
+# BUFFER COMMANDS, STATES AND ERRORS
+LOCK = 1
+REPLAY = 2
+RELEASE = 3
+CANCEL = 4
+EMPTY = 0
+CAPTURING = 1
+HELD = 2
+LOCKED = 3
+REPLAYING = 4
+INVALID = 5
+ERR_TAG = 0x1
+ERR_BUSY = 0x2
+ERR_OVERFLOW = 0x4
+ERR_CANCELLED = 0x8
+STATUS_PENDING = 1 << 3
+STATUS_REPLAYING = 1 << 4
+IRQ_CMD_ERROR = 1 << 5
+IRQ_OVERFLOW = 1 << 6
+IRQ_REPLAY_DONE = 1 << 7
+BUF_STATE_MASK = 0x7
+BUF_TAG_MASK = 0xFF00
+ALT_FE_GAIN = 0x280
+ALT_FE_OFFSET = 0x284
+ALT_SYNC_TOL = 0x2A0
+FLT_AUTOLOCK = 0x218
+CAPTURE_EN = 0x1
+AUTO_RETRY = 0x2
+LEAD = 10  # idle clocks ahead of a segment
+BUFFER_BEATS = 5120
+
+
+# BUFFER HELPERS
+def command(stim, op, tag):
+    stim.write(top.BUF_CMD, (op & 0x7) | ((tag & 0xFF) << 8))
+
+
+def rejected(stim, op, tag, error):
+    """A command that must be rejected, with its error bit and interrupt."""
+    command(stim, op, tag)
+    stim.cmd_errors += 1
+    stim.irq |= IRQ_CMD_ERROR
+    stim.read(top.BUF_ERR, error, error)
+    stim.read(top.CNT_CMD_ERR, stim.cmd_errors)
+
+
+def clear_errors(stim):
+    stim.write(top.BUF_ERR, 0xF)
+    stim.read(top.BUF_ERR, 0)
+
+
+def buffer_is(stim, state, tag=None, pending=False):
+    mask = BUF_STATE_MASK | cm.BUF_PENDING | (BUF_TAG_MASK if tag is not None else 0)
+    value = state | (cm.BUF_PENDING if pending else 0) | ((tag or 0) << 8)
+    stim.read(top.BUF_STATUS, value, mask)
+
+
+def setup(stim, count, ctrl=CAPTURE_EN):
+    stim.quiet_faults()
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.shadow.alt_tr_mode = cm.TR_MODE_HELD
+    stim.write(top.CTRL, ctrl)
+    top.set_bytes(stim, count)
+    if not hasattr(stim, "cmd_errors"):
+        stim.cmd_errors = 0
+        stim.replays = 0
+
+
+def stream_codes(parts, lead=LEAD):
+    """The beats of a segment as gen_top lays them out."""
+    codes = [np.zeros((lead, cm.LANES), dtype=np.int64)]
+    for part in parts:
+        if isinstance(part, top.Sector):
+            codes.append(part.codes)
+        elif part[0] == "low":
+            codes.append(np.zeros((part[1], cm.LANES), dtype=np.int64))
+        else:
+            codes.append(np.asarray(part[1], dtype=np.int64))
+    return np.concatenate(codes)
+
+
+def live(stim, parts, emit_lead=True):
+    """Play live sectors; returns the model results and their captured beats."""
+    if isinstance(parts, top.Sector):
+        parts = [parts]
+    results, _ = stim.segment(parts, emit_lead=emit_lead)
+    codes = stream_codes(parts)
+    return [(result, codes[result.first_beat : result.last_beat + 1]) for result in results]
+
+
+def expect_beats(stim, frame, tag, replay):
+    for k in range(len(frame.first)):
+        nrz = int(ch.bits_to_bytes(frame.nrz[k])[0])
+        erasure = int(ch.bits_to_bytes(frame.erasure[k])[0])
+        flags = int(frame.first[k]) | int(frame.last[k]) << 1 | int(replay) << 2
+        stim.add(f"E {nrz:02x} {erasure:02x} {flags:x} {tag:02x}")
+
+
+def model_pass(codes, tag, settings, replay=True, late=False):
+    """Model result of one sector fed to the front end as a lone stream."""
+    count = len(codes)
+    stream = np.concatenate(
+        (np.zeros((12, cm.LANES), dtype=np.int64), codes, np.zeros((12, cm.LANES), dtype=np.int64))
+    )
+    valid = np.zeros(len(stream), dtype=np.int64)
+    valid[12 : 12 + count] = 1
+    sos = np.zeros_like(valid)
+    eos = np.zeros_like(valid)
+    sos[12] = 1
+    eos[11 + count] = 1
+    sb = cm.sb_pack(valid, sos, eos, int(replay), 0, tag * valid, int(late) * valid)
+    results, _ = cm.main_path(stream, sb, settings)
+    return results[0]
+
+
+def replay_pass(stim, codes, tag, written=None):
+    """Expected beats and status of one complete held replay pass."""
+    result = model_pass(codes, tag, stim.active)
+    if written is not None:
+        check_frame(result.frame, written, "replay")
+    expect_beats(stim, result.frame, tag, True)
+    stim.count(result)
+    status, frame = stim.last_status
+    stim.last_status = (status | cm.SECT_REPLAY, frame)
+    stim.irq |= IRQ_REPLAY_DONE
+    stim.replays += 1
+    return result
+
+
+def check_frame(frame, data, what):
+    """The model must deliver the written data, so the case tests what it says."""
+    bits = ch.bytes_to_bits(data)
+    if (not frame.found or frame.delivered_bits != len(bits)
+            or not np.array_equal(frame.nrz.reshape(-1)[: len(bits)], bits)
+            or frame.erasure.reshape(-1)[: len(bits)].any()):
+        raise cm.ModelError(f"{what}: the model does not deliver the written data")
+
+
+def live_late(stim, sector, drop, emit_lead=True):
+    """A live sector whose first drop beats fall inside the gap after a replay."""
+    tag = stim.next_tag
+    stim.next_tag = (stim.next_tag + 1) % cm.TAG_MOD
+    result = model_pass(sector.codes[drop:], tag, stim.active, replay=False, late=True)
+    check_frame(result.frame, sector.data, "late live sector")
+    expect_beats(stim, result.frame, tag, False)
+    stim.count(result)
+    stim.counts["late"] += 1
+    stim.irq |= top.IRQ_LATE_START
+    if emit_lead:
+        stim.add(f"I {LEAD:x}", LEAD)
+    for beat in sector.codes:
+        word = 0
+        for lane in range(cm.LANES):
+            word |= (int(beat[lane]) & 0x3F) << (6 * lane)
+        stim.add(f"B 1 {word:012x}", 1)
+    stim.add("I c", 12)
+    return result
+
+
+def wait_replays(stim, timeout=20000):
+    stim.wait_sectors(timeout)
+    stim.poll(top.CNT_REPLAY, stim.replays, top.ALL, 2000)
+
+
+def check_all(stim, irq_mask=0, position=True):
+    if position:
+        stim.check_status()
+    else:
+        # The sync position of a sector whose dropped beats are not known
+        # ahead is left out.
+        status, frame = stim.last_status
+        stim.read(top.SECT_STATUS, status, top.ALL & ~top.SECT_LOCKED)
+        stim.read(top.SECT_BYTES, len(frame.first))
+        stim.read(top.CNT_SECTORS, stim.counts["sectors"])
+        stim.read(top.CNT_SYNC_MISS, stim.counts["miss"])
+        stim.read(top.CNT_LATE_START, stim.counts["late"])
+        stim.read(top.CNT_FAULT, 0)
+        stim.read(top.STATUS, (stim.next_tag << 8) | 0x2, 0xFF1F)
+    stim.read(top.CNT_REPLAY, stim.replays)
+    stim.read(top.CNT_CMD_ERR, stim.cmd_errors)
+    stim.check_irq(irq_mask)
+
+
+def sector(stim, rng, count, **kwargs):
+    return top.make_sector(rng, top.random_data(rng, count), **kwargs)
+
+
+# TESTS
+def test_replay_stale_tag(stim, rng):
+    setup(stim, 120)
+    stim.note("empty buffer: LOCK and REPLAY of any tag are rejected")
+    buffer_is(stim, EMPTY)
+    rejected(stim, LOCK, 0, ERR_TAG)
+    rejected(stim, REPLAY, 0, ERR_TAG)
+    buffer_is(stim, EMPTY)
+    clear_errors(stim)
+
+    stim.note("A and B at the minimum gap: B overwrites A")
+    first = sector(stim, rng, 120)
+    second = sector(stim, rng, 120)
+    (a, _), (b, b_codes) = live(stim, [first, ("low", 7), second])
+    stim.wait_sectors()
+    check_all(stim)
+    buffer_is(stim, HELD, b.tag)
+
+    stim.note("REPLAY and LOCK with A's tag are rejected")
+    rejected(stim, REPLAY, a.tag, ERR_TAG)
+    rejected(stim, LOCK, a.tag, ERR_TAG)
+    rejected(stim, REPLAY, (b.tag + 5) % cm.TAG_MOD, ERR_TAG)
+    buffer_is(stim, HELD, b.tag)
+    stim.read(top.STATUS, 0, STATUS_PENDING | STATUS_REPLAYING)
+    clear_errors(stim)
+
+    stim.note("REPLAY with B's tag replays B")
+    replay_pass(stim, b_codes, b.tag, second.data)
+    command(stim, REPLAY, b.tag)
+    stim.read(top.BUF_ERR, 0)
+    wait_replays(stim)
+    buffer_is(stim, LOCKED, b.tag)
+    check_all(stim)
+
+
+def test_replay_lock_capture(stim, rng):
+    setup(stim, 200)
+    stim.note("LOCK with the tag of the sector being captured")
+    first = sector(stim, rng, 200)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait(60)
+    buffer_is(stim, CAPTURING)
+    command(stim, LOCK, a.tag)
+    stim.read(top.BUF_ERR, 0)
+    stim.wait_sectors()
+    check_all(stim)
+    buffer_is(stim, LOCKED, a.tag)
+
+    stim.note("the next sector runs live and leaves the locked one alone")
+    second = sector(stim, rng, 200)
+    [(b, _)] = live(stim, second)
+    stim.wait_sectors()
+    check_all(stim)
+    buffer_is(stim, LOCKED, a.tag)
+    rejected(stim, LOCK, b.tag, ERR_TAG)
+    clear_errors(stim)
+
+    stim.note("REPLAY delivers the locked sector")
+    replay_pass(stim, a_codes, a.tag, first.data)
+    command(stim, REPLAY, a.tag)
+    wait_replays(stim)
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim)
+
+    stim.note("RELEASE, then a new sector is captured")
+    command(stim, RELEASE, a.tag)
+    buffer_is(stim, HELD, a.tag)
+    [(c, _)] = live(stim, sector(stim, rng, 200))
+    stim.wait_sectors()
+    buffer_is(stim, HELD, c.tag)
+    check_all(stim)
+
+
+def test_replay_pass(stim, rng):
+    setup(stim, 300)
+    stim.note("REPLAY after the capture, with alternate gain and offset")
+    stim.write(ALT_FE_GAIN, 0x0E0)
+    stim.write(ALT_FE_OFFSET, 6)
+    stim.commit()
+    first = sector(stim, rng, 300)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait_sectors()
+    check_all(stim)
+    buffer_is(stim, HELD, a.tag)
+    replay_pass(stim, a_codes, a.tag, first.data)
+    command(stim, REPLAY, a.tag)
+    wait_replays(stim)
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim)
+
+    stim.note("REPLAY during the capture runs once the capture is complete")
+    command(stim, RELEASE, a.tag)
+    second = sector(stim, rng, 300)
+    [(b, b_codes)] = live(stim, second)
+    stim.wait(60)
+    command(stim, REPLAY, b.tag)
+    stim.read(top.BUF_ERR, 0)
+    buffer_is(stim, CAPTURING, pending=True)
+    stim.read(top.STATUS, STATUS_PENDING, STATUS_PENDING | STATUS_REPLAYING)
+    replay_pass(stim, b_codes, b.tag, second.data)
+    wait_replays(stim)
+    buffer_is(stim, LOCKED, b.tag)
+    check_all(stim)
+
+
+def test_replay_busy_release(stim, rng):
+    setup(stim, 400)
+    stim.note("RELEASE and REPLAY while a replay is pending")
+    first = sector(stim, rng, 400)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait(60)
+    command(stim, REPLAY, a.tag)
+    rejected(stim, RELEASE, a.tag, ERR_BUSY)
+    rejected(stim, REPLAY, a.tag, ERR_BUSY)
+    clear_errors(stim)
+    replay_pass(stim, a_codes, a.tag, first.data)
+
+    stim.note("RELEASE and REPLAY while the replay runs")
+    stim.poll(top.STATUS, STATUS_REPLAYING, STATUS_REPLAYING, 4000)
+    buffer_is(stim, REPLAYING, a.tag)
+    rejected(stim, RELEASE, a.tag, ERR_BUSY)
+    rejected(stim, REPLAY, a.tag, ERR_BUSY)
+    clear_errors(stim)
+    wait_replays(stim)
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim)
+
+    stim.note("CANCEL with nothing pending has no effect, RELEASE frees the buffer")
+    command(stim, CANCEL, a.tag)
+    buffer_is(stim, LOCKED, a.tag)
+    command(stim, RELEASE, a.tag)
+    buffer_is(stim, HELD, a.tag)
+    stim.read(top.BUF_ERR, 0)
+
+    stim.note("CANCEL of a pending replay, then RELEASE")
+    second = sector(stim, rng, 400)
+    [(b, _)] = live(stim, second)
+    stim.wait(60)
+    command(stim, REPLAY, b.tag)
+    stim.read(top.STATUS, STATUS_PENDING, STATUS_PENDING)
+    command(stim, CANCEL, b.tag)
+    stim.read(top.STATUS, 0, STATUS_PENDING)
+    stim.wait_sectors()
+    stim.wait(3000)
+    stim.add("XSTARTS 1")
+    buffer_is(stim, LOCKED, b.tag)
+    command(stim, RELEASE, b.tag)
+    buffer_is(stim, HELD, b.tag)
+    [(c, _)] = live(stim, sector(stim, rng, 400))
+    stim.wait_sectors()
+    buffer_is(stim, HELD, c.tag)
+    stim.read(top.BUF_ERR, 0)
+    check_all(stim)
+
+
+def test_replay_overflow(stim, rng):
+    setup(stim, 4096)
+    stim.note("read gate held past 5,120 beats, REPLAY and LOCK accepted during the capture")
+    pad = cm.LANES * (BUFFER_BEATS - 4096 - 12 + 60)
+    long_sector = sector(stim, rng, 4096, preamble=64, pad=pad)
+    if len(long_sector.codes) <= BUFFER_BEATS:
+        raise cm.ModelError("replay_overflow: the sector fits the buffer")
+    [(a, _)] = live(stim, long_sector)
+    stim.wait(400)
+    command(stim, REPLAY, a.tag)
+    command(stim, LOCK, a.tag)
+    stim.read(top.BUF_ERR, 0)
+    stim.read(top.STATUS, STATUS_PENDING, STATUS_PENDING)
+    stim.wait_sectors(40000)
+    stim.irq |= IRQ_OVERFLOW
+    stim.read(top.BUF_ERR, ERR_OVERFLOW | ERR_CANCELLED)
+    buffer_is(stim, INVALID)
+    stim.read(top.STATUS, 0, STATUS_PENDING | STATUS_REPLAYING)
+    stim.wait(3000)
+    stim.add("XSTARTS 0")
+    check_all(stim)
+    clear_errors(stim)
+
+    stim.note("an overflow with no command reports OVERFLOW alone")
+    [(b, _)] = live(stim, sector(stim, rng, 4096, preamble=64, pad=pad))
+    stim.wait_sectors(40000)
+    stim.irq |= IRQ_OVERFLOW
+    stim.read(top.BUF_ERR, ERR_OVERFLOW)
+    buffer_is(stim, INVALID)
+    check_all(stim)
+    clear_errors(stim)
+
+    stim.note("the next sector that fits is captured")
+    top.set_bytes(stim, 200)
+    [(c, c_codes)] = live(stim, sector(stim, rng, 200))
+    stim.wait_sectors()
+    buffer_is(stim, HELD, c.tag)
+    check_all(stim)
+
+
+def test_replay_gap(stim, rng):
+    setup(stim, 150)
+    stim.note("a live sector, which also times the gate to the front end")
+    first = sector(stim, rng, 150)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait_sectors()
+    check_all(stim)
+
+    stim.note("a live gate that reaches the front end exactly 8 clocks after the replay")
+    replay_pass(stim, a_codes, a.tag, first.data)
+    command(stim, REPLAY, a.tag)
+    stim.add("WRPLSTART 1 1000", 200)
+    stim.add(f"WGAP {len(a_codes):x} 8", 400)
+    second = sector(stim, rng, 150)
+    [(b, b_codes)] = live(stim, second, emit_lead=False)
+    if b.late:
+        raise cm.ModelError("replay_gap: the model starts the sector late")
+    wait_replays(stim)
+    stim.add("XGAP 8")
+    check_all(stim)
+
+    stim.note("a live gate that rises 5 clocks inside the gap after a replay")
+    command(stim, RELEASE, a.tag)
+    third = sector(stim, rng, 150)
+    [(c, c_codes)] = live(stim, third)
+    stim.wait_sectors()
+    buffer_is(stim, HELD, c.tag)
+    replay_pass(stim, c_codes, c.tag, third.data)
+    command(stim, REPLAY, c.tag)
+    stim.add("WRPLSTART 2 1000", 200)
+    stim.add(f"WGAP {len(c_codes):x} 3", 400)
+    live_late(stim, sector(stim, rng, 150), 5, emit_lead=False)
+    wait_replays(stim)
+    stim.add("XGAP 8")
+    check_all(stim)
+
+
+def test_replay_preempt(stim, rng):
+    setup(stim, 400)
+    stim.note("a replay pre-empted by a live gate after its first decoder beat")
+    first = sector(stim, rng, 400)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait_sectors()
+    check_all(stim)
+    result = model_pass(a_codes, a.tag, stim.active)
+    check_frame(result.frame, first.data, "replay")
+    expect_beats(stim, result.frame, a.tag, True)
+    stim.add("XABORT 1")
+    command(stim, REPLAY, a.tag)
+    stim.add("WRPL 4000", 200)
+    stim.wait(30)
+
+    # The live sector starts when the gap after the cut replay ends, so a few
+    # of its preamble beats are dropped. Its data do not depend on how many.
+    live_late(stim, sector(stim, rng, 400, preamble=128), 6, emit_lead=False)
+    stim.poll(top.SECT_STATUS, a.tag | cm.SECT_REPLAY | cm.SECT_ABORT,
+              0xFF | cm.SECT_REPLAY | cm.SECT_ABORT, 400)
+    buffer_is(stim, LOCKED, a.tag, pending=True)
+
+    stim.note("the rerun delivers the whole sector once")
+    replay_pass(stim, a_codes, a.tag, first.data)
+    wait_replays(stim)
+    stim.add("XABORTCHK")
+    stim.add("XSTARTS 2")
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim)
+
+
+def test_replay_preempt_pad(stim, rng):
+    setup(stim, 200)
+    stim.note("a live gate after the replay's last decoder beat, during its pad")
+    first = sector(stim, rng, 200, pad=cm.LANES * 240)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait_sectors()
+    check_all(stim)
+    replay_pass(stim, a_codes, a.tag, first.data)
+    command(stim, REPLAY, a.tag)
+    stim.add("WRPLLAST 4000", 200)
+    stim.wait(4)
+    live_late(stim, sector(stim, rng, 200, preamble=128), 6, emit_lead=False)
+    stim.read(top.STATUS, 0, STATUS_PENDING)
+    wait_replays(stim)
+    stim.wait(2000)
+    stim.add("XSTARTS 1")
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim, position=False)
+
+
+def test_replay_commit_drained(stim, rng):
+    setup(stim, 300)
+    stim.note("a REPLAY and a COMMIT both waiting for the capture to drain")
+    first = sector(stim, rng, 300)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait(60)
+    command(stim, REPLAY, a.tag)
+    stim.write(top.SECTOR_BYTES, 200)
+    stim.write(top.COMMIT, 1)
+    stim.read(top.COMMIT, 1)
+    stim.active = dataclasses.replace(stim.shadow)
+    replay_pass(stim, a_codes, a.tag, first.data[:200])
+    wait_replays(stim)
+    stim.add("XCOMMIT")
+    stim.read(top.COMMIT, 0)
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim)
+
+
+def test_replay_auto_retry(stim, rng):
+    setup(stim, 240, ctrl=CAPTURE_EN | AUTO_RETRY)
+    stim.write(ALT_SYNC_TOL, 5)
+    stim.commit()
+    stim.note("a sync miss auto-locks and retries with a COMMIT pending")
+    missed = sector(stim, rng, 240, mark_errors=4, check_data=False)
+    [(a, a_codes)] = live(stim, missed)
+    if not a.frame.miss:
+        raise cm.ModelError("replay_auto_retry: the live pass finds the mark")
+    stim.wait(60)
+    stim.write(top.SECTOR_BYTES, 180)
+    stim.write(top.COMMIT, 1)
+    stim.active = dataclasses.replace(stim.shadow)
+    replay = replay_pass(stim, a_codes, a.tag, missed.data[:180])
+    if replay.frame.position != missed.mark_end + top.EQ_DELAY:
+        raise cm.ModelError("replay_auto_retry: the replay finds the mark elsewhere")
+    wait_replays(stim)
+    stim.add("XCOMMIT")
+    stim.read(top.COMMIT, 0)
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim)
+
+
+def test_replay_lock_after_next(stim, rng):
+    setup(stim, 120)
+    stim.note("a sync miss whose auto-lock comes after the next sector started at the gap")
+    stim.write(ALT_SYNC_TOL, 5)
+    stim.commit()
+    missed = sector(stim, rng, 120, mark_errors=4, check_data=False)
+    following = sector(stim, rng, 120)
+    (a, a_codes), (b, _) = live(stim, [missed, ("low", 7), following])
+    if not a.frame.miss:
+        raise cm.ModelError("replay_lock_after_next: the live pass finds the mark")
+    stim.wait_sectors()
+    check_all(stim)
+    buffer_is(stim, LOCKED, a.tag)
+    rejected(stim, REPLAY, b.tag, ERR_TAG)
+    clear_errors(stim)
+
+    stim.note("the locked sector is the missed one")
+    replay_pass(stim, a_codes, a.tag, missed.data)
+    command(stim, REPLAY, a.tag)
+    wait_replays(stim)
+    check_all(stim)
+
+
+def test_replay_gate_at_start(stim, rng):
+    setup(stim, 150)
+    stim.note("measure the first drained clock after a 150-byte sector")
+    live(stim, sector(stim, rng, 150))
+    stim.add("WQ", 0)
+    stim.add("WDRAIN 2000", 400)
+    stim.wait_sectors()
+    check_all(stim)
+
+    for offset in (0, 1):
+        stim.note(f"gate sampled high {offset} clocks before the replay could start")
+        first = sector(stim, rng, 150)
+        [(a, a_codes)] = live(stim, first)
+        stim.wait(40)
+        command(stim, REPLAY, a.tag)
+        stim.add("WQ", 0)
+        stim.add(f"WOFF {offset:x}", 400)
+        [(b, _)] = live(stim, sector(stim, rng, 150), emit_lead=False)
+        if b.late:
+            raise cm.ModelError("replay_gate_at_start: the model starts the sector late")
+        replay_pass(stim, a_codes, a.tag, first.data)
+        wait_replays(stim)
+        stim.add(f"XSTARTS {offset + 1:x}")
+        buffer_is(stim, LOCKED, a.tag)
+        command(stim, RELEASE, a.tag)
+        check_all(stim)
+
+
+def test_replay_reset(stim, rng):
+    setup(stim, 400)
+    stim.note("rst_n in mid-capture")
+    live(stim, sector(stim, rng, 400))
+    stim.wait(80)
+    buffer_is(stim, CAPTURING)
+    stim.reset(3)
+    stim.read(top.ID, 0x43524231)
+    stim.read(top.BUF_STATUS, 0)
+    stim.read(top.BUF_ERR, 0)
+    stim.read(top.STATUS, 0x2, 0xFF1F)
+
+    stim.note("rst_n in mid-replay")
+    stim.replays = 0
+    stim.cmd_errors = 0
+    setup(stim, 400)
+    first = sector(stim, rng, 400)
+    [(a, a_codes)] = live(stim, first)
+    stim.wait_sectors()
+    command(stim, REPLAY, a.tag)
+    stim.add("WRPL 4000", 200)
+    stim.wait(20)
+    stim.reset(3)
+    stim.read(top.BUF_STATUS, 0)
+    stim.read(top.STATUS, 0x2, 0xFF1F)
+    stim.read(top.CNT_REPLAY, 0)
+    stim.wait(2000)
+    stim.add("XSTARTS 1")
+
+    stim.note("capture and replay after the reset")
+    stim.replays = 0
+    stim.cmd_errors = 0
+    setup(stim, 400)
+    second = sector(stim, rng, 400)
+    [(b, b_codes)] = live(stim, second)
+    stim.wait_sectors()
+    buffer_is(stim, HELD, b.tag)
+    replay_pass(stim, b_codes, b.tag, second.data)
+    command(stim, REPLAY, b.tag)
+    wait_replays(stim)
+    check_all(stim)
+
+
+def test_replay_held_exact(stim, rng):
+    setup(stim, 300)
+    stim.write(top.SYNC_CTRL, 0x720)
+    stim.write(ALT_SYNC_TOL, 7)
+    stim.commit()
+    stim.note("a held replay of a noisy sector repeats its live pass exactly")
+    noisy = sector(stim, rng, 300, snr_db=11.0, check_data=False)
+    [(a, a_codes)] = live(stim, noisy)
+    stim.wait_sectors()
+    check_all(stim)
+    replay = replay_pass(stim, a_codes, a.tag)
+    if not (np.array_equal(replay.frame.nrz, a.frame.nrz)
+            and np.array_equal(replay.frame.erasure, a.frame.erasure)):
+        raise cm.ModelError("replay_held_exact: the model replay differs from the live pass")
+    if np.array_equal(a.frame.nrz.reshape(-1)[: a.frame.delivered_bits],
+                      ch.bytes_to_bits(noisy.data)[: a.frame.delivered_bits]):
+        raise cm.ModelError("replay_held_exact: the sector has no bit errors to repeat")
+    command(stim, REPLAY, a.tag)
+    wait_replays(stim)
+    stim.add("XHELD")
+    check_all(stim)
+
+
+def test_replay_tag_skip(stim, rng):
+    setup(stim, 8)
+    stim.note("lock tag 1, then 260 live sectors: the tag counter skips 1")
+    [(zero, _)] = live(stim, sector(stim, rng, 8, preamble=32))
+    stim.wait_sectors()
+    locked = sector(stim, rng, 8, preamble=32)
+    [(a, a_codes)] = live(stim, locked)
+    stim.wait_sectors()
+    command(stim, LOCK, a.tag)
+    buffer_is(stim, LOCKED, a.tag)
+    check_all(stim)
+
+    parts = [sector(stim, rng, 8, preamble=32)]
+    for _ in range(259):
+        parts += [("low", 7), sector(stim, rng, 8, preamble=32)]
+    original = cm.sequence
+    first_tag = stim.next_tag
+
+    def skipping(gate, first):
+        result = original(gate, first)
+        tag = first
+        for start in np.flatnonzero(result.sos):
+            if tag == a.tag:
+                tag = (tag + 1) % cm.TAG_MOD
+            end = start
+            while not result.eos[end]:
+                end += 1
+            result.tag[start : end + 1] = tag
+            tag = (tag + 1) % cm.TAG_MOD
+        skipping.next_tag = tag
+        return result
+
+    cm.sequence = skipping
+    try:
+        results, _ = stim.segment(parts)
+    finally:
+        cm.sequence = original
+    stim.next_tag = skipping.next_tag
+    tags = [result.tag for result in results]
+    if a.tag in tags or first_tag != (a.tag + 1) or len(set(tags)) != 255:
+        raise cm.ModelError("replay_tag_skip: the run does not wrap past the locked tag")
+    stim.wait_sectors()
+    check_all(stim)
+
+    stim.note("REPLAY of the locked tag replays the locked sector")
+    replay_pass(stim, a_codes, a.tag, locked.data)
+    command(stim, REPLAY, a.tag)
+    wait_replays(stim)
+    check_all(stim)
+
+
+def test_regmap_timing(stim, rng):
+    stim.note("reset values and writable bits of the replay timing and span registers")
+    for addr, reset, bits in cm.TIMING_REGISTERS:
+        stim.read(addr, reset)
+        if addr == cm.ALT_TR_MODE:
+            continue
+        stim.write(addr, 0xFFFFFFFF)
+        stim.read(addr, bits)
+        stim.write(addr, 0)
+        stim.read(addr, 0)
+        stim.write(addr, reset)
+    for mode in (cm.TR_MODE_HELD, cm.TR_MODE_RETIMED, cm.TR_MODE_AUTO):
+        stim.write(cm.ALT_TR_MODE, mode)
+        stim.read(cm.ALT_TR_MODE, mode)
+    stim.note("byte strobes")
+    stim.write(cm.TR_LOCK, 0x00ABCDEF, 0x4)
+    stim.read(cm.TR_LOCK, 0x00AB0100)
+    stim.write(cm.ALT_SPAN, 0x00000A51, 0x1)
+    stim.read(cm.ALT_SPAN, 0x00000F51)
+    stim.write(cm.TR_LOCK, 0x100100)
+    stim.write(cm.ALT_SPAN, 0xF21)
+    stim.note("the shadow values reach the active copy with COMMIT")
+    stim.commit()
+    for addr, reset, _ in cm.TIMING_REGISTERS:
+        stim.read(addr, reset)
+    stim.note("new status bits are clear after reset and 0x2B8 stays unmapped")
+    stim.read(top.SECT_STATUS, 0)
+    stim.read(top.BUF_STATUS, 0)
+    stim.read_error(0x2B8)
+
+
+RETRY_TESTS = {
+    "replay_stale_tag": test_replay_stale_tag,
+    "replay_lock_capture": test_replay_lock_capture,
+    "replay_pass": test_replay_pass,
+    "replay_busy_release": test_replay_busy_release,
+    "replay_overflow": test_replay_overflow,
+    "replay_gap": test_replay_gap,
+    "replay_preempt": test_replay_preempt,
+    "replay_preempt_pad": test_replay_preempt_pad,
+    "replay_commit_drained": test_replay_commit_drained,
+    "replay_auto_retry": test_replay_auto_retry,
+    "replay_lock_after_next": test_replay_lock_after_next,
+    "replay_gate_at_start": test_replay_gate_at_start,
+    "replay_reset": test_replay_reset,
+    "replay_held_exact": test_replay_held_exact,
+    "replay_tag_skip": test_replay_tag_skip,
+    "regmap_timing": test_regmap_timing,
+}
+
+
+def register(space):
+    """Add the retry tests and the new registers to gen_top's tables."""
+    for name, value in space.items():
+        setattr(top, name, value)
+    space["TESTS"].update(RETRY_TESTS)
+    mapped = [addr for addr, _, _ in cm.TIMING_REGISTERS]
+    space["RESET_VALUES"].extend((addr, reset) for addr, reset, _ in cm.TIMING_REGISTERS)
+    space["UNMAPPED"][:] = [addr for addr in space["UNMAPPED"] if addr not in mapped]
