@@ -30,8 +30,9 @@ First review
      - Drained means no sector in flight. A commit applies when drained with
        no replay running. A pending replay starts when drained, with the
        read gate low, no commit pending and the gap met.
-     - *planned*: auto-retry after a faulty sector with a commit pending at
-       the same time (retry tests).
+     - ``make test-top`` (``replay_auto_retry``: a sync-miss sector
+       auto-retried with a commit pending, commit first, then the pass with
+       the new settings). Known failure until the replay buffer is built.
    * - 2
      - Sector A fails at the decoder and B starts 8 clocks later and
        overwrites the held capture. A later REPLAY replays B twice and A is
@@ -39,16 +40,19 @@ First review
      - High (duplication, lost retry)
      - Every live sector has an 8-bit tag. LOCK and REPLAY carry a tag and
        are rejected unless it matches the held or capturing sector.
-     - Tags on every decoder beat: ``make test-top`` (``tags``). *planned*:
-       stale-tag REPLAY rejected, LOCK during capture holds that sector.
+     - Tags on every decoder beat: ``make test-top`` (``tags``). Stale-tag
+       LOCK and REPLAY rejected after A and B at the gap, LOCK during capture
+       holds that sector: ``make test-top`` (``replay_stale_tag``,
+       ``replay_lock_capture``), known failures until the replay buffer is
+       built.
    * - 3
      - Auto-retry locks A with a replay pending, firmware writes RELEASE, B
        is captured over A and the pending replay runs B under B's tag.
      - High (loss and duplication)
      - RELEASE is rejected while a replay is pending or running. CANCEL
        withdraws a pending replay.
-     - *planned*: RELEASE during a pending and during a running replay is
-       rejected, CANCEL then RELEASE frees the buffer.
+     - ``make test-top`` (``replay_busy_release``), a known failure until
+       the replay buffer is built.
    * - 4
      - A 5,120-byte sector with its preamble and mark needs more than 5,156
        beats against 5,120. A REPLAY or LOCK accepted during that capture was
@@ -57,8 +61,10 @@ First review
      - Sector length limited to 4,864 bytes. On overflow an accepted LOCK or
        REPLAY is cancelled, the buffer is unlocked and Invalid, and an error
        bit and interrupt report it.
-     - *planned*: read gate held past 5,120 beats with a REPLAY accepted
-       during the capture, and the replay proof's overflow case.
+     - ``make test-top`` (``replay_overflow``: read gate held past 5,120
+       beats with a REPLAY and a LOCK accepted during the capture), a known
+       failure until the replay buffer is built. *planned*: the replay
+       proof's overflow case.
    * - 5
      - The read gate low time was the only gap rule. A live rise one clock
        after a replay's last beat started a sector whose first Viterbi
@@ -70,8 +76,10 @@ First review
        buffer. The engine rotation pointer carries across sectors.
      - Live sectors at exactly the minimum gap and a rise inside the gap:
        ``make test-top`` (``back_to_back``, ``late_start``) and
-       ``make test-vit`` (back-to-back windows). *planned*: the same after a
-       replay.
+       ``make test-vit`` (back-to-back windows). After a replay:
+       ``make test-top`` (``replay_gap``, the live sector exactly 8 clocks
+       after the replay's last beat and a rise 5 clocks inside the gap),
+       a known failure until the replay buffer is built.
    * - 6
      - A replay treated any live read gate as a collision, so good sectors of
        a sequential read were lost until the next revolution.
@@ -79,8 +87,8 @@ First review
      - A live read gate pre-empts a replay. The replay's output, if started,
        ends with last and abort, the request stays pending and reruns from
        its first beat, and the live sector starts after the gap.
-     - *planned*: pre-emption mid-replay, then the rerun delivers the sector
-       once and the aborted pass is marked.
+     - ``make test-top`` (``replay_preempt``), a known failure until the
+       replay buffer is built.
    * - 7
      - A -0.5 UI zero-phase-start jump in one step shortens one clock period
        to 2,930 ps against 3,125 ps sign-off.
@@ -145,7 +153,8 @@ Second review
      - High (duplication)
      - A pass, and its request, completes when its last beat or sync miss
        leaves the framing stage. A later read gate only stops the pad reads.
-     - *planned*: pre-emption during the pad of a replay.
+     - ``make test-top`` (``replay_preempt_pad``), a known failure until the
+       replay buffer is built.
    * - 13
      - ``rst_n`` pulsed in mid-sector moves the phase word by up to 64 steps
        at once and shortens a clock beyond sign-off. The change is also
@@ -164,10 +173,14 @@ Second review
      - Auto-lock is decided when A's end leaves the framing stage. Each
        capture starts at the word after the previous one and wraps, and a
        later capture is discarded if the earlier sector locks.
-     - *planned*: fault in the last beats with the next sector at the gap.
+     - ``make test-top`` (``replay_lock_after_next``: a sync-miss sector,
+       whose auto-lock is also decided at the framing stage, with the next
+       sector at the gap), a known failure until the replay buffer is built.
+       *planned*: the same with a fault detected in the last beats.
    * - 15
      - The 8-bit tag wraps while a sector is locked, so after 256 sectors a
        new sector shares its tag and a REPLAY for it replays the old one.
      - High (wrong data delivered)
      - The tag counter skips the tag of the locked sector.
-     - *planned*: more than 256 live sectors with the buffer locked.
+     - ``make test-top`` (``replay_tag_skip``: 260 sectors with tag 1
+       locked), a known failure until the replay buffer is built.

@@ -40,6 +40,16 @@ Model
    * - ``fdts_brute.py``
      - brute-force minimum-distance FDTS with the code constraint, reporting
        samples whose nearest point is not unique
+   * - ``itp_model.py``
+     - bit-true replay interpolator: slips from the beat phases, the 8-tap
+       interpolation from the coefficient include, full-scale flags, span
+       flags, pass length, output clocks and aborts
+   * - ``itp_vectors.py``
+     - vectors of ``crb_itp`` for its unit testbench from that model: every
+       table row and phase value, slips both ways (+-1,000 ppm, +2,100 ppm
+       over 5,120 beats, -8,000 ppm, +12,000 ppm), held passes with random
+       phase inputs, spans with lead, aborts and the end-of-pass rule. The
+       writer fails if a row or a slip direction is missing.
 
 The model's own tests (``make test-model``, ``make test-fdts-model``)
 reproduce the nine Delaunay pairs of Table 1 of "Fixed Decision Delay Detector
@@ -72,6 +82,10 @@ Tests
      - the whole block at its ports, tests listed below
    * - ``formal-fdts``
      - proof of the FDTS lane against nearest-neighbor search
+   * - ``test-itp-model``
+     - the interpolator model against the coefficient table (DC gain, unit
+       impulse at phase 0), held passes equal to four times the codes, the
+       slip rule, and a slow sine at every row against its exact value
 
 The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
@@ -85,17 +99,105 @@ sector status, counters and interrupt status over APB. ``stale_tag`` and
 ``saturation_fault`` cover features that are not built yet and are known
 failures.
 
+Replay and retry tests
+----------------------
+
+The replay tests run a live sector through the buffer and predict the replay
+pass from the model, fed the captured beats as one sector with the replay bit,
+the captured tag and the alternate settings. Where a test says a pass
+delivers a sector, the generator first checks that the model delivers the
+written data, so the case is real. The testbench also watches the stream into
+the front end (``frc_sb``) and out of it (``sfe_sb``), which gives the clocks
+of every sector start and end, and checks the minimum gap between any two
+sectors in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``replay_stale_tag``
+     - LOCK and REPLAY rejected on an empty buffer and with the tag of a
+       sector overwritten at the minimum gap (``BUF_ERR.TAG``,
+       ``CMD_ERROR``, ``CNT_CMD_ERR``), then the held sector replayed
+   * - ``replay_lock_capture``
+     - LOCK during the capture holds that sector, the next live sector is
+       not captured, REPLAY delivers the locked sector, RELEASE frees it
+   * - ``replay_pass``
+     - replay with alternate gain and offset, replay flag and tag on every
+       beat, ``SECT_STATUS.REPLAY``, ``REPLAY_DONE``, ``CNT_REPLAY``, and a
+       REPLAY accepted during the capture that runs after it
+   * - ``replay_busy_release``
+     - RELEASE and REPLAY rejected with ``BUSY`` while a replay is pending
+       and while it runs, CANCEL with nothing pending, CANCEL of a pending
+       replay then RELEASE, the next capture
+   * - ``replay_overflow``
+     - read gate held past 5,120 beats with a REPLAY and a LOCK accepted
+       during the capture: both cancelled, ``OVERFLOW`` and ``CANCELLED``,
+       the interrupt, Invalid, no pass, the live sector delivered; then
+       overflow with no command and a capture that fits
+   * - ``replay_gap``
+     - a live sector entering the front end exactly 8 clocks after a
+       replay's last beat (not late), and one whose gate rises 5 clocks
+       inside the gap (late start, 5 beats dropped, correct data)
+   * - ``replay_preempt``
+     - a live gate during a replay after its first decoder beat: the pass
+       ends with ``dec_last`` and ``dec_abort``, ``SECT_STATUS.ABORT``, the
+       request stays pending, the live sector runs late, the rerun delivers
+       the whole sector once, two passes enter the front end
+   * - ``replay_preempt_pad``
+     - a live gate after the replay's last decoder beat, during its pad:
+       no abort, nothing pending, no second pass
+   * - ``replay_commit_drained``
+     - a REPLAY and a COMMIT waiting for the same drained clock: the commit
+       first, the pass with the new sector length
+   * - ``replay_auto_retry``
+     - a sync miss auto-locked and retried with ``ALT_SYNC_TOL`` while a
+       COMMIT is pending: the commit first, then the pass that finds the
+       mark
+   * - ``replay_lock_after_next``
+     - a sync miss followed by a sector at the gap: the first is locked,
+       the second's capture discarded
+   * - ``replay_gate_at_start``
+     - the gate sampled high in the clock a pending replay would start, and
+       one clock earlier: the live sector runs, not late and not aborted,
+       and the pass follows it
+   * - ``replay_reset``
+     - ``rst_n`` in mid-capture and in mid-replay, an APB read in the first
+       clock after each, the buffer Empty, no pass after the reset, then a
+       capture and replay
+   * - ``replay_held_exact``
+     - a held replay of a noisy sector gives the same front-end output, beat
+       for beat, and the same decoder beats as its live pass
+   * - ``replay_tag_skip``
+     - 260 live sectors with tag 1 locked: the tag counter skips 1, and a
+       REPLAY of tag 1 replays the locked sector
+   * - ``regmap_timing``
+     - reset values, writable bits and byte strobes of ``TR_LOCK``,
+       ``ALT_TR_MODE``, ``ALT_TR_GAIN_ACQ``, ``ALT_TR_GAIN_TRK`` and
+       ``ALT_SPAN``, their commit, and the new status bits clear at reset
+
+These tests set ``ALT_TR_MODE`` to held, because the loops stay disabled in
+them. The clock checks have limits that follow from watching the ports and
+the front-end stream:
+
+- ``replay_commit_drained`` and ``replay_auto_retry`` compare the clock in
+  which ``COMMIT_PENDING`` falls with the first clock of ``REPLAYING``, so a
+  pass that started in the commit clock itself and showed ``REPLAYING`` one
+  clock later would not be caught.
+- In ``replay_preempt`` and ``replay_preempt_pad`` the number of dropped
+  preamble beats of the live sector is not predicted, so its sync position
+  is not compared. Its data and late-start status are.
+
 Open test plan
 --------------
 
 These tests belong to features that are not built yet:
 
-- replay: stale-tag rejection, LOCK during capture, RELEASE and REPLAY while
-  a replay is pending or running, CANCEL, overflow with an accepted REPLAY,
-  pre-emption mid-pass and during the pad, the live sector at the minimum gap
-  after a replay, COMMIT and a pending replay at drained, more than 256 live
-  sectors with the buffer locked, a fault in the last beats of a sector with
-  the next one at the gap, reset in mid-capture and mid-replay;
+- replay: a fault detected in the last beats of a sector with the next one
+  at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
+  ends;
 - faults: saturation, thermal asperity (including during the sync mark, with
   auto-retry), dropout and loss of lock, freeze and release, erasures;
 - loops: lock from +-0.5 UI at +-200 ppm, LMS convergence, gain from +-6 dB,

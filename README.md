@@ -126,6 +126,17 @@ Features that are not built yet:
   `BUF_STATUS` stays Empty. The top-level tests `stale_tag` and
   `saturation_fault` fail for this reason and are listed as known failures in
   `dv/tb/top.mk`.
+- The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
+  `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
+  `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
+  `replay_auto_retry`, `replay_lock_after_next`, `replay_gate_at_start`,
+  `replay_reset`, `replay_held_exact` and `replay_tag_skip` fail because the
+  replay buffer and its commands are not built. They are listed as known
+  failures in `dv/tb/retry.mk`.
+- `TR_LOCK`, `ALT_TR_MODE`, `ALT_TR_GAIN_ACQ`, `ALT_TR_GAIN_TRK` and
+  `ALT_SPAN` are not built and answer PSLVERR, so `regmap_timing`, `pslverr`
+  and `reset_mid_sector` (whose reset map includes them) fail and are listed
+  as known failures in `dv/tb/retry.mk`.
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
   built.
