@@ -19,6 +19,7 @@ TOP_KNOWN_FAIL := stale_tag
 #  saturation_fault: the fault detectors are not built.
 #  lock_target: the timing-recovery detectors are not built.
 TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target
+TOP_KNOWN_FAIL += stale_tag saturation_fault
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
