@@ -172,26 +172,6 @@ module crb_frc (
   output wire [CRB_RAM_ADDR_W-1:0] ram_addr;
   output wire [CRB_RAM_DATA_W-1:0] ram_wdata;
 
-  // REPLAY BUFFER AND FAULTS
-  // Capture, replay and fault detection are not built yet. Their outputs sit
-  // at the idle values of an empty buffer with no fault, and no tag is locked.
-  wire frc_buf_locked = 1'b0;
-  wire [CRB_TAG_W-1:0] frc_locked_tag = {CRB_TAG_W{1'b0}};
-  wire [CRB_ALT_SPAN_W-1:0] regs_alt_span = CRB_DEF_ALT_SPAN;
-  wire frc_rpl_span = 1'b0;
-
-  assign frc_rpl_data = {CRB_ADC_BUS_W{1'b0}};
-  assign frc_preempt = 1'b0;
-  assign frc_replaying = 1'b0;
-  assign frc_buf_state = CRB_BUF_EMPTY;
-  assign frc_replay_pending = 1'b0;
-  assign frc_buf_tag = {CRB_TAG_W{1'b0}};
-  assign frc_buf_err = {CRB_BUF_ERR_W{1'b0}};
-  assign frc_replay_done = 1'b0;
-  assign ram_ce = 1'b0;
-  assign ram_we = 1'b0;
-  assign ram_addr = {CRB_RAM_ADDR_W{1'b0}};
-  assign ram_wdata = {CRB_RAM_DATA_W{1'b0}};
   // SEQUENCER AND BUFFER WIRES
   wire frc_tag_skip;
   wire [CRB_TAG_W-1:0] frc_skip_tag;
@@ -257,69 +237,6 @@ module crb_frc (
     rpl_span_q
   };
 
-  // FAULT DETECTION
-  wire frc_span_overflow;
-  wire frc_sect_lock_lost;
-  wire frc_rec_done;
-  wire [CRB_TAG_W-1:0] frc_rec_tag;
-  wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_first;
-  wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_last;
-  wire [CRB_SPANS-1:0] frc_rec_valid;
-  wire [CRB_SPANS*CRB_SPAN_KINDS_W-1:0] frc_rec_kinds;
-  wire [CRB_SPAN_COUNT_W-1:0] frc_rec_count;
-  wire frc_rec_overflow;
-
-  crb_frc_fault u_fault (
-      .clk(clk),
-      .rst_n(rst_n),
-      .regs_flt_sat(regs_flt_sat),
-      .regs_flt_ta(regs_flt_ta),
-      .regs_alt_flt_ta(regs_alt_flt_ta),
-      .regs_flt_drop(regs_flt_drop),
-      .regs_flt_mask(regs_flt_mask),
-      .regs_flt_holdoff(regs_flt_holdoff),
-      .regs_flt_ta_comp(regs_flt_ta_comp),
-      .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
-      .regs_alt_span(regs_alt_span),
-      .frc_sb(frc_sb),
-      .frc_rpl_span(frc_rpl_span),
-      .sfe_sb(sfe_sb),
-      .sfe_fullscale(sfe_fullscale),
-      .sfe_envelope(sfe_envelope),
-      .sfe_baseline(sfe_baseline),
-      .tr_lock(tr_lock),
-      .tr_lol(tr_lol),
-      .sync_done(sync_done),
-      .frc_beat_fault(frc_beat_fault),
-      .frc_freeze(frc_freeze),
-      .frc_ta_mode(frc_ta_mode),
-      .frc_fault_kinds(frc_fault_kinds),
-      .frc_span_overflow(frc_span_overflow),
-      .frc_sect_lock_lost(frc_sect_lock_lost),
-      .frc_rec_done(frc_rec_done),
-      .frc_rec_tag(frc_rec_tag),
-      .frc_rec_first(frc_rec_first),
-      .frc_rec_last(frc_rec_last),
-      .frc_rec_valid(frc_rec_valid),
-      .frc_rec_kinds(frc_rec_kinds),
-      .frc_rec_count(frc_rec_count),
-      .frc_rec_overflow(frc_rec_overflow)
-  );
-
-  // The span record and the lock state of the sector wait for the buffer.
-  wire frc_fault_unused = &{
-    1'b0,
-    frc_span_overflow,
-    frc_sect_lock_lost,
-    frc_rec_done,
-    frc_rec_tag,
-    frc_rec_first,
-    frc_rec_last,
-    frc_rec_valid,
-    frc_rec_kinds,
-    frc_rec_count,
-    frc_rec_overflow
-  };
   assign frc_fault_kinds   = flt_kinds;
   assign frc_span_overflow = flt_span_overflow;
 

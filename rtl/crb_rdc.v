@@ -371,6 +371,7 @@ module crb_rdc (
       .sync_miss(sync_miss),
       .sync_replay(sync_replay),
       .sync_tag(sync_tag),
+      .sync_abort(sync_abort),
       .ram_rdata(ram_rdata),
       .itp_raw_ready(itp_raw_ready),
       .itp_valid(itp_valid),
