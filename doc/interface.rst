@@ -352,16 +352,17 @@ the replay flag of its sector. ``dec_first`` and ``dec_last`` are on the same
 beat for a one-byte sector.
 
 A replay pass that is pre-empted after its first beat was delivered ends with
-one beat carrying ``dec_last`` and ``dec_abort``, with its data erased. A pass
+one beat carrying ``dec_last`` and ``dec_abort``, with NRZ 0 and every
+erasure flag set. A pass
 is complete, and its request is done, once its last beat or its sync-miss
 status leaves the framing stage. A read gate after that stops only the
 remaining pad reads of the pass.
 
 A pre-empted pass still posts a status when its end leaves the framing
 stage, whether or not its output had started. That status has
-``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear, and ``SECT_BYTES``
-counts the beats delivered, the abort beat included. A pass that was already
-complete when the read gate rose is not aborted.
+``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear. Like every posted status
+it sets ``SECTOR_DONE`` and counts in ``CNT_SECTORS``. A pass that was
+already complete when the read gate rose is not aborted.
 
 APB4
 ----
@@ -409,6 +410,7 @@ that is pending when a replay could start is therefore applied first, and
 the pass uses the new values. A pass that is pre-empted and runs again takes
 the values active when it starts again, and the automatic timing mode is
 decided again at that start.
+
 Faults, freeze and erasures
 ---------------------------
 
@@ -902,7 +904,8 @@ Control and status
      - ``CNT_SECTORS``
      - RO
      - 0
-     - Completed sectors, replay passes included, 32-bit, wraps.
+     - Posted sector statuses, replay passes and pre-empted passes
+       included, 32-bit, wraps.
    * - 0x034
      - ``CNT_SYNC_MISS``
      - RO
