@@ -60,7 +60,7 @@ module crb_tr (
 
   // The Mueller-Muller beat sum is scaled so that its slope at the nominal
   // signal level is close to the acquisition detector's, 2^23 per UI.
-  localparam TRK_SHIFT = 4;
+  localparam TRK_SHIFT = 9;
   localparam ACQ_SHIFT = CRB_PHASE_ACC_W - CRB_TR_ANGLE_W;
   localparam MAG_SHIFT = CRB_PHASE_ACC_W - 12;  // magnitude in 2^-12 UI
 
