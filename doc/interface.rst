@@ -357,6 +357,12 @@ is complete, and its request is done, once its last beat or its sync-miss
 status leaves the framing stage. A read gate after that stops only the
 remaining pad reads of the pass.
 
+A pre-empted pass still posts a status when its end leaves the framing
+stage, whether or not its output had started. That status has
+``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear, and ``SECT_BYTES``
+counts the beats delivered, the abort beat included. A pass that was already
+complete when the read gate rose is not aborted.
+
 APB4
 ----
 
@@ -391,6 +397,138 @@ pending replay does not hold off the copy.
 A write to a shadow register while a sector is in flight changes the shadow
 copy only. Writing ``COMMIT`` again while it is pending has no further
 effect.
+
+A replay pass reads its alternate settings, the timing mode
+(``ALT_TR_MODE``), the retimed gains (``ALT_TR_GAIN_ACQ``,
+``ALT_TR_GAIN_TRK``) and the span settings (``ALT_SPAN``) among them, from
+the active set. The rule is that a pass uses the values that are active in
+the clock it starts, for its whole length. This holds because a pending
+replay does not start while a commit is pending, and a commit is not applied
+while a replay runs or the data path holds any of its beats. A ``COMMIT``
+that is pending when a replay could start is therefore applied first, and
+the pass uses the new values. A pass that is pre-empted and runs again takes
+the values active when it starts again, and the automatic timing mode is
+decided again at that start.
+Faults, freeze and erasures
+---------------------------
+
+Four fault detectors watch every sector, live or replayed. Saturation,
+thermal asperity and dropout judge each beat as it leaves the front end,
+from its full-scale flags, envelope measure and baseline measure (see Front
+end). Loss of lock is declared by timing recovery. Beats outside a sector
+are ignored. At the first beat of a sector every fault is inactive, every
+count is zero and no loop is frozen, and that beat is judged from this
+clean state. Below, beat *n* is the beat numbered *n* from 0 within its
+sector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 24
+
+   * - Fault
+     - Active on beat *n* when
+     - Settings
+   * - Saturation
+     - Windows of *W* beats tile the sector from beat 0. The fault is active
+       when the full-scale flags counted in the window of beat *n*, from its
+       first beat up to and including beat *n*, number at least *C*, or when
+       the window before it ended with at least *C*.
+     - ``FLT_SAT``: *C* = [7:0], *W* = [15:8]. *C* = 0 disables the
+       detector, *W* = 0 acts as 1.
+   * - Thermal asperity
+     - The fault is raised on a beat whose baseline measure is greater than
+       the set threshold. Once raised it stays active until a beat whose
+       measure is less than the clear threshold, and it is inactive on that
+       beat. The measure and both thresholds are signed.
+     - ``FLT_TA``: set [9:0], clear [25:16]. A replay pass uses
+       ``ALT_FLT_TA``.
+   * - Dropout
+     - The envelope measure is less than the threshold on beat *n* and on
+       the *T* - 1 beats before it in the sector. The first beat whose
+       envelope is not below the threshold clears the fault.
+     - ``FLT_DROP``: threshold [9:0] unsigned, *T* = [23:16], *T* = 0 acts
+       as 1.
+   * - Loss of lock
+     - Timing recovery has declared loss of lock for the sector by the
+       clock in which beat *n* leaves the front end. The fault then stays
+       active to the end of the sector.
+     - ``FLT_LOL`` (timing recovery)
+
+Timing recovery judges a beat 12 clocks after it leaves the front end, so the
+loss-of-lock fault is active only from the beat that leaves the front end
+once the loss is declared. The beats already past are not flagged by it,
+apart from those the erasure guard covers. A loss of lock that is still
+declared from the sector before never affects the next sector.
+
+Response
+~~~~~~~~
+
+Each fault has a 5-bit response in ``FLT_MASK``: freeze timing, freeze LMS,
+freeze gain, freeze baseline, erase.
+
+- A beat is flagged when a fault that is active on it has its erase bit set.
+  The main detector erases the bits of a flagged beat and of
+  ``ERASE_GUARD`` beats on either side (see Main detector), and a sector
+  with a flagged beat sets ``SECT_STATUS.FAULT``.
+- A loop is frozen while a fault whose mask names it is active. After the
+  last beat with an active fault, every loop named by a fault since the last
+  fault-free beat stays frozen for ``FLT_HOLDOFF`` more beats. A holdoff of
+  0 releases the loops on the first fault-free beat. A fault that starts
+  during the holdoff extends it and adds its own mask.
+- The thermal-asperity mode of the baseline loop is on while the asperity
+  fault is active and ``FLT_TA_COMP`` [0] is set (``ALT_FLT_TA_COMP`` on a
+  replay pass).
+- The freeze and the asperity mode caused by a beat act on the loop updates
+  from the clock after that beat leaves the front end. Both drop in the
+  clock after the first beat of the next sector enters the front end.
+
+The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
+loops and erases, and it leaves timing running.
+
+Sector fault status
+~~~~~~~~~~~~~~~~~~~
+
+``SECT_STATUS`` [19:16] holds one bit per fault (saturation, thermal
+asperity, dropout, loss of lock), set when the fault was active on at least
+one beat of the sector. The loss-of-lock bit is also set when timing
+recovery declares the loss after the sector's last beat has left the front
+end but while it is still judging that sector. ``SECT_STATUS.SPAN_OVERFLOW``
+is set when the sector had more than four defect spans. Both are posted
+with the rest of the sector status, also for replay passes.
+
+Defect spans
+~~~~~~~~~~~~
+
+A defect span is a run of consecutive beats on each of which saturation,
+thermal asperity or dropout is active. Loss of lock never forms a span. A
+span records its first beat, its last beat and its kinds (saturation,
+asperity and dropout, each set when that fault was active on a beat of the
+span). Because a dropout is only known after its low beats, and the
+baseline measure covers two beats, the first beat is moved back:
+
+- to beat *n* - *T* + 1 when the span starts with a dropout raised on beat
+  *n*,
+- to beat *n* - 1 when it starts with an asperity raised on beat *n*,
+- to the earlier of the two when both are raised on the same beat,
+
+but never before beat 0 and never onto the previous span, so that it is at
+least the beat after that span's last beat. Spans are kept in order. The
+first four spans of a sector are recorded. A fifth and every later span is
+dropped and the sector's span overflow is set.
+
+The spans of a live sector are stored with its capture, with the overflow,
+the span count, and whether the sector lost lock or never locked (loss of
+lock declared in the sector, or timing recovery not locked when it has
+judged the sector's last beat). Replay passes record no spans.
+
+Spans in a replay pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+In a replay pass with ``ALT_SPAN`` [0] set, every beat that the interpolator
+marks as inside a recorded span, lead included, is flagged for erasure and
+freezes the loops in ``ALT_SPAN`` [11:8], with the same holdoff as a fault.
+Such a beat sets no fault kind. The detectors run on the replayed beats as
+on a live sector.
 
 Replay buffer and retry
 -----------------------
@@ -461,6 +599,203 @@ Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial
 pass is marked with ``dec_abort``.
 
+Replay interpolator
+-------------------
+
+A replay pass reaches the front end through the replay interpolator
+(``crb_itp``). It reads the raw codes of the captured sector in order and
+produces one beat of eight replayed samples per clock, each an 8-tap
+polyphase interpolation of the raw codes in quarter codes. In a held pass
+the interpolator sits at phase 0 and reproduces the captured codes exactly.
+In a retimed pass the timing loop steers its phase (``tr_itp_phase``), and
+each output beat consumes seven, eight or nine raw samples as the phase
+wraps. Live samples do not pass through it.
+
+Interpolator ports
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``frc_raw_valid``
+     - in
+     - 1
+     - A raw beat is offered.
+   * - ``frc_raw_data``
+     - in
+     - 48
+     - Eight raw ADC codes of the beat, lane 0 in bits [5:0].
+   * - ``frc_raw_beat``
+     - in
+     - 13
+     - Captured beat index of the beat, 0 for the first beat of the sector.
+   * - ``frc_raw_last``
+     - in
+     - 1
+     - The beat is the last captured beat.
+   * - ``itp_raw_ready``
+     - out
+     - 1
+     - A raw beat is taken in a clock where ``frc_raw_valid`` and
+       ``itp_raw_ready`` are both high.
+   * - ``frc_pass_start``
+     - in
+     - 1
+     - One-clock pulse that starts a pass.
+   * - ``frc_pass_retimed``
+     - in
+     - 1
+     - The pass is retimed. Sampled with ``frc_pass_start``.
+   * - ``frc_pass_abort``
+     - in
+     - 1
+     - One-clock pulse that ends the pass at once.
+   * - ``frc_span_first``, ``frc_span_last``
+     - in
+     - 4 x 13
+     - First and last captured beat of each recorded span, span *i* in bits
+       [13 *i* + 12 : 13 *i*].
+   * - ``frc_span_valid``
+     - in
+     - 4
+     - Span *i* is recorded.
+   * - ``regs_alt_span``
+     - in
+     - 12
+     - Active ``ALT_SPAN`` (enable in bit 0, lead in bits [7:4]).
+   * - ``tr_itp_phase``
+     - in
+     - 7
+     - Interpolator phase, 1/128 UI per step, modulo 1 UI.
+   * - ``itp_valid``, ``itp_sos``, ``itp_eos``
+     - out
+     - 1 each
+     - Output beat, first beat and last beat of the pass.
+   * - ``itp_data``
+     - out
+     - 64
+     - Eight replayed samples, 8-bit signed quarter codes, lane 0 in bits
+       [7:0].
+   * - ``itp_fullscale``
+     - out
+     - 8
+     - Per lane, the nearest raw code is full scale (-32 or +31).
+   * - ``itp_span``
+     - out
+     - 1
+     - The beat lies inside a recorded span, lead included.
+
+Every output is registered. The span inputs, ``regs_alt_span`` and
+``frc_pass_retimed`` must not change during a pass.
+
+Sample indexing and phase
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass reads the *N* captured beats of the sector. The raw samples are
+numbered ``r[n]`` for 0 <= *n* < 8 *N*, where ``r[8k + l]`` is lane *l* of
+captured beat *k*. A sample outside that range reads as 0.
+
+The output beats of a pass are numbered *m* = 0, 1, ... Beat *m* has a phase
+``phi[m]`` (7 bits). In a retimed pass ``phi[m]`` is the value of
+``tr_itp_phase`` in the clock three clocks before the clock in which beat *m*
+is on ``itp_data``. In a held pass ``phi[m]`` is 0 for every beat. One phase
+applies to all eight lanes of a beat. A larger phase samples later.
+
+The slip of a beat tells whether the phase wrapped since the previous beat.
+``s[0]`` = 0, and for *m* >= 1, with
+``delta = ((phi[m] - phi[m-1] + 64) mod 128) - 64``:
+
+- ``s[m]`` = +1 when ``phi[m-1] + delta >= 128`` (wrapped forward),
+- ``s[m]`` = -1 when ``phi[m-1] + delta < 0`` (wrapped back),
+- ``s[m]`` = 0 otherwise.
+
+``tr_itp_phase`` must move by less than 32 steps per clock, so that
+``delta`` is the true move and a beat slips at most once. The base sample
+of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is the sum of ``s[0]``
+to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples after beat *m* - 1.
+
+Interpolation
+~~~~~~~~~~~~~
+
+Lane *l* of beat *m* is the interpolated value at instant
+``n + p/32`` with ``n = b[m] + l`` and table row ``p = phi[m] >> 2``
+(the phase truncated to 1/32 UI):
+
+- ``sum = c[p][0]*r[n-3] + c[p][1]*r[n-2] + ... + c[p][7]*r[n+4]``,
+  exact,
+- ``y = sat8((sum + 32) >> 6)``, clipped to [-128, 127].
+
+The coefficients ``c[p][j]`` are 10-bit signed with 8 fraction bits (256 is
+1.0). They form a constant table of 32 rows of 8 taps, a Kaiser-windowed
+sinc (half-width 4.5 samples, shape 3.0) with each row scaled to a DC gain
+of exactly 256 after rounding. The table is the generated include
+``rtl/include/crb_itp_coef.vh``, in which ``c[p][j]`` is the 10-bit field
+at bit ``(8p + j) * 10`` of ``CRB_ITP_COEF``. Its generator is
+``dv/model/itp_coef.py``. Row 0 is the unit impulse ``c[0][3]`` = 256, so
+``y = 4*r[n]`` at phase 0, which is the live code with zero fraction bits.
+
+Lane *l* of ``itp_fullscale`` is set when the nearest raw code,
+``r[n]`` for *p* < 16 and ``r[n + 1]`` for *p* >= 16, is -32 or +31.
+
+Recorded spans
+~~~~~~~~~~~~~~
+
+Beat *m* covers the captured beats ``q0 = b[m] >> 3`` to
+``q1 = (b[m] + 7) >> 3``. With lead *L* (``ALT_SPAN`` bits [7:4]),
+``itp_span`` is set on beat *m* when ``ALT_SPAN`` bit 0 is set and, for some
+span *i* with its valid bit set, ``q0 <= last[i]`` and
+``q1 + L >= first[i]``. A span is thus applied from *L* captured beats ahead
+of its first beat to its last beat, whatever the slips. Spans are expected
+with ``first[i] <= last[i]``.
+
+Pass length
+~~~~~~~~~~~
+
+A held pass has exactly *N* output beats. ``itp_eos`` is on beat *N* - 1,
+the beat made from the raw beat that carried ``frc_raw_last``.
+
+A retimed pass ends when the next beat could no longer be formed from
+captured samples. Its last beat is the first beat *m* with
+``8m + D[m] + 20 >= 8N``, and it carries ``itp_eos``. At zero slip a
+retimed pass has *N* - 1 beats, and each net slip of eight samples makes it
+one beat shorter (forward) or longer (back).
+
+``itp_sos`` is on beat 0. ``itp_valid`` is high in every clock from beat 0
+to the last beat and low outside a pass.
+
+Handshake and timing
+~~~~~~~~~~~~~~~~~~~~
+
+``frc_pass_start`` clears the interpolator and starts a pass.
+``itp_raw_ready`` rises in the next clock. The interpolator holds up to 16
+raw beats ahead of the beats in use and drops ``itp_raw_ready`` while that
+buffer is full. It is low at reset, outside a pass and from the clock after
+the beat with ``frc_raw_last`` is taken.
+
+Let *K* be 2 for a held pass and 16 for a retimed one. If the *K*-th raw
+beat of the pass, or the last raw beat if that comes first, is taken in
+clock *t*, beat 0 is on ``itp_data`` in clock *t* + 4 and beat *m* in clock
+*t* + 4 + *m*. The phase of beat *m* is therefore ``tr_itp_phase`` in clock
+*t* + 1 + *m*. The phase in earlier clocks has no effect.
+
+From the first raw beat of a pass to its last, the replay buffer must offer
+a beat (``frc_raw_valid`` high) in every clock in which ``itp_raw_ready``
+is high. A beat needed and not yet taken reads as zeros and the output of
+that pass is then invalid. With that supply the buffer headroom covers any
+backward slip and a net forward slip ``D[m]`` of up to 90 samples, which is
+about 2,200 ppm over the longest sector.
+
+``frc_pass_abort`` empties the interpolator at once. ``itp_valid`` is low
+from the next clock until beat 0 of a later pass, a raw beat taken in the
+abort clock is dropped, and ``itp_raw_ready`` stays low until the next
+``frc_pass_start``. A ``frc_pass_start`` during a pass abandons that pass in
+the same way before starting the new one.
+
 Register map
 ------------
 
@@ -509,7 +844,10 @@ Control and status
      - 0
      - [0] ``SECTOR_DONE``, [1] ``SYNC_MISS``, [2] ``SHORT_SECTOR``,
        [3] ``LATE_START``, [4] ``FAULT``, [5] ``CMD_ERROR``, [6] ``OVERFLOW``,
-       [7] ``REPLAY_DONE``, [8] ``LOCK_LOST``.
+       [7] ``REPLAY_DONE``, [8] ``LOCK_LOST``. ``SECTOR_DONE`` is set when
+       any sector status is posted, and ``SYNC_MISS``, ``SHORT_SECTOR``,
+       ``FAULT`` and ``LOCK_LOST`` when the posted status has a sync miss, a
+       short sector, any fault or the loss-of-lock fault kind.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -527,7 +865,10 @@ Control and status
      - 0
      - [2:0] ``STATE`` (0 Empty, 1 Capturing, 2 Held, 3 Locked,
        4 Replaying, 5 Invalid), [3] ``REPLAY_PENDING``, [15:8] ``BUF_TAG``
-       (tag of the captured sector).
+       (tag of the captured sector), [16] ``LOCK_LOST`` (the captured sector
+       lost timing lock or never locked), [17] ``SPAN_OVERFLOW`` (it had
+       more than four defect spans), [20:18] ``SPAN_COUNT`` (defect spans
+       recorded for it, 0 to 4).
    * - 0x020
      - ``BUF_ERR``
      - W1C
@@ -542,8 +883,11 @@ Control and status
      - Last completed sector: [7:0] ``TAG``, [8] ``SYNC_FOUND``,
        [9] ``SYNC_MISS``, [10] ``SHORT``, [11] ``LATE``, [12] ``REPLAY``,
        [13] ``FAULT`` (any beat flagged), [14] ``LOCKED`` (timing lock at the
-       end), [19:16] fault kinds (saturation, thermal asperity, dropout,
-       loss of lock).
+       end), [15] ``ABORT`` (a pre-empted replay pass), [19:16] fault kinds
+       (saturation, thermal asperity, dropout, loss of lock),
+       [20] ``SPAN_OVERFLOW`` (more than four defect spans, the fifth and
+       later not recorded), [21] ``RETIMED`` (a replay pass that ran in
+       retimed timing mode).
    * - 0x028
      - ``SECT_SYNC_POS``
      - RO
@@ -690,6 +1034,11 @@ replay pass uses.
      - ``TR_ZPS_TARGET``
      - 0
      - [6:0] target preamble phase for zero-phase start.
+   * - 0x19C
+     - ``TR_LOCK``
+     - 0x00100100
+     - [15:0] lock threshold, [23:16] lock count in beats, used by the lock
+       detector as the timing recovery section states.
    * - 0x1C0
      - ``VIT_MASK``
      - 0xFFFF
@@ -725,16 +1074,18 @@ replay pass uses.
    * - 0x200
      - ``FLT_SAT``
      - 0x1008
-     - [7:0] full-scale count, [15:8] window in beats.
+     - [7:0] full-scale count (0 disables), [15:8] window in beats (0
+       acts as 1).
    * - 0x204
      - ``FLT_TA``
      - 0x00300040
-     - [9:0] set threshold, [25:16] clear threshold (baseline measure).
-       *alt*
+     - [9:0] set threshold, [25:16] clear threshold, both signed
+       (baseline measure). *alt*
    * - 0x208
      - ``FLT_DROP``
      - 0x00100008
-     - [9:0] envelope threshold, [23:16] time in beats.
+     - [9:0] envelope threshold, unsigned, [23:16] time in beats (0
+       acts as 1).
    * - 0x20C
      - ``FLT_LOL``
      - 0x00800400
@@ -748,7 +1099,7 @@ replay pass uses.
    * - 0x214
      - ``FLT_HOLDOFF``
      - 0x8
-     - [7:0] release holdoff in beats.
+     - [7:0] release holdoff in fault-free beats.
    * - 0x218
      - ``FLT_AUTOLOCK``
      - 0x1E
@@ -757,7 +1108,8 @@ replay pass uses.
    * - 0x21C
      - ``FLT_TA_COMP``
      - 0x1
-     - [0] thermal-asperity compensation mode. *alt*
+     - [0] thermal-asperity mode of the baseline loop during an asperity
+       fault. *alt*
 
 The alternate copies are at 0x280 onward, in this order: ``ALT_FE_GAIN``
 (0x280), ``ALT_FE_OFFSET`` (0x284), ``ALT_FE_AGC`` (0x288), ``ALT_FE_BLW``
@@ -765,6 +1117,40 @@ The alternate copies are at 0x280 onward, in this order: ``ALT_FE_GAIN``
 (0x298), ``ALT_EQ_ADAPT_MASK`` (0x29C), ``ALT_SYNC_TOL`` (0x2A0, [2:0]) and
 ``ALT_ERASE_GUARD`` (0x2A4). Each has the fields and reset value of its
 normal copy.
+
+The replay timing settings follow them. They are RWS too and are used only
+by replay passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 14 58
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x2A8
+     - ``ALT_TR_MODE``
+     - 0x2
+     - [1:0] timing mode of a replay pass: 0 held, 1 retimed, 2 automatic
+       (retimed if the captured sector lost lock or never locked, held
+       otherwise). A write of 3 stores 2.
+   * - 0x2AC
+     - ``ALT_TR_GAIN_ACQ``
+     - 0x0A04
+     - [4:0] proportional shift, [12:8] integral shift, acquisition gains
+       of a retimed pass.
+   * - 0x2B0
+     - ``ALT_TR_GAIN_TRK``
+     - 0x0C06
+     - [4:0] proportional shift, [12:8] integral shift, tracking gains of a
+       retimed pass.
+   * - 0x2B4
+     - ``ALT_SPAN``
+     - 0xF21
+     - [0] ``SPAN_EN`` (apply the recorded defect spans), [7:4]
+       ``SPAN_LEAD`` (beats before each span), [11:8] ``SPAN_FREEZE`` (loops
+       frozen inside a span: [8] timing, [9] LMS, [10] gain, [11] baseline).
 
 Tentative detector tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -817,12 +1203,23 @@ Races and their outcomes
    * - ``COMMIT`` and a read gate rise in the same drained clock
      - Commit first. The new sector uses the new settings.
    * - ``COMMIT`` and a pending replay at drained
-     - Commit first. The replay starts on a later clock.
+     - Commit first. The replay starts on a later clock and uses the
+       committed settings, its timing mode and span settings included.
+   * - ``COMMIT`` written while a replay pass runs
+     - The commit waits until the pass has left the data path. The pass
+       keeps the settings that were active when it started.
+   * - Write to ``ALT_TR_MODE``, ``ALT_TR_GAIN_ACQ``, ``ALT_TR_GAIN_TRK``
+       or ``ALT_SPAN`` with the read gate high or during a replay pass
+     - Shadow only. The sector or pass in flight is unchanged.
+   * - ``COMMIT`` between a pre-emption and the rerun of the pass
+     - The rerun uses the committed settings, and automatic mode is decided
+       again when it starts.
    * - Read gate high in the clock a pending replay would start
      - The replay does not start. The live sector runs.
    * - Read gate rise during a replay
-     - The replay is pre-empted (abort marked if its output started, still
-       pending). The live sector starts after the gap.
+     - The replay is pre-empted and stays pending. Its status has
+       ``SECT_STATUS.ABORT`` set, and its stream ends with ``dec_abort`` if
+       its output had started. The live sector starts after the gap.
    * - Read gate rise after a replay pass has completed but while pad beats
        are being read
      - The pad reads stop and nothing stays pending. The live sector starts

@@ -138,6 +138,7 @@ localparam CRB_FLT_REG_W      = 32;
 localparam CRB_FLT_SAT_W      = 16;
 localparam CRB_FLT_HOLDOFF_W  = 8;
 localparam CRB_FLT_AUTOLOCK_W = 5;
+localparam CRB_TR_LOL_DELAY   = 12;                      // front-end output to tr_lol
 
 // REPLAY BUFFER
 localparam CRB_RAM_WORDS      = 1024;
@@ -166,3 +167,11 @@ localparam CRB_TR_LOCK_COUNT_LSB = 16;
 localparam CRB_TR_LOCK_COUNT_W = 8;
 localparam CRB_FLT_LOL_LIMIT_LSB = 16;
 localparam CRB_FLT_LOL_LIMIT_W = 16;
+
+// LOOP ACCUMULATORS
+localparam CRB_FE_LOOP_FRAC   = 16;                      // gain and baseline fraction bits
+localparam CRB_FE_AGC_SCALE   = 12;                      // gain-loop term shifted up before the step
+localparam CRB_FE_BLW_W       = CRB_FE_OFFSET_W;         // baseline estimate, quarter codes
+localparam CRB_EQ_LMS_FRAC    = 18;                      // coefficient fraction bits below the LSB
+localparam CRB_EQ_LMS_SCALE   = 15;                      // LMS term shifted up before the step
+localparam CRB_LMS_ERR_DELAY  = CRB_EQ_LATENCY + CRB_FDTS_LATENCY;
