@@ -74,9 +74,26 @@ bind crb_sync crb_sync_sva u_crb_sync_sva (
 bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .frc_adc_data(frc_adc_data),
+    .frc_rpl_data(frc_rpl_data),
     .frc_sb(frc_sb),
+    .regs_fe_gain(regs_fe_gain),
+    .regs_fe_offset(regs_fe_offset),
+    .regs_alt_fe_gain(regs_alt_fe_gain),
+    .regs_alt_fe_offset(regs_alt_fe_offset),
+    .regs_fe_agc(regs_fe_agc),
+    .regs_alt_fe_agc(regs_alt_fe_agc),
+    .regs_fe_blw(regs_fe_blw),
+    .regs_alt_fe_blw(regs_alt_fe_blw),
+    .frc_freeze(frc_freeze),
+    .frc_ta_mode(frc_ta_mode),
+    .fdts_sb(fdts_sb),
     .sfe_data(sfe_data),
-    .sfe_sb(sfe_sb)
+    .sfe_sb(sfe_sb),
+    .sfe_gain(sfe_gain),
+    .sfe_blw(sfe_blw),
+    .sfe_gain_acc_q(sfe_gain_acc_q),
+    .sfe_blw_acc_q(sfe_blw_acc_q)
 );
 
 // EQUALIZER
@@ -85,7 +102,16 @@ bind crb_eq crb_eq_sva u_crb_eq_sva (
     .rst_n(rst_n),
     .sfe_sb(sfe_sb),
     .frc_beat_fault(frc_beat_fault),
-    .eq_sb(eq_sb)
+    .regs_eq_coef(regs_eq_coef),
+    .regs_eq_lms(regs_eq_lms),
+    .regs_alt_eq_lms(regs_alt_eq_lms),
+    .regs_eq_adapt_mask(regs_eq_adapt_mask),
+    .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
+    .frc_freeze(frc_freeze),
+    .fdts_sb(fdts_sb),
+    .eq_sb(eq_sb),
+    .eq_coef(eq_coef),
+    .eq_acc_q(u_lms.eq_acc_q)
 );
 
 // TENTATIVE DETECTOR

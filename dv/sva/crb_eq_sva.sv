@@ -1,19 +1,40 @@
-// Bound checker of the equalizer stream timing and its fault merge.
+// Bound checker of the equalizer stream timing, its fault merge and the coefficient updates.
 module crb_eq_sva (
     clk,
     rst_n,
     sfe_sb,
     frc_beat_fault,
-    eq_sb
+    regs_eq_coef,
+    regs_eq_lms,
+    regs_alt_eq_lms,
+    regs_eq_adapt_mask,
+    regs_alt_eq_adapt_mask,
+    frc_freeze,
+    fdts_sb,
+    eq_sb,
+    eq_coef,
+    eq_acc_q
 );
 
   `include "crb_defs.vh"
+
+  localparam COEF_BUS_W = CRB_FIR_TAPS * CRB_FIR_COEF_W;
+  localparam ACC_W = CRB_FIR_COEF_W + CRB_EQ_LMS_FRAC;
 
   input logic clk;
   input logic rst_n;
   input logic [CRB_SB_W-1:0] sfe_sb;
   input logic frc_beat_fault;
+  input logic [COEF_BUS_W-1:0] regs_eq_coef;
+  input logic [CRB_EQ_LMS_W-1:0] regs_eq_lms;
+  input logic [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
+  input logic [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
+  input logic [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
+  input logic [CRB_FREEZE_W-1:0] frc_freeze;
+  input logic [CRB_SB_W-1:0] fdts_sb;
   input logic [CRB_SB_W-1:0] eq_sb;
+  input logic [COEF_BUS_W-1:0] eq_coef;
+  input logic [CRB_FIR_TAPS*ACC_W-1:0] eq_acc_q;
 
   // CLOCKS SINCE RESET
   logic [2:0] settled_q;
@@ -31,6 +52,33 @@ module crb_eq_sva (
   wire sos = eq_sb[CRB_SB_SOS];
   wire eos = eq_sb[CRB_SB_EOS];
   wire [CRB_SB_W-1:0] entering = sfe_sb | ({{(CRB_SB_W - 1) {1'b0}}, frc_beat_fault} << CRB_SB_FAULT);
+
+  // SECTOR START SETTINGS
+  wire in_sos = sfe_sb[CRB_SB_VALID] && sfe_sb[CRB_SB_SOS];
+  wire [CRB_EQ_LMS_W-1:0] in_lms = sfe_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
+  wire in_from_table = in_sos && !in_lms[CRB_EQ_LMS_SOURCE];
+
+  // UPDATES ALLOWED
+  // The error beat's own settings decide, alternate ones on a replay beat.
+  logic own_q;
+  logic may_q;
+  logic [CRB_FIR_TAPS-1:0] mask_q;
+  wire err_sos = fdts_sb[CRB_SB_VALID] && fdts_sb[CRB_SB_SOS];
+  wire own = !in_sos && (err_sos || own_q);
+  wire [CRB_EQ_LMS_W-1:0] err_lms = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
+  wire [CRB_FIR_TAPS-1:0] err_mask = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_adapt_mask : regs_eq_adapt_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q  <= 1'b0;
+      may_q  <= 1'b0;
+      mask_q <= '0;
+    end else begin
+      own_q  <= own;
+      may_q  <= own && fdts_sb[CRB_SB_VALID] && err_lms[CRB_EQ_LMS_EN];
+      mask_q <= err_mask;
+    end
+  end
 
   // Every assertion is disabled by the asynchronous reset, which the lint
   // takes for a synchronous use of that reset.
@@ -52,6 +100,37 @@ module crb_eq_sva (
   a_start_first :
   assert property (@(posedge clk) disable iff (!rst_n) !valid || eos |=> !valid || sos);
 
+  // TABLE LOAD AT A SECTOR START
+  a_table_load :
+  assert property (@(posedge clk) disable iff (!rst_n) in_from_table |=> eq_coef == $past(
+      regs_eq_coef
+  ));
+
+  a_keep_adapted :
+  assert property (@(posedge clk) disable iff (!rst_n) in_sos && !in_from_table |=> $stable(
+      eq_acc_q
+  ));
+
+  // COEFFICIENTS MOVE ONLY BY AN ALLOWED UPDATE
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_sos && !may_q |=> $stable(eq_acc_q));
+
+  a_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frc_freeze[CRB_FREEZE_LMS] && !in_sos |=> $stable(
+      eq_acc_q
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
+
+  // MASKED TAPS HOLD
+  for (genvar tap = 0; tap < CRB_FIR_TAPS; tap++) begin : g_tap
+    /* verilator lint_off SYNCASYNCNET */
+    a_masked :
+    assert property (@(posedge clk) disable iff (!rst_n) !in_sos && !mask_q[tap] |=> $stable(
+        eq_acc_q[tap*ACC_W+:ACC_W]
+    ));
+    /* verilator lint_on SYNCASYNCNET */
+  end
 
 endmodule

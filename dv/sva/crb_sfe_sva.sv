@@ -1,19 +1,57 @@
-// Bound checker of the front-end stream timing and the zero fill between sectors.
+// Bound checker of the front-end stream timing, its loop state and the settings of replay beats.
 module crb_sfe_sva (
     clk,
     rst_n,
+    frc_adc_data,
+    frc_rpl_data,
     frc_sb,
+    regs_fe_gain,
+    regs_fe_offset,
+    regs_alt_fe_gain,
+    regs_alt_fe_offset,
+    regs_fe_agc,
+    regs_alt_fe_agc,
+    regs_fe_blw,
+    regs_alt_fe_blw,
+    frc_freeze,
+    frc_ta_mode,
+    fdts_sb,
     sfe_data,
-    sfe_sb
+    sfe_sb,
+    sfe_gain,
+    sfe_blw,
+    sfe_gain_acc_q,
+    sfe_blw_acc_q
 );
 
   `include "crb_defs.vh"
 
+  localparam GAIN_ACC_W = CRB_FE_GAIN_W + CRB_FE_LOOP_FRAC;
+  localparam BLW_ACC_W = CRB_FE_BLW_W + CRB_FE_LOOP_FRAC;
+  localparam SUM_W = CRB_RPL_W + 4;
+
   input logic clk;
   input logic rst_n;
+  input logic [CRB_ADC_BUS_W-1:0] frc_adc_data;
+  input logic [CRB_RPL_BUS_W-1:0] frc_rpl_data;
   input logic [CRB_SB_W-1:0] frc_sb;
+  input logic [CRB_FE_GAIN_W-1:0] regs_fe_gain;
+  input logic [CRB_FE_OFFSET_W-1:0] regs_fe_offset;
+  input logic [CRB_FE_GAIN_W-1:0] regs_alt_fe_gain;
+  input logic [CRB_FE_OFFSET_W-1:0] regs_alt_fe_offset;
+  input logic [CRB_FE_LOOP_W-1:0] regs_fe_agc;
+  input logic [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
+  input logic [CRB_FE_LOOP_W-1:0] regs_fe_blw;
+  input logic [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
+  input logic [CRB_FREEZE_W-1:0] frc_freeze;
+  input logic frc_ta_mode;
+  input logic [CRB_SB_W-1:0] fdts_sb;
   input logic [CRB_FE_BUS_W-1:0] sfe_data;
   input logic [CRB_SB_W-1:0] sfe_sb;
+  input logic [CRB_FE_GAIN_W-1:0] sfe_gain;
+  input logic [CRB_FE_BLW_W-1:0] sfe_blw;
+  input logic [GAIN_ACC_W-1:0] sfe_gain_acc_q;
+  input logic [BLW_ACC_W-1:0] sfe_blw_acc_q;
 
   // CLOCKS SINCE RESET
   logic [1:0] settled_q;
@@ -30,6 +68,70 @@ module crb_sfe_sva (
   wire valid = sfe_sb[CRB_SB_VALID];
   wire sos = sfe_sb[CRB_SB_SOS];
   wire eos = sfe_sb[CRB_SB_EOS];
+
+  // INPUT BEAT SETTINGS
+  wire in_valid = frc_sb[CRB_SB_VALID];
+  wire in_sos = in_valid && frc_sb[CRB_SB_SOS];
+  wire in_replay = frc_sb[CRB_SB_REPLAY];
+  wire [CRB_FE_GAIN_W-1:0] in_gain = in_replay ? regs_alt_fe_gain : regs_fe_gain;
+  wire [CRB_FE_OFFSET_W-1:0] in_offset = in_replay ? regs_alt_fe_offset : regs_fe_offset;
+  wire in_agc_en = in_replay ? regs_alt_fe_agc[CRB_FE_LOOP_EN] : regs_fe_agc[CRB_FE_LOOP_EN];
+  wire in_blw_en = in_replay ? regs_alt_fe_blw[CRB_FE_LOOP_EN] : regs_fe_blw[CRB_FE_LOOP_EN];
+
+  // EXPECTED FAST ESTIMATE
+  // Recomputed here from the raw stream: the rounded mean of the two beats
+  // before, less the offset, in quarter codes.
+  logic signed [SUM_W-1:0] beat_sum;
+  logic signed [SUM_W-1:0] beat_sum_q;
+  logic signed [SUM_W-1:0] beat_sum_2q;
+
+  always_comb begin
+    beat_sum = '0;
+    for (int lane = 0; lane < CRB_LANES; lane++) begin
+      if (in_replay) begin
+        beat_sum += SUM_W'($signed(frc_rpl_data[lane*CRB_RPL_W+:CRB_RPL_W]));
+      end else begin
+        beat_sum += SUM_W'($signed(frc_adc_data[lane*CRB_ADC_W+:CRB_ADC_W])) * 4;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_sum_q  <= beat_sum;
+    beat_sum_2q <= beat_sum_q;
+  end
+
+  wire signed [SUM_W-1:0] mean = (beat_sum_q + beat_sum_2q + SUM_W'(8)) >>> 4;
+  wire signed [SUM_W-1:0] ta_diff = mean - SUM_W'($signed(in_offset));
+  wire signed [SUM_W-1:0] blw_max = SUM_W'((1 << (CRB_FE_BLW_W - 1)) - 1);
+  wire signed [SUM_W-1:0] blw_min = -SUM_W'(1 << (CRB_FE_BLW_W - 1));
+  wire [CRB_FE_BLW_W-1:0] ta_expected = (ta_diff > blw_max) ? blw_max[CRB_FE_BLW_W-1:0] :
+                                        (ta_diff < blw_min) ? blw_min[CRB_FE_BLW_W-1:0] :
+                                        ta_diff[CRB_FE_BLW_W-1:0];
+
+  // UPDATES ALLOWED
+  // An error beat may move a loop from the clock three after it, and only
+  // while no sector has started since that error beat's own sector start.
+  logic own_q;
+  logic [1:0] agc_may_q;
+  logic [1:0] blw_may_q;
+  wire err_sos = fdts_sb[CRB_SB_VALID] && fdts_sb[CRB_SB_SOS];
+  wire own = !in_sos && (err_sos || own_q);
+  wire err_use = own && fdts_sb[CRB_SB_VALID];
+  wire err_agc_en = fdts_sb[CRB_SB_REPLAY] ? regs_alt_fe_agc[CRB_FE_LOOP_EN] : regs_fe_agc[CRB_FE_LOOP_EN];
+  wire err_blw_en = fdts_sb[CRB_SB_REPLAY] ? regs_alt_fe_blw[CRB_FE_LOOP_EN] : regs_fe_blw[CRB_FE_LOOP_EN];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q <= 1'b0;
+      agc_may_q <= '0;
+      blw_may_q <= '0;
+    end else begin
+      own_q <= own;
+      agc_may_q <= {agc_may_q[0] && !in_sos, err_use && err_agc_en};
+      blw_may_q <= {blw_may_q[0] && !in_sos, err_use && err_blw_en};
+    end
+  end
 
   // Every assertion is disabled by the asynchronous reset, which the lint
   // takes for a synchronous use of that reset.
@@ -54,6 +156,67 @@ module crb_sfe_sva (
   // ZERO BETWEEN SECTORS
   a_zero_invalid :
   assert property (@(posedge clk) disable iff (!rst_n) !valid |-> sfe_data == '0);
+
+  // RESTART AT A SECTOR START
+  a_gain_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) in_sos |=> sfe_gain_acc_q == {$past(
+      in_gain
+  ), {CRB_FE_LOOP_FRAC{1'b0}}} && sfe_gain == $past(
+      in_gain
+  ));
+
+  a_blw_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) in_sos |=> sfe_blw_acc_q == '0 && sfe_blw == '0);
+
+  // SETTINGS OF THE BEAT, ALTERNATE ON REPLAY
+  a_gain_programmed :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_agc_en |=> sfe_gain == $past(in_gain));
+
+  a_gain_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && in_replay && !regs_alt_fe_agc[CRB_FE_LOOP_EN] |=> sfe_gain == $past(
+      regs_alt_fe_gain
+  ));
+
+  a_blw_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_blw_en && !frc_ta_mode |=> sfe_blw == '0);
+
+  // THERMAL-ASPERITY MODE
+  a_ta_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && frc_ta_mode && !in_sos |=> sfe_blw == $past(
+      ta_expected
+  ));
+
+  // STATE MOVES ONLY BY A RESTART OR AN ALLOWED UPDATE
+  a_gain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_sos && !agc_may_q[1] |=> $stable(
+      sfe_gain_acc_q
+  ));
+
+  a_blw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !in_sos && !frc_ta_mode && !blw_may_q[1] |=> $stable(
+      sfe_blw_acc_q
+  ));
+
+  // FROZEN LOOPS HOLD EXACTLY
+  a_gain_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frc_freeze[CRB_FREEZE_GAIN] && !in_sos |=> $stable(
+      sfe_gain_acc_q
+  ));
+
+  a_blw_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   frc_freeze[CRB_FREEZE_BASELINE] && !in_sos && !frc_ta_mode |=> $stable(
+      sfe_blw_acc_q
+  ));
+
+  // APPLIED GAIN FOLLOWS THE STATE
+  a_gain_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) in_agc_en && !in_sos |=> sfe_gain == $past(
+      sfe_gain_acc_q[GAIN_ACC_W-1:CRB_FE_LOOP_FRAC]
+  ));
 
   /* verilator lint_on SYNCASYNCNET */
 
