@@ -7,7 +7,12 @@ rtl/crb_regs_ctrl.v
 rtl/crb_regs_fdts.v
 rtl/crb_regs_set.v
 rtl/crb_frc.v
+rtl/crb_frc_fault.v
+rtl/crb_frc_fault_span.v
 rtl/crb_frc_seq.v
+rtl/crb_frc_buf.v
+rtl/crb_frc_buf_capt.v
+rtl/crb_frc_buf_read.v
 rtl/crb_sfe.v
 rtl/crb_eq.v
 rtl/crb_eq_lms.v
@@ -16,6 +21,11 @@ rtl/crb_fdts_chain.v
 rtl/crb_fdts_ctx_offset.v
 rtl/crb_fdts_lane.v
 rtl/crb_tr.v
+rtl/crb_tr_cordic.v
+rtl/crb_tr_det.v
+rtl/crb_tr_lock.v
+rtl/crb_tr_slew.v
+rtl/crb_itp.v
 rtl/crb_vit.v
 rtl/crb_vit_acs.v
 rtl/crb_vit_bm.v
