@@ -177,33 +177,177 @@ that pass.
 Front end
 ~~~~~~~~~
 
-For each lane, with ADC code *a* (the replay buffer's code on a replay
-pass):
+The front end works on quarter codes. For each lane, with sample *q* (four
+times the ADC code *a* on a live sector, the interpolator's sample on a
+replay pass, see Replay interpolator):
 
-- ``d = 4*a - FE_OFFSET - b`` where ``FE_OFFSET`` is in quarter codes and
-  *b* is the baseline-wander loop estimate in quarter codes (0 while the loop
-  is disabled).
-- ``x = sat8((d * g + 128) >> 8)`` where *g* is the gain, ``FE_GAIN``
-  (unsigned, 8 fraction bits, 256 = 1.0) while the gain loop is disabled.
+- ``d = q - FE_OFFSET - b`` where ``FE_OFFSET`` is in quarter codes and
+  *b* is the baseline estimate in quarter codes (see Front-end loops).
+- ``x = sat8((d * g + 128) >> 8)`` where *g* is the gain (unsigned, 8
+  fraction bits, 256 = 1.0).
 - Beats outside a sector give ``x = 0`` for every lane.
-- A full-scale flag is set for each lane whose code is -32 or +31.
+- A live sample is flagged full scale when its code is -32 or +31. A replayed
+  sample carries the interpolator's full-scale flag (``frc_rpl_fullscale``).
 - The envelope measure of a beat is the sum of ``|x|`` over its eight
-  lanes shifted right by 3. The baseline measure is the sum of the raw codes
-  *a* of the beat and of the beat before it in the stream, in or out of a
-  sector. Flags and measures are computed on every beat.
+  lanes shifted right by 3.
+- The baseline measure of a beat is ``(Q + Q') >> 2``, where *Q* is the sum
+  of the eight samples *q* of the beat and *Q'* that of the beat before it in
+  the stream, in or out of a sector. On a live sector this is the sum of the
+  16 raw codes. A replay pass keeps the fraction bits until the final shift,
+  and a held pass gives exactly the live values.
 
-At unity gain and zero offset the front end output is four times the ADC
-code. The nominal ADC scale maps a channel response of 1.0 to 20 codes.
+Flags and measures are computed on every beat. At unity gain and zero offset
+the front end output is four times the ADC code. The nominal ADC scale maps a
+channel response of 1.0 to 20 codes.
+
+Front-end loops
+~~~~~~~~~~~~~~~
+
+The gain loop and the baseline loop each keep an accumulator with 16
+fraction bits below the applied value. Both are driven by the tentative
+detector's error ``e`` and ideal sample ``i`` (see Tentative detector), one
+update per error beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - State
+     - Format
+     - Value applied to a beat
+   * - Gain *G*
+     - 26 bits unsigned, ``g = G >> 16``
+     - ``FE_GAIN`` on the first beat of a sector and while ``FE_AGC`` [8] is
+       0, otherwise ``G >> 16``.
+   * - Baseline *B*
+     - 26 bits signed, ``b = B >> 16`` in quarter codes
+     - 0 on the first beat of a sector. Otherwise the fast estimate while
+       the thermal-asperity mode is on, ``B >> 16`` while ``FE_BLW`` [8] is
+       1, and 0 while it is 0.
+
+For an error beat with errors ``e_j`` and ideal samples ``i_j`` on lanes 0
+to 7, with ``P = sum e_j * i_j`` and ``U = sum e_j``:
+
+- ``G = clip(G - ((P * 2^12) >> s), 0, 2^26 - 1)`` with ``s = FE_AGC[4:0]``,
+  a change of ``-P * 2^-(s+4)`` gain LSB.
+- ``B = clip(B + ((U * 2^16) >> s), -2^25, 2^25 - 1)`` with
+  ``s = FE_BLW[4:0]``, a change of ``U * 2^-s`` quarter codes.
+
+The error of the beat that entered the front end in clock *t* updates the
+state at the end of clock *t* + 14, and the first beat to use it enters in
+clock *t* + 15. The loops run on every beat of a sector, preamble and sync
+mark included. Further rules:
+
+- An error beat updates a loop only when it belongs to the sector whose
+  first beat entered the front end last and the loop is enabled in that
+  error beat's own settings (``ALT_FE_AGC`` and ``ALT_FE_BLW`` on a replay
+  pass). The errors of a sector that arrive after the next sector has
+  started, and the updates in flight in that clock, are dropped.
+- The first beat of a sector restarts both loops in the clock it enters:
+  *G* takes the programmed gain with zero fraction and *B* is 0. A restart
+  takes precedence over a freeze and over the thermal-asperity mode.
+- An update that falls in a clock where ``frc_freeze`` [2] (gain) or [3]
+  (baseline) is high is dropped, and the state holds exactly.
+- While ``frc_ta_mode`` is high in the clock a beat enters, that beat uses
+  the fast estimate ``clip(((Q1 + Q2 + 8) >> 4) - FE_OFFSET, -512, 511)``,
+  where *Q1* and *Q2* are the sample sums of the two beats before it in the
+  stream, and *B* takes the same value with zero fraction. Errors and the
+  baseline freeze are ignored in that clock. This holds whether or not the
+  baseline loop is enabled. When the mode ends an enabled loop goes on from
+  the last fast estimate.
+- ``RB_GAIN`` and ``RB_BASELINE`` read the *g* and *b* applied to the beat
+  that entered the front end in the clock before, which between sectors uses
+  the live settings. With a loop enabled they therefore keep the last adapted
+  value after the sector.
+
+The loop gain grows with the target energy and with the DC gain of the
+equalizer, so the step shifts must be chosen for the channel. The measures
+below fix the conditions under which the loops are verified. The SNR is the
+energy of the channel's symbol response over the noise variance at the ADC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Loop
+     - Conditions
+     - Measure and threshold
+   * - Gain
+     - ``FE_GAIN`` 512 or 128 (6 dB above or below unity) on a channel at
+       the nominal scale, ``FE_AGC`` = 0x108, baseline and LMS loops
+       disabled, SNR at least 20 dB, a sector of at least 16,384 symbols.
+     - ``RB_GAIN`` read after the sector is within 4% of the least-squares
+       gain, the value in 0 to 1023 that minimizes the mean squared error
+       of the bit-true equalized samples (zero baseline, the programmed
+       coefficients) against the ideal samples of the written bits over
+       the last 8,192 symbols.
+   * - Baseline
+     - Symbol response {1.0, 0.4, -0.1} at the nominal scale, a first-order
+       high-pass at 1/2,000 of the symbol rate ahead of the ADC, reset
+       coefficients, ``FE_BLW`` = 0x106, gain and LMS loops disabled, SNR at
+       least 20 dB, a sector of at least 32,768 symbols.
+     - The error averaged over each 2,048-symbol window from symbol 4,096
+       to the end of the sector has an RMS over the windows of at most 0.4.
+   * - Freeze
+     - Any enabled loop, ``frc_freeze`` bit held high over a run of beats,
+       thermal-asperity mode off.
+     - The gain or baseline estimate applied to every beat entering from
+       the clock in which the bit rises to the clock after it falls is
+       unchanged, bit for bit.
 
 Equalizer
 ~~~~~~~~~
 
 ``y(n) = sat8((sum_{k=0..9} c_k * x(n-k) + 128) >> 8)`` where *n* counts
 samples across beats (lane 0 of a beat follows lane 7 of the one before),
-``c_k`` are the active ``EQ_COEF`` values (10-bit signed, 8 fraction bits)
-and ``x`` is the front end output of the continuous stream, zero between
-sectors. The reset coefficients are 102 at tap 3 and 0 elsewhere, which takes
-the nominal ADC scale to the target scale with a delay of three samples.
+``c_k`` are the live coefficients (10-bit signed, 8 fraction bits) and ``x``
+is the front end output of the continuous stream, zero between sectors. All
+eight lanes of a beat use the same coefficients. The reset table
+(``EQ_COEF``) is 102 at tap 3 and 0 elsewhere, which takes the nominal ADC
+scale to the target scale with a delay of three samples.
+
+Each coefficient is the integer part of an accumulator ``A_k`` of 28 bits
+signed with 18 fraction bits below the coefficient LSB, ``c_k = A_k >> 18``.
+After reset every ``A_k`` is 0.
+
+- At the first beat of a sector, with ``EQ_LMS`` [5] = 0, every ``A_k`` is
+  loaded with ``EQ_COEF_k`` and zero fraction, and that beat already uses the
+  table. With ``EQ_LMS`` [5] = 1 the accumulators keep the values the last
+  sector left. Firmware must start from the table once after reset.
+- With ``EQ_LMS`` [4] set, the error beat of samples ``n0`` to ``n0+7``
+  updates every tap *k* whose ``EQ_ADAPT_MASK`` bit is set (sign-error LMS):
+
+  ``g_k = sum_{j=0..7} sgn(e(n0+j)) * x(n0+j-k)``
+
+  ``A_k = clip(A_k - g_k * 2^(15-s), -2^27, 2^27 - 1)`` with
+  ``s = EQ_LMS[3:0]``
+
+  where ``sgn`` is -1, 0 or +1 and ``x(n0+j-k)`` is the front end sample
+  that multiplied ``c_k`` to form ``y(n0+j)``. The change is
+  ``-g_k * 2^-(s+3)`` coefficient LSB.
+- The error of the beat that entered the equalizer in clock *u* updates the
+  accumulators at the end of clock *u* + 11, and the first beat to use them
+  enters in clock *u* + 12.
+- The rules of the front-end loops for sector ownership, dropped updates
+  and freeze apply, with ``frc_freeze`` [1]. A replay pass uses
+  ``ALT_EQ_LMS`` and ``ALT_EQ_ADAPT_MASK``, the error beat's settings
+  deciding an update and the first beat's settings deciding the source.
+- ``RB_COEF0`` to ``RB_COEF9`` read ``A_k >> 18``, the coefficients the next
+  beat will use.
+
+With ``EQ_LMS`` [4] = 0 and [5] = 0 the coefficients equal the table for the
+whole sector. The gain loop and the LMS loop both set the signal scale, so
+when both run the main tap should be masked out of the adaptation.
+
+The LMS measure is taken with a table whose every coefficient is within 16
+LSB of the least-squares coefficients, ``EQ_LMS`` = 0x18,
+``EQ_ADAPT_MASK`` = 0x3FF, the gain and baseline loops disabled, an SNR of at
+least 20 dB and a sector of at least 32,768 symbols. The coefficients read
+from ``RB_COEF`` after the sector, applied bit-true to the sector's front end
+output, must give a mean squared error against the ideal samples of the
+written bits over the last 8,192 symbols of at most 1.2 times that of the
+least-squares coefficients rounded to integers. The least-squares
+coefficients minimize that error over the sector with the written bits known.
 
 Target
 ~~~~~~
