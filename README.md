@@ -114,12 +114,9 @@ an 8-core machine of the development flow.
 Features that are not built yet:
 
 - The timing-recovery detectors (zero-phase start, preamble acquisition,
-  Mueller-Muller tracking), the lock detector and the sign-LMS, gain and
-  baseline-wander loops. The phase word follows the programmed phase and
-  frequency, the equalizer uses the table coefficients (the coefficient-source
-  bit of `EQ_LMS` has no effect) and the front-end gain is the programmed
-  gain. `tr_lock` is 0, so `SECT_STATUS.LOCKED` and the `LOCK_LOST`
-  interrupt never set.
+  Mueller-Muller tracking) and the lock detector. The phase word follows the
+  programmed phase and frequency. `tr_lock` is 0, so `SECT_STATUS.LOCKED`
+  and the `LOCK_LOST` interrupt never set.
 - The replay buffer with capture, the buffer commands and retry. The
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
@@ -162,7 +159,15 @@ Open points and weaknesses:
   cases.
 - The Python model has no fault detectors or loops, so the top-level tests
   keep the fault thresholds out of reach.
-- Mutant M017 of `crb_sfe` (one rounding bit of the front end) survives the
-  top-level tests, which see the front end only through hard decisions. The
-  `crb_sfe` share does not run in CI yet, and the fault needs a test that
-  compares the equalized samples with the model.
+- The line of mutant M017 of `crb_sfe` (the zero fraction bits of a live
+  code) is gone, because the front end now takes quarter codes, and the line
+  of M001 has moved from `crb_eq.v` to `crb_eq_lms.v`. The `crb_sfe` and
+  `crb_eq` shares do not run in CI yet.
+- The baseline loop is driven by the detector's error, which reaches it 15
+  clocks (120 symbols) after the sample. It removes a slow drift but cannot
+  follow the faster part of the wander of a high-pass channel, and a
+  DC-free channel (a Lorentzian transition response) shows almost no wander
+  for it to remove.
+- The gain, baseline and LMS loops adapt from the first beat of a sector, so
+  during preamble acquisition they also take the errors of wrong tentative
+  decisions. No register delays their start.
