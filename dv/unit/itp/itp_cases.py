@@ -145,6 +145,9 @@ def cases(rng):
         beats = 200 if abs(ppm) > 20000 else 400
         table[name] = [pass_lines(rng, channel_codes(rng, beats), offset_phases(rng, beats + 40, ppm, jitter=2),
                                   True) for _ in range(2)]
+    # Forward slip close to the 90 samples the raw buffer covers
+    table["retimed_headroom"] = [pass_lines(rng, channel_codes(rng, 1000), offset_phases(rng, 1040, 11000, start=0),
+                                            True)]
     table["retimed_walk"] = [pass_lines(rng, channel_codes(rng, 200), walk_phases(rng, 240), True)
                              for _ in range(6)]
     table["retimed_short"] = [pass_lines(rng, channel_codes(rng, beats), walk_phases(rng, beats + 8), True)
