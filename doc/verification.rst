@@ -15,6 +15,14 @@ to end of sector, start and end pairing, sideband delay equal to the unit's
 latency), the APB4 protocol on both sides, the decoder stream and the
 phase-word step.
 
+The checker of the fault detectors keeps its own account of the freeze
+masks and the holdoff and compares the loop freeze with it in every clock.
+It also checks that the thermal-asperity mode comes only with an asperity
+fault, that every flagged beat has an erasing fault or a replay span, that
+at most four defect spans are recorded, each with its first beat not after
+its last and after the span before, and that every sector's fault status is
+posted exactly once.
+
 Model
 -----
 
@@ -77,13 +85,15 @@ The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
 ``reset_mid_sector``, ``apb_first_cycle``, ``pslverr``, ``fdts_clean``,
-``tags``, ``fir_taps`` and ``fe_gain_offset``. The last two run some sectors
+``tags``, ``fir_taps``, ``fe_gain_offset`` and ``saturation_fault``.
+``fir_taps`` and ``fe_gain_offset`` run some sectors
 at an SNR where the model predicts wrong decisions, because noiseless
 decisions hide an arithmetic error of a few LSBs in the front end or the
 equalizer. Each compares every decoder beat with the model and reads the
-sector status, counters and interrupt status over APB. ``stale_tag`` and
-``saturation_fault`` cover features that are not built yet and are known
-failures.
+sector status, counters and interrupt status over APB. ``saturation_fault``
+checks that long runs of full-scale codes set the saturation kind of the
+sector status. ``stale_tag`` covers the replay buffer, which is not built
+yet, and is a known failure.
 
 Open test plan
 --------------

@@ -46,6 +46,30 @@ bind crb_frc_seq crb_frc_sva u_crb_frc_sva (
     .frc_flight_cnt(frc_flight_cnt)
 );
 
+// FAULT DETECTION
+bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_flt_mask(regs_flt_mask),
+    .regs_flt_holdoff(regs_flt_holdoff),
+    .regs_span_freeze(regs_alt_span[CRB_ALT_SPAN_FREEZE_LSB+:CRB_FREEZE_W]),
+    .frc_sb(frc_sb),
+    .sfe_sb(sfe_sb),
+    .sync_done(sync_done),
+    .frc_flt_active(frc_flt_active),
+    .frc_flt_span(frc_flt_span),
+    .frc_ta_q(frc_ta_q),
+    .frc_lol_late_eos(frc_lol_late_eos),
+    .frc_beat_fault(frc_beat_fault),
+    .frc_freeze(frc_freeze),
+    .frc_ta_mode(frc_ta_mode),
+    .frc_rec_done(frc_rec_done),
+    .frc_rec_first(frc_rec_first),
+    .frc_rec_last(frc_rec_last),
+    .frc_rec_valid(frc_rec_valid),
+    .frc_rec_count(frc_rec_count)
+);
+
 // SYNC AND DECODER STREAM
 bind crb_sync crb_sync_sva u_crb_sync_sva (
     .clk(clk),

@@ -1,0 +1,194 @@
+// Bound checker of the fault response, the defect spans and the sector status queue.
+module crb_frc_fault_sva (
+    clk,
+    rst_n,
+    regs_flt_mask,
+    regs_flt_holdoff,
+    regs_span_freeze,
+    frc_sb,
+    sfe_sb,
+    sync_done,
+    frc_flt_active,
+    frc_flt_span,
+    frc_ta_q,
+    frc_lol_late_eos,
+    frc_beat_fault,
+    frc_freeze,
+    frc_ta_mode,
+    frc_rec_done,
+    frc_rec_first,
+    frc_rec_last,
+    frc_rec_valid,
+    frc_rec_count
+);
+
+  `include "crb_defs.vh"
+
+  localparam MASK_STRIDE = 8;
+  localparam COUNT_W = 8;
+  localparam QUEUE_DEPTH = 16;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [CRB_FLT_REG_W-1:0] regs_flt_mask;
+  input logic [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
+  input logic [CRB_FREEZE_W-1:0] regs_span_freeze;
+  input logic [CRB_SB_W-1:0] frc_sb;
+  input logic [CRB_SB_W-1:0] sfe_sb;
+  input logic sync_done;
+  input logic [CRB_FAULT_KINDS_W-1:0] frc_flt_active;
+  input logic frc_flt_span;
+  input logic frc_ta_q;
+  input logic frc_lol_late_eos;
+  input logic frc_beat_fault;
+  input logic [CRB_FREEZE_W-1:0] frc_freeze;
+  input logic frc_ta_mode;
+  input logic frc_rec_done;
+  input logic [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_first;
+  input logic [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_rec_last;
+  input logic [CRB_SPANS-1:0] frc_rec_valid;
+  input logic [CRB_SPAN_COUNT_W-1:0] frc_rec_count;
+
+  wire valid = sfe_sb[CRB_SB_VALID];
+  wire sos = valid & sfe_sb[CRB_SB_SOS];
+  wire eos = valid & sfe_sb[CRB_SB_EOS];
+  wire entry_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS];
+  wire any_fault = (|frc_flt_active) | frc_flt_span;
+
+  // EXPECTED FREEZE
+  // Kept here from the masks alone: a freeze gathered on fault beats holds
+  // for the holdoff of fault-free beats after the last of them.
+  logic [CRB_FREEZE_W-1:0] beat_mask;
+  logic [CRB_FREEZE_W-1:0] held_mask_q;
+  logic [CRB_FLT_HOLDOFF_W-1:0] quiet_left_q;
+  logic [CRB_FREEZE_W-1:0] held_mask;
+  logic [CRB_FLT_HOLDOFF_W-1:0] quiet_left;
+  logic [CRB_FREEZE_W-1:0] expect_freeze_q;
+
+  always_comb begin
+    beat_mask = frc_flt_span ? regs_span_freeze : '0;
+    for (int kind = 0; kind < CRB_FAULT_KINDS_W; kind++) begin
+      if (frc_flt_active[kind]) begin
+        beat_mask |= regs_flt_mask[kind*MASK_STRIDE+:CRB_FREEZE_W];
+      end
+    end
+    held_mask  = sos ? '0 : held_mask_q;
+    quiet_left = sos ? '0 : quiet_left_q;
+    if (any_fault) begin
+      held_mask  = held_mask | beat_mask;
+      quiet_left = regs_flt_holdoff;
+    end else if (quiet_left != 0) begin
+      quiet_left = quiet_left - 1'b1;
+    end else begin
+      held_mask = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_mask_q <= '0;
+      quiet_left_q <= '0;
+      expect_freeze_q <= '0;
+    end else begin
+      if (valid) begin
+        held_mask_q  <= held_mask;
+        quiet_left_q <= quiet_left;
+      end
+      if (entry_sos) begin
+        expect_freeze_q <= '0;
+      end else if (valid) begin
+        expect_freeze_q <= held_mask;
+      end
+    end
+  end
+
+  // SECTOR RECORDS IN FLIGHT
+  logic [COUNT_W-1:0] ends_q;
+  logic [COUNT_W-1:0] lol_ends_q;
+  logic [COUNT_W-1:0] posted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_q <= '0;
+      lol_ends_q <= '0;
+      posted_q <= '0;
+    end else begin
+      ends_q <= ends_q + COUNT_W'(eos);
+      lol_ends_q <= lol_ends_q + COUNT_W'(frc_lol_late_eos);
+      posted_q <= posted_q + COUNT_W'(sync_done);
+    end
+  end
+
+  wire [COUNT_W-1:0] waiting = ends_q - posted_q;
+  wire [COUNT_W-1:0] lol_waiting = lol_ends_q - posted_q;
+
+  // Every assertion is disabled by the asynchronous reset, which the lint
+  // takes for a synchronous use of that reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // FREEZE AND ASPERITY MODE
+  a_freeze_held_through_holdoff :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_freeze == expect_freeze_q);
+
+  a_ta_mode_only_with_asperity :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_ta_mode |-> frc_ta_q);
+
+  // BEAT ERASURE
+  a_fault_on_valid_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_beat_fault |-> valid);
+
+  a_span_beat_erased :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_flt_span |-> frc_beat_fault);
+
+  a_erase_follows_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_beat_fault |-> frc_flt_span ||
+      (frc_flt_active[CRB_FAULT_SAT] && regs_flt_mask[CRB_FAULT_SAT*MASK_STRIDE+CRB_FLT_MASK_ERASE]) ||
+      (frc_flt_active[CRB_FAULT_TA] && regs_flt_mask[CRB_FAULT_TA*MASK_STRIDE+CRB_FLT_MASK_ERASE]) ||
+      (frc_flt_active[CRB_FAULT_DROP] && regs_flt_mask[CRB_FAULT_DROP*MASK_STRIDE+CRB_FLT_MASK_ERASE]) ||
+      (frc_flt_active[CRB_FAULT_LOL] && regs_flt_mask[CRB_FAULT_LOL*MASK_STRIDE+CRB_FLT_MASK_ERASE]));
+
+  // DEFECT SPANS
+  a_at_most_four_spans :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_rec_count <= CRB_SPANS);
+
+  a_valid_spans_fill_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frc_rec_valid == CRB_SPANS'((1 << frc_rec_count) - 1));
+
+  generate
+    for (genvar slot = 0; slot < CRB_SPANS; slot++) begin : g_span
+      wire [CRB_BEAT_IDX_W-1:0] first = frc_rec_first[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W];
+      wire [CRB_BEAT_IDX_W-1:0] last = frc_rec_last[slot*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W];
+
+      a_span_first_before_last :
+      assert property (@(posedge clk) disable iff (!rst_n) frc_rec_valid[slot] |-> first <= last);
+
+      if (slot > 0) begin : g_order
+        wire [CRB_BEAT_IDX_W-1:0] last_before = frc_rec_last[(slot-1)*CRB_BEAT_IDX_W+:CRB_BEAT_IDX_W];
+
+        a_spans_in_order :
+        assert property (@(posedge clk) disable iff (!rst_n) frc_rec_valid[slot] |-> last_before < first);
+      end
+    end
+  endgenerate
+
+  a_record_after_live_end :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_rec_done |-> $past(
+      eos && !sfe_sb[CRB_SB_REPLAY]
+  ));
+
+  // SECTOR STATUS
+  // Each sector end leaves one record, its lock bits are written before
+  // sync_done reads it, and sync_done reads each record once.
+  a_status_once_per_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_done |-> lol_waiting != 0);
+
+  a_lock_bits_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) lol_waiting <= waiting);
+
+  a_queue_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting <= COUNT_W'(QUEUE_DEPTH));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
