@@ -143,7 +143,7 @@ module crb_frc_buf #(
   output reg [CRB_BUF_STATE_W-1:0] frc_buf_state;
   output wire frc_replay_pending;
   output wire [CRB_TAG_W-1:0] frc_buf_tag;
-  output reg [CRB_BUF_ERR_W-1:0] frc_buf_err;
+  output reg [CRB_BUF_ERR_W-1:0] frc_buf_err;  // events of this clock
   output reg frc_replay_done;
   output wire frc_sect_retimed;
   output wire [IDX_W-1:0] frc_slew_beat;
@@ -213,8 +213,8 @@ module crb_frc_buf #(
   // STATUS OF A LIVE SECTOR
   wire [CRB_FLT_AUTOLOCK_W-1:0] decide_seen = {sync_miss, flt_kinds};
   wire decide_now = sync_done && !sync_replay && held_valid && !held_decided && (sync_tag == held_tag);
-  wire decide_lock = decide_now && |(decide_seen & regs_flt_autolock);
-  wire decide_retry = decide_lock && regs_auto_retry && !rpl_run && !rpl_wait;
+  wire decide_lock = decide_now && regs_auto_retry && |(decide_seen & regs_flt_autolock);
+  wire decide_retry = decide_lock && !rpl_run && !rpl_wait;
 
   // The held sector locks in this clock. A capture still running is then
   // discarded, because the held sector's words lie ahead of it.
@@ -243,6 +243,7 @@ module crb_frc_buf #(
   // SLEW BEAT
   // The beat that left the interpolator at the slew end enters the front end
   // a fixed delay after tr_slew_done.
+  wire [IDX_W-1:0] cap_slew_now = cap_start_now ? {IDX_W{1'b0}} : cap_slew;
   wire slew_hit = slew_pipe[SLEW_DELAY-1] && capt_beat && !(cap_slew_seen && !cap_start_now);
 
   always @(posedge clk or negedge rst_n) begin
@@ -255,7 +256,7 @@ module crb_frc_buf #(
 
   // PASS
   wire pass_go = rpl_pend && !rpl_run && !rpl_wait && held_valid && held_locked && !cap_active &&
-      seq_drained && seq_gap_met && !read_gate && !regs_commit_pending;
+      seq_drained && seq_gap_met && !read_gate && !regs_commit_pending && !cmd_cancel;
   wire pass_preempt = rpl_run && read_gate;
   wire pass_out = rpl_run && itp_valid;
   wire pass_sos = pass_out && itp_sos;
@@ -312,7 +313,6 @@ module crb_frc_buf #(
       frc_pass_retimed <= 1'b0;
       frc_pass_abort <= 1'b0;
       frc_preempt <= 1'b0;
-      frc_buf_err <= {CRB_BUF_ERR_W{1'b0}};
       frc_replay_done <= 1'b0;
     end else begin
       // Capture in progress
@@ -324,6 +324,7 @@ module crb_frc_buf #(
         cap_rpl_req <= 1'b0;
         cap_lol <= 1'b0;
         cap_slew_seen <= 1'b0;
+        cap_slew <= {IDX_W{1'b0}};
         buf_invalid <= 1'b0;
       end
       if (capt_beat) begin
@@ -378,11 +379,11 @@ module crb_frc_buf #(
         held_valid <= 1'b1;
         held_locked <= cap_lock_req || lock_cap || replay_cap;
         held_decided <= 1'b0;
-        held_tag <= cap_tag;
+        held_tag <= cap_start_now ? seq_tag : cap_tag;
         held_start <= cap_start_now ? cap_next : cap_start;
         held_count <= cap_index + IDX_ONE;
-        held_slew <= slew_hit ? cap_index : cap_slew;
-        held_lock_lost <= cap_lol || tr_lol || !tr_lock;
+        held_slew <= slew_hit ? cap_index : cap_slew_now;
+        held_lock_lost <= (cap_lol && !cap_start_now) || tr_lol || !tr_lock;
         held_span_first <= {SPAN_BUS_W{1'b0}};
         held_span_last <= {SPAN_BUS_W{1'b0}};
         held_span_valid <= {CRB_SPANS{1'b0}};
@@ -398,7 +399,7 @@ module crb_frc_buf #(
       if (replay_held || decide_retry || (cap_end && (cap_rpl_req || replay_cap))) begin
         rpl_pend <= 1'b1;
       end
-      if (cmd_cancel) begin
+      if (cmd_cancel && !rpl_wait) begin
         rpl_pend <= 1'b0;
       end
       if (pass_go) begin
@@ -434,11 +435,6 @@ module crb_frc_buf #(
       frc_preempt <= pass_preempt && pass_started;
       pass_stop <= pass_preempt || pass_end;
       frc_replay_done <= verdict_done;
-      frc_buf_err <= {CRB_BUF_ERR_W{1'b0}};
-      frc_buf_err[CRB_BUF_ERR_TAG] <= replay_bad_tag || lock_bad_tag;
-      frc_buf_err[CRB_BUF_ERR_BUSY] <= replay_busy || release_busy;
-      frc_buf_err[CRB_BUF_ERR_OVERFLOW] <= cap_overflow;
-      frc_buf_err[CRB_BUF_ERR_CANCELLED] <= cap_stop && cap_req_any;
     end
   end
 
@@ -449,6 +445,14 @@ module crb_frc_buf #(
   assign read_beats = held_count;
 
   // BUFFER STATUS
+  always @(*) begin
+    frc_buf_err = {CRB_BUF_ERR_W{1'b0}};
+    frc_buf_err[CRB_BUF_ERR_TAG] = replay_bad_tag || lock_bad_tag;
+    frc_buf_err[CRB_BUF_ERR_BUSY] = replay_busy || release_busy;
+    frc_buf_err[CRB_BUF_ERR_OVERFLOW] = cap_overflow;
+    frc_buf_err[CRB_BUF_ERR_CANCELLED] = cap_stop && cap_req_any;
+  end
+
   always @(*) begin
     if (rpl_run) begin
       frc_buf_state = CRB_BUF_REPLAYING;

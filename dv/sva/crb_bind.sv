@@ -29,21 +29,52 @@ bind crb_rdc crb_stream_sva u_stream_vit_sva (
     .stream_sb(vit_sb)
 );
 
-// SEQUENCER
-bind crb_frc_seq crb_frc_sva u_crb_frc_sva (
+// SEQUENCER AND REPLAY BUFFER
+bind crb_frc crb_frc_sva u_crb_frc_sva (
     .clk(clk),
     .rst_n(rst_n),
     .adc_data(adc_data),
     .read_gate(read_gate),
+    .regs_capture_en(regs_capture_en),
+    .regs_auto_retry(regs_auto_retry),
+    .regs_cmd_valid(regs_cmd_valid),
+    .regs_cmd_op(regs_cmd_op),
+    .regs_cmd_tag(regs_cmd_tag),
+    .regs_flt_autolock(regs_flt_autolock),
     .sync_done(sync_done),
+    .sync_miss(sync_miss),
+    .sync_replay(sync_replay),
+    .sync_tag(sync_tag),
+    .flt_kinds(flt_kinds),
+    .itp_raw_ready(itp_raw_ready),
     .frc_adc_data(frc_adc_data),
     .frc_sb(frc_sb),
     .frc_drained(frc_drained),
     .frc_late_event(frc_late_event),
     .frc_in_sector(frc_in_sector),
     .frc_next_tag(frc_next_tag),
-    .frc_start(frc_start),
-    .frc_flight_cnt(frc_flight_cnt)
+    .frc_start(u_seq.frc_start),
+    .frc_flight_cnt(u_seq.frc_flight_cnt),
+    .frc_preempt(frc_preempt),
+    .frc_replaying(frc_replaying),
+    .frc_tag_skip(frc_tag_skip),
+    .frc_buf_state(frc_buf_state),
+    .frc_replay_pending(frc_replay_pending),
+    .frc_buf_tag(frc_buf_tag),
+    .frc_buf_err(frc_buf_err),
+    .frc_replay_done(frc_replay_done),
+    .frc_raw_valid(frc_raw_valid),
+    .frc_raw_data(frc_raw_data),
+    .frc_raw_beat(frc_raw_beat),
+    .frc_raw_last(frc_raw_last),
+    .frc_pass_start(frc_pass_start),
+    .frc_pass_abort(frc_pass_abort),
+    .rpl_beat(rpl_beat),
+    .itp_sos(itp_sos),
+    .capt_beat(capt_beat),
+    .capt_first(capt_first),
+    .capt_we(capt_we),
+    .read_re(read_re)
 );
 
 // SYNC AND DECODER STREAM

@@ -1,10 +1,21 @@
-// Sector sequencer checks for crb_frc_seq.
+// Sequencer, replay buffer and replay pass checks for crb_frc.
 module crb_frc_sva (
     input logic clk,
     input logic rst_n,
     input logic [47:0] adc_data,
     input logic read_gate,
+    input logic regs_capture_en,
+    input logic regs_auto_retry,
+    input logic regs_cmd_valid,
+    input logic [2:0] regs_cmd_op,
+    input logic [7:0] regs_cmd_tag,
+    input logic [4:0] regs_flt_autolock,
     input logic sync_done,
+    input logic sync_miss,
+    input logic sync_replay,
+    input logic [7:0] sync_tag,
+    input logic [3:0] flt_kinds,
+    input logic itp_raw_ready,
     input logic [47:0] frc_adc_data,
     input logic [13:0] frc_sb,
     input logic frc_drained,
@@ -12,20 +23,45 @@ module crb_frc_sva (
     input logic frc_in_sector,
     input logic [7:0] frc_next_tag,
     input logic frc_start,
-    input logic [6:0] frc_flight_cnt
+    input logic [6:0] frc_flight_cnt,
+    input logic frc_preempt,
+    input logic frc_replaying,
+    input logic frc_tag_skip,
+    input logic [2:0] frc_buf_state,
+    input logic frc_replay_pending,
+    input logic [7:0] frc_buf_tag,
+    input logic [3:0] frc_buf_err,
+    input logic frc_replay_done,
+    input logic frc_raw_valid,
+    input logic [47:0] frc_raw_data,
+    input logic [12:0] frc_raw_beat,
+    input logic frc_raw_last,
+    input logic frc_pass_start,
+    input logic frc_pass_abort,
+    input logic rpl_beat,
+    input logic itp_sos,
+    input logic capt_beat,
+    input logic capt_first,
+    input logic capt_we,
+    input logic read_re
 );
 
   `include "crb_defs.vh"
+  `include "crb_regmap.vh"
 
   logic valid;
   logic sos;
   logic eos;
+  logic replay;
+  logic live;
   logic [CRB_TAG_W-1:0] tag;
 
-  assign valid = frc_sb[CRB_SB_VALID];
-  assign sos   = frc_sb[CRB_SB_SOS];
-  assign eos   = frc_sb[CRB_SB_EOS];
-  assign tag   = frc_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
+  assign valid  = frc_sb[CRB_SB_VALID];
+  assign sos    = frc_sb[CRB_SB_SOS];
+  assign eos    = frc_sb[CRB_SB_EOS];
+  assign replay = frc_sb[CRB_SB_REPLAY];
+  assign live   = valid && !replay;
+  assign tag    = frc_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
 
   // Two clocks of history are needed before the past values mean anything
   logic [1:0] warm;
@@ -40,35 +76,35 @@ module crb_frc_sva (
 
   // ENTERING BEAT
   a_beat_two_clocks_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && warm == 2'b11 |-> frc_adc_data == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) live && warm == 2'b11 |-> frc_adc_data == $past(
       adc_data, 2
   ));
 
   a_gate_high_for_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && warm == 2'b11 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) live && warm == 2'b11 |-> $past(
       read_gate, 2
   ));
 
   a_end_sees_gate_low :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && eos |-> !$past(read_gate));
+  assert property (@(posedge clk) disable iff (!rst_n) live && eos |-> !$past(read_gate));
 
   a_no_end_while_gate_high :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !eos |-> $past(read_gate));
+  assert property (@(posedge clk) disable iff (!rst_n) live && !eos |-> $past(read_gate));
 
-  a_live_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !frc_sb[CRB_SB_REPLAY] && !frc_sb[CRB_SB_FAULT]);
+  a_no_fault_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) !frc_sb[CRB_SB_FAULT]);
 
   a_in_sector_leads_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) frc_in_sector |=> valid);
+  assert property (@(posedge clk) disable iff (!rst_n) frc_in_sector |=> live);
 
   // LATE START AND TAGS
   a_late_has_event :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && sos && frc_sb[CRB_SB_LATE] |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) live && sos && frc_sb[CRB_SB_LATE] |-> $past(
       frc_late_event
   ));
 
   a_tag_from_counter :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && sos && warm == 2'b11 |-> tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) live && sos && warm == 2'b11 |-> tag == $past(
       frc_next_tag, 2
   ));
 
@@ -88,9 +124,191 @@ module crb_frc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) frc_start && !sync_done |-> frc_flight_cnt != '1);
 
   c_late_start :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && sos && frc_sb[CRB_SB_LATE]);
+  cover property (@(posedge clk) disable iff (!rst_n) live && sos && frc_sb[CRB_SB_LATE]);
 
   c_late_no_sector :
   cover property (@(posedge clk) disable iff (!rst_n) frc_late_event && !read_gate);
+
+  // SHADOW OF THE CAPTURES
+  // Every beat of the capture in progress and of the last completed one, from
+  // the live beats the buffer chose to capture.
+  logic [CRB_ADC_BUS_W-1:0] cap_beats[CRB_RAM_BEATS];
+  logic [CRB_ADC_BUS_W-1:0] held_beats[CRB_RAM_BEATS];
+  int unsigned cap_len;
+  int unsigned cap_index;
+  logic [CRB_TAG_W-1:0] cap_tag;
+  logic held_valid;
+  int unsigned held_len;
+  logic [CRB_TAG_W-1:0] held_tag;
+  logic capt_tail;
+
+  assign cap_index = capt_first ? 0 : cap_len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_len <= 0;
+      cap_tag <= '0;
+      held_valid <= 1'b0;
+      held_len <= 0;
+      held_tag <= '0;
+      capt_tail <= 1'b0;
+    end else begin
+      capt_tail <= capt_beat && eos;
+      if (capt_beat) begin
+        cap_len <= cap_index + 1;
+        if (capt_first) cap_tag <= tag;
+        if (cap_index < CRB_RAM_BEATS) cap_beats[cap_index] <= frc_adc_data;
+        if (eos) begin
+          held_valid <= 1'b1;
+          held_len <= cap_index + 1;
+          held_tag <= capt_first ? tag : cap_tag;
+          for (int beat = 0; beat < CRB_RAM_BEATS; beat++) begin
+            held_beats[beat] <= (beat == cap_index) ? frc_adc_data : cap_beats[beat];
+          end
+        end
+      end
+    end
+  end
+
+  // SHADOW OF THE REQUEST AND THE PASS
+  logic req;  // an accepted REPLAY or auto-retry has not ended
+  logic req_cap;  // the request waits for the capture in progress
+  logic auto_q;
+  logic pass_open;
+  logic pass_started;
+  logic pass_preempted;
+  int unsigned pass_read;
+  logic pass_all;
+  logic verdict_wait;
+  logic raw_take;
+  logic in_flight;
+  logic cmd_accept;
+  logic req_cap_set;
+  logic req_dropped;
+  logic req_cancel;
+
+  assign raw_take = frc_raw_valid && itp_raw_ready;
+  assign in_flight = verdict_wait || (valid && replay && eos);
+  assign cmd_accept = regs_cmd_valid && (regs_cmd_op == CRB_CMD_REPLAY) &&
+      !frc_buf_err[CRB_BUF_ERR_TAG] && !frc_buf_err[CRB_BUF_ERR_BUSY];
+  assign req_cap_set = cmd_accept && (frc_buf_state == CRB_BUF_CAPTURING) &&
+      (regs_cmd_tag == frc_buf_tag);
+  assign req_dropped = frc_buf_err[CRB_BUF_ERR_CANCELLED] && ((req && req_cap) || req_cap_set);
+  assign req_cancel = regs_cmd_valid && (regs_cmd_op == CRB_CMD_CANCEL) && frc_replay_pending &&
+      !in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req <= 1'b0;
+      req_cap <= 1'b0;
+      auto_q <= 1'b0;
+      pass_open <= 1'b0;
+      pass_started <= 1'b0;
+      pass_preempted <= 1'b0;
+      pass_read <= 0;
+      pass_all <= 1'b0;
+      verdict_wait <= 1'b0;
+    end else begin
+      auto_q <= sync_done && !sync_replay && regs_auto_retry && held_valid &&
+          (sync_tag == held_tag) && |({sync_miss, flt_kinds} & regs_flt_autolock);
+      req <= ((req && !frc_replay_done) || cmd_accept || (frc_replay_pending && auto_q)) &&
+          !req_cancel && !req_dropped;
+      if (req_cap_set && !(capt_beat && eos)) req_cap <= 1'b1;
+      else if ((capt_beat && eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      if (frc_pass_start) begin
+        pass_open <= 1'b1;
+        pass_started <= 1'b0;
+        pass_preempted <= 1'b0;
+        pass_read <= 0;
+        pass_all <= 1'b0;
+      end
+      if (raw_take) begin
+        pass_read <= pass_read + 1;
+        if (frc_raw_last) pass_all <= (pass_read + 1 == held_len);
+      end
+      if (rpl_beat && itp_sos) pass_started <= 1'b1;
+      if (frc_pass_abort) begin
+        pass_open <= 1'b0;
+        pass_preempted <= 1'b1;
+      end
+      if (valid && replay && eos && !frc_preempt) pass_open <= 1'b0;
+      if (valid && replay && eos) verdict_wait <= 1'b1;
+      if (sync_done && sync_replay) verdict_wait <= 1'b0;
+    end
+  end
+
+  // REQUESTS AND PASSES
+  a_pass_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_start |-> req);
+
+  a_replay_beat_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && replay |-> pass_open || frc_pass_abort);
+
+  a_request_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req |-> frc_replay_pending || frc_replaying || in_flight || frc_replay_done);
+
+  a_pending_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_replay_pending |-> req || auto_q);
+
+  a_done_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_replay_done |-> req);
+
+  a_done_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_replay_done |-> pass_all || pass_preempted);
+
+  // RAW STREAM
+  a_raw_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_take |-> pass_open && held_valid);
+
+  a_raw_order :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_take |-> 32'(frc_raw_beat) == pass_read);
+
+  a_raw_in_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_take |-> pass_read < held_len);
+
+  a_raw_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_take |-> frc_raw_last == (pass_read + 1 == held_len));
+
+  a_raw_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_take && pass_read < CRB_RAM_BEATS |-> frc_raw_data == held_beats[pass_read]);
+
+  a_pass_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && replay |-> tag == held_tag);
+
+  // PRE-EMPTION
+  a_preempt_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_abort && pass_started |-> frc_preempt);
+
+  a_preempt_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_preempt |-> valid && replay && eos);
+
+  a_preempt_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_abort |-> frc_replay_pending);
+
+  // BUFFER PORT
+  a_locked_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) capt_we |-> !frc_tag_skip || capt_tail);
+
+  a_port_one_side :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capt_we && read_re));
+
+  a_read_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) read_re |-> pass_open);
+
+  a_capture_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capt_first |-> regs_capture_en && !frc_tag_skip && !frc_replaying);
+
+  c_replay_done :
+  cover property (@(posedge clk) disable iff (!rst_n) frc_replay_done && pass_all);
+
+  c_preempt :
+  cover property (@(posedge clk) disable iff (!rst_n) frc_preempt);
+
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) frc_buf_err[CRB_BUF_ERR_OVERFLOW]);
 
 endmodule

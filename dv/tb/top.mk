@@ -13,9 +13,8 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not built yet. Each stays in the
 # suite and is listed in the README's known issues. A listed test that
 # passes fails the run, so the list cannot go stale.
-#  stale_tag: the replay buffer and its tag check are not built.
 #  saturation_fault: the fault detectors are not built.
-TOP_KNOWN_FAIL := stale_tag saturation_fault
+TOP_KNOWN_FAIL := saturation_fault
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc

@@ -1,0 +1,533 @@
+// Proof harness: the replay controller neither loses nor duplicates a sector.
+module crb_frc_replay_proof #(
+    parameter int BUF_WORDS = 2,
+    parameter int ADDR_W = 1,
+    parameter int IDX_W = 4,
+    parameter int BEAT_W = 3,
+    parameter int FLIGHT = 3  // sectors between the front end and the framing stage
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic read_gate,
+    input logic [BEAT_W-1:0] adc_low,
+    input logic capture_en,
+    input logic auto_retry,
+    input logic auto_release,
+    input logic cmd_valid,
+    input logic [2:0] cmd_op,
+    input logic [1:0] cmd_tag_low,
+    input logic commit_pending,
+    input logic [4:0] flt_autolock,
+    input logic [1:0] alt_tr_mode,
+    input logic sync_fire,
+    input logic sync_miss,
+    input logic [3:0] flt_kinds,
+    input logic abort_choice,
+    input logic tr_lock,
+    input logic tr_lol,
+    input logic tr_slew_done,
+    input logic itp_ready,
+    input logic itp_end,
+    input logic [IDX_W-1:0] track
+);
+
+  `include "crb_defs.vh"
+  `include "crb_regmap.vh"
+
+  localparam int WORD_W = CRB_RAM_BEATS_PER_WORD * BEAT_W;
+  localparam int BUF_BEATS = BUF_WORDS * CRB_RAM_BEATS_PER_WORD;
+  localparam int FLIGHT_W = $clog2(FLIGHT + 1);
+
+  // RESET AND TRACKED BEAT
+  // The proof starts in reset. The tracked beat index is an arbitrary
+  // constant, so the data check holds for every captured beat.
+  logic init = 1'b1;
+  logic [IDX_W-1:0] track_q;
+
+  always_ff @(posedge clk) begin
+    init <= 1'b0;
+    track_q <= track;
+  end
+
+  always_comb begin
+    if (init) assume (!rst_n);
+    else assume (rst_n);
+    if (!init) assume (track == track_q);
+    assume (track < BUF_BEATS);
+  end
+
+  // Tags are drawn from the four nearest to the counter, so that commands hit
+  // the held and the capturing sector often.
+  logic [CRB_TAG_W-1:0] cmd_tag;
+  logic [CRB_TAG_W-1:0] next_tag;
+  assign cmd_tag = next_tag - CRB_TAG_W'(3) + CRB_TAG_W'(cmd_tag_low);
+
+  // DESIGN UNDER PROOF
+  logic [CRB_ADC_BUS_W-1:0] adc_data;
+  logic [CRB_ADC_BUS_W-1:0] fe_data;
+  logic [CRB_SB_W-1:0] fe_sb;
+  logic drained, late_event, in_sector, gap_met;
+  logic tag_skip;
+  logic [CRB_TAG_W-1:0] skip_tag;
+  logic rpl_beat, rpl_eos, rpl_busy;
+  logic [CRB_TAG_W-1:0] rpl_tag;
+  logic itp_valid, itp_sos, itp_eos;
+  logic sync_done, sync_replay, sync_abort;
+  logic [CRB_TAG_W-1:0] sync_tag;
+
+  assign adc_data = CRB_ADC_BUS_W'(adc_low);
+
+  crb_frc_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_data(adc_data),
+      .read_gate(read_gate),
+      .sync_done(sync_done),
+      .frc_tag_skip(tag_skip),
+      .frc_skip_tag(skip_tag),
+      .rpl_beat(rpl_beat),
+      .rpl_sos(rpl_beat && itp_sos),
+      .rpl_eos(rpl_eos),
+      .rpl_busy(rpl_busy),
+      .rpl_tag(rpl_tag),
+      .frc_adc_data(fe_data),
+      .frc_sb(fe_sb),
+      .frc_drained(drained),
+      .frc_late_event(late_event),
+      .frc_in_sector(in_sector),
+      .frc_next_tag(next_tag),
+      .frc_gap_met(gap_met)
+  );
+
+  logic fe_valid, fe_sos, fe_eos, fe_replay;
+  assign fe_valid  = fe_sb[CRB_SB_VALID];
+  assign fe_sos    = fe_valid && fe_sb[CRB_SB_SOS];
+  assign fe_eos    = fe_valid && fe_sb[CRB_SB_EOS];
+  assign fe_replay = fe_sb[CRB_SB_REPLAY];
+
+  logic capt_open_word, capt_beat, capt_first, capt_kill, capt_we;
+  logic [ADDR_W-1:0] capt_open_addr, capt_start_addr, capt_addr;
+  logic [WORD_W-1:0] capt_wdata;
+  logic read_start, read_stop, read_re;
+  logic [ADDR_W-1:0] read_start_addr, read_addr;
+  logic [IDX_W-1:0] read_beats;
+  logic pass_start, pass_retimed, pass_abort, preempt, replaying;
+  logic [CRB_BUF_STATE_W-1:0] buf_state;
+  logic replay_pending, replay_done, sect_retimed;
+  logic [CRB_TAG_W-1:0] buf_tag;
+  logic [CRB_BUF_ERR_W-1:0] buf_err;
+  logic [IDX_W-1:0] slew_beat;
+  logic [CRB_SPANS*CRB_BEAT_IDX_W-1:0] span_first, span_last;
+  logic [CRB_SPANS-1:0] span_valid;
+  logic capt_lock_lost, capt_span_overflow;
+  logic [CRB_SPAN_COUNT_W-1:0] span_count;
+
+  crb_frc_buf #(
+      .BUF_WORDS(BUF_WORDS),
+      .ADDR_W(ADDR_W),
+      .IDX_W(IDX_W)
+  ) u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_capture_en(capture_en),
+      .regs_auto_retry(auto_retry),
+      .regs_auto_release(auto_release),
+      .regs_cmd_valid(cmd_valid),
+      .regs_cmd_op(cmd_op),
+      .regs_cmd_tag(cmd_tag),
+      .regs_commit_pending(commit_pending),
+      .regs_flt_autolock(flt_autolock),
+      .regs_alt_tr_mode(alt_tr_mode),
+      .read_gate(read_gate),
+      .seq_beat(fe_valid && !fe_replay),
+      .seq_first(fe_sb[CRB_SB_SOS]),
+      .seq_last(fe_sb[CRB_SB_EOS]),
+      .seq_tag(fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
+      .seq_drained(drained),
+      .seq_gap_met(gap_met),
+      .sync_done(sync_done),
+      .sync_miss(sync_miss),
+      .sync_replay(sync_replay),
+      .sync_tag(sync_tag),
+      .sync_abort(sync_abort),
+      .flt_kinds(flt_kinds),
+      .flt_lock_lost(1'b0),
+      .flt_span_first({(CRB_SPANS * CRB_BEAT_IDX_W) {1'b0}}),
+      .flt_span_last({(CRB_SPANS * CRB_BEAT_IDX_W) {1'b0}}),
+      .flt_span_valid({CRB_SPANS{1'b0}}),
+      .flt_span_overflow(1'b0),
+      .tr_lock(tr_lock),
+      .tr_lol(tr_lol),
+      .tr_slew_done(tr_slew_done),
+      .itp_valid(itp_valid),
+      .itp_sos(itp_sos),
+      .itp_eos(itp_eos),
+      .capt_open_word(capt_open_word),
+      .capt_open_addr(capt_open_addr),
+      .capt_beat(capt_beat),
+      .capt_first(capt_first),
+      .capt_start_addr(capt_start_addr),
+      .capt_kill(capt_kill),
+      .read_start(read_start),
+      .read_stop(read_stop),
+      .read_start_addr(read_start_addr),
+      .read_beats(read_beats),
+      .rpl_beat(rpl_beat),
+      .rpl_eos(rpl_eos),
+      .rpl_busy(rpl_busy),
+      .rpl_tag(rpl_tag),
+      .frc_pass_start(pass_start),
+      .frc_pass_retimed(pass_retimed),
+      .frc_pass_abort(pass_abort),
+      .frc_preempt(preempt),
+      .frc_replaying(replaying),
+      .frc_tag_skip(tag_skip),
+      .frc_skip_tag(skip_tag),
+      .frc_buf_state(buf_state),
+      .frc_replay_pending(replay_pending),
+      .frc_buf_tag(buf_tag),
+      .frc_buf_err(buf_err),
+      .frc_replay_done(replay_done),
+      .frc_sect_retimed(sect_retimed),
+      .frc_slew_beat(slew_beat),
+      .frc_span_first(span_first),
+      .frc_span_last(span_last),
+      .frc_span_valid(span_valid),
+      .frc_capt_lock_lost(capt_lock_lost),
+      .frc_capt_span_overflow(capt_span_overflow),
+      .frc_span_count(span_count)
+  );
+
+  crb_frc_buf_capt #(
+      .BEAT_W(BEAT_W),
+      .WORD_W(WORD_W),
+      .ADDR_W(ADDR_W)
+  ) u_capt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .capt_beat(capt_beat),
+      .capt_first(capt_first),
+      .capt_last(fe_sb[CRB_SB_EOS]),
+      .capt_data(fe_data[BEAT_W-1:0]),
+      .capt_start_addr(capt_start_addr),
+      .capt_kill(capt_kill),
+      .capt_open_word(capt_open_word),
+      .capt_open_addr(capt_open_addr),
+      .capt_we(capt_we),
+      .capt_addr(capt_addr),
+      .capt_wdata(capt_wdata)
+  );
+
+  logic raw_valid, raw_last, raw_ready;
+  logic [BEAT_W-1:0] raw_data;
+  logic [IDX_W-1:0] raw_beat;
+  logic [WORD_W-1:0] ram_rdata;
+
+  crb_frc_buf_read #(
+      .BEAT_W(BEAT_W),
+      .WORD_W(WORD_W),
+      .ADDR_W(ADDR_W),
+      .IDX_W(IDX_W)
+  ) u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_start(read_start),
+      .read_stop(read_stop),
+      .read_start_addr(read_start_addr),
+      .read_beats(read_beats),
+      .ram_rdata(ram_rdata),
+      .itp_raw_ready(raw_ready),
+      .read_re(read_re),
+      .read_addr(read_addr),
+      .frc_raw_valid(raw_valid),
+      .frc_raw_data(raw_data),
+      .frc_raw_beat(raw_beat),
+      .frc_raw_last(raw_last)
+  );
+
+  // RAM
+  logic [WORD_W-1:0] ram_mem[BUF_WORDS];
+
+  always_ff @(posedge clk) begin
+    if (capt_we) ram_mem[capt_addr] <= capt_wdata;
+    else if (read_re) ram_rdata <= ram_mem[read_addr];
+  end
+
+  // FRAMING STAGE
+  // Sectors that entered the front end wait here, in order, and the
+  // environment posts the oldest ended one at a time of its choosing. A
+  // replay pass that was pre-empted may or may not be complete at framing.
+  logic fl_replay[FLIGHT];
+  logic [CRB_TAG_W-1:0] fl_tag[FLIGHT];
+  logic fl_ended[FLIGHT];
+  logic fl_preempted[FLIGHT];
+  logic [FLIGHT_W-1:0] fl_count;
+  logic [FLIGHT_W-1:0] fl_tail;
+
+  assign fl_tail = fl_count - FLIGHT_W'(1);
+  assign sync_done = sync_fire && (fl_count != '0) && fl_ended[0];
+  assign sync_replay = fl_replay[0];
+  assign sync_tag = fl_tag[0];
+  assign sync_abort = fl_replay[0] && fl_preempted[0] && abort_choice;
+
+  always_comb begin
+    assume (!(fe_sos && (fl_count == FLIGHT_W'(FLIGHT)) && !sync_done));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_count <= '0;
+      for (int slot = 0; slot < FLIGHT; slot++) begin
+        fl_replay[slot] <= 1'b0;
+        fl_tag[slot] <= '0;
+        fl_ended[slot] <= 1'b0;
+        fl_preempted[slot] <= 1'b0;
+      end
+    end else begin
+      logic [FLIGHT_W-1:0] count;
+      count = fl_count;
+      if (sync_done) begin
+        for (int slot = 0; slot < FLIGHT - 1; slot++) begin
+          fl_replay[slot] <= fl_replay[slot+1];
+          fl_tag[slot] <= fl_tag[slot+1];
+          fl_ended[slot] <= fl_ended[slot+1];
+          fl_preempted[slot] <= fl_preempted[slot+1];
+        end
+        count = count - FLIGHT_W'(1);
+      end
+      if (fe_sos) begin
+        fl_replay[count] <= fe_replay;
+        fl_tag[count] <= fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
+        fl_ended[count] <= fe_eos;
+        fl_preempted[count] <= preempt;
+        count = count + FLIGHT_W'(1);
+      end else if (fl_count != '0) begin
+        if (fe_eos) fl_ended[count-FLIGHT_W'(1)] <= 1'b1;
+        if (preempt) fl_preempted[count-FLIGHT_W'(1)] <= 1'b1;
+      end
+      fl_count <= count;
+    end
+  end
+
+  // INTERPOLATOR
+  // Takes raw beats when it is ready, starts its output the clock after the
+  // first raw beat, keeps it contiguous, and ends it at a time of its
+  // choosing once it has taken the last raw beat.
+  logic itp_pass, itp_on, itp_first, itp_got_last;
+  logic raw_take;
+
+  assign raw_ready = itp_ready && itp_pass;
+  assign raw_take = raw_valid && raw_ready;
+  assign itp_valid = itp_on;
+  assign itp_sos = itp_on && itp_first;
+  assign itp_eos = itp_on && itp_got_last && itp_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itp_pass <= 1'b0;
+      itp_on <= 1'b0;
+      itp_first <= 1'b0;
+      itp_got_last <= 1'b0;
+    end else if (pass_start || pass_abort) begin
+      itp_pass <= pass_start;
+      itp_on <= 1'b0;
+      itp_first <= 1'b0;
+      itp_got_last <= 1'b0;
+    end else begin
+      if (raw_take && !itp_on && !itp_first) begin
+        itp_on <= 1'b1;
+        itp_first <= 1'b1;
+      end else if (itp_on) begin
+        itp_first <= 1'b0;
+      end
+      if (raw_take && raw_last) itp_got_last <= 1'b1;
+      if (itp_eos) begin
+        itp_on <= 1'b0;
+        itp_pass <= 1'b0;
+      end
+    end
+  end
+
+  // SHADOW OF THE CAPTURES
+  // The last completed capture, its length, tag and tracked beat, built from
+  // the live beats the controller chose to capture.
+  logic [IDX_W:0] cap_len;
+  logic [BEAT_W-1:0] cap_track_data;
+  logic cap_track_seen;
+  logic [CRB_TAG_W-1:0] cap_tag;
+  logic held_valid;
+  logic [IDX_W:0] held_len;
+  logic [BEAT_W-1:0] held_track_data;
+  logic held_track_seen;
+  logic [CRB_TAG_W-1:0] held_tag;
+  logic [IDX_W:0] cap_index;
+  logic capt_tail;  // the clock after a capture's last beat, which writes its last word
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) capt_tail <= 1'b0;
+    else capt_tail <= capt_beat && fe_eos;
+  end
+
+  assign cap_index = capt_first ? '0 : cap_len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_len <= '0;
+      cap_track_seen <= 1'b0;
+      cap_track_data <= '0;
+      cap_tag <= '0;
+      held_valid <= 1'b0;
+      held_len <= '0;
+      held_track_data <= '0;
+      held_track_seen <= 1'b0;
+      held_tag <= '0;
+    end else if (capt_beat) begin
+      cap_len <= cap_index + 1'b1;
+      if (capt_first) begin
+        cap_tag <= fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
+        cap_track_seen <= 1'b0;
+      end
+      if (cap_index == (IDX_W + 1)'(track)) begin
+        cap_track_seen <= 1'b1;
+        cap_track_data <= fe_data[BEAT_W-1:0];
+      end
+      if (fe_eos) begin
+        held_valid <= 1'b1;
+        held_len <= cap_index + 1'b1;
+        held_tag <= capt_first ? fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] : cap_tag;
+        held_track_seen <= (cap_index == (IDX_W + 1)'(track)) || (cap_track_seen && !capt_first);
+        held_track_data <= (cap_index == (IDX_W + 1)'(track)) ? fe_data[BEAT_W-1:0] : cap_track_data;
+      end
+    end
+  end
+
+  // SHADOW OF THE REQUEST AND THE PASS
+  logic req;  // an accepted REPLAY or auto-retry has not ended
+  logic pending_q, auto_q;
+  logic pass_open;  // from the pass start to its stream end
+  logic pass_started;  // its first beat entered the front end
+  logic pass_preempted;
+  logic [IDX_W:0] pass_read;  // raw beats taken in this pass
+  logic pass_all;  // the last pass took every captured beat
+  logic verdict_wait;
+  logic req_set, req_clear, req_cancel;
+  logic req_cap;  // the request waits for the capture in progress
+  logic cmd_accept, req_cap_set, req_dropped;
+  logic in_flight;  // the pass's last beat has entered and its status is not posted
+
+  // Command outcomes are seen in the clock of the command. An auto-retry
+  // request is seen as REPLAY_PENDING rising after a live sector's status.
+  // A capture that stops early cancels only a request made for it.
+  assign in_flight = verdict_wait || (fe_eos && fe_replay);
+  assign cmd_accept = cmd_valid && (cmd_op == CRB_CMD_REPLAY) && !buf_err[CRB_BUF_ERR_TAG] &&
+      !buf_err[CRB_BUF_ERR_BUSY];
+  assign req_cap_set = cmd_accept && (buf_state == CRB_BUF_CAPTURING) && (cmd_tag == buf_tag);
+  assign req_set = cmd_accept || (replay_pending && auto_q);
+  assign req_clear = replay_done;
+  assign req_dropped = buf_err[CRB_BUF_ERR_CANCELLED] && ((req && req_cap) || req_cap_set);
+  assign req_cancel = cmd_valid && (cmd_op == CRB_CMD_CANCEL) && replay_pending && !in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req <= 1'b0;
+      req_cap <= 1'b0;
+      pending_q <= 1'b0;
+      auto_q <= 1'b0;
+      pass_open <= 1'b0;
+      pass_started <= 1'b0;
+      pass_preempted <= 1'b0;
+      pass_read <= '0;
+      pass_all <= 1'b0;
+      verdict_wait <= 1'b0;
+    end else begin
+      pending_q <= replay_pending;
+      auto_q <= sync_done && !sync_replay && auto_retry && held_valid && (sync_tag == held_tag) &&
+          |({sync_miss, flt_kinds} & flt_autolock);
+      req <= ((req && !req_clear) || req_set) && !req_cancel && !req_dropped;
+      if (req_cap_set && !(capt_beat && fe_eos)) req_cap <= 1'b1;
+      else if ((capt_beat && fe_eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      if (pass_start) begin
+        pass_open <= 1'b1;
+        pass_started <= 1'b0;
+        pass_preempted <= 1'b0;
+        pass_read <= '0;
+        pass_all <= 1'b0;
+      end
+      if (raw_take) begin
+        pass_read <= pass_read + 1'b1;
+        if (raw_last) pass_all <= (pass_read + 1'b1 == held_len);
+      end
+      if (rpl_beat && itp_sos) pass_started <= 1'b1;
+      if (pass_abort) begin
+        pass_open <= 1'b0;
+        pass_preempted <= 1'b1;
+      end
+      if (fe_eos && fe_replay && !preempt) pass_open <= 1'b0;
+      if (fe_eos && fe_replay) verdict_wait <= 1'b1;
+      if (sync_done && sync_replay) verdict_wait <= 1'b0;
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_n && !init) begin
+      // Nothing is replayed without a request
+      assert (!pass_start || req);
+      assert (!(fe_valid && fe_replay) || pass_open || pass_abort);
+
+      // A request stays visible until it ends: pending, running or in flight
+      assert (!req || replay_pending || replaying || in_flight || replay_done);
+      assert (!replay_pending || req || auto_q);
+
+      // Exactly one complete pass per request
+      assert (!replay_done || req);
+      assert (!replay_done || pass_all || pass_preempted);
+
+      // Every beat of a pass in capture order, exactly the captured beats
+      if (raw_take) begin
+        assert (held_valid);
+        assert (pass_open);
+        assert ((IDX_W + 1)'(raw_beat) == pass_read);
+        assert (pass_read < held_len);
+        assert (raw_last == (pass_read + 1'b1 == held_len));
+        assert (!(raw_beat == track && held_track_seen) || raw_data == held_track_data);
+      end
+      assert (!pass_start || (rpl_tag == held_tag));
+      assert (!(fe_valid && fe_replay) || fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] == held_tag);
+
+      // A pre-empted pass that had started is closed and marked
+      assert (!(pass_abort && pass_started) || preempt);
+      assert (!preempt || (fe_eos && fe_replay));
+      assert (!pass_abort || replay_pending);
+
+      // A locked sector is never overwritten, and the port serves one side
+      assert (!capt_we || !tag_skip || capt_tail);
+      assert (!(capt_we && read_re));
+      assert (!read_re || pass_open);
+
+      // A capture starts only with capture enabled on an unlocked buffer
+      assert (!capt_first || (capture_en && !tag_skip && !replaying));
+    end
+  end
+
+  // REACHABILITY
+  logic rerun;  // a pre-empted request has started again
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rerun <= 1'b0;
+    else if (pass_start && pass_preempted && req) rerun <= 1'b1;
+    else if (replay_done) rerun <= 1'b0;
+  end
+
+  always_comb begin
+    if (rst_n && !init) begin
+      cover (replay_done && pass_all);
+      cover (replay_done && rerun);
+      cover (preempt);
+      cover (buf_err[CRB_BUF_ERR_OVERFLOW] && buf_err[CRB_BUF_ERR_CANCELLED]);
+      cover (buf_err[CRB_BUF_ERR_CANCELLED] && !buf_err[CRB_BUF_ERR_OVERFLOW]);
+      cover (replay_done && pass_preempted && !rerun);
+    end
+  end
+
+endmodule

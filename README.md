@@ -121,11 +121,13 @@ Features that are not built yet:
   gain. `tr_lock` is 0, so `SECT_STATUS.LOCKED` and the `LOCK_LOST`
   interrupt never set.
 - The fault detectors (saturation, thermal asperity, dropout, loss of lock),
-  loop freeze and release, fault erasures from detected faults, and the replay
-  buffer with capture, the buffer commands and retry. The registers exist and
-  `BUF_STATUS` stays Empty. The top-level tests `stale_tag` and
-  `saturation_fault` fail for this reason and are listed as known failures in
-  `dv/tb/top.mk`.
+  loop freeze and release and fault erasures from detected faults. The
+  top-level test `saturation_fault` fails for this reason and is listed as a
+  known failure in `dv/tb/top.mk`.
+- The replay interpolator is not in the design yet, so a replay pass that
+  starts has no output beats and never ends (`BUF_STATUS` stays Replaying
+  until reset). Capture, the buffer states, tag checks, the buffer commands
+  and auto-retry requests work up to the pass start.
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
   built.
