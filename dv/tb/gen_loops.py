@@ -269,15 +269,23 @@ def test_head_open_loop(g, stim, rng):
         stim.check_irq()
 
 
+LOCK_DATA_BYTES = 512
+
+
 def test_lock_target(g, stim, rng):
-    """Lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, five seeds each."""
-    delay = program_loops(g, stim)
+    """Lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, five seeds each.
+
+    The data field is long enough that 200 ppm left untracked drifts by over
+    0.8 UI after symbol 256, so a loop that only makes the zero-phase-start
+    move cannot pass.
+    """
+    delay = program_loops(g, stim, data_bytes=LOCK_DATA_BYTES)
     for phase in (0.5, -0.5):
         for ppm in (200.0, -200.0):
             for seed in range(5):
                 name = f"lock_{'p' if phase > 0 else 'm'}05_{'p' if ppm > 0 else 'm'}200_s{seed}"
                 channel = Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
-                sector = loop_sector(rng, name, g["random_data"](rng, 128), channel,
+                sector = loop_sector(rng, name, g["random_data"](rng, LOCK_DATA_BYTES), channel,
                                      check_lock=True)
                 play(stim, [sector], delay)
                 wait_loop_sectors(stim)

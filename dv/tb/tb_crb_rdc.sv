@@ -244,6 +244,11 @@ module tb_crb_rdc;
       return;
     end
     settled = settled / count;
+    if ($test$plusargs("lock_trace")) begin
+      foreach (sector.phase_error[b]) begin
+        if (b % 4 == 0) $display("LOCK TRACE %s beat %0d symbol %0d phase error %.4f UI", sector.name, b, 8 * b, sector.phase_error[b]);
+      end
+    end
     worst = 0.0;
     foreach (sector.phase_error[b]) begin
       if (8 * b >= sector.lock_from && crb_head_pkg::magnitude(sector.phase_error[b] - settled) > worst) begin
