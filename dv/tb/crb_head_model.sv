@@ -30,6 +30,8 @@ module crb_head_model (
 
   beat_t beats[$];
   int unsigned driven;
+  int driven_sector;  // last modelled beat driven
+  int driven_index;
 
   function automatic void push(input logic gate, input logic [47:0] codes);
     beats.push_back('{gate: gate, codes: codes, modelled: 1'b0, sector: '0, index: '0});
@@ -70,6 +72,9 @@ module crb_head_model (
       "eq_delay": building.eq_delay = int'(value);
       "tolerance": building.tolerance = value;
       "check_lock": building.check_lock = value != 0.0;
+      "mse_from": building.mse_from = int'(value);
+      "mse_to": building.mse_to = int'(value);
+      "mse_limit": building.mse_limit = value;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -122,6 +127,8 @@ module crb_head_model (
     adc_data = '0;
     read_gate = 1'b0;
     driven = 0;
+    driven_sector = -1;
+    driven_index = -1;
     applied_phase = '0;
     applied_steps = 0;
     phase_moves = 0;
@@ -157,6 +164,8 @@ module crb_head_model (
           logic [47:0] codes;
           sector = sectors[beat.sector];
           if (beat.index == 0) started.push_back(sector);
+          driven_sector = int'(beat.sector);
+          driven_index = int'(beat.index);
           codes = sector.beat(int'(beat.index), applied_steps);
           adc_data <= codes;
         end else begin

@@ -52,6 +52,9 @@ package crb_head_pkg;
     int preamble;  // symbols
     int eq_delay;  // symbols from written bit to equalized sample
     real tolerance;  // UI
+    int mse_from;  // window of the detector error check, samples
+    int mse_to;
+    real mse_limit;
 
     // Record.
     int beats;
@@ -78,6 +81,9 @@ package crb_head_pkg;
       preamble = 0;
       eq_delay = 3;
       tolerance = 0.1;
+      mse_from = 0;
+      mse_to = 0;
+      mse_limit = 0.0;
       beats = 0;
       start_steps = 0;
       lowpass = 0.0;

@@ -22,6 +22,7 @@ module crb_scoreboard (
     logic replay;
     logic aborted;
     logic [7:0] tag;
+    logic loose;  // data and erasures not compared
   } beat_t;
 
   beat_t expected[$];
@@ -36,9 +37,9 @@ module crb_scoreboard (
   end
 
   function automatic void push(input logic [7:0] nrz, input logic [7:0] erasure,
-                               input logic [3:0] flags, input logic [7:0] tag);
+                               input logic [4:0] flags, input logic [7:0] tag);
     expected.push_back('{nrz: nrz, erasure: erasure, first: flags[0], last: flags[1],
-                       replay: flags[2], aborted: flags[3], tag: tag});
+                       replay: flags[2], aborted: flags[3], tag: tag, loose: flags[4]});
   endfunction
 
   function automatic int unsigned pending();
@@ -51,14 +52,15 @@ module crb_scoreboard (
 
   function automatic string show(input beat_t beat);
     return $sformatf(
-        "nrz %02h erasure %02h first %0b last %0b replay %0b abort %0b tag %02h",
+        "nrz %02h erasure %02h first %0b last %0b replay %0b abort %0b tag %02h%s",
         beat.nrz,
         beat.erasure,
         beat.first,
         beat.last,
         beat.replay,
         beat.aborted,
-        beat.tag
+        beat.tag,
+        beat.loose ? " (data not compared)" : ""
     );
   endfunction
 
@@ -77,7 +79,8 @@ module crb_scoreboard (
             last: dec_last,
             replay: dec_replay,
             aborted: dec_abort,
-            tag: dec_tag
+            tag: dec_tag,
+            loose: 1'b0
         };
         if (expected.size() == 0) begin
           if (errors < REPORT_LIMIT) begin
@@ -87,6 +90,11 @@ module crb_scoreboard (
         end else begin
           beat_t want;
           want = expected.pop_front();
+          if (want.loose) begin
+            seen.nrz = want.nrz;
+            seen.erasure = want.erasure;
+            seen.loose = 1'b1;
+          end
           if (seen !== want) begin
             if (errors < REPORT_LIMIT) begin
               $display("[%0t] SCOREBOARD: beat %0d is %s, expected %s", $time, beats_seen, show(

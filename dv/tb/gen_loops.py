@@ -144,7 +144,7 @@ def loop_sector(rng, name, data, channel, preamble=LOCK_PREAMBLE, pattern=0xDDE1
     return LoopSector(name, data, bits, mark_end, preamble, channel, check_lock)
 
 
-def emit_sector(stim, sector, delay):
+def emit_sector(stim, sector, delay, hook=None):
     """Head model commands of one sector, played by HS."""
     c = sector.channel
     sigma = 0.0 if c.snr_db is None else ch.lorentzian_sigma(c.pw50, c.amplitude, c.snr_db)
@@ -177,17 +177,23 @@ def emit_sector(stim, sector, delay):
         stim.add(f"HB {len(chunk)} {word:x}")
     for kind, first, last, a, b in c.events:
         stim.add(f"HE {kind} {first} {last} {a:.12g} {b:.12g}")
+    if hook is not None:
+        hook()
     stim.add("HS", sector.beats)
 
 
-def play(stim, sectors, delay, gap=40, lead=10, tail=12):
-    """Play modelled sectors with gaps and queue the written data as the decoder output."""
+def play(stim, sectors, delay, gap=40, lead=10, tail=12, loose=False, hook=None):
+    """Play modelled sectors with gaps and queue the written data as the decoder output.
+
+    With loose set, only the framing flags and the tag of the decoder beats
+    are compared. hook adds commands to each sector before it is played.
+    """
     for sector in sectors:
         tag = stim.next_tag
         stim.next_tag = (tag + 1) % cm.TAG_MOD
         count = len(sector.data)
         for k, byte in enumerate(sector.data):
-            flags = int(k == 0) | int(k == count - 1) << 1
+            flags = int(k == 0) | int(k == count - 1) << 1 | int(loose) << 4
             stim.add(f"E {int(byte):02x} 00 {flags:x} {tag:02x}")
         stim.counts["sectors"] += 1
         stim.irq |= IRQ_SECTOR_DONE
@@ -196,7 +202,7 @@ def play(stim, sectors, delay, gap=40, lead=10, tail=12):
     for k, sector in enumerate(sectors):
         if k:
             stim.add(f"I {gap:x}", gap)
-        emit_sector(stim, sector, delay)
+        emit_sector(stim, sector, delay, hook)
     stim.add(f"I {tail:x}", tail)
 
 
@@ -293,9 +299,200 @@ def test_lock_target(g, stim, rng):
                 stim.check_irq()
 
 
+def model_mse(coef, sector, delay, first, last, target=LOOP_TARGET):
+    """Mean squared detector error of the bit-true front end and FIR at phase 0.
+
+    The channel is sampled at the nominal phase with the sector's noise
+    level, quantized as the ADC does, and the error is the equalized sample
+    minus the target output of the written bits, over samples first to last.
+    """
+    c = sector.channel
+    sigma = 0.0 if c.snr_db is None else ch.lorentzian_sigma(c.pw50, c.amplitude, c.snr_db)
+    noise_rng = np.random.default_rng(c.seed)
+    times = np.arange(len(sector.bits), dtype=float)
+    signal = ch.lorentzian_signal(sector.bits, times, c.pw50, c.amplitude)
+    codes = ch.adc_codes(signal / ch.ADC_SCALE, noise_rng, sigma / ch.ADC_SCALE)
+    y = cm.equalizer(4 * codes.reshape(-1, cm.LANES), [v & 0x3FF for v in coef]).reshape(-1)
+    symbols = ch.symbols(sector.bits)
+    ideal = np.zeros(len(y))
+    for j, tap in enumerate(target):
+        ideal[delay + j :] += tap * symbols[: len(y) - delay - j]
+    error = y[first : last + 1] - ideal[first : last + 1]
+    return float(np.mean(error * error))
+
+
+def set_mse_window(stim, first, last, limit):
+    stim.add(f"HC mse_from {first}")
+    stim.add(f"HC mse_to {last + 1}")
+    stim.add(f"HC mse_limit {limit:.6g}")
+
+
+LMS_STEP = 4
+LMS_DATA_BYTES = 1024
+LMS_WINDOW = 2048  # samples at the end of the sector
+LMS_MARGIN = 2.0  # adapted error power over the table's, at most
+LMS_DETUNE = 4.0  # detuned start over the table's, at least
+
+
+def test_loop_lms(g, stim, rng):
+    """Sign-LMS from a detuned FIR start reaches the error level of the
+    least-squares table: the mean squared detector error over the last
+    2,048 samples is at most twice what the model gives for the table at
+    the nominal phase, where the detuned start gives at least four times."""
+    table, delay = equalizer()
+    detuned = list(table)
+    detuned[3] = int(table[3] * 0.75)
+    detuned[6] = int(table[6] * 0.75)
+    detuned[4] = int(table[4] * 1.15)
+    detuned[2] += 12
+    delay = program_loops(g, stim, coef=detuned, lms=True, data_bytes=LMS_DATA_BYTES)
+    stim.write(EQ_LMS, LMS_STEP | LMS_ENABLE)
+    stim.commit()
+    for index, (phase, ppm) in enumerate(((0.2, 100.0), (-0.3, -150.0))):
+        channel = Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
+        sector = loop_sector(rng, f"lms_{index}", g["random_data"](rng, LMS_DATA_BYTES), channel)
+        last = len(sector.bits) - 1
+        first = last - LMS_WINDOW + 1
+        reference = model_mse(table, sector, delay, first, last)
+        start = model_mse(detuned, sector, delay, first, last)
+        if start < LMS_DETUNE * reference:
+            raise cm.ModelError(f"loop_lms: detuned table gives {start:.2f}, table {reference:.2f}")
+        stim.note(f"LMS: table error power {reference:.2f}, detuned {start:.2f}")
+        play(stim, [sector], delay,
+             hook=lambda: set_mse_window(stim, first, last, LMS_MARGIN * reference))
+        wait_loop_sectors(stim)
+        check_loop_status(stim)
+        stim.check_irq()
+
+
+GAIN_TOLERANCE = 0.06  # of the expected gain
+
+
+def test_loop_gain(g, stim, rng):
+    """The gain loop takes the front-end gain from 1.0 to the inverse of a
+    +6 dB or -6 dB channel gain error, within 6 %, and the data are right."""
+    delay = program_loops(g, stim, agc=True, data_bytes=512)
+    for index, gain_db in enumerate((6.0, -6.0, 6.0, -6.0)):
+        channel = Channel(phase=0.25 if index % 2 else -0.25, ppm=100.0 * (1 - 2 * (index // 2)),
+                          gain_db=gain_db, seed=int(rng.integers(1, 1 << 30)))
+        sector = loop_sector(rng, f"gain_{index}", g["random_data"](rng, 512), channel,
+                             check_lock=True)
+        play(stim, [sector], delay)
+        wait_loop_sectors(stim)
+        check_loop_status(stim)
+        want = 256.0 / 10.0 ** (gain_db / 20.0)
+        stim.add(f"RRANGE {RB_GAIN:03x} {int(math.ceil(want * (1 - GAIN_TOLERANCE))):x} "
+                 f"{int(math.floor(want * (1 + GAIN_TOLERANCE))):x} 3ff", 4)
+        stim.check_irq()
+
+
+BASELINE_TOLERANCE = 3  # quarter codes
+
+
+def test_loop_baseline(g, stim, rng):
+    """The baseline loop removes a DC offset behind a high-pass channel: the
+    estimate ends within 3 quarter codes of four times the offset, and the
+    data are right."""
+    delay = program_loops(g, stim, blw=True, data_bytes=512)
+    for index, (offset, corner) in enumerate(((3.0, 0.002), (-4.0, 0.005), (2.0, 0.01))):
+        channel = Channel(offset=offset, corner=corner, phase=0.1 * index, ppm=-80.0,
+                          seed=int(rng.integers(1, 1 << 30)))
+        sector = loop_sector(rng, f"baseline_{index}", g["random_data"](rng, 512), channel,
+                             check_lock=True)
+        play(stim, [sector], delay)
+        wait_loop_sectors(stim)
+        check_loop_status(stim)
+        want = int(round(4 * offset))
+        stim.add(f"RRANGES {RB_BASELINE:03x} {(want - BASELINE_TOLERANCE) & 0x3FF:x} "
+                 f"{(want + BASELINE_TOLERANCE) & 0x3FF:x} 3ff", 4)
+        stim.check_irq()
+
+
+FLT_DROP = 0x208
+FLT_MASK = 0x210
+FLT_HOLDOFF = 0x214
+DROPOUT_FIRST = 1600  # symbols
+DROPOUT_LAST = 4799
+FROZEN = [RB_GAIN, RB_FREQ, RB_BASELINE] + [RB_COEF0 + 4 * k for k in range(10)]
+
+
+def test_loop_freeze(g, stim, rng):
+    """A dropout with every loop in its freeze mask holds the gain, frequency,
+    baseline and every coefficient exactly: two readbacks taken inside the
+    dropout, 120 beats apart, are equal."""
+    delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=768)
+    stim.write(FLT_DROP, 0x0008000A)  # envelope below 10 for 8 beats
+    stim.write(FLT_MASK, 0x1E1F1F1F)
+    stim.write(FLT_HOLDOFF, 0x8)
+    stim.commit()
+    channel = Channel(phase=0.3, ppm=150.0, gain_db=2.0, offset=2.0, corner=0.002,
+                      seed=int(rng.integers(1, 1 << 30)),
+                      events=[(EVENT_GAIN, DROPOUT_FIRST, DROPOUT_LAST, 0.02, 0.0)])
+    sector = loop_sector(rng, "freeze", g["random_data"](rng, 768), channel)
+    play(stim, [sector], delay, loose=True)
+    first_beat = DROPOUT_FIRST // cm.LANES + 40
+    stim.add(f"WB {first_beat:x} 4000", 0)
+    for addr in FROZEN:
+        stim.add(f"RS {addr:03x}", 4)
+    stim.add(f"WB {first_beat + 120:x} 4000", 0)
+    for addr in FROZEN:
+        stim.add(f"RSAME {addr:03x}", 4)
+    wait_loop_sectors(stim)
+    tag, count = stim.loop_last
+    stim.read(SECT_STATUS, tag | SECT_SYNC_FOUND | (1 << 13) | (1 << 18),
+              (0x0004FFFF | (1 << 13)) & ~SECT_LOCKED)
+    stim.counts["fault"] = stim.counts.get("fault", 0) + 1
+    stim.read(CNT_FAULT, 1)
+    stim.irq |= 1 << 4
+    stim.check_irq()
+
+
+def test_loop_back_to_back(g, stim, rng):
+    """Sectors at the minimum gap, each from its own phase and frequency
+    offset, each meeting the lock rule and delivering its data."""
+    delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=384)
+    stim.write(EQ_LMS, LMS_STEP | LMS_ENABLE)
+    stim.commit()
+    sectors = []
+    for index, (phase, ppm, gain_db) in enumerate(
+        ((0.5, 200.0, 0.0), (-0.5, -200.0, 3.0), (0.25, -200.0, -3.0), (-0.375, 200.0, 1.0))
+    ):
+        channel = Channel(phase=phase, ppm=ppm, gain_db=gain_db, seed=int(rng.integers(1, 1 << 30)))
+        sectors.append(loop_sector(rng, f"b2b_{index}", g["random_data"](rng, 384), channel,
+                                   check_lock=True))
+    play(stim, sectors, delay, gap=7)
+    wait_loop_sectors(stim)
+    check_loop_status(stim)
+    stim.check_irq()
+
+
+def test_loop_full_sector(g, stim, rng):
+    """Full 4,096-byte sectors end to end with every loop closed, at the
+    nominal SNR, checked against the written data, with timing lock in the
+    status at the end."""
+    delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=4096)
+    for index, (phase, ppm, gain_db, offset, corner) in enumerate(
+        ((0.3, -150.0, 2.0, 2.0, 0.002), (-0.45, 180.0, -3.0, -1.0, 0.005))
+    ):
+        channel = Channel(phase=phase, ppm=ppm, gain_db=gain_db, offset=offset, corner=corner,
+                          seed=int(rng.integers(1, 1 << 30)))
+        sector = loop_sector(rng, f"full_{index}", g["random_data"](rng, 4096), channel,
+                             check_lock=True)
+        play(stim, [sector], delay)
+        wait_loop_sectors(stim, timeout=12000)
+        check_loop_status(stim, locked=True)
+        stim.check_irq()
+
+
 TESTS = {
     "head_open_loop": test_head_open_loop,
     "lock_target": test_lock_target,
+    "loop_lms": test_loop_lms,
+    "loop_gain": test_loop_gain,
+    "loop_baseline": test_loop_baseline,
+    "loop_freeze": test_loop_freeze,
+    "loop_back_to_back": test_loop_back_to_back,
+    "loop_full_sector": test_loop_full_sector,
 }
 
 

@@ -148,8 +148,10 @@ module tb_crb_rdc;
   // the written bits, for the next sector that starts after they are queued.
   logic [ 7:0] fdts_dec;
   logic [13:0] fdts_sb;
+  logic [71:0] fdts_err;
   assign fdts_dec = dut.u_fdts.fdts_dec;
   assign fdts_sb  = dut.u_fdts.fdts_sb;
+  assign fdts_err = dut.u_fdts.fdts_err;
 
   typedef struct packed {
     logic [7:0] value;
@@ -205,9 +207,12 @@ module tb_crb_rdc;
   // offset.
   crb_head_pkg::head_sector lock_sector;
   logic [7:0] lock_decisions[$];
+  logic [71:0] lock_errors_seen[$];  // detector error of every beat, nine bits a lane
   int unsigned lock_runs;
   int unsigned lock_failures;
   int unsigned lock_checked;
+  int unsigned loop_failures;
+  logic [31:0] snapshot[int];
   real lock_worst_excursion;
   int lock_latest_correct;
 
@@ -216,6 +221,7 @@ module tb_crb_rdc;
     lock_runs = 0;
     lock_failures = 0;
     lock_checked = 0;
+    loop_failures = 0;
     lock_worst_excursion = 0.0;
     lock_latest_correct = 0;
   end
@@ -281,6 +287,36 @@ module tb_crb_rdc;
     if (last_wrong + 1 > lock_latest_correct) lock_latest_correct = last_wrong + 1;
   endfunction
 
+  // Mean squared detector error over a window of samples, in squared
+  // equalized units.
+  function automatic void check_mse(crb_head_pkg::head_sector sector);
+    real sum;
+    int count;
+    sum = 0.0;
+    count = 0;
+    foreach (lock_errors_seen[b]) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        int sample;
+        int error;
+        sample = 8 * b + lane;
+        error = int'($signed(lock_errors_seen[b][9*lane+:9]));
+        if (sample >= sector.mse_from && sample < sector.mse_to) begin
+          sum += real'(error * error);
+          count++;
+        end
+      end
+    end
+    if (count == 0) begin
+      $display("[%0t] MSE %s: no sample in the window", $time, sector.name);
+      loop_failures++;
+      return;
+    end
+    $display("MSE %s: samples %0d to %0d, mean squared error %.2f, limit %.2f: %s", sector.name,
+             sector.mse_from, sector.mse_to - 1, sum / count, sector.mse_limit,
+             sum / count <= sector.mse_limit ? "PASS" : "FAIL");
+    if (sum / count > sector.mse_limit) loop_failures++;
+  endfunction
+
   initial
     forever begin
       @(negedge clk);
@@ -290,12 +326,15 @@ module tb_crb_rdc;
           if (u_head.started.size() != 0) begin
             lock_sector = u_head.started.pop_front();
             lock_decisions.delete();
+            lock_errors_seen.delete();
           end
         end
         if (lock_sector != null) begin
           lock_decisions.push_back(fdts_dec);
+          lock_errors_seen.push_back(fdts_err);
           if (fdts_sb[SB_EOS]) begin
             if (lock_sector.check_lock) check_lock(lock_sector);
+            if (lock_sector.mse_to > lock_sector.mse_from) check_mse(lock_sector);
             lock_checked++;
             lock_sector = null;
           end
@@ -461,7 +500,7 @@ module tb_crb_rdc;
           end
         end
       end
-      "E": u_scoreboard.push(a[7:0], b[7:0], c[3:0], d[7:0]);
+      "E": u_scoreboard.push(a[7:0], b[7:0], c[4:0], d[7:0]);
       "WD": wait_until_empty("decoder", a);
       "T": decisions.push_back('{value: a[7:0], mask: b[7:0]});
       "WT": wait_until_empty("decisions", a);
@@ -565,6 +604,56 @@ module tb_crb_rdc;
         end
       end
       "HS": if (!u_head.play_sector()) fail_command("HS without an open sector and its bits");
+      // WB n waits until beat n of the last modelled sector has been driven.
+      // RS reads a register into a snapshot and RSAME reads it again and
+      // expects the snapshot value.
+      "WB": begin
+        longint unsigned start;
+        start = cycle;
+        while (!(u_head.driven_sector == u_head.sectors.size() - 1
+                 && u_head.driven_index >= int'(a))) begin
+          @(posedge clk);
+          if (cycle - start > b) begin
+            fail_command($sformatf("beat %0d of the last modelled sector never came", a));
+            break;
+          end
+        end
+      end
+      // RRANGE addr low high mask reads a field and expects it within
+      // [low, high]. RRANGES takes the field as signed, its width that of the
+      // mask.
+      "RRANGE", "RRANGES": begin
+        longint value, low, high;
+        int width;
+        u_apb.read(a[11:0], data, error);
+        width = $clog2(d[31:0] + 1);
+        value = longint'({32'h0, data & d[31:0]});
+        low = longint'(b[31:0]);
+        high = longint'(c[31:0]);
+        if (op == "RRANGES") begin
+          if (value >= (64'sd1 <<< (width - 1))) value -= 64'sd1 <<< width;
+          if (low >= (64'sd1 <<< (width - 1))) low -= 64'sd1 <<< width;
+          if (high >= (64'sd1 <<< (width - 1))) high -= 64'sd1 <<< width;
+        end
+        $display("[%0t] register 0x%03h field %0d, expected %0d to %0d", $time, a[11:0], value, low,
+                 high);
+        if (error || value < low || value > high) begin
+          fail_command($sformatf("register 0x%03h field %0d outside %0d to %0d", a[11:0], value,
+                                 low, high));
+        end
+      end
+      "RS": begin
+        u_apb.read(a[11:0], data, error);
+        if (error) fail_command($sformatf("snapshot read 0x%03h answered pslverr", a[11:0]));
+        snapshot[int'(a[11:0])] = data;
+      end
+      "RSAME": begin
+        u_apb.read(a[11:0], data, error);
+        if (error || !snapshot.exists(int'(a[11:0])) || data !== snapshot[int'(a[11:0])]) begin
+          fail_command($sformatf("register 0x%03h moved from 0x%08h to 0x%08h while frozen",
+                                 a[11:0], snapshot.exists(int'(a[11:0])) ? snapshot[int'(a[11:0])] : 0, data));
+        end
+      end
       "WL": begin
         longint unsigned start;
         start = cycle;
@@ -640,7 +729,7 @@ module tb_crb_rdc;
           lock_latest_correct);
     end
     errors = u_apb.errors + u_scoreboard.errors + fdts_errors + reset_errors + command_errors
-        + lock_failures;
+        + lock_failures + loop_failures;
     $display(
         "TEST %s: %0d clocks, %0d APB transfers, %0d decoder beats, %0d sectors, %0d phase moves",
         test_name, cycle, u_apb.transfers, u_scoreboard.beats_seen, u_scoreboard.sectors_seen,
@@ -650,9 +739,9 @@ module tb_crb_rdc;
       $finish;
     end else begin
       $display(
-          "TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d checks, %0d lock",
+          "TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d checks, %0d lock, %0d loop",
           test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors, command_errors,
-          lock_failures);
+          lock_failures, loop_failures);
       $fatal(1, "test failed");
     end
   end

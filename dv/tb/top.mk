@@ -8,7 +8,8 @@ TEST_TARGETS += test-top
 TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
 	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
 	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
-TOP_TESTS += head_open_loop lock_target
+TOP_TESTS += head_open_loop lock_target loop_lms loop_gain loop_baseline loop_freeze \
+	loop_back_to_back loop_full_sector
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not built yet. Each stays in the
@@ -16,8 +17,12 @@ TOP_SEED := 20261220
 # passes fails the run, so the list cannot go stale.
 #  stale_tag: the replay buffer and its tag check are not built.
 #  saturation_fault: the fault detectors are not built.
-#  lock_target: the timing-recovery detectors are not built.
-TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target
+#  lock_target, loop_lms, loop_gain, loop_baseline, loop_back_to_back,
+#  loop_full_sector: the timing-recovery detectors and the LMS, gain and
+#  baseline loops are not built.
+#  loop_freeze: the loops and the fault detectors are not built.
+TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target loop_lms loop_gain loop_baseline \
+	loop_freeze loop_back_to_back loop_full_sector
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
