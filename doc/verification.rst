@@ -30,7 +30,8 @@ Model
    * - ``channel.py``
      - random data, sector layout (2T preamble, sync mark, data, pad), target
        response at the nominal ADC scale, Gaussian noise, 6-bit rounding and
-       clipping
+       clipping, the Lorentzian channel of the head model and the
+       least-squares FIR table that equalizes it to a target
    * - ``float_viterbi.py``
      - unquantized Viterbi with full-length traceback, the BER reference
    * - ``fdts_tables.py``, ``fdts_lp.py``
@@ -98,6 +99,80 @@ equalizer. Each compares every decoder beat with the model and reads the
 sector status, counters and interrupt status over APB. ``stale_tag`` and
 ``saturation_fault`` cover features that are not built yet and are known
 failures.
+
+Loop tests
+----------
+
+The loop tests play sectors through a closed-loop head model
+(``crb_head_model.sv``) instead of fixed codes. It sums the Lorentzian
+transition responses of the written bits (PW50 2.0 UI, 18 codes at an
+isolated transition peak) at the true sampling instant of every sample, which
+is the starting phase, plus the frequency offset in ppm, plus the phase word
+applied 4 clocks after it leaves the port, slewed by at most 16 steps per
+clock and kept unwrapped. A larger word samples later. The model then applies
+the preamp gain error, a first-order high-pass corner, a DC offset, Gaussian
+noise, thermal asperities, dropouts and phase disturbances, and rounds and
+clips to the 6-bit codes. It records the true sampling phase of every beat.
+The FIR table is the least-squares fit of the channel to the EPR4 target
+{24, 24, -24, -24} at the nominal phase, and the FDTS tables come from the
+model for that target. The nominal SNR is 24 dB, the energy of the sampled
+symbol response over the noise variance at the ADC. The expected decoder
+output is the written data.
+
+We apply the lock rule at the end of a sector. The settled phase is the mean
+sampling phase error from symbol 256 to the end, the phase must stay within
+0.1 UI of it over that span, and the tentative decisions must equal the
+written preamble from symbol 256 on. A loop that settles a whole symbol away
+delivers the same bits a symbol later, so the decisions are compared at that
+offset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``head_open_loop``
+     - model self-check with the timing loop off: ``TR_PHASE`` and
+       ``TR_FREQ`` cancel the channel's phase and frequency offsets, and
+       every sector meets the lock rule and delivers its data
+   * - ``lock_target``
+     - lock target: 20 sectors from +0.5 and -0.5 UI at +200 and -200 ppm,
+       five seeds each, 512 preamble symbols and 512 data bytes, so that an
+       untracked 200 ppm drifts by more than 0.8 UI after symbol 256. One
+       line per sector and a summary give the worst excursion and the first
+       correct symbol.
+   * - ``loop_lms``
+     - sign-LMS from a detuned FIR table: the mean squared detector error
+       over the last 2,048 samples is at most twice what the model gives for
+       the least-squares table, where the detuned table gives at least four
+       times that
+   * - ``loop_gain``
+     - channel gain error of +6 and -6 dB: ``RB_GAIN`` ends within 6 % of
+       the inverse gain, each sector locks and delivers its data
+   * - ``loop_baseline``
+     - DC offsets of 3, -4 and 2 codes behind high-pass corners of 0.002 to
+       0.01 of the symbol rate: ``RB_BASELINE`` ends within 3 quarter codes
+       of four times the offset, each sector locks and delivers its data
+   * - ``loop_freeze``
+     - a dropout with every loop in its freeze mask: ``RB_GAIN``,
+       ``RB_FREQ``, ``RB_BASELINE`` and ``RB_COEF0`` to ``RB_COEF9`` read
+       the same twice, 120 beats apart, inside the dropout, and the sector
+       reports the dropout fault
+   * - ``loop_back_to_back``
+     - four sectors at the minimum gap, each from its own phase, frequency
+       and gain offset, each meeting the lock rule and delivering its data
+   * - ``loop_full_sector``
+     - two 4,096-byte sectors with every loop closed at the nominal SNR,
+       with phase, frequency, gain, offset and high-pass errors together:
+       lock rule, every bit against the written data and
+       ``SECT_STATUS.LOCKED`` set
+
+The phase-word step checker (``crb_phase_sva``) is instantiated on the port
+in the testbench and runs with assertions on in every top-level test. The
+thresholds of ``loop_lms``, ``loop_gain`` and ``loop_baseline`` are ours,
+because the specification does not state a convergence measure for these
+loops yet.
 
 Replay and retry tests
 ----------------------
@@ -200,8 +275,7 @@ These tests belong to features that are not built yet:
   ends;
 - faults: saturation, thermal asperity (including during the sync mark, with
   auto-retry), dropout and loss of lock, freeze and release, erasures;
-- loops: lock from +-0.5 UI at +-200 ppm, LMS convergence, gain from +-6 dB,
-  baseline wander, recovery within 64 symbols after a thermal asperity.
+- loops: recovery within 64 symbols after a thermal asperity.
 
 Mutants
 -------

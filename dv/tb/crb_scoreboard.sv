@@ -15,6 +15,7 @@ module crb_scoreboard (
   localparam int REPORT_LIMIT = 20;
 
   typedef struct packed {
+    logic loose;  // data and erasures not compared
     logic [7:0] nrz;
     logic [7:0] erasure;
     logic first;
@@ -22,7 +23,6 @@ module crb_scoreboard (
     logic replay;
     logic aborted;
     logic [7:0] tag;
-    logic loose;  // data and erasures not compared
   } beat_t;
 
   beat_t expected[$];

@@ -903,6 +903,9 @@ def test_fdts_clean(stim, rng):
 
 
 def test_tags(stim, rng):
+    # Auto-lock would hold the missed sector in the replay buffer, and the
+    # tag counter skips a locked tag, so it is turned off for a plain count.
+    stim.write(0x218, 0)
     stim.quiet_faults()
     set_bytes(stim, 40)
     stim.read(STATUS, 0x0002, 0xFF02)

@@ -780,9 +780,9 @@ module tb_crb_rdc;
       @(posedge clk);
       #1;
       if (rst_n && dec_valid && dec_last && dec_abort && retry_aborts_armed != 0) begin
-        logic [27:0] rest  [$];
+        logic [28:0] rest  [$];
         /* verilator lint_off UNUSEDSIGNAL */
-        logic [27:0] entry;
+        logic [28:0] entry;
         /* verilator lint_on UNUSEDSIGNAL */
         logic [ 7:0] tag;
         rest.delete();
@@ -795,10 +795,11 @@ module tb_crb_rdc;
           if (entry[10]) break;
         end
         while (u_scoreboard.expected.size() != 0) rest.push_back(u_scoreboard.expected.pop_front());
-        u_scoreboard.push(8'h00, 8'hFF, 4'b1110, tag);
+        u_scoreboard.push(8'h00, 8'hFF, 5'b01110, tag);
         foreach (rest[k]) begin
           u_scoreboard.push(rest[k][27:20], rest[k][19:12], {
-                            rest[k][8], rest[k][9], rest[k][10], rest[k][11]}, rest[k][7:0]);
+                            rest[k][28], rest[k][8], rest[k][9], rest[k][10], rest[k][11]},
+                            rest[k][7:0]);
         end
       end
     end

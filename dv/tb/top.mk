@@ -17,12 +17,15 @@ TOP_SEED := 20261220
 # passes fails the run, so the list cannot go stale.
 #  stale_tag: the replay buffer and its tag check are not built.
 #  saturation_fault: the fault detectors are not built.
-#  lock_target, loop_lms, loop_gain, loop_baseline, loop_back_to_back,
-#  loop_full_sector: the timing-recovery detectors and the LMS, gain and
-#  baseline loops are not built.
-#  loop_freeze: the loops and the fault detectors are not built.
-TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target loop_lms loop_gain loop_baseline \
-	loop_freeze loop_back_to_back loop_full_sector
+#  lock_target, loop_gain, loop_back_to_back, loop_full_sector: the timing
+#  loop does not hold the sampling phase within 0.1 UI of its settled value
+#  from symbol 256 on at 100 to 200 ppm (it leaves most of the frequency
+#  offset untracked), so sectors miss the lock rule and some deliver wrong
+#  bits.
+#  loop_freeze: the dropout fault is never raised at the top level, so no
+#  loop is frozen and the LMS coefficients move.
+TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target loop_gain loop_freeze loop_back_to_back \
+	loop_full_sector
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc

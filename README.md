@@ -82,6 +82,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
+| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 3 of 20 locked, worst excursion after symbol 256 0.295 UI, latest first correct symbol 177 (missed, see known issues) | `make test-top-lock_target` |
 | Mutants of `crb_vit`, `crb_fdts`, `crb_sync` and `crb_regs` | every mutant killed, at most two waived | 13 of 15 killed, 2 waived with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
@@ -124,9 +125,21 @@ Features that are not built yet:
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- The top-level test `lock_target` (lock within 256 preamble symbols from
-  +-0.5 UI at +-200 ppm) fails because the timing-recovery detectors are not
-  built, and is listed as a known failure in `dv/tb/top.mk`.
+- The lock target is missed. In `make test-top-lock_target` (preamble 512,
+  512 data bytes, +-0.5 UI start, +-200 ppm, five seeds each, Lorentzian
+  channel at PW50 2.0 with the EPR4 target) 3 of 20 sectors meet the lock
+  rule. The zero-phase start brings the phase to within about 0.1 UI of a
+  whole symbol, but afterwards the timing loop leaves most of the frequency
+  offset untracked, and the worst excursion after symbol 256 is 0.295 UI
+  against 0.1 UI. `lock_target`, `loop_gain`, `loop_back_to_back` and
+  `loop_full_sector` fail for this reason (sectors miss the lock rule and
+  some deliver wrong bits) and are listed as known failures in
+  `dv/tb/top.mk`.
+- `loop_freeze` fails because a dropout of the head model (amplitude times
+  0.02 for 400 beats, `FLT_DROP` threshold 10 for 8 beats) raises no fault at
+  the top level, so no loop is frozen and two LMS coefficients move while
+  the sector is in the dropout. It is listed as a known failure in
+  `dv/tb/top.mk`.
 - The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
   `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
   `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
