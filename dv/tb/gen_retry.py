@@ -5,6 +5,7 @@ import numpy as np
 
 import channel as ch
 import crb_model as cm
+import fault_model as fm
 
 # gen_top's namespace, filled by register()
 top = types.SimpleNamespace()
@@ -720,6 +721,233 @@ def test_regmap_timing(stim, rng):
     stim.read_error(0x2B8)
 
 
+# FAULT SECTORS
+FLT_SAT = 0x200
+FLT_TA = 0x204
+FLT_DROP = 0x208
+FLT_LOL = 0x20C
+FLT_MASK = 0x210
+ALT_FLT_TA = 0x290
+IRQ_FAULT = 1 << 4
+SECT_FAULT = 1 << 13
+PREAMBLE_PEAK = 1.5  # response units, 2T preamble through {1.0, 0.4, -0.1}
+ASPERITY_RISE = 8  # symbols
+ASPERITY_TAU = 500.0
+
+
+def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=0x01FF, ta=0x01F001FF, alt_ta=0x01F001FF,
+                drop=0x00FF0000, mask=0x1E1F1F1F):
+    """Loops off, loss of lock out of reach, the other detectors as given."""
+    setup(stim, count, ctrl)
+    stim.faults = fm.FaultSettings(sat, ta, alt_ta, drop, mask)
+    stim.fault_count = 0
+    for addr, value in ((FLT_SAT, sat), (FLT_TA, ta), (ALT_FLT_TA, alt_ta), (FLT_DROP, drop),
+                        (FLT_MASK, mask), (FLT_LOL, 0xFFFFFFFF)):
+        stim.write(addr, value)
+    stim.commit()
+
+
+def asperity(length, first, amplitude, end_level):
+    """Injected baseline of the asperity model, in response units."""
+    level = np.zeros(length)
+    n = np.arange(length)
+    rise = (n >= first) & (n < first + ASPERITY_RISE)
+    level[rise] = amplitude * (n[rise] - first + 1) / ASPERITY_RISE
+    decay = n >= first + ASPERITY_RISE
+    level[decay] = amplitude * np.exp(-(n[decay] - first - ASPERITY_RISE) / ASPERITY_TAU)
+    ended = decay & (level < end_level)
+    if ended.any():
+        level[np.argmax(ended):] = 0.0
+    return level
+
+
+def fault_sector(rng, data, preamble=64, scale=None, ta=None, snr_db=None):
+    """A sector through the reference channel with amplitude and asperity events.
+
+    scale is (first, last, factor) in symbols, ta is (first symbol, amplitude
+    in ADC codes).
+    """
+    bits, mark_end = ch.sector_layout(np.asarray(data, dtype=np.uint8), preamble, 0xDDE14975, 32,
+                                      24)
+    total = -(-len(bits) // cm.LANES) * cm.LANES
+    unit = np.array(ch.PREAMBLE_UNIT, dtype=np.uint8)
+    bits = np.concatenate((bits, np.resize(unit, total - len(bits))))
+    signal = ch.response_output(bits, top.RESPONSE, np.resize(unit, 8))
+    if scale is not None:
+        first, last, factor = scale
+        signal[first:last] *= factor
+    if ta is not None:
+        first, amplitude = ta
+        signal += asperity(len(signal), first, amplitude / ch.ADC_SCALE, 0.1 * PREAMBLE_PEAK)
+    sigma = ch.noise_sigma(top.RESPONSE, snr_db) if snr_db is not None else 0.0
+    codes = ch.adc_codes(signal, rng, sigma).reshape(-1, cm.LANES)
+    return top.Sector(np.asarray(data, dtype=np.uint8), bits, codes, mark_end, False)
+
+
+def emit_beats(stim, codes, gate):
+    for beat in codes:
+        word = 0
+        for lane in range(cm.LANES):
+            word |= (int(beat[lane]) & 0x3F) << (6 * lane)
+        stim.add(f"B {gate:x} {word:012x}", 1)
+
+
+def zero_beats(stim, count):
+    stim.add(f"# {count} idle beats of code 0")
+    for _ in range(count):
+        stim.add("B 0 000000000000", 1)
+
+
+def expect_faulty(stim, codes, tag, replay, late=False):
+    """Model result of one sector with its detected faults; queues its beats and status."""
+    faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), replay, stim.active,
+                              stim.faults)
+    count = len(codes)
+    stream = np.concatenate(
+        (np.zeros((12, cm.LANES), dtype=np.int64), codes, np.zeros((12, cm.LANES), dtype=np.int64))
+    )
+    valid = np.zeros(len(stream), dtype=np.int64)
+    valid[12 : 12 + count] = 1
+    sos = np.zeros_like(valid)
+    eos = np.zeros_like(valid)
+    sos[12] = 1
+    eos[11 + count] = 1
+    fault = np.zeros_like(valid)
+    fault[12 : 12 + count] = faults.flagged
+    sb = cm.sb_pack(valid, sos, eos, int(replay), fault, tag * valid, int(late) * valid)
+    [result], _ = cm.main_path(stream, sb, stim.active)
+    expect_beats(stim, result.frame, tag, replay)
+    stim.count(result)
+    status, frame = stim.last_status
+    status |= (cm.SECT_REPLAY if replay else 0) | (SECT_FAULT if faults.flagged.any() else 0)
+    status |= faults.kinds << 16
+    stim.last_status = (status, frame)
+    if faults.kinds:
+        stim.fault_count += 1
+        stim.irq |= IRQ_FAULT
+    if replay:
+        stim.irq |= IRQ_REPLAY_DONE
+        stim.replays += 1
+    return result, faults
+
+
+def live_faulty(stim, sector):
+    """Play one live sector after idle beats of code 0 and queue what the model expects."""
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    result, faults = expect_faulty(stim, sector.codes, tag, False)
+    zero_beats(stim, LEAD)
+    emit_beats(stim, sector.codes, 1)
+    zero_beats(stim, 12)
+    return result, faults
+
+
+def check_faulty(stim):
+    status, frame = stim.last_status
+    stim.read(top.SECT_STATUS, status, top.ALL & ~top.SECT_LOCKED)
+    stim.read(top.SECT_SYNC_POS, 0 if frame.miss else frame.position, 0 if frame.miss else top.ALL)
+    stim.read(top.SECT_BYTES, len(frame.first))
+    stim.read(top.CNT_SECTORS, stim.counts["sectors"])
+    stim.read(top.CNT_SYNC_MISS, stim.counts["miss"])
+    stim.read(top.CNT_FAULT, stim.fault_count)
+    stim.read(top.CNT_REPLAY, stim.replays)
+    stim.check_irq()
+
+
+def data_check(result, data, faults, what, expect_errors=True, unflagged_right=True):
+    """Unflagged data bits must be right and, for a real case, some bits erased."""
+    frame = result.frame
+    if not frame.found:
+        raise cm.ModelError(f"{what}: the model misses the mark")
+    bits = ch.bytes_to_bits(data)[: frame.delivered_bits]
+    got = frame.nrz.reshape(-1)[: frame.delivered_bits]
+    erased = frame.erasure.reshape(-1)[: frame.delivered_bits].astype(bool)
+    if unflagged_right and (got[~erased] != bits[~erased]).any():
+        raise cm.ModelError(f"{what}: unflagged data bits are wrong")
+    if expect_errors and not erased.any():
+        raise cm.ModelError(f"{what}: the fault leaves no erasure")
+
+
+def test_fault_saturation(stim, rng):
+    fault_setup(stim, 300, sat=0x1008)
+    start = 64 + 32
+    stim.note("full-scale runs over 100 data beats, 8 codes in 16-beat windows")
+    data = top.random_data(rng, 300)
+    data[100:130] = 0xFF
+    data[160:190] = 0x00
+    sector_codes = fault_sector(rng, data, scale=(start + 8 * 95, start + 8 * 195, 1.6))
+    result, faults = live_faulty(stim, sector_codes)
+    if not faults.active[:, fm.SAT].any():
+        raise cm.ModelError("fault_saturation: no saturation")
+    data_check(result, data, faults, "fault_saturation")
+    stim.wait_sectors()
+    check_faulty(stim)
+
+    stim.note("every full-scale code flags its beat")
+    stim.faults.flt_sat = 0x0101
+    stim.write(FLT_SAT, 0x0101)
+    stim.commit()
+    result, faults = live_faulty(stim, sector_codes)
+    stim.wait_sectors()
+    check_faulty(stim)
+
+    stim.note("the next sector is clean")
+    clean = top.random_data(rng, 300)
+    result, faults = live_faulty(stim, fault_sector(rng, clean))
+    if faults.kinds:
+        raise cm.ModelError("fault_saturation: the clean sector has a fault")
+    data_check(result, clean, faults, "clean sector", expect_errors=False)
+    stim.wait_sectors()
+    check_faulty(stim)
+
+
+def test_fault_dropout(stim, rng):
+    # The dropout is flagged from its first low beat (T = 1), so every wrong
+    # bit must be erased.
+    fault_setup(stim, 300, drop=0x00010010)
+    start = 64 + 32
+    for first_beat in (60, 200):
+        stim.note(f"dropout to 5% over 40 data beats from beat {first_beat}")
+        data = top.random_data(rng, 300)
+        scale = (start + 8 * first_beat, start + 8 * (first_beat + 40), 0.05)
+        result, faults = live_faulty(stim, fault_sector(rng, data, scale=scale))
+        if not faults.active[:, fm.DROP].any():
+            raise cm.ModelError("fault_dropout: no dropout")
+        data_check(result, data, faults, "fault_dropout")
+        stim.wait_sectors()
+        check_faulty(stim)
+    stim.note("the next sector is clean")
+    clean = top.random_data(rng, 300)
+    result, faults = live_faulty(stim, fault_sector(rng, clean))
+    data_check(result, clean, faults, "clean sector", expect_errors=False)
+    stim.wait_sectors()
+    check_faulty(stim)
+
+
+def test_fault_asperity(stim, rng):
+    # With the loops off nothing removes the decaying baseline, so bits after
+    # the fault clears can be wrong. The decoder beats are still compared with
+    # the model bit for bit.
+    fault_setup(stim, 400, ta=(200 << 16) | 400)
+    start = 64 + 32
+    for first_beat, amplitude in ((20, 64.0), (150, 48.0), (330, 64.0)):
+        stim.note(f"asperity of {amplitude:.0f} codes from data beat {first_beat}")
+        data = top.random_data(rng, 400)
+        sector_codes = fault_sector(rng, data, ta=(start + 8 * first_beat, amplitude))
+        result, faults = live_faulty(stim, sector_codes)
+        if not faults.active[:, fm.TA].any():
+            raise cm.ModelError("fault_asperity: no asperity fault")
+        data_check(result, data, faults, "fault_asperity", unflagged_right=False)
+        stim.wait_sectors()
+        check_faulty(stim)
+    stim.note("the next sector is clean")
+    clean = top.random_data(rng, 400)
+    result, faults = live_faulty(stim, fault_sector(rng, clean))
+    data_check(result, clean, faults, "clean sector", expect_errors=False)
+    stim.wait_sectors()
+    check_faulty(stim)
+
+
 RETRY_TESTS = {
     "replay_stale_tag": test_replay_stale_tag,
     "replay_lock_capture": test_replay_lock_capture,
@@ -737,6 +965,9 @@ RETRY_TESTS = {
     "replay_held_exact": test_replay_held_exact,
     "replay_tag_skip": test_replay_tag_skip,
     "regmap_timing": test_regmap_timing,
+    "fault_saturation": test_fault_saturation,
+    "fault_dropout": test_fault_dropout,
+    "fault_asperity": test_fault_asperity,
 }
 
 

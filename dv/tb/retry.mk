@@ -12,12 +12,14 @@ test-itp-model:
 RETRY_TESTS := replay_stale_tag replay_lock_capture replay_pass replay_busy_release \
 	replay_overflow replay_gap replay_preempt replay_preempt_pad replay_commit_drained replay_auto_retry \
 	replay_lock_after_next replay_gate_at_start replay_reset replay_held_exact replay_tag_skip \
-	regmap_timing
+	regmap_timing fault_saturation fault_dropout fault_asperity
 TOP_TESTS += $(RETRY_TESTS)
 
 # Known failures, each with its reason:
 #  replay_* : the replay buffer, capture, buffer commands and retry are not built.
 #  regmap_timing: TR_LOCK, ALT_TR_MODE, ALT_TR_GAIN_ACQ/TRK and ALT_SPAN are not built.
+#  fault_*: the saturation, asperity and dropout detectors and their erasures
+#  are not built.
 #  pslverr, reset_mid_sector: the reset map and the unmapped list include the
 #  new registers, which answer PSLVERR until they are built.
 TOP_KNOWN_FAIL += $(RETRY_TESTS) pslverr reset_mid_sector
