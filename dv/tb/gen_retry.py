@@ -948,6 +948,32 @@ def test_fault_asperity(stim, rng):
     check_faulty(stim)
 
 
+def test_fault_ta_sync(stim, rng):
+    fault_setup(stim, 240, ctrl=CAPTURE_EN | AUTO_RETRY, ta=(60 << 16) | 120,
+                alt_ta=(8 << 16) | 120)
+    stim.write(ALT_SYNC_TOL, 7)
+    stim.commit()
+    stim.note("an asperity of 16 codes rising 4 symbols before the sync mark")
+    data = top.random_data(rng, 240)
+    sector_codes = fault_sector(rng, data, preamble=64, ta=(60, 16.0))
+    tag = stim.next_tag
+    live_result, live_faults = live_faulty(stim, sector_codes)
+    if not live_result.frame.miss or not live_faults.active[:, fm.TA].any():
+        raise cm.ModelError("fault_ta_sync: the live pass must miss the mark under the asperity")
+
+    # The replay's stream is kept at code 0 around it, because the first
+    # beat's baseline measure includes the beat before it.
+    zero_beats(stim, 600)
+    stim.note("auto-retry with ALT_SYNC_TOL 7 and the alternate asperity thresholds")
+    replay, replay_faults = expect_faulty(stim, sector_codes.codes, tag, True)
+    if replay.frame.position != sector_codes.mark_end + top.EQ_DELAY:
+        raise cm.ModelError("fault_ta_sync: the replay does not find the written mark")
+    data_check(replay, data, replay_faults, "fault_ta_sync replay")
+    wait_replays(stim)
+    buffer_is(stim, LOCKED, tag)
+    check_faulty(stim)
+
+
 RETRY_TESTS = {
     "replay_stale_tag": test_replay_stale_tag,
     "replay_lock_capture": test_replay_lock_capture,
@@ -968,6 +994,7 @@ RETRY_TESTS = {
     "fault_saturation": test_fault_saturation,
     "fault_dropout": test_fault_dropout,
     "fault_asperity": test_fault_asperity,
+    "fault_ta_sync": test_fault_ta_sync,
 }
 
 
