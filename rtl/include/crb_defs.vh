@@ -138,6 +138,7 @@ localparam CRB_FLT_REG_W      = 32;
 localparam CRB_FLT_SAT_W      = 16;
 localparam CRB_FLT_HOLDOFF_W  = 8;
 localparam CRB_FLT_AUTOLOCK_W = 5;
+localparam CRB_TR_LOL_DELAY   = 12;                      // front-end output to tr_lol
 
 // REPLAY BUFFER
 localparam CRB_RAM_WORDS      = 1024;
@@ -155,3 +156,22 @@ localparam CRB_APB_ADDR_W     = 12;
 localparam CRB_APB_DATA_W     = 32;
 localparam CRB_APB_STRB_W     = CRB_APB_DATA_W / 8;
 localparam CRB_APB_PROT_W     = 3;
+
+// TIMING DETECTORS AND LOCK
+localparam CRB_TR_VEC_W       = 12;                      // preamble DFT component
+localparam CRB_TR_ANGLE_W     = 10;                      // 2^-10 UI, modulo 1 UI
+localparam CRB_TR_MM_W        = 20;                      // Mueller-Muller beat sum
+localparam CRB_TR_ERR_W       = 26;                      // loop error, 2^-16 steps
+localparam CRB_TR_MAG_W       = 16;                      // error magnitude, 2^-12 UI
+localparam CRB_TR_LOCK_COUNT_LSB = 16;
+localparam CRB_TR_LOCK_COUNT_W = 8;
+localparam CRB_FLT_LOL_LIMIT_LSB = 16;
+localparam CRB_FLT_LOL_LIMIT_W = 16;
+
+// LOOP ACCUMULATORS
+localparam CRB_FE_LOOP_FRAC   = 16;                      // gain and baseline fraction bits
+localparam CRB_FE_AGC_SCALE   = 12;                      // gain-loop term shifted up before the step
+localparam CRB_FE_BLW_W       = CRB_FE_OFFSET_W;         // baseline estimate, quarter codes
+localparam CRB_EQ_LMS_FRAC    = 18;                      // coefficient fraction bits below the LSB
+localparam CRB_EQ_LMS_SCALE   = 15;                      // LMS term shifted up before the step
+localparam CRB_LMS_ERR_DELAY  = CRB_EQ_LATENCY + CRB_FDTS_LATENCY;

@@ -120,12 +120,13 @@ Features that are not built yet:
   bit of `EQ_LMS` has no effect) and the front-end gain is the programmed
   gain. `tr_lock` is 0, so `SECT_STATUS.LOCKED` and the `LOCK_LOST`
   interrupt never set.
-- The fault detectors (saturation, thermal asperity, dropout, loss of lock),
-  loop freeze and release, fault erasures from detected faults, and the replay
-  buffer with capture, the buffer commands and retry. The registers exist and
-  `BUF_STATUS` stays Empty. The top-level tests `stale_tag` and
-  `saturation_fault` fail for this reason and are listed as known failures in
+- The replay buffer with capture, the buffer commands and retry. The
+  registers exist and `BUF_STATUS` stays Empty. The top-level test
+  `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
+- The top-level test `lock_target` (lock within 256 preamble symbols from
+  +-0.5 UI at +-200 ppm) fails because the timing-recovery detectors are not
+  built, and is listed as a known failure in `dv/tb/top.mk`.
 - The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
   `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
   `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
