@@ -50,6 +50,9 @@ def command(stim, op, tag):
 def rejected(stim, op, tag, error):
     """A command that must be rejected, with its error bit and interrupt."""
     command(stim, op, tag)
+    # The specification gives no delay from a BUF_CMD write to BUF_ERR, so a
+    # few clocks are let pass before it is read.
+    stim.wait(8)
     stim.cmd_errors += 1
     stim.irq |= IRQ_CMD_ERROR
     stim.read(top.BUF_ERR, error, error)
@@ -592,6 +595,9 @@ def test_replay_reset(stim, rng):
     first = sector(stim, rng, 400)
     [(a, a_codes)] = live(stim, first)
     stim.wait_sectors()
+    cut = model_pass(a_codes, a.tag, stim.active)
+    check_frame(cut.frame, first.data, "replay")
+    expect_beats(stim, cut.frame, a.tag, True)
     command(stim, REPLAY, a.tag)
     stim.add("WRPL 4000", 200)
     stim.wait(20)

@@ -16,12 +16,10 @@ RETRY_TESTS := replay_stale_tag replay_lock_capture replay_pass replay_busy_rele
 TOP_TESTS += $(RETRY_TESTS)
 
 # Known failures, each with its reason:
-#  replay_* : the replay buffer, capture, buffer commands and retry are not built.
-#  regmap_timing: TR_LOCK, ALT_TR_MODE, ALT_TR_GAIN_ACQ/TRK and ALT_SPAN are not built.
-#  fault_*: the saturation, asperity and dropout detectors and their erasures
-#  are not built.
-#  pslverr, reset_mid_sector: the reset map and the unmapped list include the
-#  new registers, which answer PSLVERR until they are built.
-TOP_KNOWN_FAIL += $(RETRY_TESTS) pslverr reset_mid_sector
+#  replay_* except replay_overflow: the sequencer checker bound to
+#  crb_frc_seq asserts that no replay beat enters the front end, so every
+#  replay pass stops the simulation.
+#  fault_*: the fault detectors are not in the integrated crb_frc.
+TOP_KNOWN_FAIL += $(filter-out replay_overflow regmap_timing,$(RETRY_TESTS))
 
 $(BUILD)/top/stim/stamp: dv/tb/gen_retry.py
