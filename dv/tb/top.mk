@@ -24,7 +24,7 @@ TOP_SEED := 20261220
 #  bits.
 #  loop_freeze: the dropout fault is never raised at the top level, so no
 #  loop is frozen and the LMS coefficients move.
-TOP_KNOWN_FAIL := stale_tag saturation_fault lock_target loop_gain loop_freeze loop_back_to_back \
+TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target loop_gain loop_freeze loop_back_to_back \
 	loop_full_sector
 
 TOP_BUILD := $(BUILD)/top
