@@ -15,11 +15,6 @@ RETRY_TESTS := replay_stale_tag replay_lock_capture replay_pass replay_busy_rele
 	regmap_timing fault_saturation fault_dropout fault_asperity fault_ta_sync
 TOP_TESTS += $(RETRY_TESTS)
 
-# Known failures, each with its reason:
-#  replay_* except replay_overflow: the sequencer checker bound to
-#  crb_frc_seq asserts that no replay beat enters the front end, so every
-#  replay pass stops the simulation.
-#  fault_*: the fault detectors are not in the integrated crb_frc.
-TOP_KNOWN_FAIL += $(filter-out replay_overflow regmap_timing,$(RETRY_TESTS))
+# Their known failures are listed with the others in top.mk.
 
 $(BUILD)/top/stim/stamp: dv/tb/gen_retry.py
