@@ -140,12 +140,11 @@ Second review
        replay the phase word holds, nothing retimes the samples, and every
        pass fails.
      - High (retry cannot recover lost lock)
-     - Open. Recovery needs retiming between the buffer and the front end (a
-       digital interpolator with sample slip, driven by the timing loop
-       during a replay). This changes the replay path, the loops and the
-       area, and is listed as a known issue until the architecture is
-       revised and reviewed again.
-     - None yet.
+     - Fixed by replay retiming. A pass runs held or retimed, and in a
+       retimed pass the timing loop steers the replay interpolator
+       (``crb_itp``) while the phase word holds. The review of that change is
+       below (cases 16 to 20).
+     - The lost-lock recovery test of the retimed replay (see case 17).
    * - 12
      - A read gate rises after the replay's last data beat has reached the
        decoder while pad beats are still being read. The pass was returned to
@@ -184,3 +183,68 @@ Second review
      - The tag counter skips the tag of the locked sector.
      - ``make test-top`` (``replay_tag_skip``: 260 sectors with tag 1
        locked), a known failure until the replay buffer is built.
+
+Review of the replay retiming change
+------------------------------------
+
+The retiming change (case 11) was reviewed in the same way, by a reviewer who
+had only the requirements and the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - A sector starts at +0.4 UI. The live pass measures beats 2 and 3 and
+       slews the word by -0.4 UI, so the capture holds early beats at +0.4 UI
+       and later ones at about 0. A retimed replay that measured beats 2 and
+       3 again moved the interpolator by -0.4 UI and left the data at
+       -0.4 UI.
+     - High (lock missed on most retimed passes)
+     - The capture records the beat at which the live slew took effect, and
+       the replay's zero-phase start measures the two preamble beats after
+       it. The retimed loop has its own gains for its 19-clock latency.
+     - *planned*: retimed passes of captures at starting phase errors up to
+       +-0.5 UI lock by symbol 256.
+   * - 17
+     - An asperity at beats 1,500 to 1,560 makes the live loop lose lock from
+       beat 1,600 to the end. A recorded loss-of-lock span, replayed as an
+       erasure and freeze, covered 70% of the sector.
+     - High (the sector the feature exists for is lost)
+     - Spans record only thermal asperity, dropout and saturation. Loss of
+       lock is sector status and selects the automatic timing mode.
+     - *planned*: the lost-lock recovery test, whose erasures must lie within
+       the recorded spans with lead and guard.
+   * - 18
+     - Six short defects spread over a sector. A fifth span merged into the
+       fourth grew it to thousands of beats, and the replay erased and froze
+       far more than the live pass.
+     - High
+     - A fifth span is dropped and the span-overflow status bit is set. The
+       replay's own detectors still see that defect.
+     - *planned*: a sector with six defects.
+   * - 19
+     - At +-1,000 ppm a 5,120-beat capture slips by 41 samples, so a span
+       recorded at captured beat 4,800 arrives at output beat 4,795, and a
+       two-beat lead started the freeze after the corrupted samples.
+     - Medium
+     - ``crb_itp`` compares the spans with its own read position in captured
+       beats. A retimed pass can be up to six beats longer or shorter than
+       its capture.
+     - ``make test-itp`` (spans with lead at slipping phases). *planned*:
+       retimed replays at +1,000 and -1,000 ppm with a defect near the end.
+   * - 20
+     - An auto-retry starts about 85 clocks after its sector, too soon for
+       firmware to choose a timing mode, so a fixed mode either wasted the
+       pass of a lost-lock sector or broke the bit-exact replay of an
+       asperity sector.
+     - Medium
+     - ``ALT_TR_MODE`` selects held, retimed or automatic, where automatic
+       is retimed if the captured sector lost lock or never locked.
+     - *planned*: auto-retry of a lost-lock sector and of an asperity sector
+       in automatic mode.
