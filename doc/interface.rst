@@ -497,10 +497,9 @@ beat for a one-byte sector.
 
 A replay pass that is pre-empted after its first beat was delivered ends with
 one beat carrying ``dec_last`` and ``dec_abort``, with NRZ 0 and every
-erasure flag set. A pass
-is complete, and its request is done, once its last beat or its sync-miss
-status leaves the framing stage. A read gate after that stops only the
-remaining pad reads of the pass.
+erasure flag set. A pass is complete, and its request is done, once its last
+beat or its sync-miss status leaves the framing stage. A read gate after that
+stops only the remaining pad reads of the pass.
 
 A pre-empted pass still posts a status when its end leaves the framing
 stage, whether or not its output had started. That status has
