@@ -48,14 +48,14 @@ module crb_tr (
   // Measurement beats of a live sector, after two settling beats.
   localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
 
-  // The detector restarts on front-end beats this many clocks after the slew
-  // ends: the external interpolator delay, two clocks to the front end and
-  // two front-end stages, with two clocks of margin.
-  localparam [POST_W-1:0] BLANK = CRB_INTERP_DELAY + 6;
+  // The detector restarts on the first front-end beat sampled after the
+  // slew: the external interpolator delay, two clocks to the front end and
+  // two front-end stages.
+  localparam [POST_W-1:0] BLANK = CRB_INTERP_DELAY + 3;
 
-  // Tracking waits until equalized beats taken after the jump reach the
-  // Mueller-Muller sum.
-  localparam [POST_W-1:0] TRK_BLANK = BLANK + CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 3;
+  // Tracking waits until equalized beats made only of samples taken after
+  // the jump reach the Mueller-Muller sum, one beat more for the FIR span.
+  localparam [POST_W-1:0] TRK_BLANK = BLANK + CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 4;
   localparam [POST_W-1:0] POST_MAX = {POST_W{1'b1}};
 
   // The Mueller-Muller beat sum is scaled so that its slope at the nominal

@@ -15,7 +15,7 @@ module crb_tr_lock (
 
   `include "crb_defs.vh"
 
-  localparam AVG_FRAC = 3;
+  localparam AVG_FRAC = 4;
   localparam AVG_W = CRB_TR_MAG_W + AVG_FRAC + 1;
   localparam COUNT_MAX = (1 << CRB_TR_LOCK_COUNT_W) - 1;
 
@@ -36,7 +36,7 @@ module crb_tr_lock (
       regs_tr_lock[CRB_TR_LOCK_COUNT_LSB+:CRB_TR_LOCK_COUNT_W];
 
   // ERROR AVERAGE
-  // A first-order average over about eight samples, with three fraction bits.
+  // A first-order average over about sixteen samples, with four fraction bits.
   reg [AVG_W-1:0] lock_avg_q;
   wire [AVG_W-1:0] lock_mag_ext = {1'b0, lock_mag, {AVG_FRAC{1'b0}}};
   wire [AVG_W-1:0] lock_diff = lock_mag_ext - lock_avg_q;
