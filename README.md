@@ -23,8 +23,12 @@ checkers, and targets ASAP7 at 320 MHz.
 ## Features
 
 - Sample front end with offset, digital gain, rounding and saturation,
-  full-scale flags and envelope and baseline measures.
-- 10-tap eight-lane FIR equalizer with coefficients from a shadowed table.
+  full-scale flags and envelope and baseline measures, a decision-directed
+  gain loop and a baseline-wander loop with a fast feed-forward estimate for
+  thermal asperities. Replayed samples enter with two fraction bits.
+- 10-tap eight-lane FIR equalizer with sign-error LMS adaptation toward the
+  target, a per-tap adapt mask and a per-sector choice between the table and
+  the last adapted coefficients.
 - Depth-2 signal-space FDTS/DF tentative detector built from the reference
   documents' construction: trit-weighted planes over shared multiplies, an
   AND/OR mapper and the in-clock lookahead over prior decisions. Tables are
