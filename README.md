@@ -188,3 +188,11 @@ Open points and weaknesses:
 - The gain, baseline and LMS loops adapt from the first beat of a sector, so
   during preamble acquisition they also take the errors of wrong tentative
   decisions. No register delays their start.
+- The LMS loop and the timing loop can trade delay: at a coarse LMS step
+  the FIR shifts its delay while the sampling phase drifts the other way,
+  so the data stay right but the lock rule's phase excursion grows. On the
+  loop tests' Lorentzian channel, step 4 gave excursions of 0.16 to 0.25 UI
+  in `loop_back_to_back` and a sync miss in `loop_lms`, where step 8 gave
+  0.07 to 0.15 UI and no sync miss (top-level runs with only the step
+  changed in the generated stimulus). Nothing in the equalizer pins its
+  delay.
