@@ -23,8 +23,12 @@ checkers, and targets ASAP7 at 320 MHz.
 ## Features
 
 - Sample front end with offset, digital gain, rounding and saturation,
-  full-scale flags and envelope and baseline measures.
-- 10-tap eight-lane FIR equalizer with coefficients from a shadowed table.
+  full-scale flags and envelope and baseline measures, a decision-directed
+  gain loop and a baseline-wander loop with a fast feed-forward estimate for
+  thermal asperities. Replayed samples enter with two fraction bits.
+- 10-tap eight-lane FIR equalizer with sign-error LMS adaptation toward the
+  target, a per-tap adapt mask and a per-sector choice between the table and
+  the last adapted coefficients.
 - Depth-2 signal-space FDTS/DF tentative detector built from the reference
   documents' construction: trit-weighted planes over shared multiplies, an
   AND/OR mapper and the in-clock lookahead over prior decisions. Tables are
@@ -184,3 +188,11 @@ Open points and weaknesses:
 - The gain, baseline and LMS loops adapt from the first beat of a sector, so
   during preamble acquisition they also take the errors of wrong tentative
   decisions. No register delays their start.
+- The LMS loop and the timing loop can trade delay: at a coarse LMS step
+  the FIR shifts its delay while the sampling phase drifts the other way,
+  so the data stay right but the lock rule's phase excursion grows. On the
+  loop tests' Lorentzian channel, step 4 gave excursions of 0.16 to 0.25 UI
+  in `loop_back_to_back` and a sync miss in `loop_lms`, where step 8 gave
+  0.07 to 0.15 UI and no sync miss (top-level runs with only the step
+  changed in the generated stimulus). Nothing in the equalizer pins its
+  delay.
