@@ -732,7 +732,7 @@ Lane *l* of beat *m* is the interpolated value at instant
 
 The coefficients ``c[p][j]`` are 10-bit signed with 8 fraction bits (256 is
 1.0). They form a constant table of 32 rows of 8 taps, a Kaiser-windowed
-sinc (half-width 4.5 samples, shape 3.0) with each row scaled to a DC gain
+sinc (half-width 4.0 samples, shape 10.0) with each row scaled to a DC gain
 of exactly 256 after rounding. The table is the generated include
 ``rtl/include/crb_itp_coef.vh``, in which ``c[p][j]`` is the 10-bit field
 at bit ``(8p + j) * 10`` of ``CRB_ITP_COEF``. Its generator is

@@ -3,7 +3,9 @@
 
 Each row is an 8-tap Kaiser-windowed sinc for one of the 32 table phases,
 scaled to a DC gain of exactly 1.0 after quantization, so row 0 is the unit
-impulse on tap 3. Run from the repository root:
+impulse on tap 3. The window shape was picked for the lowest interpolation
+error on a Lorentzian read-back of PW50 2.0 to 3.0 UI, which --error prints.
+Run from the repository root:
   python3 dv/model/itp_coef.py --emit-vh rtl/include/crb_itp_coef.vh
 """
 
@@ -16,8 +18,8 @@ PHASES = 32
 CENTER = 3           # tap on raw sample n for output instant n + p/32
 COEF_W = 10          # signed
 COEF_FRAC = 8        # 256 is 1.0
-HALF_WIDTH = 4.5     # window half-width in samples
-BETA = 3.0           # Kaiser shape
+HALF_WIDTH = 4.0     # window half-width in samples
+BETA = 10.0          # Kaiser shape
 
 
 def ideal_row(phase):
@@ -41,6 +43,26 @@ def quantize_row(row):
 def table():
     """PHASES x TAPS integer coefficients."""
     return np.array([quantize_row(ideal_row(phase)) for phase in range(PHASES)])
+
+
+def interpolation_error(pw50, symbols=600, seed=1):
+    """RMS and largest error in ADC codes over all rows, 20 codes per unit pulse."""
+    rng = np.random.default_rng(seed)
+    steps = np.diff(np.concatenate(([0], rng.choice([-1, 1], symbols)))) / 2
+    index = np.arange(symbols)
+
+    def readback(time):
+        return 20.0 * np.sum(steps / (1.0 + (2.0 * (time - index) / pw50) ** 2))
+
+    samples = np.array([readback(n) for n in range(symbols)])
+    codes = table()
+    errors = []
+    for phase in range(PHASES):
+        for n in range(symbols // 6, symbols - symbols // 6, 11):
+            window = samples[n - CENTER:n - CENTER + TAPS]
+            errors.append(np.dot(codes[phase], window) / (1 << COEF_FRAC) - readback(n + phase / PHASES))
+    errors = np.array(errors)
+    return float(np.sqrt(np.mean(errors ** 2))), float(np.max(np.abs(errors)))
 
 
 def packed(codes):
@@ -78,10 +100,15 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--emit-vh", help="write the include file")
     parser.add_argument("--show", action="store_true", help="print the rows")
+    parser.add_argument("--error", action="store_true", help="print the interpolation error")
     args = parser.parse_args()
     if args.show:
         for phase, row in enumerate(table()):
             print(f"{phase:2d}", " ".join(f"{int(code):5d}" for code in row))
+    if args.error:
+        for pw50 in (2.0, 2.5, 3.0):
+            rms, worst = interpolation_error(pw50)
+            print(f"PW50 {pw50} UI: rms {rms:.3f} codes, largest {worst:.3f} codes")
     if args.emit_vh:
         emit_vh(args.emit_vh, f"python3 dv/model/itp_coef.py --emit-vh {args.emit_vh}")
 
