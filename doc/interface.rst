@@ -450,15 +450,16 @@ sector.
        as 1.
    * - Loss of lock
      - Timing recovery has declared loss of lock for the sector by the
-       clock in which beat *n* leaves the front end. The fault then stays
-       active to the end of the sector.
+       clock in which beat *n* leaves the front end, and *n* > 0. The fault
+       then stays active to the end of the sector.
      - ``FLT_LOL`` (timing recovery)
 
-Timing recovery judges a beat 12 clocks after it leaves the front end, so the
-loss-of-lock fault is active only from the beat that leaves the front end
-once the loss is declared. The beats already past are not flagged by it,
-apart from those the erasure guard covers. A loss of lock that is still
-declared from the sector before never affects the next sector.
+Timing recovery restarts its lock state as the first beat of a sector leaves
+the front end, so a loss of lock declared in the sector before never affects
+the next one. It judges a beat some clocks after the beat has left the
+front end, so the loss-of-lock fault is active only from the beat that
+leaves once the loss is declared. The beats already past are not flagged by
+it, apart from those the erasure guard covers.
 
 Response
 ~~~~~~~~
@@ -492,7 +493,8 @@ Sector fault status
 asperity, dropout, loss of lock), set when the fault was active on at least
 one beat of the sector. The loss-of-lock bit is also set when timing
 recovery declares the loss after the sector's last beat has left the front
-end but while it is still judging that sector. ``SECT_STATUS.SPAN_OVERFLOW``
+end, up to the clock in which the next sector's first beat leaves the front
+end or the 16th clock after the last beat, whichever comes first. ``SECT_STATUS.SPAN_OVERFLOW``
 is set when the sector had more than four defect spans. Both are posted
 with the rest of the sector status, also for replay passes.
 
@@ -517,9 +519,9 @@ first four spans of a sector are recorded. A fifth and every later span is
 dropped and the sector's span overflow is set.
 
 The spans of a live sector are stored with its capture, with the overflow,
-the span count, and whether the sector lost lock or never locked (loss of
-lock declared in the sector, or timing recovery not locked when it has
-judged the sector's last beat). Replay passes record no spans.
+the span count, and whether the sector lost lock or never locked (its
+loss-of-lock bit, or timing recovery not locked in the clock that ends the
+loss-of-lock window above). Replay passes record no spans.
 
 Spans in a replay pass
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -207,35 +207,86 @@ module crb_frc (
   wire flt_span_overflow;
   reg rpl_span_q;
 
-  // The fault detectors are not built yet. Their outputs sit at the values
-  // of a sector with no fault and no recorded span.
-  assign flt_kinds = {CRB_FAULT_KINDS_W{1'b0}};
-  assign flt_lock_lost = 1'b0;
-  assign flt_span_first = {SPAN_BUS_W{1'b0}};
-  assign flt_span_last = {SPAN_BUS_W{1'b0}};
-  assign flt_span_valid = {CRB_SPANS{1'b0}};
-  assign flt_span_overflow = 1'b0;
-  assign frc_beat_fault = 1'b0;
-  assign frc_freeze = {CRB_FREEZE_W{1'b0}};
-  assign frc_ta_mode = 1'b0;
+  wire flt_rec_done;
+  wire [CRB_TAG_W-1:0] flt_rec_tag;
+  wire [SPAN_BUS_W-1:0] flt_rec_first;
+  wire [SPAN_BUS_W-1:0] flt_rec_last;
+  wire [CRB_SPANS-1:0] flt_rec_valid;
+  wire [CRB_SPANS*CRB_SPAN_KINDS_W-1:0] flt_rec_kinds;
+  wire [CRB_SPAN_COUNT_W-1:0] flt_rec_count;
+  wire flt_rec_overflow;
 
-  wire flt_unused = &{
-    1'b0,
-    regs_flt_sat,
-    regs_flt_ta,
-    regs_alt_flt_ta,
-    regs_flt_drop,
-    regs_flt_mask,
-    regs_flt_holdoff,
-    regs_flt_ta_comp,
-    regs_alt_flt_ta_comp,
-    regs_alt_span,
-    sfe_sb,
-    sfe_fullscale,
-    sfe_envelope,
-    sfe_baseline,
-    rpl_span_q
-  };
+  crb_frc_fault u_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_flt_sat(regs_flt_sat),
+      .regs_flt_ta(regs_flt_ta),
+      .regs_alt_flt_ta(regs_alt_flt_ta),
+      .regs_flt_drop(regs_flt_drop),
+      .regs_flt_mask(regs_flt_mask),
+      .regs_flt_holdoff(regs_flt_holdoff),
+      .regs_flt_ta_comp(regs_flt_ta_comp),
+      .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_alt_span(regs_alt_span),
+      .frc_sb(frc_sb),
+      .frc_rpl_span(rpl_span_q),
+      .sfe_sb(sfe_sb),
+      .sfe_fullscale(sfe_fullscale),
+      .sfe_envelope(sfe_envelope),
+      .sfe_baseline(sfe_baseline),
+      .tr_lock(tr_lock),
+      .tr_lol(tr_lol),
+      .sync_done(sync_done),
+      .frc_beat_fault(frc_beat_fault),
+      .frc_freeze(frc_freeze),
+      .frc_ta_mode(frc_ta_mode),
+      .frc_fault_kinds(flt_kinds),
+      .frc_span_overflow(flt_span_overflow),
+      .frc_sect_lock_lost(flt_lock_lost),
+      .frc_rec_done(flt_rec_done),
+      .frc_rec_tag(flt_rec_tag),
+      .frc_rec_first(flt_rec_first),
+      .frc_rec_last(flt_rec_last),
+      .frc_rec_valid(flt_rec_valid),
+      .frc_rec_kinds(flt_rec_kinds),
+      .frc_rec_count(flt_rec_count),
+      .frc_rec_overflow(flt_rec_overflow)
+  );
+
+  // SPAN RECORD AT SYNC_DONE
+  // The last live sector's record is kept and shown with sync_done only
+  // for that sector's tag. When a later live sector has already ended, the
+  // earlier one reads no spans rather than the wrong ones.
+  reg [CRB_TAG_W-1:0] flt_last_tag;
+  reg flt_last_ok;
+  reg [SPAN_BUS_W-1:0] flt_last_first;
+  reg [SPAN_BUS_W-1:0] flt_last_last;
+  reg [CRB_SPANS-1:0] flt_last_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_last_tag <= {CRB_TAG_W{1'b0}};
+      flt_last_ok <= 1'b0;
+      flt_last_first <= {SPAN_BUS_W{1'b0}};
+      flt_last_last <= {SPAN_BUS_W{1'b0}};
+      flt_last_valid <= {CRB_SPANS{1'b0}};
+    end else if (flt_rec_done) begin
+      flt_last_tag <= flt_rec_tag;
+      flt_last_ok <= 1'b1;
+      flt_last_first <= flt_rec_first;
+      flt_last_last <= flt_rec_last;
+      flt_last_valid <= flt_rec_valid;
+    end
+  end
+
+  wire flt_last_match = flt_last_ok && (flt_last_tag == sync_tag);
+
+  assign flt_span_first = flt_last_match ? flt_last_first : {SPAN_BUS_W{1'b0}};
+  assign flt_span_last  = flt_last_match ? flt_last_last : {SPAN_BUS_W{1'b0}};
+  assign flt_span_valid = flt_last_match ? flt_last_valid : {CRB_SPANS{1'b0}};
+
+  // Kinds, count and overflow of the spans reach the buffer by other paths.
+  wire flt_unused = &{1'b0, flt_rec_kinds, flt_rec_count, flt_rec_overflow};
 
   assign frc_fault_kinds   = flt_kinds;
   assign frc_span_overflow = flt_span_overflow;

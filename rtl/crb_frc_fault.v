@@ -58,8 +58,9 @@ module crb_frc_fault (
   localparam [DROP_TIME_W-1:0] RUN_ONE = 1;
   localparam [DROP_TIME_W-1:0] RUN_MAX = {DROP_TIME_W{1'b1}};
   localparam [CRB_FLT_HOLDOFF_W-1:0] HOLD_ONE = 1;
-  localparam ID_W = 3;  // sectors told apart inside the loss-of-lock delay
-  localparam [ID_W-1:0] ID_ONE = 1;
+  localparam TAIL_W = 5;
+  localparam [TAIL_W-1:0] TAIL_ONE = 1;
+  localparam [TAIL_W-1:0] TAIL_START = CRB_TR_LOL_TAIL;
   localparam QUEUE_W = 4;  // sectors between the front end and sync_done
   localparam QUEUE_DEPTH = 1 << QUEUE_W;
   localparam [QUEUE_W-1:0] QUEUE_ONE = 1;
@@ -67,7 +68,6 @@ module crb_frc_fault (
   localparam ENTRY_OVERFLOW = 3;
   localparam ENTRY_LOL = 4;
   localparam ENTRY_LOCK_LOST = 5;
-  localparam LOL_LINE_W = ID_W + 3;  // id, valid, start, end
 
   input wire clk;
   input wire rst_n;
@@ -223,38 +223,34 @@ module crb_frc_fault (
   end
 
   // LOSS OF LOCK
-  // tr_lol describes the sector that was at this stage CRB_TR_LOL_DELAY
-  // clocks earlier. A numbered copy of the sideband follows that delay, and
-  // the level counts only for the sector now here, so a level left over
-  // from the sector before never erases or freezes the next one.
-  reg [ID_W-1:0] frc_lol_id_q;
-  reg [CRB_TR_LOL_DELAY*LOL_LINE_W-1:0] frc_lol_line;
-  reg frc_lol_seen_q;  // lock lost in the sector at the delayed stage
+  // Timing recovery restarts tr_lol and tr_lock on the first beat of a
+  // sector at this stage, so in that clock both still describe the sector
+  // before. The sector's lock record stays open until the next sector starts
+  // or CRB_TR_LOL_TAIL clocks after its last beat, because the loop judges
+  // its last beats that much later.
+  reg frc_lol_seen_q;  // loss of lock in the open sector so far
+  reg frc_lol_open_q;
+  reg [TAIL_W-1:0] frc_lol_tail_q;  // clocks left after the last beat
 
-  wire [ID_W-1:0] frc_lol_id = frc_flt_sos ? frc_lol_id_q + ID_ONE : frc_lol_id_q;
-  wire [LOL_LINE_W-1:0] frc_lol_out = frc_lol_line[(CRB_TR_LOL_DELAY-1)*LOL_LINE_W+:LOL_LINE_W];
-  wire [ID_W-1:0] frc_lol_late_id = frc_lol_out[ID_W-1:0];
-  wire frc_lol_late_valid = frc_lol_out[ID_W];
-  wire frc_lol_late_sos = frc_lol_out[ID_W+1];
-  wire frc_lol_late_eos = frc_lol_out[ID_W+2];
-  wire frc_lol_active = frc_flt_valid & tr_lol & (frc_lol_late_id == frc_lol_id);
-  wire frc_lol_seen = (frc_lol_seen_q & ~frc_lol_late_sos) | (frc_lol_late_valid & tr_lol);
+  wire frc_lol_active = frc_flt_valid & ~frc_flt_sos & tr_lol;
+  wire frc_lol_seen = frc_lol_seen_q | tr_lol;
+  wire frc_lol_close = frc_lol_open_q & (frc_flt_sos | (frc_lol_tail_q == TAIL_ONE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frc_lol_id_q   <= {ID_W{1'b0}};
-      frc_lol_line   <= {(CRB_TR_LOL_DELAY * LOL_LINE_W) {1'b0}};
       frc_lol_seen_q <= 1'b0;
+      frc_lol_open_q <= 1'b0;
+      frc_lol_tail_q <= {TAIL_W{1'b0}};
     end else begin
-      frc_lol_id_q <= frc_lol_id;
-      frc_lol_line <= {
-        frc_lol_line[(CRB_TR_LOL_DELAY-1)*LOL_LINE_W-1:0],
-        frc_flt_eos,
-        frc_flt_sos,
-        frc_flt_valid,
-        frc_lol_id
-      };
-      frc_lol_seen_q <= frc_lol_seen;
+      frc_lol_seen_q <= frc_flt_sos ? 1'b0 : frc_lol_seen;
+      frc_lol_open_q <= frc_flt_sos | (frc_lol_open_q & ~frc_lol_close);
+      if (frc_flt_eos) begin
+        frc_lol_tail_q <= TAIL_START;
+      end else if (frc_flt_sos) begin
+        frc_lol_tail_q <= {TAIL_W{1'b0}};
+      end else if (frc_lol_tail_q != {TAIL_W{1'b0}}) begin
+        frc_lol_tail_q <= frc_lol_tail_q - TAIL_ONE;
+      end
     end
   end
 
@@ -368,8 +364,8 @@ module crb_frc_fault (
 
   // SECTOR STATUS QUEUE
   // An entry is written when a sector's last beat leaves the front end, its
-  // loss-of-lock bits when the same beat reaches the delayed stage, and it
-  // is read in the clock sync_done posts that sector.
+  // loss-of-lock bits when its lock record closes, and it is read in the
+  // clock sync_done posts that sector.
   reg [QUEUE_DEPTH*ENTRY_W-1:0] frc_queue;
   reg [QUEUE_W-1:0] frc_queue_wr_q;
   reg [QUEUE_W-1:0] frc_queue_lol_q;
@@ -386,7 +382,7 @@ module crb_frc_fault (
             frc_queue[slot*ENTRY_W+:CRB_SPAN_KINDS_W] <= frc_kinds;
             frc_queue[slot*ENTRY_W+ENTRY_OVERFLOW] <= frc_span_overflow_now;
           end
-          if (frc_lol_late_eos && (frc_queue_lol_q == slot)) begin
+          if (frc_lol_close && (frc_queue_lol_q == slot)) begin
             frc_queue[slot*ENTRY_W+ENTRY_LOL] <= frc_lol_seen;
             frc_queue[slot*ENTRY_W+ENTRY_LOCK_LOST] <= frc_lol_seen | ~tr_lock;
           end
@@ -404,7 +400,7 @@ module crb_frc_fault (
       if (frc_flt_eos) begin
         frc_queue_wr_q <= frc_queue_wr_q + QUEUE_ONE;
       end
-      if (frc_lol_late_eos) begin
+      if (frc_lol_close) begin
         frc_queue_lol_q <= frc_queue_lol_q + QUEUE_ONE;
       end
       if (sync_done) begin

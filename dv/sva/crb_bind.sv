@@ -59,7 +59,7 @@ bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
     .frc_flt_active(frc_flt_active),
     .frc_flt_span(frc_flt_span),
     .frc_ta_q(frc_ta_q),
-    .frc_lol_late_eos(frc_lol_late_eos),
+    .frc_lol_close(frc_lol_close),
     .frc_beat_fault(frc_beat_fault),
     .frc_freeze(frc_freeze),
     .frc_ta_mode(frc_ta_mode),

@@ -11,7 +11,7 @@ module crb_frc_fault_sva (
     frc_flt_active,
     frc_flt_span,
     frc_ta_q,
-    frc_lol_late_eos,
+    frc_lol_close,
     frc_beat_fault,
     frc_freeze,
     frc_ta_mode,
@@ -39,7 +39,7 @@ module crb_frc_fault_sva (
   input logic [CRB_FAULT_KINDS_W-1:0] frc_flt_active;
   input logic frc_flt_span;
   input logic frc_ta_q;
-  input logic frc_lol_late_eos;
+  input logic frc_lol_close;
   input logic frc_beat_fault;
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
   input logic frc_ta_mode;
@@ -114,7 +114,7 @@ module crb_frc_fault_sva (
       posted_q <= '0;
     end else begin
       ends_q <= ends_q + COUNT_W'(eos);
-      lol_ends_q <= lol_ends_q + COUNT_W'(frc_lol_late_eos);
+      lol_ends_q <= lol_ends_q + COUNT_W'(frc_lol_close);
       posted_q <= posted_q + COUNT_W'(sync_done);
     end
   end

@@ -15,11 +15,9 @@ TOP_SEED := 20261220
 # suite and is listed in the README's known issues. A listed test that
 # passes fails the run, so the list cannot go stale.
 #  stale_tag: the replay buffer and its tag check are not built.
-TOP_KNOWN_FAIL := stale_tag
-#  saturation_fault: the fault detectors are not built.
+TOP_KNOWN_FAIL += stale_tag
 #  lock_target: the timing-recovery detectors are not built.
-TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target
-TOP_KNOWN_FAIL += stale_tag saturation_fault
+TOP_KNOWN_FAIL += lock_target
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc

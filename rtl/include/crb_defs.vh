@@ -138,7 +138,7 @@ localparam CRB_FLT_REG_W      = 32;
 localparam CRB_FLT_SAT_W      = 16;
 localparam CRB_FLT_HOLDOFF_W  = 8;
 localparam CRB_FLT_AUTOLOCK_W = 5;
-localparam CRB_TR_LOL_DELAY   = 12;                      // front-end output to tr_lol
+localparam CRB_TR_LOL_TAIL    = 16;                      // clocks tr_lol may follow a sector end
 
 // REPLAY BUFFER
 localparam CRB_RAM_WORDS      = 1024;

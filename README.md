@@ -144,6 +144,10 @@ Features that are not built yet:
 
 Open points and weaknesses:
 
+- The defect spans of a live sector reach the replay buffer only if no
+  later live sector has ended by the time its status is posted. A short live
+  sector (under about 70 beats) that follows at the minimum gap leaves the
+  earlier sector's capture with no recorded spans.
 - A sector that lost timing lock cannot be recovered by a replay, because the
   buffered samples are not retimed (second review, case 11 in
   `doc/design_review.rst`). This needs an architecture change.
