@@ -534,8 +534,10 @@ Replay buffer and retry
 -----------------------
 
 The replay buffer keeps the raw ADC codes of one live sector so that it can be
-run again with the alternate settings. It holds 5,120 beats. Its state and
-the rules for the commands follow.
+run again with the alternate settings. It holds 5,120 beats, five beats to
+each word of a single-port RAM. A capture records the beats as they enter the
+front end, starting with the first beat of the sector as captured beat 0.
+Its state and the rules for the commands follow.
 
 .. list-table::
    :header-rows: 1
@@ -551,53 +553,109 @@ the rules for the commands follow.
      - a live sector starts, ``CTRL.CAPTURE_EN`` is set, and the buffer is
        neither locked nor replaying
      - the sector ends (to Held, or Locked when auto-lock matches or a LOCK
-       for its tag was accepted), or the buffer fills (to Invalid)
+       or REPLAY for its tag was accepted), or the buffer fills (to Invalid)
    * - Held
      - a capture completes
-     - a new capture starts, or a LOCK or accepted REPLAY (to Locked)
+     - a new capture completes or reaches its first word, or a LOCK or
+       accepted REPLAY (to Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
      - RELEASE (to Held)
    * - Replaying
      - a pending replay starts
-     - the pass completes (to Locked, or Held with ``CTRL.AUTO_RELEASE``),
-       or a live read gate pre-empts it (to Locked, still pending)
+     - the pass's last beat enters the front end (to Locked, or Held with
+       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked)
    * - Invalid
      - the capture overflowed
      - a new capture starts
 
-Commands are written to ``BUF_CMD`` with an operation and a tag.
+``BUF_STATUS.STATE`` shows Replaying while a pass runs, then Capturing while a
+capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the tag of
+the capture that is running, or else of the held sector.
+``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
+pass starts, including while the REPLAY waits for its capture to complete.
 
-- LOCK and REPLAY are accepted only when the tag matches the held sector or
-  the sector being captured. Otherwise they set ``BUF_ERR.TAG`` and the
-  ``CMD_ERROR`` interrupt status bit.
-- A REPLAY while another replay is pending or running sets ``BUF_ERR.BUSY``.
+Commands
+~~~~~~~~
+
+Commands are written to ``BUF_CMD`` with an operation and a tag. Their
+``BUF_ERR`` bits are set in the clock after the command reaches the buffer,
+so a read that follows the write sees them.
+
+- LOCK and REPLAY are accepted only when the tag matches the sector being
+  captured or the held sector. Otherwise they set ``BUF_ERR.TAG`` and the
+  ``CMD_ERROR`` interrupt status bit. LOCK of a sector that is already
+  locked is accepted and changes nothing.
+- A REPLAY while another replay is pending or running sets ``BUF_ERR.BUSY``
+  whatever its tag. A replay is running from its start until its pass has
+  posted its status.
 - An accepted REPLAY locks the buffer at once. During a capture it waits for
   the capture to complete.
 - RELEASE while a replay is pending or running sets ``BUF_ERR.BUSY``.
-- CANCEL withdraws a pending replay and leaves the buffer Locked. With no
-  replay pending it has no effect.
-- On overflow every LOCK or REPLAY accepted for that capture is cancelled,
-  the buffer becomes Invalid and unlocked, and ``BUF_ERR.OVERFLOW`` and the
-  ``OVERFLOW`` interrupt status bit are set. The sector itself is processed
-  live.
-- With ``CTRL.AUTO_RETRY`` set, a live sector whose faults or sync miss
-  match ``FLT_AUTOLOCK`` is locked and its replay made pending.
+  Otherwise it unlocks the held sector and withdraws a LOCK accepted for the
+  capture that is running. Its tag is not checked.
+- CANCEL withdraws a pending replay, or a REPLAY waiting for its capture,
+  and leaves the buffer locked. With no replay pending it has no effect. A
+  pass that was pre-empted is running, not pending, until its status is
+  posted, so CANCEL does not act on it in that time.
+- With ``CTRL.AUTO_RETRY`` set or not, a live sector whose faults or sync
+  miss match ``FLT_AUTOLOCK`` is locked if it is still held. With
+  ``CTRL.AUTO_RETRY`` set its replay is also made pending, unless a replay
+  is already running.
+
+Captures and overflow
+~~~~~~~~~~~~~~~~~~~~~
+
+- A capture starts at the word after the previous capture and wraps. The
+  earlier sector stays held, and LOCK or REPLAY for its tag are accepted,
+  until the new capture completes or writes the earlier sector's first word.
 - Auto-lock and auto-retry are decided when the sector's end leaves the
-  framing stage, where its faults and sync result are known. A capture
-  starts at the word after the previous capture and wraps, so a sector that
-  follows at the minimum gap does not overwrite the one being decided. If the
-  earlier sector locks, the later capture is discarded.
+  framing stage, where its faults and sync result are known. With sectors of
+  the specified length this comes before the next capture, which follows at
+  the minimum gap, reaches the earlier sector's words.
+- If the earlier sector locks while a later capture runs, the later capture
+  is discarded, and a LOCK or REPLAY accepted for it sets
+  ``BUF_ERR.CANCELLED``.
+- A capture overflows when its sector has a 5,121st beat. Every LOCK or
+  REPLAY accepted for that capture is cancelled, the buffer becomes Invalid
+  and unlocked, and ``BUF_ERR.OVERFLOW`` and the ``OVERFLOW`` interrupt
+  status bit are set, with ``BUF_ERR.CANCELLED`` when a command was
+  cancelled. The sector itself is processed live.
+
+Replay passes
+~~~~~~~~~~~~~
+
 - A pending replay starts on a drained clock with ``read_gate`` low, no
-  commit pending and the minimum gap met.
-- A read gate that rises during a replay pass pre-empts it. The pass stops
-  reading the buffer, its stream ends as described under the decoder stream,
-  the request stays pending, and the pass runs again from its first beat. The
-  live sector starts after the minimum gap and reports a late start.
+  commit pending, no CANCEL in that clock and the minimum gap met.
+- A pass reads the captured beats in order from captured beat 0 and offers
+  them to the replay interpolator. Its output enters the front end as a
+  sector with the replay flag and the captured tag.
+- The pass's timing mode is chosen when it starts from ``ALT_TR_MODE``: 0
+  held, 1 retimed, 2 retimed if the captured sector lost lock or never
+  locked and held otherwise. Value 3 acts as held. ``SECT_STATUS.RETIMED``
+  of the pass says which mode ran.
+- The capture records its slew beat, the captured beat that entered the
+  front end ``CRB_INTERP_DELAY`` (4) clocks after the timing unit reported
+  the end of its zero-phase-start slew, and the defect spans that the fault
+  detectors recorded for the sector. Both are given to the pass.
+- The pass ends when the interpolator's last beat enters the front end. The
+  minimum gap then holds before the next sector.
+- A pass is complete, and its request is done, once its last data beat or
+  its sync-miss status leaves the framing stage. ``REPLAY_DONE`` and
+  ``CNT_REPLAY`` count complete passes and are updated with the pass's
+  sector status.
+- A read gate that rises during a pass pre-empts it. The pass stops reading
+  the buffer and its stream into the front end ends with the beat of that
+  clock (a one-beat sector when no beat had entered yet). The live sector
+  starts after the minimum gap and reports a late start. If the pass was
+  not yet complete, its status has ``SECT_STATUS.ABORT`` set, its request
+  stays pending and the pass runs again from captured beat 0. If it was
+  complete, only its pad reads stop and nothing stays pending.
 
 Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial
-pass is marked with ``dec_abort``.
+pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
+``dec_abort``.
 
 Replay interpolator
 -------------------
@@ -1220,6 +1278,9 @@ Races and their outcomes
      - The replay is pre-empted and stays pending. Its status has
        ``SECT_STATUS.ABORT`` set, and its stream ends with ``dec_abort`` if
        its output had started. The live sector starts after the gap.
+   * - Read gate rise in the clock the pass's last data beat leaves the
+       framing stage
+     - The pass is complete. The pad reads stop and nothing stays pending.
    * - Read gate rise after a replay pass has completed but while pad beats
        are being read
      - The pad reads stop and nothing stays pending. The live sector starts
@@ -1253,6 +1314,18 @@ Races and their outcomes
        value reaches the active set with the next commit.
    * - ``BUF_CMD`` in the clock a capture ends
      - The command applies to the sector that was being captured.
+   * - ``BUF_CMD`` in the clock a capture starts
+     - The command applies to the held sector, as before the capture.
+   * - CANCEL in the clock a pending replay would start
+     - The replay is withdrawn and does not start.
+   * - LOCK or REPLAY for the held sector, or its auto-lock, while a later
+       capture runs
+     - The held sector is locked and the later capture is discarded. A LOCK
+       or REPLAY accepted for the later capture is cancelled with
+       ``BUF_ERR.CANCELLED``.
+   * - Auto-lock of the held sector in the clock a later capture reaches its
+       first word
+     - The lock wins and the later capture is discarded.
 
 The tests that cover these rules are listed in the verification notes,
 which also list the tests of the retry rules that are not built yet.

@@ -34,6 +34,9 @@ module crb_frc (
     sync_replay,
     sync_tag,
     sync_abort,
+    dec_last,
+    dec_replay,
+    dec_abort,
     itp_raw_ready,
     itp_valid,
     itp_sos,
@@ -123,6 +126,9 @@ module crb_frc (
   input wire sync_replay;
   input wire [CRB_TAG_W-1:0] sync_tag;
   input wire sync_abort;
+  input wire dec_last;
+  input wire dec_replay;
+  input wire dec_abort;
   input wire itp_raw_ready;
   input wire itp_valid;
   input wire itp_sos;
@@ -180,7 +186,7 @@ module crb_frc (
   wire rpl_eos;
   wire rpl_busy;
   wire [CRB_TAG_W-1:0] rpl_tag;
-  wire rpl_sos = rpl_beat && itp_sos;
+  wire rpl_sos;
   wire capt_beat;
   wire capt_first;
   wire [CRB_RAM_ADDR_W-1:0] capt_start_addr;
@@ -201,9 +207,11 @@ module crb_frc (
   // replay beat on frc_sb.
   wire [CRB_FAULT_KINDS_W-1:0] flt_kinds;
   wire flt_lock_lost;
-  wire [SPAN_BUS_W-1:0] flt_span_first;
-  wire [SPAN_BUS_W-1:0] flt_span_last;
-  wire [CRB_SPANS-1:0] flt_span_valid;
+  wire flt_rec_done;
+  wire [CRB_TAG_W-1:0] flt_rec_tag;
+  wire [SPAN_BUS_W-1:0] flt_rec_first;
+  wire [SPAN_BUS_W-1:0] flt_rec_last;
+  wire [CRB_SPANS-1:0] flt_rec_valid;
   wire flt_span_overflow;
   reg rpl_span_q;
 
@@ -211,9 +219,11 @@ module crb_frc (
   // of a sector with no fault and no recorded span.
   assign flt_kinds = {CRB_FAULT_KINDS_W{1'b0}};
   assign flt_lock_lost = 1'b0;
-  assign flt_span_first = {SPAN_BUS_W{1'b0}};
-  assign flt_span_last = {SPAN_BUS_W{1'b0}};
-  assign flt_span_valid = {CRB_SPANS{1'b0}};
+  assign flt_rec_done = 1'b0;
+  assign flt_rec_tag = {CRB_TAG_W{1'b0}};
+  assign flt_rec_first = {SPAN_BUS_W{1'b0}};
+  assign flt_rec_last = {SPAN_BUS_W{1'b0}};
+  assign flt_rec_valid = {CRB_SPANS{1'b0}};
   assign flt_span_overflow = 1'b0;
   assign frc_beat_fault = 1'b0;
   assign frc_freeze = {CRB_FREEZE_W{1'b0}};
@@ -297,9 +307,11 @@ module crb_frc (
       .sync_abort(sync_abort),
       .flt_kinds(flt_kinds),
       .flt_lock_lost(flt_lock_lost),
-      .flt_span_first(flt_span_first),
-      .flt_span_last(flt_span_last),
-      .flt_span_valid(flt_span_valid),
+      .flt_rec_done(flt_rec_done),
+      .flt_rec_tag(flt_rec_tag),
+      .flt_rec_first(flt_rec_first),
+      .flt_rec_last(flt_rec_last),
+      .flt_rec_valid(flt_rec_valid),
       .flt_span_overflow(flt_span_overflow),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
@@ -307,6 +319,7 @@ module crb_frc (
       .itp_valid(itp_valid),
       .itp_sos(itp_sos),
       .itp_eos(itp_eos),
+      .dec_pass_last(dec_last && dec_replay && !dec_abort),
       .capt_open_word(capt_open_word),
       .capt_open_addr(capt_open_addr),
       .capt_beat(capt_beat),
@@ -318,6 +331,7 @@ module crb_frc (
       .read_start_addr(read_start_addr),
       .read_beats(read_beats),
       .rpl_beat(rpl_beat),
+      .rpl_sos(rpl_sos),
       .rpl_eos(rpl_eos),
       .rpl_busy(rpl_busy),
       .rpl_tag(rpl_tag),

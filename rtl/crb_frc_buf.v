@@ -29,9 +29,11 @@ module crb_frc_buf #(
     sync_abort,
     flt_kinds,
     flt_lock_lost,
-    flt_span_first,
-    flt_span_last,
-    flt_span_valid,
+    flt_rec_done,
+    flt_rec_tag,
+    flt_rec_first,
+    flt_rec_last,
+    flt_rec_valid,
     flt_span_overflow,
     tr_lock,
     tr_lol,
@@ -39,6 +41,7 @@ module crb_frc_buf #(
     itp_valid,
     itp_sos,
     itp_eos,
+    dec_pass_last,
     capt_open_word,
     capt_open_addr,
     capt_beat,
@@ -50,6 +53,7 @@ module crb_frc_buf #(
     read_start_addr,
     read_beats,
     rpl_beat,
+    rpl_sos,
     rpl_eos,
     rpl_busy,
     rpl_tag,
@@ -109,9 +113,11 @@ module crb_frc_buf #(
   input wire sync_abort;
   input wire [CRB_FAULT_KINDS_W-1:0] flt_kinds;
   input wire flt_lock_lost;
-  input wire [SPAN_BUS_W-1:0] flt_span_first;
-  input wire [SPAN_BUS_W-1:0] flt_span_last;
-  input wire [CRB_SPANS-1:0] flt_span_valid;
+  input wire flt_rec_done;  // span record of a live sector that ended
+  input wire [CRB_TAG_W-1:0] flt_rec_tag;
+  input wire [SPAN_BUS_W-1:0] flt_rec_first;
+  input wire [SPAN_BUS_W-1:0] flt_rec_last;
+  input wire [CRB_SPANS-1:0] flt_rec_valid;
   input wire flt_span_overflow;
   input wire tr_lock;
   input wire tr_lol;
@@ -119,6 +125,7 @@ module crb_frc_buf #(
   input wire itp_valid;
   input wire itp_sos;
   input wire itp_eos;
+  input wire dec_pass_last;  // the pass's last data beat leaves the framing stage
   input wire capt_open_word;
   input wire [ADDR_W-1:0] capt_open_addr;
   output wire capt_beat;
@@ -130,6 +137,7 @@ module crb_frc_buf #(
   output wire [ADDR_W-1:0] read_start_addr;
   output wire [IDX_W-1:0] read_beats;
   output wire rpl_beat;  // replay output beat taken this clock
+  output wire rpl_sos;
   output wire rpl_eos;
   output wire rpl_busy;  // a pass owns the front-end input
   output wire [CRB_TAG_W-1:0] rpl_tag;
@@ -144,7 +152,7 @@ module crb_frc_buf #(
   output wire frc_replay_pending;
   output wire [CRB_TAG_W-1:0] frc_buf_tag;
   output reg [CRB_BUF_ERR_W-1:0] frc_buf_err;  // events of this clock
-  output reg frc_replay_done;
+  output wire frc_replay_done;
   output wire frc_sect_retimed;
   output wire [IDX_W-1:0] frc_slew_beat;
   output wire [SPAN_BUS_W-1:0] frc_span_first;
@@ -187,6 +195,7 @@ module crb_frc_buf #(
   reg rpl_wait;  // pass stream ended, its status not yet posted
   reg pass_stream;  // the pass's first beat has entered the front end
   reg pass_preempted;
+  reg pass_framed;  // the pass is complete at the framing stage
   reg pass_stop;
 
   reg [SLEW_DELAY-1:0] slew_pipe;
@@ -213,8 +222,8 @@ module crb_frc_buf #(
   // STATUS OF A LIVE SECTOR
   wire [CRB_FLT_AUTOLOCK_W-1:0] decide_seen = {sync_miss, flt_kinds};
   wire decide_now = sync_done && !sync_replay && held_valid && !held_decided && (sync_tag == held_tag);
-  wire decide_lock = decide_now && regs_auto_retry && |(decide_seen & regs_flt_autolock);
-  wire decide_retry = decide_lock && !rpl_run && !rpl_wait;
+  wire decide_lock = decide_now && |(decide_seen & regs_flt_autolock);
+  wire decide_retry = decide_lock && regs_auto_retry && !rpl_run && !rpl_wait;
 
   // The held sector locks in this clock. A capture still running is then
   // discarded, because the held sector's words lie ahead of it.
@@ -255,18 +264,25 @@ module crb_frc_buf #(
   end
 
   // PASS
+  // A pass that is pre-empted before its first beat still sends one beat
+  // with start and end, so that every pass posts exactly one status.
   wire pass_go = rpl_pend && !rpl_run && !rpl_wait && held_valid && held_locked && !cap_active &&
       seq_drained && seq_gap_met && !read_gate && !regs_commit_pending && !cmd_cancel;
   wire pass_preempt = rpl_run && read_gate;
   wire pass_out = rpl_run && itp_valid;
   wire pass_sos = pass_out && itp_sos;
   wire pass_started = pass_stream || pass_sos;
+  wire pass_empty_close = pass_preempt && !pass_started;
+  wire pass_framed_now = pass_framed || dec_pass_last;
   wire pass_end = pass_out && itp_eos && !pass_preempt;
+  wire pass_cut = pass_preempt && !pass_framed_now;
+  wire pass_finish = pass_end || (pass_preempt && pass_framed_now);
   wire pass_retimed_pick = (regs_alt_tr_mode == CRB_TR_MODE_RETIMED) ||
       ((regs_alt_tr_mode == CRB_TR_MODE_AUTO) && held_lock_lost);
 
-  assign rpl_beat = pass_out;
-  assign rpl_eos  = pass_out && (itp_eos || pass_preempt);
+  assign rpl_beat = pass_out || pass_empty_close;
+  assign rpl_sos  = pass_sos || pass_empty_close;
+  assign rpl_eos  = rpl_beat && (itp_eos || pass_preempt);
   assign rpl_busy = rpl_run;
   assign rpl_tag  = held_tag;
 
@@ -276,7 +292,7 @@ module crb_frc_buf #(
 
   // Auto-release frees the buffer once the pass is complete. A pass that was
   // pre-empted is complete only when its status says so.
-  wire held_unlock = regs_auto_release && (pass_end || (verdict_done && pass_preempted));
+  wire held_unlock = regs_auto_release && (pass_finish || (verdict_done && pass_preempted));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,12 +324,12 @@ module crb_frc_buf #(
       rpl_wait <= 1'b0;
       pass_stream <= 1'b0;
       pass_preempted <= 1'b0;
+      pass_framed <= 1'b0;
       pass_stop <= 1'b0;
       frc_pass_start <= 1'b0;
       frc_pass_retimed <= 1'b0;
       frc_pass_abort <= 1'b0;
       frc_preempt <= 1'b0;
-      frc_replay_done <= 1'b0;
     end else begin
       // Capture in progress
       if (cap_start_now) begin
@@ -367,12 +383,14 @@ module crb_frc_buf #(
       if (held_lock_now) begin
         held_locked <= 1'b1;
       end
+      if (flt_rec_done && held_valid && !held_decided && (flt_rec_tag == held_tag)) begin
+        held_span_first <= flt_rec_first;
+        held_span_last  <= flt_rec_last;
+        held_span_valid <= flt_rec_valid;
+      end
       if (decide_now) begin
         held_decided <= 1'b1;
         held_lock_lost <= held_lock_lost || flt_lock_lost;
-        held_span_first <= flt_span_first;
-        held_span_last <= flt_span_last;
-        held_span_valid <= flt_span_valid;
         held_span_overflow <= flt_span_overflow;
       end
       if (cap_end) begin
@@ -407,18 +425,20 @@ module crb_frc_buf #(
         rpl_run <= 1'b1;
         pass_stream <= 1'b0;
         pass_preempted <= 1'b0;
+        pass_framed <= 1'b0;
         frc_pass_retimed <= pass_retimed_pick;
       end
       if (pass_sos) begin
         pass_stream <= 1'b1;
       end
-      if (pass_preempt) begin
-        rpl_run <= 1'b0;
+      if (rpl_run && dec_pass_last) begin
+        pass_framed <= 1'b1;
+      end
+      if (pass_cut) begin
         rpl_pend <= 1'b1;
-        rpl_wait <= pass_started;
         pass_preempted <= 1'b1;
       end
-      if (pass_end) begin
+      if (pass_preempt || pass_end) begin
         rpl_run  <= 1'b0;
         rpl_wait <= 1'b1;
       end
@@ -432,9 +452,8 @@ module crb_frc_buf #(
       // Pulses
       frc_pass_start <= pass_go;
       frc_pass_abort <= pass_preempt;
-      frc_preempt <= pass_preempt && pass_started;
+      frc_preempt <= pass_preempt;
       pass_stop <= pass_preempt || pass_end;
-      frc_replay_done <= verdict_done;
     end
   end
 
@@ -480,6 +499,7 @@ module crb_frc_buf #(
   end
 
   assign frc_replaying = rpl_run;
+  assign frc_replay_done = verdict_done;
   assign frc_tag_skip = held_valid && held_locked;
   assign frc_skip_tag = held_tag;
   assign frc_replay_pending = rpl_pend || cap_rpl_req;

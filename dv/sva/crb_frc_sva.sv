@@ -15,6 +15,9 @@ module crb_frc_sva (
     input logic sync_replay,
     input logic [7:0] sync_tag,
     input logic [3:0] flt_kinds,
+    input logic dec_last,
+    input logic dec_replay,
+    input logic dec_abort,
     input logic itp_raw_ready,
     input logic [47:0] frc_adc_data,
     input logic [13:0] frc_sb,
@@ -39,7 +42,7 @@ module crb_frc_sva (
     input logic frc_pass_start,
     input logic frc_pass_abort,
     input logic rpl_beat,
-    input logic itp_sos,
+    input logic rpl_sos,
     input logic capt_beat,
     input logic capt_first,
     input logic capt_we,
@@ -175,8 +178,7 @@ module crb_frc_sva (
   logic req_cap;  // the request waits for the capture in progress
   logic auto_q;
   logic pass_open;
-  logic pass_started;
-  logic pass_preempted;
+  logic pass_framed;  // the pass's last data beat has left framing
   int unsigned pass_read;
   logic pass_all;
   logic verdict_wait;
@@ -203,8 +205,7 @@ module crb_frc_sva (
       req_cap <= 1'b0;
       auto_q <= 1'b0;
       pass_open <= 1'b0;
-      pass_started <= 1'b0;
-      pass_preempted <= 1'b0;
+      pass_framed <= 1'b0;
       pass_read <= 0;
       pass_all <= 1'b0;
       verdict_wait <= 1'b0;
@@ -217,19 +218,17 @@ module crb_frc_sva (
       else if ((capt_beat && eos) || req_dropped || req_cancel) req_cap <= 1'b0;
       if (frc_pass_start) begin
         pass_open <= 1'b1;
-        pass_started <= 1'b0;
-        pass_preempted <= 1'b0;
-        pass_read <= 0;
+            pass_read <= 0;
         pass_all <= 1'b0;
       end
       if (raw_take) begin
         pass_read <= pass_read + 1;
         if (frc_raw_last) pass_all <= (pass_read + 1 == held_len);
       end
-      if (rpl_beat && itp_sos) pass_started <= 1'b1;
+      if (frc_pass_start) pass_framed <= 1'b0;
+      else if (dec_last && dec_replay && !dec_abort && pass_open) pass_framed <= 1'b1;
       if (frc_pass_abort) begin
         pass_open <= 1'b0;
-        pass_preempted <= 1'b1;
       end
       if (valid && replay && eos && !frc_preempt) pass_open <= 1'b0;
       if (valid && replay && eos) verdict_wait <= 1'b1;
@@ -255,7 +254,7 @@ module crb_frc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) frc_replay_done |-> req);
 
   a_done_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) frc_replay_done |-> pass_all || pass_preempted);
+  assert property (@(posedge clk) disable iff (!rst_n) frc_replay_done |-> pass_all || pass_framed);
 
   // RAW STREAM
   a_raw_in_pass :
@@ -275,18 +274,27 @@ module crb_frc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       raw_take && pass_read < CRB_RAM_BEATS |-> frc_raw_data == held_beats[pass_read]);
 
+  a_replay_beat_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && replay |-> $past(rpl_beat) && (sos == $past(rpl_sos)));
+
   a_pass_tag :
   assert property (@(posedge clk) disable iff (!rst_n) valid && replay |-> tag == held_tag);
 
   // PRE-EMPTION
   a_preempt_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_abort && pass_started |-> frc_preempt);
+  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_abort |-> frc_preempt);
 
   a_preempt_closes :
   assert property (@(posedge clk) disable iff (!rst_n) frc_preempt |-> valid && replay && eos);
 
   a_preempt_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_abort |-> frc_replay_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frc_pass_abort && !pass_framed |-> frc_replay_pending);
+
+  a_preempt_after_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frc_pass_abort && pass_framed |-> !frc_replay_pending);
 
   // BUFFER PORT
   a_locked_not_written :

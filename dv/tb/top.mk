@@ -16,7 +16,7 @@ TOP_SEED := 20261220
 # passes fails the run, so the list cannot go stale.
 #  saturation_fault: the fault detectors are not built.
 #  lock_target: the timing-recovery detectors are not built.
-TOP_KNOWN_FAIL := saturation_fault lock_target
+TOP_KNOWN_FAIL += saturation_fault lock_target
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc

@@ -22,7 +22,7 @@ module crb_frc_replay_proof #(
     input logic sync_fire,
     input logic sync_miss,
     input logic [3:0] flt_kinds,
-    input logic abort_choice,
+    input logic frame_done,  // the framing stage delivers the pass's last data beat
     input logic tr_lock,
     input logic tr_lol,
     input logic tr_slew_done,
@@ -69,10 +69,11 @@ module crb_frc_replay_proof #(
   logic drained, late_event, in_sector, gap_met;
   logic tag_skip;
   logic [CRB_TAG_W-1:0] skip_tag;
-  logic rpl_beat, rpl_eos, rpl_busy;
+  logic rpl_beat, rpl_sos, rpl_eos, rpl_busy;
   logic [CRB_TAG_W-1:0] rpl_tag;
   logic itp_valid, itp_sos, itp_eos;
   logic sync_done, sync_replay, sync_abort;
+  logic dec_pass_last;
   logic [CRB_TAG_W-1:0] sync_tag;
 
   assign adc_data = CRB_ADC_BUS_W'(adc_low);
@@ -86,7 +87,7 @@ module crb_frc_replay_proof #(
       .frc_tag_skip(tag_skip),
       .frc_skip_tag(skip_tag),
       .rpl_beat(rpl_beat),
-      .rpl_sos(rpl_beat && itp_sos),
+      .rpl_sos(rpl_sos),
       .rpl_eos(rpl_eos),
       .rpl_busy(rpl_busy),
       .rpl_tag(rpl_tag),
@@ -152,9 +153,11 @@ module crb_frc_replay_proof #(
       .sync_abort(sync_abort),
       .flt_kinds(flt_kinds),
       .flt_lock_lost(1'b0),
-      .flt_span_first({(CRB_SPANS * CRB_BEAT_IDX_W) {1'b0}}),
-      .flt_span_last({(CRB_SPANS * CRB_BEAT_IDX_W) {1'b0}}),
-      .flt_span_valid({CRB_SPANS{1'b0}}),
+      .flt_rec_done(1'b0),
+      .flt_rec_tag({CRB_TAG_W{1'b0}}),
+      .flt_rec_first({(CRB_SPANS * CRB_BEAT_IDX_W) {1'b0}}),
+      .flt_rec_last({(CRB_SPANS * CRB_BEAT_IDX_W) {1'b0}}),
+      .flt_rec_valid({CRB_SPANS{1'b0}}),
       .flt_span_overflow(1'b0),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
@@ -162,6 +165,7 @@ module crb_frc_replay_proof #(
       .itp_valid(itp_valid),
       .itp_sos(itp_sos),
       .itp_eos(itp_eos),
+      .dec_pass_last(dec_pass_last),
       .capt_open_word(capt_open_word),
       .capt_open_addr(capt_open_addr),
       .capt_beat(capt_beat),
@@ -173,6 +177,7 @@ module crb_frc_replay_proof #(
       .read_start_addr(read_start_addr),
       .read_beats(read_beats),
       .rpl_beat(rpl_beat),
+      .rpl_sos(rpl_sos),
       .rpl_eos(rpl_eos),
       .rpl_busy(rpl_busy),
       .rpl_tag(rpl_tag),
@@ -255,8 +260,11 @@ module crb_frc_replay_proof #(
 
   // FRAMING STAGE
   // Sectors that entered the front end wait here, in order, and the
-  // environment posts the oldest ended one at a time of its choosing. A
-  // replay pass that was pre-empted may or may not be complete at framing.
+  // environment posts the oldest ended one at a time of its choosing. The
+  // last data beat of a replay pass leaves framing when the environment
+  // chooses, unless the pass was pre-empted first, and a pre-empted pass is
+  // aborted unless its last data beat had left.
+  logic fl_complete[FLIGHT];
   logic fl_replay[FLIGHT];
   logic [CRB_TAG_W-1:0] fl_tag[FLIGHT];
   logic fl_ended[FLIGHT];
@@ -268,7 +276,9 @@ module crb_frc_replay_proof #(
   assign sync_done = sync_fire && (fl_count != '0) && fl_ended[0];
   assign sync_replay = fl_replay[0];
   assign sync_tag = fl_tag[0];
-  assign sync_abort = fl_replay[0] && fl_preempted[0] && abort_choice;
+  assign sync_abort = fl_replay[0] && fl_preempted[0] && !fl_complete[0];
+  assign dec_pass_last = frame_done && (fl_count != '0) && fl_replay[fl_tail] &&
+      !fl_preempted[fl_tail] && !fl_complete[fl_tail];
 
   always_comb begin
     assume (!(fe_sos && (fl_count == FLIGHT_W'(FLIGHT)) && !sync_done));
@@ -282,6 +292,7 @@ module crb_frc_replay_proof #(
         fl_tag[slot] <= '0;
         fl_ended[slot] <= 1'b0;
         fl_preempted[slot] <= 1'b0;
+        fl_complete[slot] <= 1'b0;
       end
     end else begin
       logic [FLIGHT_W-1:0] count;
@@ -292,6 +303,7 @@ module crb_frc_replay_proof #(
           fl_tag[slot] <= fl_tag[slot+1];
           fl_ended[slot] <= fl_ended[slot+1];
           fl_preempted[slot] <= fl_preempted[slot+1];
+          fl_complete[slot] <= fl_complete[slot+1];
         end
         count = count - FLIGHT_W'(1);
       end
@@ -300,10 +312,12 @@ module crb_frc_replay_proof #(
         fl_tag[count] <= fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
         fl_ended[count] <= fe_eos;
         fl_preempted[count] <= preempt;
+        fl_complete[count] <= 1'b0;
         count = count + FLIGHT_W'(1);
-      end else if (fl_count != '0) begin
+      end else if (count != '0) begin
         if (fe_eos) fl_ended[count-FLIGHT_W'(1)] <= 1'b1;
         if (preempt) fl_preempted[count-FLIGHT_W'(1)] <= 1'b1;
+        if (dec_pass_last) fl_complete[count-FLIGHT_W'(1)] <= 1'b1;
       end
       fl_count <= count;
     end
@@ -407,6 +421,7 @@ module crb_frc_replay_proof #(
   logic pass_open;  // from the pass start to its stream end
   logic pass_started;  // its first beat entered the front end
   logic pass_preempted;
+  logic pass_framed;  // the pass's last data beat has left framing
   logic [IDX_W:0] pass_read;  // raw beats taken in this pass
   logic pass_all;  // the last pass took every captured beat
   logic verdict_wait;
@@ -436,6 +451,7 @@ module crb_frc_replay_proof #(
       pass_open <= 1'b0;
       pass_started <= 1'b0;
       pass_preempted <= 1'b0;
+      pass_framed <= 1'b0;
       pass_read <= '0;
       pass_all <= 1'b0;
       verdict_wait <= 1'b0;
@@ -457,7 +473,9 @@ module crb_frc_replay_proof #(
         pass_read <= pass_read + 1'b1;
         if (raw_last) pass_all <= (pass_read + 1'b1 == held_len);
       end
-      if (rpl_beat && itp_sos) pass_started <= 1'b1;
+      if (rpl_sos) pass_started <= 1'b1;
+      if (pass_start) pass_framed <= 1'b0;
+      else if (dec_pass_last && pass_open) pass_framed <= 1'b1;
       if (pass_abort) begin
         pass_open <= 1'b0;
         pass_preempted <= 1'b1;
@@ -481,7 +499,7 @@ module crb_frc_replay_proof #(
 
       // Exactly one complete pass per request
       assert (!replay_done || req);
-      assert (!replay_done || pass_all || pass_preempted);
+      assert (!replay_done || pass_all || pass_framed);
 
       // Every beat of a pass in capture order, exactly the captured beats
       if (raw_take) begin
@@ -496,9 +514,10 @@ module crb_frc_replay_proof #(
       assert (!(fe_valid && fe_replay) || fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] == held_tag);
 
       // A pre-empted pass that had started is closed and marked
-      assert (!(pass_abort && pass_started) || preempt);
+      assert (!pass_abort || preempt);
       assert (!preempt || (fe_eos && fe_replay));
-      assert (!pass_abort || replay_pending);
+      assert (!pass_abort || pass_framed || replay_pending);
+      assert (!(pass_abort && pass_framed) || !replay_pending);
 
       // A locked sector is never overwritten, and the port serves one side
       assert (!capt_we || !tag_skip || capt_tail);
