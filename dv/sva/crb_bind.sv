@@ -80,6 +80,30 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .read_re(read_re)
 );
 
+// FAULT DETECTION
+bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_flt_mask(regs_flt_mask),
+    .regs_flt_holdoff(regs_flt_holdoff),
+    .regs_span_freeze(regs_alt_span[CRB_ALT_SPAN_FREEZE_LSB+:CRB_FREEZE_W]),
+    .frc_sb(frc_sb),
+    .sfe_sb(sfe_sb),
+    .sync_done(sync_done),
+    .frc_flt_active(frc_flt_active),
+    .frc_flt_span(frc_flt_span),
+    .frc_ta_q(frc_ta_q),
+    .frc_lol_late_eos(frc_lol_late_eos),
+    .frc_beat_fault(frc_beat_fault),
+    .frc_freeze(frc_freeze),
+    .frc_ta_mode(frc_ta_mode),
+    .frc_rec_done(frc_rec_done),
+    .frc_rec_first(frc_rec_first),
+    .frc_rec_last(frc_rec_last),
+    .frc_rec_valid(frc_rec_valid),
+    .frc_rec_count(frc_rec_count)
+);
+
 // SYNC AND DECODER STREAM
 bind crb_sync crb_sync_sva u_crb_sync_sva (
     .clk(clk),
@@ -109,9 +133,26 @@ bind crb_sync crb_sync_sva u_crb_sync_sva (
 bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .frc_adc_data(frc_adc_data),
+    .frc_rpl_data(frc_rpl_data),
     .frc_sb(frc_sb),
+    .regs_fe_gain(regs_fe_gain),
+    .regs_fe_offset(regs_fe_offset),
+    .regs_alt_fe_gain(regs_alt_fe_gain),
+    .regs_alt_fe_offset(regs_alt_fe_offset),
+    .regs_fe_agc(regs_fe_agc),
+    .regs_alt_fe_agc(regs_alt_fe_agc),
+    .regs_fe_blw(regs_fe_blw),
+    .regs_alt_fe_blw(regs_alt_fe_blw),
+    .frc_freeze(frc_freeze),
+    .frc_ta_mode(frc_ta_mode),
+    .fdts_sb(fdts_sb),
     .sfe_data(sfe_data),
-    .sfe_sb(sfe_sb)
+    .sfe_sb(sfe_sb),
+    .sfe_gain(sfe_gain),
+    .sfe_blw(sfe_blw),
+    .sfe_gain_acc_q(sfe_gain_acc_q),
+    .sfe_blw_acc_q(sfe_blw_acc_q)
 );
 
 // EQUALIZER
@@ -120,7 +161,16 @@ bind crb_eq crb_eq_sva u_crb_eq_sva (
     .rst_n(rst_n),
     .sfe_sb(sfe_sb),
     .frc_beat_fault(frc_beat_fault),
-    .eq_sb(eq_sb)
+    .regs_eq_coef(regs_eq_coef),
+    .regs_eq_lms(regs_eq_lms),
+    .regs_alt_eq_lms(regs_alt_eq_lms),
+    .regs_eq_adapt_mask(regs_eq_adapt_mask),
+    .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
+    .frc_freeze(frc_freeze),
+    .fdts_sb(fdts_sb),
+    .eq_sb(eq_sb),
+    .eq_coef(eq_coef),
+    .eq_acc_q(u_lms.eq_acc_q)
 );
 
 // TENTATIVE DETECTOR
@@ -219,6 +269,7 @@ bind crb_regs crb_regs_sva #(
     .irq(irq),
     .regs_cmd_valid(regs_cmd_valid),
     .regs_commit_pending(regs_commit_pending),
+    .regs_alt_tr_mode(regs_alt_tr_mode),
     .frc_drained(frc_drained),
     .frc_replaying(frc_replaying),
     .regs_active(`CRB_REGS_ACTIVE_SET)
