@@ -16,7 +16,7 @@ TOP_SEED := 20261220
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
 TOP_KNOWN_FAIL := saturation_fault lock_target loop_lms loop_gain loop_baseline loop_freeze \
-	loop_back_to_back loop_full_sector replay_preempt replay_preempt_pad replay_lock_after_next \
+	loop_back_to_back loop_full_sector replay_preempt \
 	fault_saturation fault_dropout fault_asperity fault_ta_sync
 
 TOP_BUILD := $(BUILD)/top
