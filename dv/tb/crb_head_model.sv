@@ -75,6 +75,17 @@ module crb_head_model (
       "mse_from": building.mse_from = int'(value);
       "mse_to": building.mse_to = int'(value);
       "mse_limit": building.mse_limit = value;
+      "drift_from": building.drift_from = int'(value);
+      "drift_window": building.drift_window = int'(value);
+      "drift_limit": building.drift_limit = value;
+      "tap0": building.taps[0] = value;
+      "tap1": building.taps[1] = value;
+      "tap2": building.taps[2] = value;
+      "tap3": building.taps[3] = value;
+      "target0": building.target[0] = value;
+      "target1": building.target[1] = value;
+      "target2": building.target[2] = value;
+      "target3": building.target[3] = value;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -95,6 +106,13 @@ module crb_head_model (
     building.event_last.push_back(last);
     building.event_a.push_back(a);
     building.event_b.push_back(b);
+    return 1'b1;
+  endfunction
+
+  function automatic bit expect_codes(input logic [47:0] codes, input logic [7:0] skip);
+    if (building == null) return 1'b0;
+    building.expected.push_back(codes);
+    building.expected_skip.push_back(skip);
     return 1'b1;
   endfunction
 

@@ -20,11 +20,12 @@ package crb_head_pkg;
   // SECTOR
   // One written sector with its channel. The record fields are filled while
   // the sector is played and read by the lock and recovery checks.
-  // The class lives in the package file, which names the package. Its check
-  // and record fields are read by the testbench monitors, which Verilator
-  // does not count as uses inside the package.
+  // The class lives in the package file, which names the package. Its
+  // fields are set by the head model and read by the testbench monitors,
+  // which Verilator does not count inside the package.
   /* verilator lint_off DECLFILENAME */
   /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
   class head_sector;
     string name;
     real pw50;  // UI
@@ -38,6 +39,8 @@ package crb_head_pkg;
     real offset;  // codes
     real ta_tau;  // asperity decay constant, symbols
     real ta_floor;  // asperity ends below this baseline, codes
+    real taps[4];  // symbol response instead of the Lorentzian when any is nonzero
+    real target[4];  // target of the equalized samples, for the error checks
     longint unsigned noise_state;
     bit bits[$];
     int event_kind[$];
@@ -55,12 +58,19 @@ package crb_head_pkg;
     int mse_from;  // window of the detector error check, samples
     int mse_to;
     real mse_limit;
+    int drift_from;  // windowed mean of the detector error, samples
+    int drift_window;
+    real drift_limit;
 
     // Record.
     int beats;
     longint start_steps;
     real lowpass;
     real phase_error[$];  // per beat, lane 0, UI
+    logic [LANES*ADC_W-1:0] played[$];  // codes of every beat
+    logic [LANES*ADC_W-1:0] expected[$];  // codes the generator predicts, with
+    logic [LANES-1:0] expected_skip[$];  // lanes too near a rounding boundary
+    int code_mismatches;
     int ta_end;  // first symbol after the asperity, -1 before it ends
 
     function new();
@@ -84,6 +94,14 @@ package crb_head_pkg;
       mse_from = 0;
       mse_to = 0;
       mse_limit = 0.0;
+      drift_from = 0;
+      drift_window = 0;
+      drift_limit = 0.0;
+      code_mismatches = 0;
+      for (int j = 0; j < 4; j++) begin
+        taps[j]   = 0.0;
+        target[j] = 0.0;
+      end
       beats = 0;
       start_steps = 0;
       lowpass = 0.0;
@@ -106,6 +124,11 @@ package crb_head_pkg;
       real u;
       int center;
       sum = 0.0;
+      if (taps[0] != 0.0 || taps[1] != 0.0 || taps[2] != 0.0 || taps[3] != 0.0) begin
+        center = $rtoi($floor(t + 0.5));
+        for (int j = 0; j < 4; j++) sum += taps[j] * symbol(center - j);
+        return sum;
+      end
       center = $rtoi($floor(t));
       for (int k = center - REACH; k <= center + REACH; k++) begin
         u = 2.0 * (t - k + 0.5) / pw50;
@@ -198,6 +221,8 @@ package crb_head_pkg;
         start_steps = steps - longint'(away);
         lowpass = 0.0;
         phase_error.delete();
+        played.delete();
+        code_mismatches = 0;
         ta_end = -1;
       end
       alpha = 1.0 - $exp(-TWO_PI * corner);
@@ -215,9 +240,24 @@ package crb_head_pkg;
         else code = $rtoi($floor(value + 0.5));
         codes[lane*ADC_W+:ADC_W] = ADC_W'(code);
       end
+      played.push_back(codes);
+      if (index < expected.size()) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (!expected_skip[index][lane]
+              && codes[lane*ADC_W+:ADC_W] !== expected[index][lane*ADC_W+:ADC_W]) begin
+            if (code_mismatches < 10) begin
+              $display("HEAD %s: beat %0d lane %0d code %0d, generator predicts %0d", name, index,
+                       lane, $signed(codes[lane*ADC_W+:ADC_W]),
+                       $signed(expected[index][lane*ADC_W+:ADC_W]));
+            end
+            code_mismatches++;
+          end
+        end
+      end
       return codes;
     endfunction
   endclass
+  /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on DECLFILENAME */
 

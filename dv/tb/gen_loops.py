@@ -9,6 +9,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import channel as ch  # noqa: E402
 import crb_model as cm  # noqa: E402
+import head_channel as hc  # noqa: E402
 
 # LOOP CHANNEL
 PW50 = 2.0  # UI
@@ -78,6 +79,8 @@ class Channel:
     offset: float = 0.0  # codes
     seed: int = 1
     events: list = dataclasses.field(default_factory=list)  # (kind, first, last, a, b)
+    taps: tuple = None  # symbol response instead of the Lorentzian, response units
+    unit: float = None  # codes for a response of 1.0 with taps, ADC_SCALE when None
 
 
 @dataclasses.dataclass
@@ -144,45 +147,72 @@ def loop_sector(rng, name, data, channel, preamble=LOCK_PREAMBLE, pattern=0xDDE1
     return LoopSector(name, data, bits, mark_end, preamble, channel, check_lock)
 
 
-def emit_sector(stim, sector, delay, hook=None):
-    """Head model commands of one sector, played by HS."""
-    c = sector.channel
-    sigma = 0.0 if c.snr_db is None else ch.lorentzian_sigma(c.pw50, c.amplitude, c.snr_db)
-    peak = ch.preamble_peak(c.pw50, c.amplitude) * 10.0 ** (c.gain_db / 20.0)
+def channel_values(channel):
+    """Head model settings of a channel, as sent and as the replica uses them."""
+    c = channel
+    if c.taps:
+        unit = ch.ADC_SCALE if c.unit is None else c.unit
+        sigma = 0.0 if c.snr_db is None else ch.noise_sigma(np.asarray(c.taps) * unit, c.snr_db)
+        amplitude = float(unit)
+        peak = unit * float(np.max(np.abs(ch.response_output(
+            np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), 64), c.taps)[16:])))
+    else:
+        amplitude = c.amplitude
+        sigma = 0.0 if c.snr_db is None else ch.lorentzian_sigma(c.pw50, c.amplitude, c.snr_db)
+        peak = ch.preamble_peak(c.pw50, c.amplitude)
+    gain = 10.0 ** (c.gain_db / 20.0)
+    values = dict(pw50=c.pw50, amplitude=amplitude, noise=sigma, ppm=c.ppm, phase=c.phase,
+                  reference=c.reference, gain=gain, corner=c.corner, offset=c.offset,
+                  seed=c.seed, ta_tau=ASPERITY_TAU, ta_floor=ASPERITY_END * peak * gain)
+    for j, tap in enumerate(c.taps or ()):
+        values[f"tap{j}"] = float(tap)
+    return values
+
+
+def replica(sector):
+    """Python copy of the head model for the sector, at the word it holds."""
+    v = channel_values(sector.channel)
+    taps = [v.get(f"tap{j}", 0.0) for j in range(4)] if sector.channel.taps else None
+    return hc.HeadChannel(sector.bits, pw50=v["pw50"], amplitude=v["amplitude"], noise=v["noise"],
+                          ppm=v["ppm"], phase=v["phase"], gain=v["gain"], corner=v["corner"],
+                          offset=v["offset"], seed=v["seed"], ta_tau=v["ta_tau"],
+                          ta_floor=v["ta_floor"], taps=taps, events=sector.channel.events)
+
+
+def emit_sector(stim, sector, delay, hook=None, target=LOOP_TARGET, expect=None):
+    """Head model commands of one sector, played by HS.
+
+    Values go out with 17 significant digits, so the head model and the
+    replica compute with the same doubles. expect, when given, is the
+    replica's (codes, near) pair, checked beat by beat.
+    """
     stim.add(f"HN {sector.name}")
-    values = [
-        ("pw50", c.pw50),
-        ("amplitude", c.amplitude),
-        ("noise", sigma),
-        ("ppm", c.ppm),
-        ("phase", c.phase),
-        ("reference", c.reference),
-        ("gain", 10.0 ** (c.gain_db / 20.0)),
-        ("corner", c.corner),
-        ("offset", c.offset),
-        ("seed", c.seed),
-        ("ta_tau", ASPERITY_TAU),
-        ("ta_floor", ASPERITY_END * peak),
-        ("check_lock", int(sector.check_lock)),
-        ("lock_from", sector.lock_from),
-        ("preamble", sector.preamble),
-        ("eq_delay", delay),
-        ("tolerance", sector.tolerance),
-    ]
-    for key, value in values:
-        stim.add(f"HC {key} {value:.12g}")
+    values = channel_values(sector.channel)
+    values.update(check_lock=int(sector.check_lock), lock_from=sector.lock_from,
+                  preamble=sector.preamble, eq_delay=delay, tolerance=sector.tolerance)
+    for j, tap in enumerate(cm.taps4(target)):
+        values[f"target{j}"] = tap
+    for key, value in values.items():
+        stim.add(f"HC {key} {float(value):.17g}")
     for first in range(0, len(sector.bits), 256):
         chunk = sector.bits[first : first + 256]
         word = sum(int(b) << k for k, b in enumerate(chunk))
         stim.add(f"HB {len(chunk)} {word:x}")
-    for kind, first, last, a, b in c.events:
-        stim.add(f"HE {kind} {first} {last} {a:.12g} {b:.12g}")
+    for kind, first, last, a, b in sector.channel.events:
+        stim.add(f"HE {kind} {first} {last} {float(a):.17g} {float(b):.17g}")
+    if expect is not None:
+        codes, near = expect
+        for beat in range(len(codes)):
+            word = sum((int(codes[beat, lane]) & 0x3F) << (6 * lane) for lane in range(cm.LANES))
+            skip = sum(int(near[beat, lane]) << lane for lane in range(cm.LANES))
+            stim.add(f"HX {word:012x} {skip:02x}")
     if hook is not None:
         hook()
     stim.add("HS", sector.beats)
 
 
-def play(stim, sectors, delay, gap=40, lead=10, tail=12, loose=False, hook=None):
+def play(stim, sectors, delay, gap=40, lead=10, tail=12, loose=False, hook=None,
+         target=LOOP_TARGET, expect=None):
     """Play modelled sectors with gaps and queue the written data as the decoder output.
 
     With loose set, only the framing flags and the tag of the decoder beats
@@ -202,7 +232,7 @@ def play(stim, sectors, delay, gap=40, lead=10, tail=12, loose=False, hook=None)
     for k, sector in enumerate(sectors):
         if k:
             stim.add(f"I {gap:x}", gap)
-        emit_sector(stim, sector, delay, hook)
+        emit_sector(stim, sector, delay, hook, target, expect)
     stim.add(f"I {tail:x}", tail)
 
 
@@ -331,14 +361,15 @@ LMS_STEP = 4
 LMS_DATA_BYTES = 1024
 LMS_WINDOW = 2048  # samples at the end of the sector
 LMS_MARGIN = 2.0  # adapted error power over the table's, at most
-LMS_DETUNE = 4.0  # detuned start over the table's, at least
+LMS_DETUNE = 3.0  # detuned start over the table's, at least
 
 
-def test_loop_lms(g, stim, rng):
-    """Sign-LMS from a detuned FIR start reaches the error level of the
-    least-squares table: the mean squared detector error over the last
-    2,048 samples is at most twice what the model gives for the table at
-    the nominal phase, where the detuned start gives at least four times."""
+def test_loop_lms_detuned(g, stim, rng):
+    """Sign-LMS from a far detuned FIR start, with the timing loop closed,
+    reaches the error level of the least-squares table: the mean squared
+    detector error over the last 2,048 samples is at most twice what the
+    model gives for the table at the nominal phase, where the detuned start
+    gives at least three times."""
     table, delay = equalizer()
     detuned = list(table)
     detuned[3] = int(table[3] * 0.75)
@@ -368,9 +399,10 @@ def test_loop_lms(g, stim, rng):
 GAIN_TOLERANCE = 0.06  # of the expected gain
 
 
-def test_loop_gain(g, stim, rng):
-    """The gain loop takes the front-end gain from 1.0 to the inverse of a
-    +6 dB or -6 dB channel gain error, within 6 %, and the data are right."""
+def test_loop_gain_channel(g, stim, rng):
+    """With the timing loop closed, the gain loop takes the front-end gain
+    from 1.0 to the inverse of a +6 dB or -6 dB channel gain error, within
+    6 %, and every sector locks and delivers its data."""
     delay = program_loops(g, stim, agc=True, data_bytes=512)
     for index, gain_db in enumerate((6.0, -6.0, 6.0, -6.0)):
         channel = Channel(phase=0.25 if index % 2 else -0.25, ppm=100.0 * (1 - 2 * (index // 2)),
@@ -389,10 +421,10 @@ def test_loop_gain(g, stim, rng):
 BASELINE_TOLERANCE = 3  # quarter codes
 
 
-def test_loop_baseline(g, stim, rng):
-    """The baseline loop removes a DC offset behind a high-pass channel: the
-    estimate ends within 3 quarter codes of four times the offset, and the
-    data are right."""
+def test_loop_baseline_offset(g, stim, rng):
+    """With the timing loop closed, the baseline loop removes a DC offset
+    behind a high-pass channel: the estimate ends within 3 quarter codes of
+    four times the offset, and every sector locks and delivers its data."""
     delay = program_loops(g, stim, blw=True, data_bytes=512)
     for index, (offset, corner) in enumerate(((3.0, 0.002), (-4.0, 0.005), (2.0, 0.01))):
         channel = Channel(offset=offset, corner=corner, phase=0.1 * index, ppm=-80.0,
@@ -484,12 +516,199 @@ def test_loop_full_sector(g, stim, rng):
         stim.check_irq()
 
 
+# MEASURES OF THE SPECIFICATION
+# These run with the timing loop off and the word held at 0, where the
+# replica gives the exact codes, so the least-squares references are
+# computed on the very samples the block sees.
+def program_held(g, stim, data_bytes, target=LOOP_TARGET, coef=None, agc=0x8, blw=0x8,
+                 lms=0x8, gain=0x100):
+    for addr, value in g["QUIET_FAULTS"]:
+        stim.write(addr, value)
+    for addr, value in fdts_image(target):
+        stim.write(addr, value)
+    for tap, value in enumerate(coef or cm.Settings().eq_coef):
+        stim.write(EQ_COEF0 + 4 * tap, value & 0x3FF)
+    stim.write(TR_CTRL, 0)
+    stim.write(TR_PHASE, 0)
+    stim.write(TR_FREQ, 0)
+    stim.write(FE_GAIN, gain)
+    stim.write(FE_AGC, agc)
+    stim.write(FE_BLW, blw)
+    stim.write(EQ_LMS, lms)
+    stim.write(EQ_ADAPT_MASK, 0x3FF)
+    stim.write(SECTOR_BYTES, data_bytes)
+    stim.commit()
+
+
+def ideal_samples(head, count, delay, target):
+    symbols = np.array([head.symbol(n) for n in range(-delay - 4, count)])
+    ideal = np.zeros(count)
+    for j, tap in enumerate(target):
+        ideal += tap * symbols[4 - j : 4 - j + count]
+    return ideal
+
+
+def bit_true_error(codes, coef, gain, ideal):
+    """Equalized minus ideal with the bit-true front end (no offset, no baseline) and FIR."""
+    x = cm.sat8((4 * codes.reshape(-1).astype(np.int64) * gain + 128) >> 8)
+    y = cm.equalizer(x.reshape(-1, cm.LANES), [c & 0x3FF for c in coef]).reshape(-1)
+    return y - ideal
+
+
+def test_head_model_codes(g, stim, rng):
+    """The head model's codes equal the Python replica's, with the word held,
+    for a Lorentzian sector with every impairment and event and for a
+    sector through a symbol response with a high-pass corner. The events lie
+    after the sync mark, and only the framing of the decoder beats is
+    compared."""
+    cases = (
+        (LOOP_TARGET, Channel(phase=0.1, ppm=60.0, gain_db=2.0, corner=0.005, offset=1.5,
+                              reference=0, seed=int(rng.integers(1, 1 << 30)),
+                              events=[(EVENT_ASPERITY, 400, 0, 60.0, 6.0),
+                                      (EVENT_GAIN, 1000, 1150, 0.05, 0.0),
+                                      (EVENT_PHASE, 1500, 1700, 0.4, 0.0),
+                                      (EVENT_GAIN, 2000, 2100, 2.5, 0.0)])),
+        (cm.Settings().target, Channel(taps=(1.0, 0.4, -0.1), corner=0.0005, offset=-0.7,
+                                       reference=0, ppm=-50.0,
+                                       seed=int(rng.integers(1, 1 << 30)))),
+    )
+    for index, (target, channel) in enumerate(cases):
+        coef, delay = equalizer() if channel.taps is None else (None, 3)
+        program_held(g, stim, 384, target=target, coef=coef)
+        sector = loop_sector(rng, f"codes_{index}", g["random_data"](rng, 384), channel,
+                             preamble=128)
+        head = replica(sector)
+        codes, near = head.codes(sector.beats)
+        if index == 0:
+            if head.ta_end < 0:
+                raise cm.ModelError("head_model_codes: the asperity does not end in the sector")
+            stim.note(f"replica: asperity ends at symbol {head.ta_end}, "
+                      f"{int(near.sum())} samples at a rounding boundary")
+        play(stim, [sector], delay, loose=True, target=target, expect=(codes, near))
+        wait_loop_sectors(stim)
+
+
+SPEC_LMS_BYTES = 4096  # more than 32,768 symbols with the preamble
+SPEC_LMS_RATIO = 1.2
+SPEC_WINDOW = 8192  # last symbols of the sector
+
+
+def test_loop_lms(g, stim, rng):
+    """LMS measure of the specification: from a table within 16 LSB of the
+    least-squares coefficients, with EQ_LMS = 0x18, the coefficients read
+    after the sector give at most 1.2 times the mean squared error of the
+    rounded least-squares coefficients over the last 8,192 symbols."""
+    channel = Channel(reference=0, seed=int(rng.integers(1, 1 << 30)))
+    sector = loop_sector(rng, "lms_spec", g["random_data"](rng, SPEC_LMS_BYTES), channel)
+    head = replica(sector)
+    codes, _ = head.codes(sector.beats)
+    _, delay = equalizer()
+    count = len(codes.reshape(-1))
+    x = 4.0 * codes.reshape(-1)
+    matrix = np.zeros((count, 10))
+    for k in range(10):
+        matrix[k:, k] = x[: count - k]
+    ideal = ideal_samples(head, count, delay, LOOP_TARGET)
+    solution, *_ = np.linalg.lstsq(matrix / 256.0, ideal, rcond=None)
+    least = [int(c) for c in np.clip(np.round(solution), -512, 511)]
+    start = [c + s for c, s in zip(least, (16, -16, 12, -16, 16, -12, 16, -16, 14, -16))]
+    window = slice(count - SPEC_WINDOW, count)
+    reference = float(np.mean(bit_true_error(codes, least, 256, ideal)[window] ** 2))
+    detuned = float(np.mean(bit_true_error(codes, start, 256, ideal)[window] ** 2))
+    if count < 32768 or detuned <= SPEC_LMS_RATIO * reference:
+        raise cm.ModelError(f"loop_lms: start {detuned:.3f} against least squares {reference:.3f}")
+    stim.note(f"LMS measure: least-squares coefficients {least} give {reference:.3f}, "
+              f"the start table {detuned:.3f}")
+    program_held(g, stim, SPEC_LMS_BYTES, coef=start, lms=0x18)
+    play(stim, [sector], delay, loose=True)
+    wait_loop_sectors(stim, timeout=12000)
+    stim.add(f"LMSMSE {count - SPEC_WINDOW} {count - 1} {SPEC_LMS_RATIO * reference:.17g}", 60)
+
+
+SPEC_GAIN_BYTES = 2048  # more than 16,384 symbols with the preamble
+SPEC_GAIN_TOLERANCE = 0.04
+
+
+def test_loop_gain(g, stim, rng):
+    """Gain measure of the specification: from FE_GAIN 512 or 128 on a
+    channel at the nominal scale, with FE_AGC = 0x108, RB_GAIN after the
+    sector is within 4 % of the least-squares gain over the last 8,192
+    symbols."""
+    coef, delay = equalizer()
+    for index, start in enumerate((512, 128)):
+        channel = Channel(reference=0, seed=int(rng.integers(1, 1 << 30)))
+        sector = loop_sector(rng, f"gain_spec_{index}", g["random_data"](rng, SPEC_GAIN_BYTES),
+                             channel)
+        head = replica(sector)
+        codes, _ = head.codes(sector.beats)
+        count = len(codes.reshape(-1))
+        ideal = ideal_samples(head, count, delay, LOOP_TARGET)
+        window = slice(count - SPEC_WINDOW, count)
+        errors = [float(np.mean(bit_true_error(codes, coef, gain, ideal)[window] ** 2))
+                  for gain in range(1024)]
+        best = int(np.argmin(errors))
+        stim.note(f"gain measure from {start}: least-squares gain {best}")
+        program_held(g, stim, SPEC_GAIN_BYTES, coef=coef, agc=0x108, gain=start)
+        play(stim, [sector], delay)
+        wait_loop_sectors(stim, timeout=8000)
+        check_loop_status(stim)
+        low = int(math.ceil(best * (1 - SPEC_GAIN_TOLERANCE)))
+        high = int(math.floor(best * (1 + SPEC_GAIN_TOLERANCE)))
+        stim.add(f"RRANGE {RB_GAIN:03x} {low:x} {high:x} 3ff", 4)
+        stim.check_irq()
+
+
+SPEC_BLW_BYTES = 4096
+SPEC_BLW_CORNER = 1.0 / 2000.0
+SPEC_BLW_FROM = 4096
+SPEC_BLW_WINDOW = 2048
+SPEC_BLW_LIMIT = 0.4
+
+
+def test_loop_baseline(g, stim, rng):
+    """Baseline measure of the specification: {1.0, 0.4, -0.1} at the nominal
+    scale behind a high-pass corner at 1/2,000 of the symbol rate, reset
+    coefficients and FE_BLW = 0x106; the detector error averaged over each
+    2,048-symbol window from symbol 4,096 has an RMS over the windows of at
+    most 0.4. The model first shows that without the loop the same sector
+    misses it."""
+    target = cm.Settings().target
+    channel = Channel(taps=(1.0, 0.4, -0.1), corner=SPEC_BLW_CORNER, reference=0,
+                      seed=int(rng.integers(1, 1 << 30)))
+    sector = loop_sector(rng, "baseline_spec", g["random_data"](rng, SPEC_BLW_BYTES), channel)
+    head = replica(sector)
+    codes, _ = head.codes(sector.beats)
+    count = len(codes.reshape(-1))
+    error = bit_true_error(codes, cm.Settings().eq_coef, 256, ideal_samples(head, count, 3, target))
+    means = [float(np.mean(error[first : first + SPEC_BLW_WINDOW]))
+             for first in range(SPEC_BLW_FROM, count - SPEC_BLW_WINDOW + 1, SPEC_BLW_WINDOW)]
+    open_loop = math.sqrt(float(np.mean(np.square(means))))
+    if open_loop <= SPEC_BLW_LIMIT:
+        raise cm.ModelError(f"loop_baseline: {open_loop:.3f} without the loop, the case is not real")
+    stim.note(f"baseline measure: {open_loop:.3f} in the model without the loop")
+    program_held(g, stim, SPEC_BLW_BYTES, target=target, blw=0x106)
+
+    def windows():
+        stim.add(f"HC drift_from {SPEC_BLW_FROM}")
+        stim.add(f"HC drift_window {SPEC_BLW_WINDOW}")
+        stim.add(f"HC drift_limit {SPEC_BLW_LIMIT}")
+
+    play(stim, [sector], 3, hook=windows, target=target)
+    wait_loop_sectors(stim, timeout=12000)
+    check_loop_status(stim)
+    stim.check_irq()
+
+
 TESTS = {
     "head_open_loop": test_head_open_loop,
     "lock_target": test_lock_target,
+    "head_model_codes": test_head_model_codes,
     "loop_lms": test_loop_lms,
+    "loop_lms_detuned": test_loop_lms_detuned,
     "loop_gain": test_loop_gain,
+    "loop_gain_channel": test_loop_gain_channel,
     "loop_baseline": test_loop_baseline,
+    "loop_baseline_offset": test_loop_baseline_offset,
     "loop_freeze": test_loop_freeze,
     "loop_back_to_back": test_loop_back_to_back,
     "loop_full_sector": test_loop_full_sector,

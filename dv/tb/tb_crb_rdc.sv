@@ -317,6 +317,75 @@ module tb_crb_rdc;
     if (sum / count > sector.mse_limit) loop_failures++;
   endfunction
 
+  // Mean detector error over each window from drift_from to the end of the
+  // sector, and the RMS of those means.
+  function automatic void check_drift(crb_head_pkg::head_sector sector);
+    real sum;
+    real squares;
+    int windows;
+    int samples;
+    squares = 0.0;
+    windows = 0;
+    for (int first = sector.drift_from; first + sector.drift_window <= 8 * lock_errors_seen.size();
+         first += sector.drift_window) begin
+      sum = 0.0;
+      samples = 0;
+      for (int n = first; n < first + sector.drift_window; n++) begin
+        sum += real'($signed(lock_errors_seen[n/8][9*(n%8)+:9]));
+        samples++;
+      end
+      squares += (sum / samples) * (sum / samples);
+      windows++;
+    end
+    if (windows == 0) begin
+      $display("[%0t] DRIFT %s: no whole window", $time, sector.name);
+      loop_failures++;
+      return;
+    end
+    $display("DRIFT %s: %0d windows of %0d samples from %0d, RMS of the window means %.3f, limit %.3f: %s",
+             sector.name, windows, sector.drift_window, sector.drift_from,
+             $sqrt(squares / windows), sector.drift_limit,
+             $sqrt(squares / windows) <= sector.drift_limit ? "PASS" : "FAIL");
+    if ($sqrt(squares / windows) > sector.drift_limit) loop_failures++;
+  endfunction
+
+  function automatic void check_codes(crb_head_pkg::head_sector sector);
+    $display("HEAD %s: %0d beats played, %0d predicted, %0d codes differ", sector.name,
+             sector.played.size(), sector.expected.size(), sector.code_mismatches);
+    if (sector.code_mismatches != 0 || sector.played.size() != sector.expected.size()) begin
+      loop_failures++;
+    end
+  endfunction
+
+  // Bit-true front end at unity gain and FIR with the given coefficients over
+  // the codes of a played sector, against the ideal samples of its bits.
+  function automatic real coefficient_mse(crb_head_pkg::head_sector sector,
+                                          input int coef[10], input int first, input int last);
+    real sum;
+    int count;
+    sum = 0.0;
+    count = 0;
+    for (int n = first; n <= last; n++) begin
+      longint acc;
+      int y;
+      real ideal;
+      acc = 0;
+      for (int k = 0; k < 10; k++) begin
+        if (n - k >= 0) begin
+          acc += longint'(coef[k]) * 4
+              * longint'($signed(sector.played[(n-k)/8][6*((n-k)%8)+:6]));
+        end
+      end
+      acc = (acc + 128) >>> 8;
+      y = acc > 127 ? 127 : acc < -128 ? -128 : int'(acc);
+      ideal = 0.0;
+      for (int j = 0; j < 4; j++) ideal += sector.target[j] * sector.symbol(n - sector.eq_delay - j);
+      sum += (y - ideal) * (y - ideal);
+      count++;
+    end
+    return count == 0 ? 0.0 : sum / count;
+  endfunction
+
   initial
     forever begin
       @(negedge clk);
@@ -335,6 +404,8 @@ module tb_crb_rdc;
           if (fdts_sb[SB_EOS]) begin
             if (lock_sector.check_lock) check_lock(lock_sector);
             if (lock_sector.mse_to > lock_sector.mse_from) check_mse(lock_sector);
+            if (lock_sector.drift_window > 0) check_drift(lock_sector);
+            if (lock_sector.expected.size() != 0) check_codes(lock_sector);
             lock_checked++;
             lock_sector = null;
           end
@@ -604,6 +675,28 @@ module tb_crb_rdc;
         end
       end
       "HS": if (!u_head.play_sector()) fail_command("HS without an open sector and its bits");
+      "HX": if (!u_head.expect_codes(a[47:0], b[7:0])) fail_command("HX without an open sector");
+      // LMSMSE first last limit reads the live coefficients and applies them
+      // to the last modelled sector's codes over samples first to last.
+      "LMSMSE": begin
+        int first, last;
+        real limit;
+        real mse;
+        int coef[10];
+        if ($sscanf(line, "%s %d %d %f", op, first, last, limit) != 4 || u_head.sectors.size() == 0) begin
+          fail_command($sformatf("bad check '%s'", line));
+        end else begin
+          for (int k = 0; k < 10; k++) begin
+            u_apb.read(12'h080 + 12'(4 * k), data, error);
+            coef[k] = int'($signed(data[9:0]));
+          end
+          mse = coefficient_mse(u_head.sectors[u_head.sectors.size()-1], coef, first, last);
+          $display("LMS: coefficients %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, mean squared error %.3f over samples %0d to %0d, limit %.3f: %s",
+                   coef[0], coef[1], coef[2], coef[3], coef[4], coef[5], coef[6], coef[7], coef[8],
+                   coef[9], mse, first, last, limit, mse <= limit ? "PASS" : "FAIL");
+          if (mse > limit) loop_failures++;
+        end
+      end
       // WB n waits until beat n of the last modelled sector has been driven.
       // RS reads a register into a snapshot and RSAME reads it again and
       // expects the snapshot value.

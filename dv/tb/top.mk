@@ -8,24 +8,27 @@ TEST_TARGETS += test-top
 TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
 	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
 	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
-TOP_TESTS += head_open_loop lock_target loop_lms loop_gain loop_baseline loop_freeze \
-	loop_back_to_back loop_full_sector
+TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detuned loop_gain \
+	loop_gain_channel loop_baseline loop_baseline_offset loop_freeze loop_back_to_back \
+	loop_full_sector
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not built yet. Each stays in the
 # suite and is listed in the README's known issues. A listed test that
 # passes fails the run, so the list cannot go stale.
-#  stale_tag: the replay buffer and its tag check are not built.
-#  saturation_fault: the fault detectors are not built.
-#  lock_target, loop_gain, loop_back_to_back, loop_full_sector: the timing
+#  stale_tag: a REPLAY for a tag that is neither held nor capturing sets no
+#  BUF_ERR.TAG.
+#  saturation_fault: the saturation fault is not raised at the top level
+#  (SECT_STATUS fault kinds stay 0).
+#  lock_target, loop_gain_channel, loop_back_to_back, loop_full_sector: the timing
 #  loop does not hold the sampling phase within 0.1 UI of its settled value
 #  from symbol 256 on at 100 to 200 ppm (it leaves most of the frequency
 #  offset untracked), so sectors miss the lock rule and some deliver wrong
 #  bits.
 #  loop_freeze: the dropout fault is never raised at the top level, so no
 #  loop is frozen and the LMS coefficients move.
-TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target loop_gain loop_freeze loop_back_to_back \
-	loop_full_sector
+TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target loop_gain_channel loop_freeze \
+	loop_back_to_back loop_full_sector
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
