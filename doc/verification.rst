@@ -136,6 +136,13 @@ offset.
      - model self-check with the timing loop off: ``TR_PHASE`` and
        ``TR_FREQ`` cancel the channel's phase and frequency offsets, and
        every sector meets the lock rule and delivers its data
+   * - ``head_model_codes``
+     - the head model's codes equal those of a Python copy of it
+       (``head_channel.py``) beat by beat, with the word held, for a
+       Lorentzian sector with phase and frequency offsets, gain error,
+       high-pass corner, DC offset, noise, a thermal asperity, a dropout, an
+       overdrive and a phase disturbance, and for a sector through the
+       {1.0, 0.4, -0.1} symbol response
    * - ``lock_target``
      - lock target: 20 sectors from +0.5 and -0.5 UI at +200 and -200 ppm,
        five seeds each, 512 preamble symbols and 512 data bytes, so that an
@@ -143,17 +150,36 @@ offset.
        line per sector and a summary give the worst excursion and the first
        correct symbol.
    * - ``loop_lms``
-     - sign-LMS from a detuned FIR table: the mean squared detector error
-       over the last 2,048 samples is at most twice what the model gives for
-       the least-squares table, where the detuned table gives at least four
-       times that
+     - the LMS measure of the specification (Equalizer): a table within 16
+       LSB of the least-squares coefficients, ``EQ_LMS`` = 0x18, a sector of
+       33,336 symbols; the coefficients read back after the sector give at
+       most 1.2 times the mean squared error of the rounded least-squares
+       coefficients over the last 8,192 symbols
+   * - ``loop_lms_detuned``
+     - sign-LMS from a far detuned table with the timing loop closed: the
+       mean squared detector error over the last 2,048 samples is at most
+       twice what the model gives for the least-squares table, where the
+       start gives at least three times that
    * - ``loop_gain``
-     - channel gain error of +6 and -6 dB: ``RB_GAIN`` ends within 6 % of
-       the inverse gain, each sector locks and delivers its data
+     - the gain measure of the specification (Front-end loops): from
+       ``FE_GAIN`` 512 and 128, ``FE_AGC`` = 0x108, ``RB_GAIN`` after the
+       sector is within 4 % of the least-squares gain over the last 8,192
+       symbols
+   * - ``loop_gain_channel``
+     - channel gain errors of +6 and -6 dB with the timing loop closed:
+       ``RB_GAIN`` ends within 6 % of the inverse gain, each sector locks and
+       delivers its data
    * - ``loop_baseline``
+     - the baseline measure of the specification (Front-end loops):
+       {1.0, 0.4, -0.1} behind a high-pass corner at 1/2,000 of the symbol
+       rate, ``FE_BLW`` = 0x106; the RMS of the 2,048-symbol means of the
+       detector error from symbol 4,096 is at most 0.4. The model first
+       shows that the same sector misses it without the loop.
+   * - ``loop_baseline_offset``
      - DC offsets of 3, -4 and 2 codes behind high-pass corners of 0.002 to
-       0.01 of the symbol rate: ``RB_BASELINE`` ends within 3 quarter codes
-       of four times the offset, each sector locks and delivers its data
+       0.01 of the symbol rate with the timing loop closed: ``RB_BASELINE``
+       ends within 3 quarter codes of four times the offset, each sector
+       locks and delivers its data
    * - ``loop_freeze``
      - a dropout with every loop in its freeze mask: ``RB_GAIN``,
        ``RB_FREQ``, ``RB_BASELINE`` and ``RB_COEF0`` to ``RB_COEF9`` read
@@ -168,11 +194,14 @@ offset.
        lock rule, every bit against the written data and
        ``SECT_STATUS.LOCKED`` set
 
+The three measures of the specification run with the timing loop off and the
+word held at 0. There the Python copy of the head model gives the exact
+codes, so the least-squares references are computed on the samples the
+block sees. The thresholds of ``loop_lms_detuned``, ``loop_gain_channel`` and
+``loop_baseline_offset`` are ours.
+
 The phase-word step checker (``crb_phase_sva``) is instantiated on the port
-in the testbench and runs with assertions on in every top-level test. The
-thresholds of ``loop_lms``, ``loop_gain`` and ``loop_baseline`` are ours,
-because the specification does not state a convergence measure for these
-loops yet.
+in the testbench and runs with assertions on in every top-level test.
 
 Replay and retry tests
 ----------------------

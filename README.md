@@ -83,6 +83,9 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 3 of 20 locked, worst excursion after symbol 256 0.295 UI, latest first correct symbol 177 (missed, see known issues) | `make test-top-lock_target` |
+| LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
+| Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
+| Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
 | Mutants of `crb_vit`, `crb_fdts`, `crb_sync` and `crb_regs` | every mutant killed, at most two waived | 13 of 15 killed, 2 waived with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
@@ -131,8 +134,8 @@ Features that are not built yet:
   rule. The zero-phase start brings the phase to within about 0.1 UI of a
   whole symbol, but afterwards the timing loop leaves most of the frequency
   offset untracked, and the worst excursion after symbol 256 is 0.295 UI
-  against 0.1 UI. `lock_target`, `loop_gain`, `loop_back_to_back` and
-  `loop_full_sector` fail for this reason (sectors miss the lock rule and
+  against 0.1 UI. `lock_target`, `loop_gain_channel`, `loop_back_to_back`
+  and `loop_full_sector` fail for this reason (sectors miss the lock rule and
   some deliver wrong bits) and are listed as known failures in
   `dv/tb/top.mk`.
 - `loop_freeze` fails because a dropout of the head model (amplitude times
