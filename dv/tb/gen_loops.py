@@ -119,19 +119,19 @@ def equalizer(pw50=PW50, amplitude=AMPLITUDE, target=LOOP_TARGET):
     return coef, delay
 
 
-def zps_target(pw50=PW50, amplitude=AMPLITUDE, delay=None):
+def zps_target(pw50=PW50, amplitude=AMPLITUDE):
     """Preamble phase at the nominal sampling phase, in phase-word steps.
 
-    The phase of the preamble fundamental (a quarter of the symbol rate) over
-    two beats of front-end samples x(n), I = sum x(n) cos(pi n / 2) and
-    Q = sum x(n) sin(pi n / 2), taken as atan2(Q, I) / (2 pi) UI of the 4 UI
+    The zero-phase-start phase of two preamble beats of front-end samples
+    s(n), lane 0 of the first beat at n = 0: I = sum s(n) cos(pi n / 2),
+    Q = -sum s(n) sin(pi n / 2), phase = atan2(Q, I) / (2 pi) of the 4 UI
     period, in steps of 1/128 UI modulo 1 UI.
     """
     bits = np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), 64)
-    x = 4.0 * ch.lorentzian_signal(bits, np.arange(32, 48, dtype=float), pw50, amplitude)
+    s = 4.0 * ch.lorentzian_signal(bits, np.arange(32, 48, dtype=float), pw50, amplitude)
     n = np.arange(16)
-    i_sum = float(np.sum(x * np.cos(math.pi * n / 2)))
-    q_sum = float(np.sum(x * np.sin(math.pi * n / 2)))
+    i_sum = float(np.sum(s * np.cos(math.pi * n / 2)))
+    q_sum = -float(np.sum(s * np.sin(math.pi * n / 2)))
     turn = math.atan2(q_sum, i_sum) / (2 * math.pi)
     return int(round(turn * 4 * PHASE_STEPS)) % PHASE_STEPS
 
