@@ -9,6 +9,7 @@ import fault_model as fm
 
 # gen_top's namespace, filled by register()
 top = types.SimpleNamespace()
+top_space = {}
 
 # BUFFER COMMANDS, STATES AND ERRORS
 LOCK = 1
@@ -980,6 +981,73 @@ def test_fault_ta_sync(stim, rng):
     check_faulty(stim)
 
 
+# RECOVERY ON THE CLOSED-LOOP HEAD MODEL
+RECOVERY_SYMBOLS = 64
+RECOVERY_MARGIN = 2  # symbols between a sample index and its written symbol
+
+
+def asperity_end(first, amplitude, floor, rise=ASPERITY_RISE, tau=ASPERITY_TAU):
+    """First sample after the asperity, as the head model ends it."""
+    n = first + rise
+    while abs(amplitude * np.exp(-(n - first - rise) / tau)) >= floor:
+        n += 1
+    return n
+
+
+def expect_with_care(stim, data, mark_end, from_symbol, tag):
+    """Decoder beats of a sector whose bits before from_symbol are not judged."""
+    count = len(data)
+    for k, byte in enumerate(data):
+        care = 0
+        for lane in range(cm.LANES):
+            if mark_end + 1 + cm.LANES * k + lane >= from_symbol:
+                care |= 1 << lane
+        flags = int(k == 0) | int(k == count - 1) << 1
+        stim.add(f"XE {int(byte):02x} {care:02x} {flags:x} {tag:02x}")
+
+
+def test_fault_recovery(stim, rng):
+    import gen_loops as gl
+
+    setup(stim, 500)
+    stim.faults = fm.FaultSettings()
+    stim.fault_count = 0
+    delay = gl.program_loops(top_space, stim, timing=True, blw=True, data_bytes=500)
+    stim.write(FLT_TA, (100 << 16) | 200)
+    stim.commit()
+    stim.add("XREC")
+    floor = gl.ASPERITY_END * ch.preamble_peak(gl.PW50, gl.AMPLITUDE)
+    runs = 0
+    for position in (100, 800, 1500):
+        for seed in range(2):
+            amplitude = 64.0 if seed == 0 else 48.0
+            data = top.random_data(rng, 500)
+            first = gl.LOCK_PREAMBLE + 32 + position
+            channel = gl.Channel(phase=0.25, ppm=100.0, seed=int(rng.integers(1, 1 << 30)),
+                                 events=[(gl.EVENT_ASPERITY, first, first, amplitude,
+                                          ASPERITY_RISE)])
+            name = f"recovery_{position}_{int(amplitude)}"
+            sector_bits = gl.loop_sector(rng, name, data, channel)
+            end = asperity_end(first, amplitude, floor)
+            if end + RECOVERY_SYMBOLS + 256 > len(sector_bits.bits):
+                raise cm.ModelError("fault_recovery: the asperity ends too late in the sector")
+            stim.note(f"asperity of {amplitude:.0f} codes at data symbol {position}, "
+                      f"ends near symbol {end}")
+            tag = stim.next_tag
+            stim.next_tag = (tag + 1) % cm.TAG_MOD
+            expect_with_care(stim, data, sector_bits.mark_end,
+                             end + RECOVERY_SYMBOLS + RECOVERY_MARGIN, tag)
+            stim.add(f"I {LEAD:x}", LEAD)
+            gl.emit_sector(stim, sector_bits, delay)
+            stim.add("I 28", 40)
+            stim.add("WXE 4000", 600)
+            stim.counts["sectors"] += 1
+            gl.wait_loop_sectors(stim, 8000)
+            runs += 1
+    stim.add(f"XRECCHK {runs:x}")
+    stim.read(top.CNT_SECTORS, stim.counts["sectors"])
+
+
 RETRY_TESTS = {
     "replay_stale_tag": test_replay_stale_tag,
     "replay_lock_capture": test_replay_lock_capture,
@@ -1001,11 +1069,13 @@ RETRY_TESTS = {
     "fault_dropout": test_fault_dropout,
     "fault_asperity": test_fault_asperity,
     "fault_ta_sync": test_fault_ta_sync,
+    "fault_recovery": test_fault_recovery,
 }
 
 
 def register(space):
     """Add the retry tests and the new registers to gen_top's tables."""
+    top_space.update(space)
     for name, value in space.items():
         setattr(top, name, value)
     space["TESTS"].update(RETRY_TESTS)

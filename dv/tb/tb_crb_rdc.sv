@@ -575,7 +575,7 @@ module tb_crb_rdc;
       "END": ;
       default: begin
         logic known;
-        run_retry_command(op, a, b, known);
+        run_retry_command(op, a, b, c, d, known);
         if (!known) fail_command($sformatf("unknown command '%s'", op));
       end
     endcase
@@ -709,6 +709,121 @@ module tb_crb_rdc;
       end
     end
 
+  // Decoder beats with don't-care lanes
+  // An XE entry is used for the next decoder beat when the scoreboard has
+  // nothing queued. Lanes outside its care mask, and the erasure flags, take
+  // the value seen, and the scoreboard then compares the rest.
+  logic [27:0] retry_flexible[$];  // nrz, care, flags, tag
+
+  initial
+    forever begin
+      @(posedge clk);
+      #1;
+      if (rst_n && dec_valid && u_scoreboard.expected.size() == 0 && retry_flexible.size() != 0)
+      begin
+        logic [27:0] entry;
+        entry = retry_flexible.pop_front();
+        u_scoreboard.push((entry[27:20] & entry[19:12]) | (dec_nrz & ~entry[19:12]), dec_erasure,
+                          entry[11:8], entry[7:0]);
+      end
+      if (!rst_n) retry_flexible.delete();
+    end
+
+  // Recovery after an asperity
+  // Each live modelled sector from the armed index on is judged from 64
+  // symbols after its asperity ends: the sampling phase within its tolerance
+  // of the settled value, and the tentative decisions right.
+  localparam int RECOVERY_SYMBOLS = 64;
+  int retry_model_index;
+  int unsigned retry_recovery_runs;
+  int unsigned retry_recovery_failures;
+  crb_head_pkg::head_sector retry_model;
+  logic [7:0] retry_model_decisions[$];
+
+  initial begin
+    retry_model_index = -1;
+    retry_recovery_runs = 0;
+    retry_recovery_failures = 0;
+    retry_model = null;
+  end
+
+  function automatic void retry_check_recovery(crb_head_pkg::head_sector sector);
+    int ta_first;
+    int from;
+    real settled;
+    real worst;
+    int count;
+    int offset;
+    int errors;
+    bit recovered;
+    ta_first = -1;
+    foreach (sector.event_kind[e]) if (sector.event_kind[e] == 2) ta_first = sector.event_first[e];
+    if (ta_first < 0 || sector.ta_end < 0) begin
+      $display("[%0t] RECOVERY %s: no asperity that ends in the sector", $time, sector.name);
+      retry_recovery_failures++;
+      return;
+    end
+    from = sector.ta_end + RECOVERY_SYMBOLS;
+    settled = 0.0;
+    count = 0;
+    foreach (sector.phase_error[b]) begin
+      if (8 * b >= sector.lock_from && (8 * b < ta_first || 8 * b >= from)) begin
+        settled += sector.phase_error[b];
+        count++;
+      end
+    end
+    settled = count != 0 ? settled / count : 0.0;
+    worst = 0.0;
+    foreach (sector.phase_error[b]) begin
+      if (8 * b >= from && crb_head_pkg::magnitude(sector.phase_error[b] - settled) > worst) begin
+        worst = crb_head_pkg::magnitude(sector.phase_error[b] - settled);
+      end
+    end
+    offset = $rtoi($floor(settled + 0.5));
+    errors = 0;
+    foreach (retry_model_decisions[b]) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        int symbol;
+        symbol = 8 * b + lane - sector.eq_delay + offset;
+        if (symbol >= from && symbol < sector.bits.size()
+            && retry_model_decisions[b][lane] !== sector.bits[symbol]) begin
+          errors++;
+        end
+      end
+    end
+    recovered = worst <= sector.tolerance && errors == 0 && from < sector.bits.size()
+        && retry_model_decisions.size() == sector.beats;
+    $display(
+        "RECOVERY %s: asperity from symbol %0d ends at %0d, checked from %0d: worst excursion %.3f UI, tentative errors %0d: %s",
+        sector.name, ta_first, sector.ta_end, from, worst, errors,
+        recovered ? "RECOVERED" : "NOT RECOVERED");
+    retry_recovery_runs++;
+    if (!recovered) retry_recovery_failures++;
+  endfunction
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) retry_model = null;
+      else if (fdts_sb[SB_VALID] && !fdts_sb[SB_REPLAY]) begin
+        if (fdts_sb[SB_SOS]) begin
+          retry_model = null;
+          if (retry_model_index >= 0 && retry_model_index < int'(u_head.sectors.size())) begin
+            retry_model = u_head.sectors[retry_model_index];
+            retry_model_index++;
+            retry_model_decisions.delete();
+          end
+        end
+        if (retry_model != null) begin
+          retry_model_decisions.push_back(fdts_dec);
+          if (fdts_sb[SB_EOS]) begin
+            retry_check_recovery(retry_model);
+            retry_model = null;
+          end
+        end
+      end
+    end
+
   // Wait until the queued beats are sampled in clock target
   task automatic retry_place(input longint unsigned target);
     if (target <= cycle + 1) begin
@@ -722,12 +837,37 @@ module tb_crb_rdc;
     end
   endtask
 
+  // Fields are parsed at full width and each command slices its own.
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic run_retry_command(input string op, input longint unsigned a,
-                                   input longint unsigned b, output logic known);
+                                   input longint unsigned b, input longint unsigned c,
+                                   input longint unsigned d, output logic known);
+  /* verilator lint_on UNUSEDSIGNAL */
     longint unsigned start;
     known = 1'b1;
     start = cycle;
     case (op)
+      // XE nrz care flags tag: a decoder beat with don't-care lanes
+      "XE": retry_flexible.push_back({a[7:0], b[7:0], c[3:0], d[7:0]});
+      // XREC: live modelled sectors played from here on are judged for recovery
+      "XREC": retry_model_index = int'(u_head.sectors.size());
+      // WXE t: until every XE beat has been seen
+      "WXE": begin
+        while (retry_flexible.size() != 0) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command($sformatf("%0d decoder beats never came", retry_flexible.size()));
+            break;
+          end
+        end
+      end
+      // XRECCHK n: n sectors were judged and every one recovered
+      "XRECCHK": begin
+        if (retry_recovery_runs != int'(a) || retry_recovery_failures != 0) begin
+          fail_command($sformatf("%0d of %0d recovery runs judged, %0d not recovered",
+                                 retry_recovery_runs, a, retry_recovery_failures));
+        end
+      end
       // XABORT n: n pre-empted passes are expected from here on
       "XABORT": retry_aborts_armed += int'(a);
       "XABORTCHK": begin
