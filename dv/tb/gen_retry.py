@@ -1048,6 +1048,296 @@ def test_fault_recovery(stim, rng):
     stim.read(top.CNT_SECTORS, stim.counts["sectors"])
 
 
+# RETIMED REPLAY
+ALT_SPAN_REG = 0x2B4
+FLT_AUTOLOCK_REG = 0x218
+SECT_LOL = 1 << 19
+BUF_LOCK_LOST = 1 << 16
+
+
+def expect_written(stim, data, tag, replay, allowed=None):
+    """Decoder beats counted against the written data, erasures allowed per byte."""
+    count = len(data)
+    for k, byte in enumerate(data):
+        flags = int(k == 0) | int(k == count - 1) << 1 | int(replay) << 2
+        mask = 0xFF if allowed is None else allowed[k]
+        stim.add(f"XW {int(byte):02x} {mask:02x} {flags:x} {tag:02x}")
+
+
+def retimed_setup(stim, count, drop=0x00180010):
+    import gen_loops as gl
+
+    setup(stim, count, ctrl=CAPTURE_EN | AUTO_RETRY)
+    delay = gl.program_loops(top_space, stim, timing=True, data_bytes=count)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
+    stim.write(FLT_LOL, 0x00800400)
+    stim.write(FLT_DROP, drop)
+    stim.write(FLT_AUTOLOCK_REG, 0x1E)
+    stim.write(ALT_SPAN_REG, 0xF21)
+    stim.commit()
+    return delay
+
+
+def defect_lanes(data_bytes, mark_end, first, last, margin):
+    """Per data byte, the lanes whose written symbol lies within margin of a defect."""
+    lanes = []
+    for k in range(data_bytes):
+        mask = 0
+        for lane in range(cm.LANES):
+            symbol = mark_end + 1 + cm.LANES * k + lane
+            if first - margin <= symbol <= last + margin:
+                mask |= 1 << lane
+        lanes.append(mask)
+    return lanes
+
+
+DEFECT_MARGIN = 48  # symbols: lead, guard, detector delay and settled offset
+RETIMED_BYTES = 400
+SECT_RETIMED = cm.SECT_RETIMED
+
+
+def closed_sector(stim, rng, name, channel, check_lock=False):
+    import gen_loops as gl
+
+    data = top.random_data(rng, RETIMED_BYTES)
+    return data, gl.loop_sector(rng, name, data, channel, check_lock=check_lock)
+
+
+def play_closed(stim, sector_bits, delay):
+    import gen_loops as gl
+
+    stim.add(f"I {LEAD:x}", LEAD)
+    gl.emit_sector(stim, sector_bits, delay)
+    stim.add("I 28", 40)
+
+
+def defect_allowed(sector_bits, defects, margin=DEFECT_MARGIN):
+    """Per data byte, the lanes within margin of any defect, where erasures may lie."""
+    masks = [0] * RETIMED_BYTES
+    for first, last in defects:
+        lanes = defect_lanes(RETIMED_BYTES, sector_bits.mark_end, first, last, margin)
+        masks = [x | y for x, y in zip(masks, lanes)]
+    return masks
+
+
+def dropout(first, length):
+    import gen_loops as gl
+
+    return (gl.EVENT_GAIN, first, first + length, 0.0, 0.0)
+
+
+def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
+    """A live sector with defects, its auto-retry in automatic mode, and the checks."""
+    import gen_loops as gl
+
+    events = [dropout(first, last - first) for first, last in defects]
+    channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)),
+                         events=events)
+    data, sector_bits = closed_sector(stim, rng, name, channel)
+    allowed = defect_allowed(sector_bits, defects)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    stim.note(f"{name}: {ppm:+.0f} ppm, {phase:+.2f} UI, dropouts {defects}")
+
+    # Live pass: lock lost, wrong bits outside the defects
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, False, allowed)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    stim.add(f"XWCHK ffff ffff {wrong_live:x}")
+    stim.poll(top.BUF_STATUS, BUF_LOCK_LOST | (tag << 8), BUF_LOCK_LOST | BUF_TAG_MASK)
+
+    # Retimed replay: written bits wherever not erased, erasures at the defects
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, True, allowed)
+    stim.add("WXW 12000", 12000)
+    stim.add("XWCHK 0 0 0")
+    stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND,
+              0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND | cm.SECT_ABORT)
+    stim.wait(200)
+    return sector_bits
+
+
+def test_retimed_lost_lock(stim, rng):
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
+    for index, position in enumerate((800, 1600, 2600)):
+        for seed in range(5):
+            first = 512 + 32 + position
+            phase = 0.5 if seed % 2 == 0 else -0.5
+            lost_lock_case(stim, rng, delay, f"lost_lock_{position}_s{seed}", 200.0, phase,
+                           [(first, first + 480)])
+
+
+def test_retimed_ppm(stim, rng):
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
+    first = 512 + 32 + 2900
+    for ppm in (1000.0, -1000.0):
+        lost_lock_case(stim, rng, delay, f"ppm_{int(ppm)}", ppm, 0.25, [(first, first + 160)],
+                       wrong_live=0)
+
+
+def test_retimed_six_defects(stim, rng):
+    import gen_loops as gl
+
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    stim.commit()
+    stim.write(top.CTRL, CAPTURE_EN)
+    defects = [(600 + 400 * k, 600 + 400 * k + 96) for k in range(6)]
+    channel = gl.Channel(phase=0.25, ppm=150.0, seed=int(rng.integers(1, 1 << 30)),
+                         events=[dropout(first, last - first) for first, last in defects])
+    data, sector_bits = closed_sector(stim, rng, "six_defects", channel)
+    allowed = defect_allowed(sector_bits, defects)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    stim.note("six dropouts: four spans recorded, overflow reported")
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, False, allowed)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCHK ffff 0 0")
+    stim.poll(top.SECT_STATUS, cm.SECT_SPAN_OVERFLOW | (1 << 18) | tag,
+              cm.SECT_SPAN_OVERFLOW | (1 << 18) | 0xFF)
+    stim.poll(top.BUF_STATUS, cm.BUF_SPAN_OVERFLOW | (4 << cm.BUF_SPAN_COUNT_LSB) | LOCKED | (tag << 8),
+              cm.BUF_SPAN_OVERFLOW | cm.BUF_SPAN_COUNT_MASK | BUF_STATE_MASK | BUF_TAG_MASK)
+    stim.note("retimed replay: erasures only at the six defects")
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, True, allowed)
+    command(stim, REPLAY, tag)
+    stim.add("WXW 12000", 12000)
+    stim.add("XWCHK 0 0 0")
+    stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED,
+              0xFF | cm.SECT_REPLAY | SECT_RETIMED)
+
+
+def test_retimed_auto_mode(stim, rng):
+    import gen_loops as gl
+
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(FLT_TA, (100 << 16) | 200)
+    stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
+    stim.commit()
+    stim.note("an asperity sector that keeps lock: the auto-retry runs held")
+    first = 512 + 32 + 600
+    channel = gl.Channel(phase=0.25, ppm=100.0, seed=int(rng.integers(1, 1 << 30)),
+                         events=[(gl.EVENT_ASPERITY, first, first, 48.0, ASPERITY_RISE)])
+    data, sector_bits = closed_sector(stim, rng, "auto_asperity", channel)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    expect_written(stim, data, tag, False)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    stim.poll(top.SECT_STATUS, tag | (1 << 17), 0xFF | (1 << 17) | SECT_LOL)
+    stim.poll(top.BUF_STATUS, tag << 8, BUF_LOCK_LOST | BUF_TAG_MASK)
+    expect_written(stim, data, tag, True)
+    stim.add("WXW 12000", 12000)
+    stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY | SECT_RETIMED)
+
+    stim.note("a lost-lock sector: the auto-retry runs retimed")
+    first = 512 + 32 + 1600
+    lost_lock_case(stim, rng, delay, "auto_lost_lock", 200.0, 0.5, [(first, first + 480)])
+
+
+def test_retimed_preempt(stim, rng):
+    import gen_loops as gl
+
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    stim.commit()
+    stim.write(top.CTRL, CAPTURE_EN)
+    channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
+    data, sector_bits = closed_sector(stim, rng, "preempt_capture", channel)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    stim.note("a clean sector, then a retimed replay cut by a live gate")
+    expect_written(stim, data, tag, False)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, True)
+    stim.add("XABORT 1")
+    command(stim, REPLAY, tag)
+    stim.add("WRPL 6000", 600)
+    stim.wait(30)
+    live_data, live_bits = closed_sector(
+        stim, rng, "preempt_live", gl.Channel(phase=-0.25, ppm=-150.0,
+                                              seed=int(rng.integers(1, 1 << 30))))
+    live_tag = stim.next_tag
+    stim.next_tag = (live_tag + 1) % cm.TAG_MOD
+    expect_written(stim, live_data, live_tag, False)
+    stim.add(f"I {LEAD:x}", LEAD)
+    gl.emit_sector(stim, live_bits, delay)
+    stim.add("I 28", 40)
+    stim.note("the rerun delivers the sector once")
+    expect_written(stim, data, tag, True)
+    stim.add("WXW 16000", 16000)
+    stim.add("XABORTCHK")
+    stim.add("XWCHK 0 0 0")
+    stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED,
+              0xFF | cm.SECT_REPLAY | SECT_RETIMED | cm.SECT_ABORT)
+    stim.read(top.CNT_REPLAY, 1)
+
+
+def test_retimed_reset(stim, rng):
+    import gen_loops as gl
+
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    stim.commit()
+    stim.write(top.CTRL, CAPTURE_EN)
+    channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
+    data, sector_bits = closed_sector(stim, rng, "reset_capture", channel)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    stim.note("rst_n in a retimed pass, then an APB read in the first clock")
+    expect_written(stim, data, tag, False)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    expect_written(stim, data, tag, True)
+    command(stim, REPLAY, tag)
+    stim.add("WRPL 6000", 600)
+    stim.wait(100)
+    stim.reset(3)
+    stim.read(top.ID, 0x43524231)
+    stim.read(top.BUF_STATUS, 0)
+    stim.read(top.STATUS, 0x2, 0xFF1F)
+    stim.read(top.CNT_REPLAY, 0)
+    stim.wait(6000)
+    stim.add("XSTARTS 1")
+
+
+def test_retimed_lock(stim, rng):
+    """Retimed passes of clean captures taken at several starting phases."""
+    import gen_loops as gl
+
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    stim.commit()
+    stim.write(top.CTRL, CAPTURE_EN)
+    for phase in (-0.5, -0.25, 0.0, 0.25, 0.5):
+        channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
+        data, sector_bits = closed_sector(stim, rng, f"retimed_lock_{phase:+.2f}", channel,
+                                          check_lock=True)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        stim.note(f"capture at {phase:+.2f} UI, retimed replay")
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, False)
+        play_closed(stim, sector_bits, delay)
+        stim.add("WXW 8000", 8000)
+        expect_written(stim, data, tag, True)
+        stim.add("XRPLLOCK 100")
+        command(stim, REPLAY, tag)
+        stim.add("WXW 12000", 12000)
+        stim.add("XWCHK 0 0 0")
+        stim.add("XRPLLOCKCHK")
+        stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_LOCKED,
+                  0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_LOCKED)
+        command(stim, RELEASE, tag)
+
+
 RETRY_TESTS = {
     "replay_stale_tag": test_replay_stale_tag,
     "replay_lock_capture": test_replay_lock_capture,
@@ -1070,6 +1360,13 @@ RETRY_TESTS = {
     "fault_asperity": test_fault_asperity,
     "fault_ta_sync": test_fault_ta_sync,
     "fault_recovery": test_fault_recovery,
+    "retimed_lost_lock": test_retimed_lost_lock,
+    "retimed_lock": test_retimed_lock,
+    "retimed_ppm": test_retimed_ppm,
+    "retimed_six_defects": test_retimed_six_defects,
+    "retimed_auto_mode": test_retimed_auto_mode,
+    "retimed_preempt": test_retimed_preempt,
+    "retimed_reset": test_retimed_reset,
 }
 
 

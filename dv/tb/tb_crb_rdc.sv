@@ -677,10 +677,13 @@ module tb_crb_rdc;
       end
     end
 
+  logic [27:0] retry_flexible[$];  // nrz, care, flags, tag
+  logic [27:0] retry_written[$];  // written byte, erasure allowed, flags, tag
+
   // Aborted passes
   // When an armed abort beat appears, the expected beats left of the aborted
-  // pass are dropped from the scoreboard and the abort beat is expected in
-  // their place, ahead of the beats that follow.
+  // pass are dropped and the abort beat is expected in their place, ahead of
+  // the beats that follow.
   initial
     forever begin
       @(posedge clk);
@@ -694,6 +697,14 @@ module tb_crb_rdc;
         rest.delete();
         retry_aborts_armed--;
         tag = dec_tag;
+        // A pass counted against the written data drops its XW entries instead
+        if (u_scoreboard.expected.size() == 0) begin
+          while (retry_written.size() != 0) begin
+            entry = retry_written.pop_front();
+            tag   = entry[7:0];
+            if (entry[9]) break;
+          end
+        end
         forever begin
           if (u_scoreboard.expected.size() == 0) break;
           entry = u_scoreboard.expected.pop_front();
@@ -713,7 +724,6 @@ module tb_crb_rdc;
   // An XE entry is used for the next decoder beat when the scoreboard has
   // nothing queued. Lanes outside its care mask, and the erasure flags, take
   // the value seen, and the scoreboard then compares the rest.
-  logic [27:0] retry_flexible[$];  // nrz, care, flags, tag
 
   initial
     forever begin
@@ -727,6 +737,46 @@ module tb_crb_rdc;
                           entry[11:8], entry[7:0]);
       end
       if (!rst_n) retry_flexible.delete();
+    end
+
+  // Decoder beats against the written data
+  // An XW entry is used like an XE entry with no lane judged by the
+  // scoreboard. Instead its written byte is compared here, and wrong bits and
+  // erasures are counted apart from the scoreboard: wrong bits not erased,
+  // wrong bits erased, wrong bits outside the lanes of the defect (where an
+  // erasure is allowed), and erased bits outside those lanes.
+  int unsigned retry_wrong_clear;
+  int unsigned retry_wrong_erased;
+  int unsigned retry_erased_outside;
+  int unsigned retry_erased;
+  int unsigned retry_wrong_outside;
+
+  initial begin
+    retry_wrong_outside = 0;
+    retry_wrong_clear = 0;
+    retry_wrong_erased = 0;
+    retry_erased_outside = 0;
+    retry_erased = 0;
+  end
+
+  initial
+    forever begin
+      @(posedge clk);
+      #1;
+      if (rst_n && dec_valid && u_scoreboard.expected.size() == 0 && retry_flexible.size() == 0
+          && retry_written.size() != 0) begin
+        logic [27:0] entry;
+        logic [7:0] wrong;
+        entry = retry_written.pop_front();
+        wrong = dec_nrz ^ entry[27:20];
+        retry_wrong_clear += $countones(wrong & ~dec_erasure);
+        retry_wrong_erased += $countones(wrong & dec_erasure);
+        retry_erased_outside += $countones(dec_erasure & ~entry[19:12]);
+        retry_erased += $countones(dec_erasure);
+        retry_wrong_outside += $countones(wrong & ~entry[19:12]);
+        u_scoreboard.push(dec_nrz, dec_erasure, entry[11:8], entry[7:0]);
+      end
+      if (!rst_n) retry_written.delete();
     end
 
   // Recovery after an asperity
@@ -824,6 +874,76 @@ module tb_crb_rdc;
       end
     end
 
+  // Lock of a replay pass
+  // The tentative decisions of the next replay pass are compared with the
+  // written bits of the latest modelled sector from the lock symbol to the
+  // end of the preamble, at the symbol offset that fits them best. The
+  // sampling phase of a replayed sample is not known here, so this is the
+  // decision half of the lock rule alone.
+  crb_head_pkg::head_sector retry_lock_sector;
+  logic retry_lock_armed;
+  logic retry_lock_collect;
+  int retry_lock_result;  // -1 none, 0 failed, 1 locked
+  logic [7:0] retry_lock_decisions[$];
+
+  initial begin
+    retry_lock_sector = null;
+    retry_lock_armed = 1'b0;
+    retry_lock_collect = 1'b0;
+    retry_lock_result = -1;
+  end
+
+  function automatic int retry_replay_lock(crb_head_pkg::head_sector sector);
+    int best;
+    int best_offset;
+    best = -1;
+    best_offset = 0;
+    for (int offset = -8; offset <= 8; offset++) begin
+      int errors;
+      int compared;
+      errors = 0;
+      compared = 0;
+      foreach (retry_lock_decisions[b]) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          int symbol;
+          symbol = 8 * b + lane - sector.eq_delay + offset;
+          if (symbol >= sector.lock_from && symbol < sector.preamble) begin
+            compared++;
+            if (retry_lock_decisions[b][lane] !== sector.bits[symbol]) errors++;
+          end
+        end
+      end
+      if (compared != 0 && (best < 0 || errors < best)) begin
+        best = errors;
+        best_offset = offset;
+      end
+    end
+    $display("[%0t] REPLAY LOCK %s: %0d preamble decision errors from symbol %0d at offset %0d",
+             $time, sector.name, best, sector.lock_from, best_offset);
+    return best == 0 ? 1 : 0;
+  endfunction
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        retry_lock_collect = 1'b0;
+      end else if (fdts_sb[SB_VALID] && fdts_sb[SB_REPLAY]) begin
+        if (fdts_sb[SB_SOS] && retry_lock_armed) begin
+          retry_lock_armed = 1'b0;
+          retry_lock_collect = 1'b1;
+          retry_lock_decisions.delete();
+        end
+        if (retry_lock_collect) begin
+          retry_lock_decisions.push_back(fdts_dec);
+          if (fdts_sb[SB_EOS]) begin
+            retry_lock_collect = 1'b0;
+            retry_lock_result  = retry_replay_lock(retry_lock_sector);
+          end
+        end
+      end
+    end
+
   // Wait until the queued beats are sampled in clock target
   task automatic retry_place(input longint unsigned target);
     if (target <= cycle + 1) begin
@@ -851,6 +971,56 @@ module tb_crb_rdc;
       "XE": retry_flexible.push_back({a[7:0], b[7:0], c[3:0], d[7:0]});
       // XREC: live modelled sectors played from here on are judged for recovery
       "XREC": retry_model_index = int'(u_head.sectors.size());
+      // XW byte allowed flags tag: a decoder beat counted against the written byte
+      "XW": retry_written.push_back({a[7:0], b[7:0], c[3:0], d[7:0]});
+      // XWCLR: clear the written-data counts
+      "XWCLR": begin
+        retry_wrong_outside = 0;
+        retry_wrong_clear = 0;
+        retry_wrong_erased = 0;
+        retry_erased_outside = 0;
+        retry_erased = 0;
+      end
+      // XWCHK clear outside wrong: at most clear unerased wrong bits, at most
+      // outside erasures outside the allowed lanes, at least wrong wrong bits
+      // outside the allowed lanes
+      "XWCHK": begin
+        if (retry_written.size() != 0) fail_command("XW beats left over");
+        $display(
+            "[%0t] WRITTEN: %0d wrong bits not erased, %0d wrong and erased, %0d wrong outside the defect, %0d erased, %0d erased outside the defect",
+            $time, retry_wrong_clear, retry_wrong_erased, retry_wrong_outside, retry_erased,
+            retry_erased_outside);
+        if (64'(retry_wrong_clear) > a || 64'(retry_erased_outside) > b
+            || 64'(retry_wrong_outside) < c) begin
+          fail_command($sformatf("written-data counts outside %0d, %0d, %0d", a, b, c));
+        end
+      end
+      // WXW t: until every XW beat has been seen
+      "WXW": begin
+        while (retry_written.size() != 0) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command($sformatf("%0d decoder beats never came", retry_written.size()));
+            break;
+          end
+        end
+      end
+      // XRPLLOCK: judge the next replay pass against the latest modelled sector
+      "XRPLLOCK": begin
+        if (u_head.sectors.size() == 0) begin
+          fail_command("XRPLLOCK with no modelled sector");
+        end else begin
+          retry_lock_sector = u_head.sectors[u_head.sectors.size()-1];
+          retry_lock_armed = 1'b1;
+          retry_lock_result = -1;
+        end
+      end
+      "XRPLLOCKCHK": begin
+        if (retry_lock_result != 1) begin
+          fail_command($sformatf("replay pass not locked by symbol 256 (result %0d)",
+                                 retry_lock_result));
+        end
+      end
       // WXE t: until every XE beat has been seen
       "WXE": begin
         while (retry_flexible.size() != 0) begin
