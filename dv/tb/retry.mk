@@ -17,14 +17,6 @@ RETRY_TESTS := replay_stale_tag replay_lock_capture replay_pass replay_busy_rele
 	retimed_reset
 TOP_TESTS += $(RETRY_TESTS)
 
-# Known failures, each with its reason:
-#  replay_* except replay_overflow, retimed_*, fault_ta_sync: the sequencer
-#  checker bound to crb_frc_seq asserts that no replay beat enters the front
-#  end, so every replay pass stops the simulation.
-#  fault_*: the fault detectors are not in the integrated crb_frc, so no beat
-#  is flagged and no asperity mode or freeze engages.
-#  retimed_*: also no defect span is recorded, and the live loss of lock in
-#  retimed_lost_lock is not declared (see the README's known issues).
-TOP_KNOWN_FAIL += $(filter-out replay_overflow regmap_timing,$(RETRY_TESTS))
+# Their known failures are listed with the others in top.mk.
 
 $(BUILD)/top/stim/stamp: dv/tb/gen_retry.py
