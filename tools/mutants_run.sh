@@ -92,11 +92,14 @@ mutant_one() { # id file line old new target unit
     result=no-test
   elif [ "${baseline[$target]:-}" != pass ]; then
     result=baseline-fail
-  elif ! OLD=$old NEW=$new LINE=$line perl -i -e '
+  elif ! OLD=$old NEW=$new LINE=$line perl -e '
       # The row names its line by number and text. Edits above it move the
       # text, so a row whose number no longer matches takes the one line of
       # the file that still holds exactly that text, and is gone otherwise.
-      my @lines = <>;
+      my $path = $ARGV[0];
+      open(my $in, "<", $path) or die "$path: $!";
+      my @lines = <$in>;
+      close $in;
       my @hits;
       for my $i (0 .. $#lines) {
         my ($code) = $lines[$i] =~ /^\s*(.*?)\s*$/;
@@ -109,7 +112,9 @@ mutant_one() { # id file line old new target unit
         my ($indent) = $lines[$at] =~ /^(\s*)/;
         $lines[$at] = $indent . $ENV{NEW} . "\n";
       }
-      print @lines;
+      open(my $out, ">", $path) or die "$path: $!";
+      print $out @lines;
+      close $out;
       exit($at >= 0 ? 0 : 1);' "$copy/$file"; then
     result=line-gone
   elif ! (cd "$copy" && make --no-print-directory lint-verilator-sim BUILD="$copy/build") \
