@@ -29,21 +29,76 @@ bind crb_rdc crb_stream_sva u_stream_vit_sva (
     .stream_sb(vit_sb)
 );
 
-// SEQUENCER
-bind crb_frc_seq crb_frc_sva u_crb_frc_sva (
+// SEQUENCER AND REPLAY BUFFER
+bind crb_frc crb_frc_sva u_crb_frc_sva (
     .clk(clk),
     .rst_n(rst_n),
     .adc_data(adc_data),
     .read_gate(read_gate),
+    .regs_capture_en(regs_capture_en),
+    .regs_auto_retry(regs_auto_retry),
+    .regs_cmd_valid(regs_cmd_valid),
+    .regs_cmd_op(regs_cmd_op),
+    .regs_cmd_tag(regs_cmd_tag),
+    .regs_flt_autolock(regs_flt_autolock),
     .sync_done(sync_done),
+    .sync_miss(sync_miss),
+    .sync_replay(sync_replay),
+    .sync_tag(sync_tag),
+    .flt_kinds(flt_kinds),
+    .itp_raw_ready(itp_raw_ready),
     .frc_adc_data(frc_adc_data),
     .frc_sb(frc_sb),
     .frc_drained(frc_drained),
     .frc_late_event(frc_late_event),
     .frc_in_sector(frc_in_sector),
     .frc_next_tag(frc_next_tag),
-    .frc_start(frc_start),
-    .frc_flight_cnt(frc_flight_cnt)
+    .frc_start(u_seq.frc_start),
+    .frc_flight_cnt(u_seq.frc_flight_cnt),
+    .frc_preempt(frc_preempt),
+    .frc_replaying(frc_replaying),
+    .frc_tag_skip(frc_tag_skip),
+    .frc_buf_state(frc_buf_state),
+    .frc_replay_pending(frc_replay_pending),
+    .frc_buf_tag(frc_buf_tag),
+    .frc_buf_err(frc_buf_err),
+    .frc_replay_done(frc_replay_done),
+    .frc_raw_valid(frc_raw_valid),
+    .frc_raw_data(frc_raw_data),
+    .frc_raw_beat(frc_raw_beat),
+    .frc_raw_last(frc_raw_last),
+    .frc_pass_start(frc_pass_start),
+    .frc_pass_abort(frc_pass_abort),
+    .rpl_beat(rpl_beat),
+    .itp_sos(itp_sos),
+    .capt_beat(capt_beat),
+    .capt_first(capt_first),
+    .capt_we(capt_we),
+    .read_re(read_re)
+);
+
+// FAULT DETECTION
+bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_flt_mask(regs_flt_mask),
+    .regs_flt_holdoff(regs_flt_holdoff),
+    .regs_span_freeze(regs_alt_span[CRB_ALT_SPAN_FREEZE_LSB+:CRB_FREEZE_W]),
+    .frc_sb(frc_sb),
+    .sfe_sb(sfe_sb),
+    .sync_done(sync_done),
+    .frc_flt_active(frc_flt_active),
+    .frc_flt_span(frc_flt_span),
+    .frc_ta_q(frc_ta_q),
+    .frc_lol_late_eos(frc_lol_late_eos),
+    .frc_beat_fault(frc_beat_fault),
+    .frc_freeze(frc_freeze),
+    .frc_ta_mode(frc_ta_mode),
+    .frc_rec_done(frc_rec_done),
+    .frc_rec_first(frc_rec_first),
+    .frc_rec_last(frc_rec_last),
+    .frc_rec_valid(frc_rec_valid),
+    .frc_rec_count(frc_rec_count)
 );
 
 // SYNC AND DECODER STREAM
@@ -75,9 +130,26 @@ bind crb_sync crb_sync_sva u_crb_sync_sva (
 bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .frc_adc_data(frc_adc_data),
+    .frc_rpl_data(frc_rpl_data),
     .frc_sb(frc_sb),
+    .regs_fe_gain(regs_fe_gain),
+    .regs_fe_offset(regs_fe_offset),
+    .regs_alt_fe_gain(regs_alt_fe_gain),
+    .regs_alt_fe_offset(regs_alt_fe_offset),
+    .regs_fe_agc(regs_fe_agc),
+    .regs_alt_fe_agc(regs_alt_fe_agc),
+    .regs_fe_blw(regs_fe_blw),
+    .regs_alt_fe_blw(regs_alt_fe_blw),
+    .frc_freeze(frc_freeze),
+    .frc_ta_mode(frc_ta_mode),
+    .fdts_sb(fdts_sb),
     .sfe_data(sfe_data),
-    .sfe_sb(sfe_sb)
+    .sfe_sb(sfe_sb),
+    .sfe_gain(sfe_gain),
+    .sfe_blw(sfe_blw),
+    .sfe_gain_acc_q(sfe_gain_acc_q),
+    .sfe_blw_acc_q(sfe_blw_acc_q)
 );
 
 // EQUALIZER
@@ -86,7 +158,16 @@ bind crb_eq crb_eq_sva u_crb_eq_sva (
     .rst_n(rst_n),
     .sfe_sb(sfe_sb),
     .frc_beat_fault(frc_beat_fault),
-    .eq_sb(eq_sb)
+    .regs_eq_coef(regs_eq_coef),
+    .regs_eq_lms(regs_eq_lms),
+    .regs_alt_eq_lms(regs_alt_eq_lms),
+    .regs_eq_adapt_mask(regs_eq_adapt_mask),
+    .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
+    .frc_freeze(frc_freeze),
+    .fdts_sb(fdts_sb),
+    .eq_sb(eq_sb),
+    .eq_coef(eq_coef),
+    .eq_acc_q(u_lms.eq_acc_q)
 );
 
 // TENTATIVE DETECTOR
@@ -185,6 +266,7 @@ bind crb_regs crb_regs_sva #(
     .irq(irq),
     .regs_cmd_valid(regs_cmd_valid),
     .regs_commit_pending(regs_commit_pending),
+    .regs_alt_tr_mode(regs_alt_tr_mode),
     .frc_drained(frc_drained),
     .frc_replaying(frc_replaying),
     .regs_active(`CRB_REGS_ACTIVE_SET)
