@@ -91,6 +91,14 @@ Tests
      - the whole block at its ports, tests listed below
    * - ``formal-fdts``
      - proof of the FDTS lane against nearest-neighbor search
+   * - ``test-itp``
+     - ``crb_itp`` bit-exact against the interpolator model, on the model's
+       own vectors and on a second set built in the unit's folder: held
+       passes, every table row, slips both ways at offsets up to 26,000 ppm
+       and forward slips near the raw buffer's headroom, full-scale codes,
+       spans with lead, the end-of-pass rule, aborts, a reset in mid-pass
+       and a start that abandons a pass, with the sos clock checked against
+       the fill rule and the bound checker on
    * - ``test-itp-model``
      - the interpolator model against the coefficient table (DC gain, unit
        impulse at phase 0), held passes equal to four times the codes, the
