@@ -3,7 +3,10 @@ module crb_itp_sva #(
     parameter int RAW_W = 48,
     parameter int OUT_W = 64,
     parameter int BEAT_W = 13,
-    parameter int PHASE_W = 7
+    parameter int PHASE_W = 7,
+    parameter int ADVANCE_W = 2,
+    parameter int LEVEL_W = 5,
+    parameter int OFFSET_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +27,10 @@ module crb_itp_sva #(
     input logic itp_go,
     input logic itp_first,
     input logic itp_last_seen,
-    input logic [1:0] itp_advance,
-    input logic [4:0] itp_level,
-    input logic [2:0] itp_offset,
-    input logic [2:0] itp_offset_next,
+    input logic [ADVANCE_W-1:0] itp_advance,
+    input logic [LEVEL_W-1:0] itp_level,
+    input logic [OFFSET_W-1:0] itp_offset,
+    input logic [OFFSET_W-1:0] itp_offset_next,
     input logic itp_slip_up,
     input logic itp_slip_down
 );
@@ -36,6 +39,7 @@ module crb_itp_sva #(
 
   localparam int DEPTH = 16;
   localparam int HISTORY = 64;  // raw beats kept for the held-pass check
+  localparam int HELD_OFFSET = 5;  // lane 0 of a held beat on tap 3
 
   // PASS TRACKING
   logic in_pass;  // from start to abort, or to the beat with itp_eos
@@ -97,7 +101,7 @@ module crb_itp_sva #(
   // Every beat the window needs must have been taken, unless the capture has ended.
   a_no_underrun :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itp_go && !itp_last_seen |-> {3'b000, itp_advance} <= itp_level);
+      itp_go && !itp_last_seen |-> int'(itp_advance) <= int'(itp_level));
 
   // SLIPS
   a_phase_step :
@@ -117,7 +121,7 @@ module crb_itp_sva #(
 
   a_held_no_slip :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itp_go && !itp_retimed |-> !itp_slip_up && !itp_slip_down && itp_offset_next == 3'd5);
+      itp_go && !itp_retimed |-> !itp_slip_up && !itp_slip_down && int'(itp_offset_next) == HELD_OFFSET);
 
   // OUTPUT STREAM
   a_contiguous :

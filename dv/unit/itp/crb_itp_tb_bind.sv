@@ -3,7 +3,10 @@ bind crb_itp crb_itp_sva #(
     .RAW_W  (CRB_ADC_BUS_W),
     .OUT_W  (CRB_RPL_BUS_W),
     .BEAT_W (CRB_BEAT_IDX_W),
-    .PHASE_W(CRB_PHASE_W)
+    .PHASE_W(CRB_PHASE_W),
+    .ADVANCE_W(ADVANCE_W),
+    .LEVEL_W(LEVEL_W),
+    .OFFSET_W(OFFSET_W)
 ) u_crb_itp_sva (
     .clk(clk),
     .rst_n(rst_n),
