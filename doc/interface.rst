@@ -324,24 +324,250 @@ are discarded.
 The status of a sector is posted when its end leaves the framing stage. This
 is never earlier than its last decoder beat.
 
-Phase word
-~~~~~~~~~~
+Timing recovery
+---------------
 
-Timing recovery keeps a phase accumulator of 7 integer and 16 fraction bits
-and a frequency register in units of 2^-16 steps per clock. The phase word
-moves toward the integer part of the accumulator along the shorter way round
-(a difference of exactly 64 steps moves up), by at most 16 steps per clock.
+Timing recovery steers the sampling phase through ``phase_word``. On every
+live sector it measures the preamble phase and moves the word to a
+programmed target (zero-phase start), acquires on the preamble with a
+data-aided phase detector, and then tracks with a Mueller-Muller detector on
+the equalized samples. A second-order loop turns the detector errors into the
+phase. A lock detector drives the sector's lock status and declares loss of
+lock. In a replay pass the word holds, and a retimed pass steers the replay
+interpolator instead.
 
-With the timing loop disabled (``TR_CTRL.LOOP_EN`` = 0) the frequency is
-``TR_FREQ`` and the accumulator adds it every clock. At the start of every
-live sector the accumulator is loaded with ``TR_PHASE`` and zero fraction.
-During a replay pass the phase word holds.
+Timing in this section is counted in clocks at the front-end output. A beat
+sampled from ``adc_data`` at rising edge *e* is at the front-end output in
+the clock that starts at edge *e* + 3, and beat *k* of a sector is there in
+clock *c0* + *k*, where *c0* is the clock of its first beat. A word that
+leaves the port in clock *t* (set by the edge that starts it) is applied by
+the external interpolator to the beat sampled at edge *t* + 4, which reaches
+the front-end output in clock *t* + 7.
 
-The phase word is a registered output and moves by at most 16 steps per
-clock, except that an asynchronous reset sets it to 0 at once. The external
-interpolator must therefore resynchronize the word and slew every change it
-sees, a change caused by reset included, by no more than 16 steps per clock,
-and it applies a word 4 clocks after it leaves the port.
+Phase word and loop arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A larger phase word samples later. The loop keeps a phase accumulator *A* of
+7 integer and 16 fraction bits (modulo 1 UI) and a frequency *F*, signed, in
+2^-16 steps per clock. Every clock
+
+- ``A = A + F + P + Z`` (modulo 2^23), where *P* is the proportional term of
+  the last detector error and *Z* the zero-phase-start move, both 0 in most
+  clocks.
+- The phase word moves toward the integer part of *A* the shorter way round
+  (a difference of exactly 64 steps moves up), by at most 16 steps per
+  clock. It is a registered output and is 0 in reset.
+
+A detector error *e* is in 2^-16 steps and positive when the sampling instant
+must move later. With the shifts *kp* and *ki* of the gain register in use,
+
+- ``P = e >> kp`` and ``F = clamp(F + (e >> ki), -L, L)``, with ``>>`` the
+  arithmetic shift. The limit *L* is 33,554 (500 ppm of the symbol rate, 0.512
+  steps per clock) and 67,109 (1,000 ppm) in a retimed pass.
+- *P* and the new *F* take effect in the clock after the error is formed,
+  and the error of a beat that is at the front-end output in clock *t* is in
+  *A* in clock *t* + 8 during acquisition and *t* + 15 during tracking.
+
+With ``TR_CTRL.LOOP_EN`` = 0 no detector error is used, *F* is ``TR_FREQ``
+in every clock, and *A* is loaded with ``TR_PHASE`` and zero fraction in the
+clock after the first beat of a live sector enters the front end (clock
+*c0* - 1). Zero-phase start still moves *A* when ``ZPS_EN`` is set, and
+``tr_lock`` and the loss of lock stay low. With ``LOOP_EN`` = 1, *A* is not
+loaded at a sector start and *F* is ``TR_FREQ`` again from clock *c0* + 1.
+
+Sector schedule
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Clock
+     - Event (live sector)
+   * - *c0*, *c0* + 1
+     - Beats 0 and 1 settle and are not measured.
+   * - *c0* + 2, *c0* + 3
+     - Beats 2 and 3 are measured for zero-phase start.
+   * - *c0* + 12
+     - The move *Z* is in *A*. The word takes its first step in clock
+       *c0* + 13.
+   * - *S* = *c0* + 12 + *n*
+     - The last step of the move leaves the port, with *n* = max(1,
+       ceil(\|move\| / 16)), so *n* is 1 to 4. ``tr_slew_done`` is high in
+       this clock only, also when the move is 0 or ``ZPS_EN`` is 0 (*n* = 1).
+   * - *S* + 7 on
+     - The acquisition detector uses each beat at the front-end output
+       while its symbols are below ``TR_SWITCH`` (beat index times 8 less
+       than ``TR_SWITCH``).
+   * - *S* + 21 on
+     - Once a beat at the front-end output has reached ``TR_SWITCH``
+       symbols, the tracking detector is used instead. A tracking error is
+       formed three clocks after its beat leaves the tentative detector and
+       is used when that clock is *S* + 21 or later.
+
+Beats before *S* + 7 carry samples taken before the move was applied, so no
+detector error is used for them. A new sector start restarts the schedule,
+and errors from the previous sector that are still in flight are dropped.
+
+Zero-phase start
+~~~~~~~~~~~~~~~~
+
+Let *s*\ (0) to *s*\ (15) be the front-end output of the two measured beats,
+lane 0 of the first beat first. The preamble DFT is
+
+- ``I = sum s(n) cos(pi n / 2)`` (that is s0 - s2 + s4 - s6 + ...)
+- ``Q = -sum s(n) sin(pi n / 2)`` (that is s3 - s1 + s7 - s5 + ...)
+
+and the preamble phase is ``atan2(Q, I) / (2 pi)`` of the 4 UI preamble
+period, taken in UI modulo 1 UI, so that a later sampling instant gives a
+larger phase. The angle is computed by a vectoring CORDIC after the vector is
+turned into the first quadrant. It has nine iterations with the arctangent
+constants 512, 302, 160, 81, 41, 20, 10, 5 and 3 (in 2^-10 UI) on the vector
+scaled by 16, and it is within 5 x 2^-10 UI of the exact phase for vectors of
+magnitude 32 or more.
+
+The phase is rounded half up to a step (*m*, 0 to 127). The move is
+``(TR_ZPS_TARGET - m) mod 128`` read as a signed 7-bit number (-64 to 63
+steps). It is added to *A* at once, and the word slews to it as above, so a
+move of -64 steps turns the word up by 64, which is the same phase. Because
+*A* keeps adding *F* during the slew, the word equals the integer part of *A*
+within one step in clock *S*. ``TR_ZPS_TARGET`` must be
+programmed to the preamble phase, as defined here, that the channel has at
+the sampling phase the tracking detector settles at.
+
+Detectors
+~~~~~~~~~
+
+- Acquisition. Each beat gives *I* and *Q* as above over its own eight
+  samples, and the phase of that beat in 2^-10 UI, *theta*. The error is
+  ``(8 * TR_ZPS_TARGET - theta) mod 1024``, read as a signed 10-bit number
+  and multiplied by 2^13, so 1 UI of phase error is 2^23. It does not depend
+  on the signal level.
+- Tracking. With *y* the equalized samples and *d* the tentative detector's
+  ideal samples of a beat, index -1 being lane 7 of the beat before it, the
+  error is ``2^9 * sum_{k=0..7} (y(k) d(k-1) - y(k-1) d(k))``. Its slope
+  depends on the channel and the target. For the {1.0, 0.4, -0.1} target it
+  is about 2^23 per UI, and for {24, 24, -24, -24} about 2.5 times that, so
+  the tracking gains are set for the target in use.
+
+``TR_GAIN_ACQ`` applies to acquisition errors and ``TR_GAIN_TRK`` to tracking
+errors, ``ALT_TR_GAIN_ACQ`` and ``ALT_TR_GAIN_TRK`` in a retimed pass.
+
+Coasting
+~~~~~~~~
+
+While the timing freeze of the fault response is active, detector errors are
+discarded: *P* is 0, *F* holds, and *A* keeps adding *F*. The lock detector
+holds its state too. Errors formed while the freeze is released are used
+again at once.
+
+Lock and loss of lock
+~~~~~~~~~~~~~~~~~~~~~
+
+Each used detector error (in a held pass, each error the schedule would use)
+gives a magnitude ``min(65535, |e| >> 11)`` in 2^-12 UI. The lock detector
+keeps its average *M* with four fraction bits, from 0 at the sector start,
+as ``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits,
+and compares the integer part of *M*.
+
+- ``tr_lock`` is high once *M* has been at or below ``TR_LOCK[15:0]`` for
+  ``TR_LOCK[23:16]`` consecutive errors, and drops with the first error that
+  leaves *M* above it.
+- Loss of lock is declared when a tracking error leaves *M* above
+  ``FLT_LOL[15:0]``, or when the beat with index ``FLT_LOL[31:16]`` is at the
+  front-end output and ``tr_lock`` is low. Once declared it holds until the
+  next sector starts.
+- Both are cleared in clock *c0* + 1 of every sector and describe that
+  sector until clock *c0* + 1 of the next one. Both stay low while
+  ``LOOP_EN`` is 0.
+
+``SECT_STATUS.LOCKED`` reports ``tr_lock`` at the end of the sector.
+
+Replay passes
+~~~~~~~~~~~~~
+
+The phase word and *A* hold from the clock the first beat of a replay pass
+enters the front end until the first beat of the next live sector does.
+
+- Held pass. The schedule runs as for a live sector with a move of 0, and no
+  detector error reaches *P* or *F*. The detector errors feed the lock
+  detector alone, so a held pass reports lock and loss of lock for the
+  replayed samples.
+- Retimed pass. Zero-phase start measures beats *b* + 1 and *b* + 2 of the
+  pass, where *b* is the recorded slew beat of the captured sector, and moves
+  a separate replay phase accumulator by the move at once. *F* starts at 0
+  in clock *c0* and the limit *L* is 67,109. Acquisition and tracking follow
+  as in a live sector with the alternate gains, on the replay accumulator.
+- ``tr_itp_phase`` is the replay phase that the interpolator applies. It
+  follows the integer part of the replay accumulator the shorter way at up
+  to 31 steps per clock, so a zero-phase-start move takes one to three
+  clocks, and *S* is the clock of its last step (*n* = 1 for a move of up
+  to 31 steps, 2 up to 62, else 3). The replay accumulator is 0 outside a
+  retimed pass, from the second clock after the pass's last beat is at the
+  front-end output, and ``tr_itp_phase`` returns to 0 at the same rate.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Register
+     - Reset
+     - Fields and use
+   * - ``TR_CTRL``
+     - 0
+     - [0] ``LOOP_EN`` enables the detectors, the loop and the lock
+       detector. [1] ``ZPS_EN`` enables the zero-phase-start move.
+   * - ``TR_PHASE``
+     - 0
+     - [6:0] phase loaded at a live sector start while ``LOOP_EN`` is 0.
+   * - ``TR_FREQ``
+     - 0
+     - [19:0] frequency, signed, 2^-16 steps per clock. The loop starts
+       every live sector from it.
+   * - ``TR_GAIN_ACQ``
+     - 0x0B05
+     - [4:0] *kp*, [12:8] *ki* for acquisition errors.
+   * - ``TR_GAIN_TRK``
+     - 0x0D07
+     - [4:0] *kp*, [12:8] *ki* for tracking errors.
+   * - ``TR_SWITCH``
+     - 0x200
+     - [10:0] symbol of the sector at which tracking takes over. It must
+       not exceed the preamble length.
+   * - ``TR_ZPS_TARGET``
+     - 0
+     - [6:0] target preamble phase in steps, as defined above. Also the
+       acquisition detector's target.
+   * - ``TR_LOCK``
+     - 0x00100200
+     - [15:0] lock threshold on *M* in 2^-12 UI, [23:16] count of
+       consecutive errors.
+   * - ``FLT_LOL``
+     - 0x00800400
+     - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
+       index by which the sector must be locked.
+   * - ``ALT_TR_GAIN_ACQ``
+     - 0x0B05
+     - As ``TR_GAIN_ACQ``, for a retimed pass.
+   * - ``ALT_TR_GAIN_TRK``
+     - 0x0D07
+     - As ``TR_GAIN_TRK``, for a retimed pass.
+
+Lock target
+~~~~~~~~~~~
+
+The requirement is that timing locks within 256 preamble symbols from a
+0.5 UI phase offset at a 200 ppm frequency offset. Locked means that the
+sampling phase stays within 0.1 UI of its settled value from symbol 256 to
+the end of the sector, and that the tentative decisions on the preamble are
+correct from symbol 256 on. The budget rests mostly on the accuracy of
+zero-phase start and on the drift until the first acquisition correction
+reaches the samples. With a move of four slew clocks that correction leaves
+the port in clock *c0* + 32 and reaches the samples from beat 39 (symbol
+312), while 200 ppm moves the phase by 0.0016 UI per clock.
 
 Decoder stream
 --------------

@@ -253,6 +253,7 @@ module crb_tr (
   reg [POST_W-1:0] tr_post_q;
   reg tr_tracking_q;
   wire tr_acq_open = tr_post_run_q & (tr_post_q >= BLANK);
+  wire tr_vec_open = tr_post_run_q & (tr_post_q >= BLANK + 1);
   wire tr_trk_open = tr_post_run_q & (tr_post_q >= TRK_BLANK) & tr_tracking_q;
   wire [SYMBOL_W-1:0] tr_symbols = {tr_beat_index, {SYMBOL_SHIFT{1'b0}}};
   wire tr_switch_due = tr_symbols >= {{(SYMBOL_W - CRB_TR_SWITCH_W) {1'b0}}, regs_tr_switch};
@@ -280,7 +281,7 @@ module crb_tr (
   end
 
   // PREAMBLE ANGLE
-  wire tr_acq_beat = det_vec_valid & tr_acq_open & ~tr_tracking_q;
+  wire tr_acq_beat = det_vec_valid & tr_vec_open & ~tr_tracking_q;
   wire [CRB_TR_VEC_W-1:0] tr_cordic_i = tr_zps_go_q ? tr_zps_i_q : det_vec_i;
   wire [CRB_TR_VEC_W-1:0] tr_cordic_q = tr_zps_go_q ? tr_zps_q_q : det_vec_q;
   wire [TAG_W-1:0] tr_cordic_tag;
@@ -319,27 +320,35 @@ module crb_tr (
   wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
       -{tr_zps_diff[CRB_PHASE_W-1], tr_zps_diff} : {1'b0, tr_zps_diff};
   wire [MOVE_W-1:0] tr_move_size_used = tr_zps_apply_now ? tr_move_size : {MOVE_W{1'b0}};
+  reg tr_zps_result_q;
+  reg [MOVE_W-1:0] tr_move_size_q;
   wire [SLEW_COUNT_W-1:0] tr_slew_clocks_live =
-      (tr_move_size_used <= CRB_PHASE_SLEW) ? 1 : (tr_move_size_used <= 2 * CRB_PHASE_SLEW) ? 2 :
-      (tr_move_size_used <= 3 * CRB_PHASE_SLEW) ? 3 : 4;
+      (tr_move_size_q <= CRB_PHASE_SLEW) ? 1 : (tr_move_size_q <= 2 * CRB_PHASE_SLEW) ? 2 :
+      (tr_move_size_q <= 3 * CRB_PHASE_SLEW) ? 3 : 4;
   wire [SLEW_COUNT_W-1:0] tr_slew_clocks_itp =
-      (tr_move_size_used <= ITP_SLEW) ? 1 : (tr_move_size_used <= 2 * ITP_SLEW) ? 2 : 3;
+      (tr_move_size_q <= ITP_SLEW) ? 1 : (tr_move_size_q <= 2 * ITP_SLEW) ? 2 : 3;
 
+  // The slew count starts with the move in the accumulator, so it reaches 1
+  // in the clock before the last step leaves the word register.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tr_zps_result_q <= 1'b0;
       tr_zps_apply_q <= 1'b0;
+      tr_move_size_q <= {MOVE_W{1'b0}};
       tr_zps_move_q <= {CRB_PHASE_W{1'b0}};
       tr_zps_retimed_q <= 1'b0;
       tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
       tr_slew_end_q <= 1'b0;
       tr_slew_done <= 1'b0;
     end else begin
-      tr_zps_apply_q <= tr_zps_apply_now;
+      tr_zps_result_q <= tr_zps_result & ~tr_sos;
+      tr_zps_apply_q <= tr_zps_apply_now & ~tr_sos;
+      tr_move_size_q <= tr_move_size_used;
       tr_zps_move_q <= tr_zps_diff;
       tr_zps_retimed_q <= tr_retimed_q;
       if (tr_sos) begin
         tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
-      end else if (tr_zps_result) begin
+      end else if (tr_zps_result_q) begin
         tr_slew_count_q <= tr_retimed_q ? tr_slew_clocks_itp : tr_slew_clocks_live;
       end else if (tr_slew_count_q != {SLEW_COUNT_W{1'b0}}) begin
         tr_slew_count_q <= tr_slew_count_q - 1'b1;

@@ -15,7 +15,7 @@ module crb_tr_cordic (
 
   parameter TAG_W = 2;
 
-  localparam GUARD = 2;
+  localparam GUARD = 4;
   localparam XY_W = CRB_TR_VEC_W + GUARD + 2;  // sign, growth and guard bits
   localparam Z_W = CRB_TR_ANGLE_W + 2;
   localparam STAGES = 5;

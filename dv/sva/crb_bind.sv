@@ -111,8 +111,19 @@ bind crb_fdts crb_fdts_sva #(
 bind crb_tr crb_tr_sva u_crb_tr_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .frc_sb(frc_sb),
-    .phase_word(phase_word)
+    .phase_word(phase_word),
+    .tr_itp_phase(tr_itp_phase),
+    .tr_freq(tr_freq),
+    .tr_lock(tr_lock),
+    .tr_lol(tr_lol),
+    .tr_slew_done(tr_slew_done),
+    .tr_loop_en(tr_loop_en),
+    .tr_live_hold(tr_live_hold),
+    .tr_sos(tr_sos),
+    .tr_replay_q(tr_replay_q),
+    .tr_retimed_q(tr_retimed_q),
+    .tr_retimed_pass_q(tr_retimed_pass_q),
+    .tr_int_s1(tr_int_s1)
 );
 
 // REPLAY INTERPOLATOR

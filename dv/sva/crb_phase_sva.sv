@@ -63,4 +63,13 @@ module crb_phase_sva (
   c_full_step_down :
   cover property (@(posedge clk) disable iff (!block_ready) past_valid && step == -SLEW);
 
+  // A half-UI zero-phase-start move takes four full steps in a row.
+  c_half_turn_slew_up :
+  cover property (@(posedge clk) disable iff (!block_ready)
+      past_valid && step == SLEW ##1 step == SLEW ##1 step == SLEW ##1 step == SLEW);
+
+  c_half_turn_slew_down :
+  cover property (@(posedge clk) disable iff (!block_ready)
+      past_valid && step == -SLEW ##1 step == -SLEW ##1 step == -SLEW ##1 step == -SLEW);
+
 endmodule

@@ -1,17 +1,43 @@
-// Bound checker of the phase word slew limit and its hold during replay.
+// Bound checker of the timing unit's phase outputs, integrator range and lock flags.
 module crb_tr_sva (
     clk,
     rst_n,
-    frc_sb,
-    phase_word
+    phase_word,
+    tr_itp_phase,
+    tr_freq,
+    tr_lock,
+    tr_lol,
+    tr_slew_done,
+    tr_loop_en,
+    tr_live_hold,
+    tr_sos,
+    tr_replay_q,
+    tr_retimed_q,
+    tr_retimed_pass_q,
+    tr_int_s1
 );
 
   `include "crb_defs.vh"
 
+  localparam int ITP_STEP_MAX = 31;
+  localparam int FREQ_LIMIT = 33554;
+  localparam int FREQ_LIMIT_RETIMED = 67109;
+
   input logic clk;
   input logic rst_n;
-  input logic [CRB_SB_W-1:0] frc_sb;
   input logic [CRB_PHASE_W-1:0] phase_word;
+  input logic [CRB_PHASE_W-1:0] tr_itp_phase;
+  input logic [CRB_FREQ_W-1:0] tr_freq;
+  input logic tr_lock;
+  input logic tr_lol;
+  input logic tr_slew_done;
+  input logic tr_loop_en;
+  input logic tr_live_hold;
+  input logic tr_sos;
+  input logic tr_replay_q;
+  input logic tr_retimed_q;
+  input logic tr_retimed_pass_q;
+  input logic [CRB_TR_ERR_W-1:0] tr_int_s1;
 
   // CLOCKS SINCE RESET
   logic settled_q;
@@ -25,30 +51,85 @@ module crb_tr_sva (
   end
 
   // The step is measured the shorter way round the 128-step circle.
-  function automatic logic [CRB_PHASE_W-1:0] distance(input logic [CRB_PHASE_W-1:0] from_word,
-                                                      input logic [CRB_PHASE_W-1:0] to_word);
+  function automatic int distance(input logic [CRB_PHASE_W-1:0] from_word,
+                                  input logic [CRB_PHASE_W-1:0] to_word);
     logic [CRB_PHASE_W-1:0] up;
     logic [CRB_PHASE_W-1:0] down;
     up   = to_word - from_word;
     down = from_word - to_word;
-    return (up < down) ? up : down;
+    return (up < down) ? int'(up) : int'(down);
   endfunction
 
-  wire replay_beat = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_REPLAY];
+  function automatic int magnitude(input logic [CRB_FREQ_W-1:0] value);
+    int wide;
+    wide = int'($signed(value));
+    return (wide < 0) ? -wide : wide;
+  endfunction
 
   // Every assertion is disabled by the asynchronous reset, which the lint
   // takes for a synchronous use of that reset.
   /* verilator lint_off SYNCASYNCNET */
 
-  // SLEW LIMIT
+  // PHASE WORD
   a_slew :
   assert property (@(posedge clk) disable iff (!rst_n) settled_q |-> distance(
       $past(phase_word), phase_word
-  ) <= CRB_PHASE_SLEW[CRB_PHASE_W-1:0]);
+  ) <= CRB_PHASE_SLEW);
 
-  // HOLD DURING REPLAY
   a_replay_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_beat |=> $stable(phase_word));
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q && tr_live_hold |=> $stable(
+      phase_word
+  ));
+
+  // REPLAY PHASE
+  // The interpolator tells the wrap direction only from steps under a
+  // quarter UI.
+  a_itp_step :
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q |-> distance(
+      $past(tr_itp_phase), tr_itp_phase
+  ) <= ITP_STEP_MAX);
+
+  a_itp_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tr_retimed_pass_q && tr_itp_phase == '0 |=> tr_itp_phase == '0);
+
+  // INTEGRATOR RANGE
+  a_freq_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_loop_en && tr_int_s1 != '0 && !tr_sos |=> magnitude(
+      tr_freq
+  ) <= ($past(
+      tr_retimed_q
+  ) ? FREQ_LIMIT_RETIMED : FREQ_LIMIT));
+
+  // LOCK FLAGS
+  a_lock_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_sos |=> !tr_lock && !tr_lol);
+
+  a_lock_needs_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) !tr_loop_en |=> !tr_lock && !tr_lol);
+
+  a_lol_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_lol && !tr_sos && tr_loop_en |=> tr_lol);
+
+  // SLEW DONE
+  a_slew_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_slew_done |=> !tr_slew_done);
+
+  a_slew_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_slew_done |-> !tr_replay_q);
+
+  c_slew_done :
+  cover property (@(posedge clk) disable iff (!rst_n) tr_slew_done);
+
+  c_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(tr_lock));
+
+  c_lol :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(tr_lol));
+
+  c_itp_move :
+  cover property (@(posedge clk) disable iff (!rst_n) tr_itp_phase != $past(tr_itp_phase));
 
   /* verilator lint_on SYNCASYNCNET */
 
