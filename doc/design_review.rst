@@ -96,8 +96,9 @@ First review
      - The phase word moves by at most 16 steps (1/8 UI, 49 ps) per clock,
        the zero-phase-start move is slewed over up to four clocks, and the
        SDC carries 50 ps of setup uncertainty.
-     - Bound assertion on the phase-word step in every simulation
-       (``crb_tr_sva``). *planned*: the lock test at +-0.5 UI.
+     - Bound assertions on the phase-word step in every simulation
+       (``crb_tr_sva``, ``crb_phase_sva``), and ``make test-top``
+       (``lock_target``) from +-0.5 UI at +-200 ppm with the move slewed.
    * - 8
      - With unclipped squared branch metrics, path metrics need 22 bits and
        the radix-4 add-compare-select takes about 3.6 ns.

@@ -569,6 +569,22 @@ reaches the samples. With a move of four slew clocks that correction leaves
 the port in clock *c0* + 32 and reaches the samples from beat 39 (symbol
 312), while 200 ppm moves the phase by 0.0016 UI per clock.
 
+The lock test runs 20 sectors (+0.5 and -0.5 UI, +200 and -200 ppm, five
+seeds each) through the testbench's Lorentzian head model at the reset gains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 36
+
+   * - Run
+     - Locked
+     - Worst excursion
+     - Latest first correct preamble decision
+   * - ``make test-top`` (``lock_target``)
+     - 20 of 20
+     - 0.081 UI
+     - symbol 177
+
 Decoder stream
 --------------
 
