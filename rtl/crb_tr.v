@@ -49,8 +49,8 @@ module crb_tr (
   localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
 
   // The detector restarts on the first front-end beat sampled after the
-  // slew: the external interpolator delay, two clocks to the front end and
-  // two front-end stages.
+  // slew: the external interpolator delay and three register stages from
+  // the ADC bus to the front-end output.
   localparam [POST_W-1:0] BLANK = CRB_INTERP_DELAY + 3;
 
   // Tracking waits until equalized beats made only of samples taken after
@@ -58,8 +58,9 @@ module crb_tr (
   localparam [POST_W-1:0] TRK_BLANK = BLANK + CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 4;
   localparam [POST_W-1:0] POST_MAX = {POST_W{1'b1}};
 
-  // The Mueller-Muller beat sum is scaled so that its slope at the nominal
-  // signal level is close to the acquisition detector's, 2^23 per UI.
+  // The Mueller-Muller beat sum is scaled so that its slope for the reset
+  // {1.0, 0.4, -0.1} target is close to the acquisition detector's, 2^23 per
+  // UI. Other targets change the slope, and the tracking gains follow them.
   localparam TRK_SHIFT = 9;
   localparam ACQ_SHIFT = CRB_PHASE_ACC_W - CRB_TR_ANGLE_W;
   localparam MAG_SHIFT = CRB_PHASE_ACC_W - 12;  // magnitude in 2^-12 UI
