@@ -177,33 +177,177 @@ that pass.
 Front end
 ~~~~~~~~~
 
-For each lane, with ADC code *a* (the replay buffer's code on a replay
-pass):
+The front end works on quarter codes. For each lane, with sample *q* (four
+times the ADC code *a* on a live sector, the interpolator's sample on a
+replay pass, see Replay interpolator):
 
-- ``d = 4*a - FE_OFFSET - b`` where ``FE_OFFSET`` is in quarter codes and
-  *b* is the baseline-wander loop estimate in quarter codes (0 while the loop
-  is disabled).
-- ``x = sat8((d * g + 128) >> 8)`` where *g* is the gain, ``FE_GAIN``
-  (unsigned, 8 fraction bits, 256 = 1.0) while the gain loop is disabled.
+- ``d = q - FE_OFFSET - b`` where ``FE_OFFSET`` is in quarter codes and
+  *b* is the baseline estimate in quarter codes (see Front-end loops).
+- ``x = sat8((d * g + 128) >> 8)`` where *g* is the gain (unsigned, 8
+  fraction bits, 256 = 1.0).
 - Beats outside a sector give ``x = 0`` for every lane.
-- A full-scale flag is set for each lane whose code is -32 or +31.
+- A live sample is flagged full scale when its code is -32 or +31. A replayed
+  sample carries the interpolator's full-scale flag (``frc_rpl_fullscale``).
 - The envelope measure of a beat is the sum of ``|x|`` over its eight
-  lanes shifted right by 3. The baseline measure is the sum of the raw codes
-  *a* of the beat and of the beat before it in the stream, in or out of a
-  sector. Flags and measures are computed on every beat.
+  lanes shifted right by 3.
+- The baseline measure of a beat is ``(Q + Q') >> 2``, where *Q* is the sum
+  of the eight samples *q* of the beat and *Q'* that of the beat before it in
+  the stream, in or out of a sector. On a live sector this is the sum of the
+  16 raw codes. A replay pass keeps the fraction bits until the final shift,
+  and a held pass gives exactly the live values.
 
-At unity gain and zero offset the front end output is four times the ADC
-code. The nominal ADC scale maps a channel response of 1.0 to 20 codes.
+Flags and measures are computed on every beat. At unity gain and zero offset
+the front end output is four times the ADC code. The nominal ADC scale maps a
+channel response of 1.0 to 20 codes.
+
+Front-end loops
+~~~~~~~~~~~~~~~
+
+The gain loop and the baseline loop each keep an accumulator with 16
+fraction bits below the applied value. Both are driven by the tentative
+detector's error ``e`` and ideal sample ``i`` (see Tentative detector), one
+update per error beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - State
+     - Format
+     - Value applied to a beat
+   * - Gain *G*
+     - 26 bits unsigned, ``g = G >> 16``
+     - ``FE_GAIN`` on the first beat of a sector and while ``FE_AGC`` [8] is
+       0, otherwise ``G >> 16``.
+   * - Baseline *B*
+     - 26 bits signed, ``b = B >> 16`` in quarter codes
+     - 0 on the first beat of a sector. Otherwise the fast estimate while
+       the thermal-asperity mode is on, ``B >> 16`` while ``FE_BLW`` [8] is
+       1, and 0 while it is 0.
+
+For an error beat with errors ``e_j`` and ideal samples ``i_j`` on lanes 0
+to 7, with ``P = sum e_j * i_j`` and ``U = sum e_j``:
+
+- ``G = clip(G - ((P * 2^12) >> s), 0, 2^26 - 1)`` with ``s = FE_AGC[4:0]``,
+  a change of ``-P * 2^-(s+4)`` gain LSB.
+- ``B = clip(B + ((U * 2^16) >> s), -2^25, 2^25 - 1)`` with
+  ``s = FE_BLW[4:0]``, a change of ``U * 2^-s`` quarter codes.
+
+The error of the beat that entered the front end in clock *t* updates the
+state at the end of clock *t* + 14, and the first beat to use it enters in
+clock *t* + 15. The loops run on every beat of a sector, preamble and sync
+mark included. Further rules:
+
+- An error beat updates a loop only when it belongs to the sector whose
+  first beat entered the front end last and the loop is enabled in that
+  error beat's own settings (``ALT_FE_AGC`` and ``ALT_FE_BLW`` on a replay
+  pass). The errors of a sector that arrive after the next sector has
+  started, and the updates in flight in that clock, are dropped.
+- The first beat of a sector restarts both loops in the clock it enters:
+  *G* takes the programmed gain with zero fraction and *B* is 0. A restart
+  takes precedence over a freeze and over the thermal-asperity mode.
+- An update that falls in a clock where ``frc_freeze`` [2] (gain) or [3]
+  (baseline) is high is dropped, and the state holds exactly.
+- While ``frc_ta_mode`` is high in the clock a beat enters, that beat uses
+  the fast estimate ``clip(((Q1 + Q2 + 8) >> 4) - FE_OFFSET, -512, 511)``,
+  where *Q1* and *Q2* are the sample sums of the two beats before it in the
+  stream, and *B* takes the same value with zero fraction. Errors and the
+  baseline freeze are ignored in that clock. This holds whether or not the
+  baseline loop is enabled. When the mode ends an enabled loop goes on from
+  the last fast estimate.
+- ``RB_GAIN`` and ``RB_BASELINE`` read the *g* and *b* applied to the beat
+  that entered the front end in the clock before, which between sectors uses
+  the live settings. With a loop enabled they therefore keep the last adapted
+  value after the sector.
+
+The loop gain grows with the target energy and with the DC gain of the
+equalizer, so the step shifts must be chosen for the channel. The measures
+below fix the conditions under which the loops are verified. The SNR is the
+energy of the channel's symbol response over the noise variance at the ADC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Loop
+     - Conditions
+     - Measure and threshold
+   * - Gain
+     - ``FE_GAIN`` 512 or 128 (6 dB above or below unity) on a channel at
+       the nominal scale, ``FE_AGC`` = 0x108, baseline and LMS loops
+       disabled, SNR at least 20 dB, a sector of at least 16,384 symbols.
+     - ``RB_GAIN`` read after the sector is within 4% of the least-squares
+       gain, the value in 0 to 1023 that minimizes the mean squared error
+       of the bit-true equalized samples (zero baseline, the programmed
+       coefficients) against the ideal samples of the written bits over
+       the last 8,192 symbols.
+   * - Baseline
+     - Symbol response {1.0, 0.4, -0.1} at the nominal scale, a first-order
+       high-pass at 1/2,000 of the symbol rate ahead of the ADC, reset
+       coefficients, ``FE_BLW`` = 0x106, gain and LMS loops disabled, SNR at
+       least 20 dB, a sector of at least 32,768 symbols.
+     - The error averaged over each 2,048-symbol window from symbol 4,096
+       to the end of the sector has an RMS over the windows of at most 0.4.
+   * - Freeze
+     - Any enabled loop, ``frc_freeze`` bit held high over a run of beats,
+       thermal-asperity mode off.
+     - The gain or baseline estimate applied to every beat entering from
+       the clock in which the bit rises to the clock after it falls is
+       unchanged, bit for bit.
 
 Equalizer
 ~~~~~~~~~
 
 ``y(n) = sat8((sum_{k=0..9} c_k * x(n-k) + 128) >> 8)`` where *n* counts
 samples across beats (lane 0 of a beat follows lane 7 of the one before),
-``c_k`` are the active ``EQ_COEF`` values (10-bit signed, 8 fraction bits)
-and ``x`` is the front end output of the continuous stream, zero between
-sectors. The reset coefficients are 102 at tap 3 and 0 elsewhere, which takes
-the nominal ADC scale to the target scale with a delay of three samples.
+``c_k`` are the live coefficients (10-bit signed, 8 fraction bits) and ``x``
+is the front end output of the continuous stream, zero between sectors. All
+eight lanes of a beat use the same coefficients. The reset table
+(``EQ_COEF``) is 102 at tap 3 and 0 elsewhere, which takes the nominal ADC
+scale to the target scale with a delay of three samples.
+
+Each coefficient is the integer part of an accumulator ``A_k`` of 28 bits
+signed with 18 fraction bits below the coefficient LSB, ``c_k = A_k >> 18``.
+After reset every ``A_k`` is 0.
+
+- At the first beat of a sector, with ``EQ_LMS`` [5] = 0, every ``A_k`` is
+  loaded with ``EQ_COEF_k`` and zero fraction, and that beat already uses the
+  table. With ``EQ_LMS`` [5] = 1 the accumulators keep the values the last
+  sector left. Firmware must start from the table once after reset.
+- With ``EQ_LMS`` [4] set, the error beat of samples ``n0`` to ``n0+7``
+  updates every tap *k* whose ``EQ_ADAPT_MASK`` bit is set (sign-error LMS):
+
+  ``g_k = sum_{j=0..7} sgn(e(n0+j)) * x(n0+j-k)``
+
+  ``A_k = clip(A_k - g_k * 2^(15-s), -2^27, 2^27 - 1)`` with
+  ``s = EQ_LMS[3:0]``
+
+  where ``sgn`` is -1, 0 or +1 and ``x(n0+j-k)`` is the front end sample
+  that multiplied ``c_k`` to form ``y(n0+j)``. The change is
+  ``-g_k * 2^-(s+3)`` coefficient LSB.
+- The error of the beat that entered the equalizer in clock *u* updates the
+  accumulators at the end of clock *u* + 11, and the first beat to use them
+  enters in clock *u* + 12.
+- The rules of the front-end loops for sector ownership, dropped updates
+  and freeze apply, with ``frc_freeze`` [1]. A replay pass uses
+  ``ALT_EQ_LMS`` and ``ALT_EQ_ADAPT_MASK``, the error beat's settings
+  deciding an update and the first beat's settings deciding the source.
+- ``RB_COEF0`` to ``RB_COEF9`` read ``A_k >> 18``, the coefficients the next
+  beat will use.
+
+With ``EQ_LMS`` [4] = 0 and [5] = 0 the coefficients equal the table for the
+whole sector. The gain loop and the LMS loop both set the signal scale, so
+when both run the main tap should be masked out of the adaptation.
+
+The LMS measure is taken with a table whose every coefficient is within 16
+LSB of the least-squares coefficients, ``EQ_LMS`` = 0x18,
+``EQ_ADAPT_MASK`` = 0x3FF, the gain and baseline loops disabled, an SNR of at
+least 20 dB and a sector of at least 32,768 symbols. The coefficients read
+from ``RB_COEF`` after the sector, applied bit-true to the sector's front end
+output, must give a mean squared error against the ideal samples of the
+written bits over the last 8,192 symbols of at most 1.2 times that of the
+least-squares coefficients rounded to integers. The least-squares
+coefficients minimize that error over the sector with the written bits known.
 
 Target
 ~~~~~~
@@ -594,16 +738,17 @@ the replay flag of its sector. ``dec_first`` and ``dec_last`` are on the same
 beat for a one-byte sector.
 
 A replay pass that is pre-empted after its first beat was delivered ends with
-one beat carrying ``dec_last`` and ``dec_abort``, with its data erased. A pass
+one beat carrying ``dec_last`` and ``dec_abort``, with NRZ 0 and every
+erasure flag set. A pass
 is complete, and its request is done, once its last beat or its sync-miss
 status leaves the framing stage. A read gate after that stops only the
 remaining pad reads of the pass.
 
 A pre-empted pass still posts a status when its end leaves the framing
 stage, whether or not its output had started. That status has
-``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear, and ``SECT_BYTES``
-counts the beats delivered, the abort beat included. A pass that was already
-complete when the read gate rose is not aborted.
+``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear. Like every posted status
+it sets ``SECTOR_DONE`` and counts in ``CNT_SECTORS``. A pass that was
+already complete when the read gate rose is not aborted.
 
 APB4
 ----
@@ -651,6 +796,7 @@ that is pending when a replay could start is therefore applied first, and
 the pass uses the new values. A pass that is pre-empted and runs again takes
 the values active when it starts again, and the automatic timing mode is
 decided again at that start.
+
 Faults, freeze and erasures
 ---------------------------
 
@@ -692,15 +838,16 @@ sector.
        as 1.
    * - Loss of lock
      - Timing recovery has declared loss of lock for the sector by the
-       clock in which beat *n* leaves the front end. The fault then stays
-       active to the end of the sector.
+       clock in which beat *n* leaves the front end, and *n* > 0. The fault
+       then stays active to the end of the sector.
      - ``FLT_LOL`` (timing recovery)
 
-Timing recovery judges a beat 12 clocks after it leaves the front end, so the
-loss-of-lock fault is active only from the beat that leaves the front end
-once the loss is declared. The beats already past are not flagged by it,
-apart from those the erasure guard covers. A loss of lock that is still
-declared from the sector before never affects the next sector.
+Timing recovery restarts its lock state as the first beat of a sector leaves
+the front end, so a loss of lock declared in the sector before never affects
+the next one. It judges a beat some clocks after the beat has left the
+front end, so the loss-of-lock fault is active only from the beat that
+leaves once the loss is declared. The beats already past are not flagged by
+it, apart from those the erasure guard covers.
 
 Response
 ~~~~~~~~
@@ -734,7 +881,8 @@ Sector fault status
 asperity, dropout, loss of lock), set when the fault was active on at least
 one beat of the sector. The loss-of-lock bit is also set when timing
 recovery declares the loss after the sector's last beat has left the front
-end but while it is still judging that sector. ``SECT_STATUS.SPAN_OVERFLOW``
+end, up to the clock in which the next sector's first beat leaves the front
+end or the 16th clock after the last beat, whichever comes first. ``SECT_STATUS.SPAN_OVERFLOW``
 is set when the sector had more than four defect spans. Both are posted
 with the rest of the sector status, also for replay passes.
 
@@ -759,9 +907,9 @@ first four spans of a sector are recorded. A fifth and every later span is
 dropped and the sector's span overflow is set.
 
 The spans of a live sector are stored with its capture, with the overflow,
-the span count, and whether the sector lost lock or never locked (loss of
-lock declared in the sector, or timing recovery not locked when it has
-judged the sector's last beat). Replay passes record no spans.
+the span count, and whether the sector lost lock or never locked (its
+loss-of-lock bit, or timing recovery not locked in the clock that ends the
+loss-of-lock window above). Replay passes record no spans.
 
 Spans in a replay pass
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -776,8 +924,10 @@ Replay buffer and retry
 -----------------------
 
 The replay buffer keeps the raw ADC codes of one live sector so that it can be
-run again with the alternate settings. It holds 5,120 beats. Its state and
-the rules for the commands follow.
+run again with the alternate settings. It holds 5,120 beats, five beats to
+each word of a single-port RAM. A capture records the beats as they enter the
+front end, starting with the first beat of the sector as captured beat 0.
+Its state and the rules for the commands follow.
 
 .. list-table::
    :header-rows: 1
@@ -793,53 +943,109 @@ the rules for the commands follow.
      - a live sector starts, ``CTRL.CAPTURE_EN`` is set, and the buffer is
        neither locked nor replaying
      - the sector ends (to Held, or Locked when auto-lock matches or a LOCK
-       for its tag was accepted), or the buffer fills (to Invalid)
+       or REPLAY for its tag was accepted), or the buffer fills (to Invalid)
    * - Held
      - a capture completes
-     - a new capture starts, or a LOCK or accepted REPLAY (to Locked)
+     - a new capture completes or reaches its first word, or a LOCK or
+       accepted REPLAY (to Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
      - RELEASE (to Held)
    * - Replaying
      - a pending replay starts
-     - the pass completes (to Locked, or Held with ``CTRL.AUTO_RELEASE``),
-       or a live read gate pre-empts it (to Locked, still pending)
+     - the pass's last beat enters the front end (to Locked, or Held with
+       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked)
    * - Invalid
      - the capture overflowed
      - a new capture starts
 
-Commands are written to ``BUF_CMD`` with an operation and a tag.
+``BUF_STATUS.STATE`` shows Replaying while a pass runs, then Capturing while a
+capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the tag of
+the capture that is running, or else of the held sector.
+``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
+pass starts, including while the REPLAY waits for its capture to complete.
 
-- LOCK and REPLAY are accepted only when the tag matches the held sector or
-  the sector being captured. Otherwise they set ``BUF_ERR.TAG`` and the
-  ``CMD_ERROR`` interrupt status bit.
-- A REPLAY while another replay is pending or running sets ``BUF_ERR.BUSY``.
+Commands
+~~~~~~~~
+
+Commands are written to ``BUF_CMD`` with an operation and a tag. Their
+``BUF_ERR`` bits are set in the clock after the command reaches the buffer,
+so a read that follows the write sees them.
+
+- LOCK and REPLAY are accepted only when the tag matches the sector being
+  captured or the held sector. Otherwise they set ``BUF_ERR.TAG`` and the
+  ``CMD_ERROR`` interrupt status bit. LOCK of a sector that is already
+  locked is accepted and changes nothing.
+- A REPLAY while another replay is pending or running sets ``BUF_ERR.BUSY``
+  whatever its tag. A replay is running from its start until its pass has
+  posted its status.
 - An accepted REPLAY locks the buffer at once. During a capture it waits for
   the capture to complete.
 - RELEASE while a replay is pending or running sets ``BUF_ERR.BUSY``.
-- CANCEL withdraws a pending replay and leaves the buffer Locked. With no
-  replay pending it has no effect.
-- On overflow every LOCK or REPLAY accepted for that capture is cancelled,
-  the buffer becomes Invalid and unlocked, and ``BUF_ERR.OVERFLOW`` and the
-  ``OVERFLOW`` interrupt status bit are set. The sector itself is processed
-  live.
-- With ``CTRL.AUTO_RETRY`` set, a live sector whose faults or sync miss
-  match ``FLT_AUTOLOCK`` is locked and its replay made pending.
+  Otherwise it unlocks the held sector and withdraws a LOCK accepted for the
+  capture that is running. Its tag is not checked.
+- CANCEL withdraws a pending replay, or a REPLAY waiting for its capture,
+  and leaves the buffer locked. With no replay pending it has no effect. A
+  pass that was pre-empted is running, not pending, until its status is
+  posted, so CANCEL does not act on it in that time.
+- With ``CTRL.AUTO_RETRY`` set or not, a live sector whose faults or sync
+  miss match ``FLT_AUTOLOCK`` is locked if it is still held. With
+  ``CTRL.AUTO_RETRY`` set its replay is also made pending, unless a replay
+  is already running.
+
+Captures and overflow
+~~~~~~~~~~~~~~~~~~~~~
+
+- A capture starts at the word after the previous capture and wraps. The
+  earlier sector stays held, and LOCK or REPLAY for its tag are accepted,
+  until the new capture completes or writes the earlier sector's first word.
 - Auto-lock and auto-retry are decided when the sector's end leaves the
-  framing stage, where its faults and sync result are known. A capture
-  starts at the word after the previous capture and wraps, so a sector that
-  follows at the minimum gap does not overwrite the one being decided. If the
-  earlier sector locks, the later capture is discarded.
+  framing stage, where its faults and sync result are known. With sectors of
+  the specified length this comes before the next capture, which follows at
+  the minimum gap, reaches the earlier sector's words.
+- If the earlier sector locks while a later capture runs, the later capture
+  is discarded, and a LOCK or REPLAY accepted for it sets
+  ``BUF_ERR.CANCELLED``.
+- A capture overflows when its sector has a 5,121st beat. Every LOCK or
+  REPLAY accepted for that capture is cancelled, the buffer becomes Invalid
+  and unlocked, and ``BUF_ERR.OVERFLOW`` and the ``OVERFLOW`` interrupt
+  status bit are set, with ``BUF_ERR.CANCELLED`` when a command was
+  cancelled. The sector itself is processed live.
+
+Replay passes
+~~~~~~~~~~~~~
+
 - A pending replay starts on a drained clock with ``read_gate`` low, no
-  commit pending and the minimum gap met.
-- A read gate that rises during a replay pass pre-empts it. The pass stops
-  reading the buffer, its stream ends as described under the decoder stream,
-  the request stays pending, and the pass runs again from its first beat. The
-  live sector starts after the minimum gap and reports a late start.
+  commit pending, no CANCEL in that clock and the minimum gap met.
+- A pass reads the captured beats in order from captured beat 0 and offers
+  them to the replay interpolator. Its output enters the front end as a
+  sector with the replay flag and the captured tag.
+- The pass's timing mode is chosen when it starts from ``ALT_TR_MODE``: 0
+  held, 1 retimed, 2 retimed if the captured sector lost lock or never
+  locked and held otherwise. Value 3 acts as held. ``SECT_STATUS.RETIMED``
+  of the pass says which mode ran.
+- The capture records its slew beat, the captured beat that entered the
+  front end ``CRB_INTERP_DELAY`` (4) clocks after the timing unit reported
+  the end of its zero-phase-start slew, and the defect spans that the fault
+  detectors recorded for the sector. Both are given to the pass.
+- The pass ends when the interpolator's last beat enters the front end. The
+  minimum gap then holds before the next sector.
+- A pass is complete, and its request is done, once its last data beat or
+  its sync-miss status leaves the framing stage. ``REPLAY_DONE`` and
+  ``CNT_REPLAY`` count complete passes and are updated with the pass's
+  sector status.
+- A read gate that rises during a pass pre-empts it. The pass stops reading
+  the buffer and its stream into the front end ends with the beat of that
+  clock (a one-beat sector when no beat had entered yet). The live sector
+  starts after the minimum gap and reports a late start. If the pass was
+  not yet complete, its status has ``SECT_STATUS.ABORT`` set, its request
+  stays pending and the pass runs again from captured beat 0. If it was
+  complete, only its pad reads stop and nothing stays pending.
 
 Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial
-pass is marked with ``dec_abort``.
+pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
+``dec_abort``.
 
 Replay interpolator
 -------------------
@@ -974,7 +1180,7 @@ Lane *l* of beat *m* is the interpolated value at instant
 
 The coefficients ``c[p][j]`` are 10-bit signed with 8 fraction bits (256 is
 1.0). They form a constant table of 32 rows of 8 taps, a Kaiser-windowed
-sinc (half-width 4.5 samples, shape 3.0) with each row scaled to a DC gain
+sinc (half-width 4.0 samples, shape 10.0) with each row scaled to a DC gain
 of exactly 256 after rounding. The table is the generated include
 ``rtl/include/crb_itp_coef.vh``, in which ``c[p][j]`` is the 10-bit field
 at bit ``(8p + j) * 10`` of ``CRB_ITP_COEF``. Its generator is
@@ -1144,7 +1350,8 @@ Control and status
      - ``CNT_SECTORS``
      - RO
      - 0
-     - Completed sectors, replay passes included, 32-bit, wraps.
+     - Posted sector statuses, replay passes and pre-empted passes
+       included, 32-bit, wraps.
    * - 0x034
      - ``CNT_SYNC_MISS``
      - RO
@@ -1462,6 +1669,9 @@ Races and their outcomes
      - The replay is pre-empted and stays pending. Its status has
        ``SECT_STATUS.ABORT`` set, and its stream ends with ``dec_abort`` if
        its output had started. The live sector starts after the gap.
+   * - Read gate rise in the clock the pass's last data beat leaves the
+       framing stage
+     - The pass is complete. The pad reads stop and nothing stays pending.
    * - Read gate rise after a replay pass has completed but while pad beats
        are being read
      - The pad reads stop and nothing stays pending. The live sector starts
@@ -1495,6 +1705,18 @@ Races and their outcomes
        value reaches the active set with the next commit.
    * - ``BUF_CMD`` in the clock a capture ends
      - The command applies to the sector that was being captured.
+   * - ``BUF_CMD`` in the clock a capture starts
+     - The command applies to the held sector, as before the capture.
+   * - CANCEL in the clock a pending replay would start
+     - The replay is withdrawn and does not start.
+   * - LOCK or REPLAY for the held sector, or its auto-lock, while a later
+       capture runs
+     - The held sector is locked and the later capture is discarded. A LOCK
+       or REPLAY accepted for the later capture is cancelled with
+       ``BUF_ERR.CANCELLED``.
+   * - Auto-lock of the held sector in the clock a later capture reaches its
+       first word
+     - The lock wins and the later capture is discarded.
 
 The tests that cover these rules are listed in the verification notes,
 which also list the tests of the retry rules that are not built yet.

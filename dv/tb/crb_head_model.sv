@@ -30,6 +30,8 @@ module crb_head_model (
 
   beat_t beats[$];
   int unsigned driven;
+  int driven_sector;  // last modelled beat driven
+  int driven_index;
 
   function automatic void push(input logic gate, input logic [47:0] codes);
     beats.push_back('{gate: gate, codes: codes, modelled: 1'b0, sector: '0, index: '0});
@@ -70,6 +72,20 @@ module crb_head_model (
       "eq_delay": building.eq_delay = int'(value);
       "tolerance": building.tolerance = value;
       "check_lock": building.check_lock = value != 0.0;
+      "mse_from": building.mse_from = int'(value);
+      "mse_to": building.mse_to = int'(value);
+      "mse_limit": building.mse_limit = value;
+      "drift_from": building.drift_from = int'(value);
+      "drift_window": building.drift_window = int'(value);
+      "drift_limit": building.drift_limit = value;
+      "tap0": building.taps[0] = value;
+      "tap1": building.taps[1] = value;
+      "tap2": building.taps[2] = value;
+      "tap3": building.taps[3] = value;
+      "target0": building.target[0] = value;
+      "target1": building.target[1] = value;
+      "target2": building.target[2] = value;
+      "target3": building.target[3] = value;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -90,6 +106,13 @@ module crb_head_model (
     building.event_last.push_back(last);
     building.event_a.push_back(a);
     building.event_b.push_back(b);
+    return 1'b1;
+  endfunction
+
+  function automatic bit expect_codes(input logic [47:0] codes, input logic [7:0] skip);
+    if (building == null) return 1'b0;
+    building.expected.push_back(codes);
+    building.expected_skip.push_back(skip);
     return 1'b1;
   endfunction
 
@@ -122,6 +145,8 @@ module crb_head_model (
     adc_data = '0;
     read_gate = 1'b0;
     driven = 0;
+    driven_sector = -1;
+    driven_index = -1;
     applied_phase = '0;
     applied_steps = 0;
     phase_moves = 0;
@@ -157,6 +182,8 @@ module crb_head_model (
           logic [47:0] codes;
           sector = sectors[beat.sector];
           if (beat.index == 0) started.push_back(sector);
+          driven_sector = int'(beat.sector);
+          driven_index = int'(beat.index);
           codes = sector.beat(int'(beat.index), applied_steps);
           adc_data <= codes;
         end else begin

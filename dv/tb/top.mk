@@ -8,18 +8,17 @@ TEST_TARGETS += test-top
 TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss short_sector \
 	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
 	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
-TOP_TESTS += head_open_loop lock_target
+TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detuned loop_gain \
+	loop_gain_channel loop_baseline loop_baseline_offset loop_freeze loop_back_to_back \
+	loop_full_sector
 TOP_SEED := 20261220
 
-# Known failures: tests of features that are not built yet. Each stays in the
-# suite and is listed in the README's known issues. A listed test that
-# passes fails the run, so the list cannot go stale.
-#  stale_tag: the replay buffer and its tag check are not built.
-TOP_KNOWN_FAIL := stale_tag
-#  saturation_fault: the fault detectors are not built.
-#  lock_target: the timing-recovery detectors are not built.
-TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target
-TOP_KNOWN_FAIL += stale_tag saturation_fault
+# Known failures: tests of features that are not finished. Each stays in the
+# suite and is listed in the README's known issues with its reason. A listed
+# test that passes fails the run, so the list cannot go stale.
+TOP_KNOWN_FAIL := lock_target loop_lms loop_gain loop_baseline \
+	loop_back_to_back loop_full_sector replay_preempt replay_preempt_pad replay_lock_after_next \
+	fault_asperity fault_ta_sync
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
