@@ -638,8 +638,9 @@ enters the front end until the first beat of the next live sector does.
   detector alone, so a held pass reports lock and loss of lock for the
   replayed samples.
 - Retimed pass. Zero-phase start measures beats *b* + 1 and *b* + 2 of the
-  pass, where *b* is the recorded slew beat of the captured sector, and moves
-  a separate replay phase accumulator by the move at once. *F* starts at 0
+  pass, where *b* is the recorded slew beat of the captured sector, and (with
+  ``ZPS_EN`` set) moves a separate replay phase accumulator by the move at
+  once. *F* starts at 0
   in clock *c0* and the limit *L* is 67,109. Acquisition and tracking follow
   as in a live sector with the alternate gains, on the replay accumulator.
 - ``tr_itp_phase`` is the replay phase that the interpolator applies. It
@@ -678,7 +679,7 @@ Registers
      - 0x0D07
      - [4:0] *kp*, [12:8] *ki* for tracking errors.
    * - ``TR_SWITCH``
-     - 0x200
+     - 0x180
      - [10:0] symbol of the sector at which tracking takes over. It must
        not exceed the preamble length.
    * - ``TR_ZPS_TARGET``
@@ -726,7 +727,7 @@ seeds each) through the testbench's Lorentzian head model at the reset gains.
      - Latest first correct preamble decision
    * - ``make test-top`` (``lock_target``)
      - 20 of 20
-     - 0.081 UI
+     - 0.089 UI
      - symbol 177
 
 Decoder stream
