@@ -2,6 +2,7 @@
 module crb_eq_sva (
     clk,
     rst_n,
+    sfe_data,
     sfe_sb,
     frc_beat_fault,
     regs_eq_coef,
@@ -10,6 +11,7 @@ module crb_eq_sva (
     regs_eq_adapt_mask,
     regs_alt_eq_adapt_mask,
     frc_freeze,
+    fdts_err,
     fdts_sb,
     eq_sb,
     eq_coef,
@@ -20,9 +22,11 @@ module crb_eq_sva (
 
   localparam COEF_BUS_W = CRB_FIR_TAPS * CRB_FIR_COEF_W;
   localparam ACC_W = CRB_FIR_COEF_W + CRB_EQ_LMS_FRAC;
+  localparam DEPTH = CRB_LMS_ERR_DELAY + 2;  // beats back to the oldest sample used
 
   input logic clk;
   input logic rst_n;
+  input logic [CRB_FE_BUS_W-1:0] sfe_data;
   input logic [CRB_SB_W-1:0] sfe_sb;
   input logic frc_beat_fault;
   input logic [COEF_BUS_W-1:0] regs_eq_coef;
@@ -31,6 +35,7 @@ module crb_eq_sva (
   input logic [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
   input logic [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
+  input logic [CRB_ERR_BUS_W-1:0] fdts_err;
   input logic [CRB_SB_W-1:0] fdts_sb;
   input logic [CRB_SB_W-1:0] eq_sb;
   input logic [COEF_BUS_W-1:0] eq_coef;
@@ -63,6 +68,7 @@ module crb_eq_sva (
   logic own_q;
   logic may_q;
   logic [CRB_FIR_TAPS-1:0] mask_q;
+  logic [CRB_EQ_LMS_STEP_W-1:0] step_q;
   wire err_sos = fdts_sb[CRB_SB_VALID] && fdts_sb[CRB_SB_SOS];
   wire own = !in_sos && (err_sos || own_q);
   wire [CRB_EQ_LMS_W-1:0] err_lms = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
@@ -73,10 +79,72 @@ module crb_eq_sva (
       own_q  <= 1'b0;
       may_q  <= 1'b0;
       mask_q <= '0;
+      step_q <= '0;
     end else begin
       own_q  <= own;
       may_q  <= own && fdts_sb[CRB_SB_VALID] && err_lms[CRB_EQ_LMS_EN];
       mask_q <= err_mask;
+      step_q <= err_lms[CRB_EQ_LMS_STEP_W-1:0];
+    end
+  end
+
+  // EXPECTED UPDATE
+  // The checker keeps its own copy of the equalizer input. In the clock an
+  // error beat leaves the detector, that beat entered the equalizer
+  // CRB_LMS_ERR_DELAY clocks before, so it sits at history_q[DELAY - 1].
+  localparam DELAY = CRB_LMS_ERR_DELAY;
+
+  logic signed [CRB_FE_W-1:0] history_q[DEPTH][CRB_LANES];
+  longint gradient[CRB_FIR_TAPS];
+  longint gradient_q[CRB_FIR_TAPS];
+
+  function automatic longint sample (input int offset);  // offset from lane 0 of the error beat
+    int back;
+    back = (offset >= 0) ? 0 : (7 - offset) / CRB_LANES;
+    return longint'(history_q[DELAY-1+back][offset+CRB_LANES*back]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < CRB_LANES; lane++) begin
+      history_q[0][lane] <= $signed(sfe_data[lane*CRB_FE_W+:CRB_FE_W]);
+    end
+    for (int beat = 1; beat < DEPTH; beat++) begin
+      history_q[beat] <= history_q[beat-1];
+    end
+    gradient_q <= gradient;
+  end
+
+  always_comb begin
+    for (int tap = 0; tap < CRB_FIR_TAPS; tap++) begin
+      gradient[tap] = 0;
+      for (int lane = 0; lane < CRB_LANES; lane++) begin
+        if ($signed(fdts_err[lane*CRB_ERR_W+:CRB_ERR_W]) > 0) begin
+          gradient[tap] += sample (lane - tap);
+        end else if ($signed(fdts_err[lane*CRB_ERR_W+:CRB_ERR_W]) < 0) begin
+          gradient[tap] -= sample (lane - tap);
+        end
+      end
+    end
+  end
+
+  wire updating = may_q && !in_sos && !frc_freeze[CRB_FREEZE_LMS];
+  logic [CRB_FIR_TAPS*ACC_W-1:0] expected_bus;
+
+  function automatic logic [ACC_W-1:0] expected(input logic [ACC_W-1:0] acc, input longint grad,
+                                                input logic [CRB_EQ_LMS_STEP_W-1:0] step);
+    longint next;
+    longint limit;
+    limit = longint'(1) <<< (ACC_W - 1);
+    next  = longint'($signed(acc)) - (grad <<< (CRB_EQ_LMS_SCALE - int'(step)));
+    if (next > limit - 1) next = limit - 1;
+    if (next < -limit) next = -limit;
+    return next[ACC_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int tap = 0; tap < CRB_FIR_TAPS; tap++) begin
+      expected_bus[tap*ACC_W+:ACC_W] =
+          expected(eq_acc_q[tap*ACC_W+:ACC_W], gradient_q[tap], step_q);
     end
   end
 
@@ -129,6 +197,12 @@ module crb_eq_sva (
     a_masked :
     assert property (@(posedge clk) disable iff (!rst_n) !in_sos && !mask_q[tap] |=> $stable(
         eq_acc_q[tap*ACC_W+:ACC_W]
+    ));
+
+    a_update :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     updating && mask_q[tap] |=> eq_acc_q[tap*ACC_W+:ACC_W] == $past(
+        expected_bus[tap*ACC_W+:ACC_W]
     ));
     /* verilator lint_on SYNCASYNCNET */
   end

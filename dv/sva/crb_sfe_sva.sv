@@ -15,6 +15,8 @@ module crb_sfe_sva (
     regs_alt_fe_blw,
     frc_freeze,
     frc_ta_mode,
+    fdts_err,
+    fdts_ideal,
     fdts_sb,
     sfe_data,
     sfe_sb,
@@ -45,6 +47,8 @@ module crb_sfe_sva (
   input logic [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
   input logic frc_ta_mode;
+  input logic [CRB_ERR_BUS_W-1:0] fdts_err;
+  input logic [CRB_EQ_BUS_W-1:0] fdts_ideal;
   input logic [CRB_SB_W-1:0] fdts_sb;
   input logic [CRB_FE_BUS_W-1:0] sfe_data;
   input logic [CRB_SB_W-1:0] sfe_sb;
@@ -118,8 +122,13 @@ module crb_sfe_sva (
   wire err_sos = fdts_sb[CRB_SB_VALID] && fdts_sb[CRB_SB_SOS];
   wire own = !in_sos && (err_sos || own_q);
   wire err_use = own && fdts_sb[CRB_SB_VALID];
-  wire err_agc_en = fdts_sb[CRB_SB_REPLAY] ? regs_alt_fe_agc[CRB_FE_LOOP_EN] : regs_fe_agc[CRB_FE_LOOP_EN];
-  wire err_blw_en = fdts_sb[CRB_SB_REPLAY] ? regs_alt_fe_blw[CRB_FE_LOOP_EN] : regs_fe_blw[CRB_FE_LOOP_EN];
+  // Bits 7:5 of the loop registers are reserved.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CRB_FE_LOOP_W-1:0] err_agc = fdts_sb[CRB_SB_REPLAY] ? regs_alt_fe_agc : regs_fe_agc;
+  wire [CRB_FE_LOOP_W-1:0] err_blw = fdts_sb[CRB_SB_REPLAY] ? regs_alt_fe_blw : regs_fe_blw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire err_agc_en = err_agc[CRB_FE_LOOP_EN];
+  wire err_blw_en = err_blw[CRB_FE_LOOP_EN];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,6 +141,67 @@ module crb_sfe_sva (
       blw_may_q <= {blw_may_q[0] && !in_sos, err_use && err_blw_en};
     end
   end
+
+  // BEAT TERMS
+  // Recomputed from the detector outputs and delayed to the update clock.
+  int gain_term;
+  int blw_term;
+  int gain_term_q[2];
+  int blw_term_q [2];
+
+  always_comb begin
+    gain_term = 0;
+    blw_term  = 0;
+    for (int lane = 0; lane < CRB_LANES; lane++) begin
+      gain_term += int'($signed(
+          fdts_err[lane*CRB_ERR_W+:CRB_ERR_W]
+      )) * int'($signed(
+          fdts_ideal[lane*CRB_EQ_W+:CRB_EQ_W]
+      ));
+      blw_term += int'($signed(fdts_err[lane*CRB_ERR_W+:CRB_ERR_W]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gain_term_q[0] <= gain_term;
+    gain_term_q[1] <= gain_term_q[0];
+    blw_term_q[0]  <= blw_term;
+    blw_term_q[1]  <= blw_term_q[0];
+  end
+
+  // The step shift of the error beat travels with it to the update clock.
+  logic [CRB_FE_STEP_W-1:0] agc_step_q[2];
+  logic [CRB_FE_STEP_W-1:0] blw_step_q[2];
+
+  always_ff @(posedge clk) begin
+    agc_step_q[0] <= err_agc[CRB_FE_STEP_W-1:0];
+    agc_step_q[1] <= agc_step_q[0];
+    blw_step_q[0] <= err_blw[CRB_FE_STEP_W-1:0];
+    blw_step_q[1] <= blw_step_q[0];
+  end
+
+  longint gain_next;
+  longint blw_next;
+  logic [GAIN_ACC_W-1:0] gain_expected;
+  logic [BLW_ACC_W-1:0] blw_expected;
+
+  always_comb begin
+    gain_next = longint'(sfe_gain_acc_q) -
+        ((longint'(gain_term_q[1]) <<< CRB_FE_AGC_SCALE) >>> agc_step_q[1]);
+    if (gain_next < 0) gain_next = 0;
+    if (gain_next > (longint'(1) <<< GAIN_ACC_W) - 1) gain_next = (longint'(1) <<< GAIN_ACC_W) - 1;
+    gain_expected = gain_next[GAIN_ACC_W-1:0];
+    blw_next = longint'($signed(sfe_blw_acc_q)) +
+        ((longint'(blw_term_q[1]) <<< CRB_FE_LOOP_FRAC) >>> blw_step_q[1]);
+    if (blw_next < -(longint'(1) <<< (BLW_ACC_W - 1)))
+      blw_next = -(longint'(1) <<< (BLW_ACC_W - 1));
+    if (blw_next > (longint'(1) <<< (BLW_ACC_W - 1)) - 1)
+      blw_next = (longint'(1) <<< (BLW_ACC_W - 1)) - 1;
+    blw_expected = blw_next[BLW_ACC_W-1:0];
+  end
+
+  wire gain_moves = agc_may_q[1] && !in_sos && !frc_freeze[CRB_FREEZE_GAIN];
+  wire blw_moves = blw_may_q[1] && !in_sos && !frc_ta_mode && !frc_freeze[CRB_FREEZE_BASELINE];
 
   // Every assertion is disabled by the asynchronous reset, which the lint
   // takes for a synchronous use of that reset.
@@ -210,6 +280,17 @@ module crb_sfe_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    frc_freeze[CRB_FREEZE_BASELINE] && !in_sos && !frc_ta_mode |=> $stable(
       sfe_blw_acc_q
+  ));
+
+  // EXACT UPDATES
+  a_gain_update :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_moves |=> sfe_gain_acc_q == $past(
+      gain_expected
+  ));
+
+  a_blw_update :
+  assert property (@(posedge clk) disable iff (!rst_n) blw_moves |=> sfe_blw_acc_q == $past(
+      blw_expected
   ));
 
   // APPLIED GAIN FOLLOWS THE STATE
