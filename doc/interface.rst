@@ -229,9 +229,9 @@ For an error beat with errors ``e_j`` and ideal samples ``i_j`` on lanes 0
 to 7, with ``P = sum e_j * i_j`` and ``U = sum e_j``:
 
 - ``G = clip(G - ((P * 2^12) >> s), 0, 2^26 - 1)`` with ``s = FE_AGC[4:0]``,
-  a change of ``-P * 2^-(s+4)`` gain LSB.
+  a change of about ``-P * 2^-(s+4)`` gain LSB.
 - ``B = clip(B + ((U * 2^16) >> s), -2^25, 2^25 - 1)`` with
-  ``s = FE_BLW[4:0]``, a change of ``U * 2^-s`` quarter codes.
+  ``s = FE_BLW[4:0]``, a change of about ``U * 2^-s`` quarter codes.
 
 The error of the beat that entered the front end in clock *t* updates the
 state at the end of clock *t* + 14, and the first beat to use it enters in
@@ -246,9 +246,10 @@ mark included. Further rules:
 - The first beat of a sector restarts both loops in the clock it enters:
   *G* takes the programmed gain with zero fraction and *B* is 0. A restart
   takes precedence over a freeze and over the thermal-asperity mode.
-- An update that falls in a clock where ``frc_freeze`` [2] (gain) or [3]
-  (baseline) is high is dropped, and the state holds exactly.
-- While ``frc_ta_mode`` is high in the clock a beat enters, that beat uses
+- An update that falls in a clock in which its loop is frozen (see Faults,
+  freeze and erasures) is dropped, and the state holds exactly.
+- While the thermal-asperity mode is on in the clock a beat enters, that
+  beat uses
   the fast estimate ``clip(((Q1 + Q2 + 8) >> 4) - FE_OFFSET, -512, 511)``,
   where *Q1* and *Q2* are the sample sums of the two beats before it in the
   stream, and *B* takes the same value with zero fraction. Errors and the
@@ -289,11 +290,12 @@ energy of the channel's symbol response over the noise variance at the ADC.
      - The error averaged over each 2,048-symbol window from symbol 4,096
        to the end of the sector has an RMS over the windows of at most 0.4.
    * - Freeze
-     - Any enabled loop, ``frc_freeze`` bit held high over a run of beats,
-       thermal-asperity mode off.
+     - Any enabled loop, frozen over a run of clocks, thermal-asperity mode
+       off.
      - The gain or baseline estimate applied to every beat entering from
-       the clock in which the bit rises to the clock after it falls is
-       unchanged, bit for bit.
+       the first frozen clock to the clock after the last one is unchanged,
+       bit for bit. The coefficients of a frozen LMS loop hold the same
+       way.
 
 Equalizer
 ~~~~~~~~~
@@ -324,12 +326,12 @@ After reset every ``A_k`` is 0.
 
   where ``sgn`` is -1, 0 or +1 and ``x(n0+j-k)`` is the front end sample
   that multiplied ``c_k`` to form ``y(n0+j)``. The change is
-  ``-g_k * 2^-(s+3)`` coefficient LSB.
+  ``-g_k * 2^-(s+3)`` coefficient LSB, exactly.
 - The error of the beat that entered the equalizer in clock *u* updates the
   accumulators at the end of clock *u* + 11, and the first beat to use them
   enters in clock *u* + 12.
 - The rules of the front-end loops for sector ownership, dropped updates
-  and freeze apply, with ``frc_freeze`` [1]. A replay pass uses
+  and freeze apply, with the LMS freeze. A replay pass uses
   ``ALT_EQ_LMS`` and ``ALT_EQ_ADAPT_MASK``, the error beat's settings
   deciding an update and the first beat's settings deciding the source.
 - ``RB_COEF0`` to ``RB_COEF9`` read ``A_k >> 18``, the coefficients the next
