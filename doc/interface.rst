@@ -331,7 +331,8 @@ After reset every ``A_k`` is 0.
   accumulators at the end of clock *u* + 11, and the first beat to use them
   enters in clock *u* + 12.
 - The rules of the front-end loops for sector ownership, dropped updates
-  and freeze apply, with the LMS freeze. A replay pass uses
+  and freeze apply, counted at the equalizer input instead of the front-end
+  input and with the LMS freeze. A replay pass uses
   ``ALT_EQ_LMS`` and ``ALT_EQ_ADAPT_MASK``, the error beat's settings
   deciding an update and the first beat's settings deciding the source.
 - ``RB_COEF0`` to ``RB_COEF9`` read ``A_k >> 18``, the coefficients the next
