@@ -335,7 +335,7 @@ module crb_frc_fault (
 
   // DEFECT SPANS
   wire [CRB_BEAT_IDX_W-1:0] frc_span_back_drop = {
-    {(CRB_BEAT_IDX_W - DROP_TIME_W) {1'b0}}, frc_drop_run - RUN_ONE
+    {(CRB_BEAT_IDX_W - DROP_TIME_W) {1'b0}}, frc_drop_need - RUN_ONE
   };
   wire frc_span_overflow_now;
 

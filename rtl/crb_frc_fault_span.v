@@ -39,7 +39,7 @@ module crb_frc_fault_span (
   input wire [CRB_SPAN_KINDS_W-1:0] frc_span_kinds;  // faults active on the beat
   input wire frc_span_ta_raise;
   input wire frc_span_drop_raise;
-  input wire [CRB_BEAT_IDX_W-1:0] frc_span_back_drop;  // earlier low beats of a dropout
+  input wire [CRB_BEAT_IDX_W-1:0] frc_span_back_drop;  // low beats before a dropout is raised
   output wire frc_span_overflow_now;  // sector overflow including this beat
   output reg frc_rec_done;
   output reg [CRB_TAG_W-1:0] frc_rec_tag;
@@ -83,13 +83,27 @@ module crb_frc_fault_span (
   // FIRST BEAT
   // A dropout is known only after its low beats and an asperity measure
   // spans two beats, so the first beat is moved back to where the defect
-  // began, but never into the span before.
-  wire [CRB_BEAT_IDX_W-1:0] frc_span_back_ta = {{(CRB_BEAT_IDX_W - 1) {1'b0}}, frc_span_ta_raise};
-  wire [CRB_BEAT_IDX_W-1:0] frc_span_back_dp = frc_span_drop_raise ? frc_span_back_drop : {CRB_BEAT_IDX_W{1'b0}};
-  wire [CRB_BEAT_IDX_W-1:0] frc_span_back = (frc_span_back_dp > frc_span_back_ta) ? frc_span_back_dp : frc_span_back_ta;
-  wire [CRB_BEAT_IDX_W-1:0] frc_span_early = (frc_span_back > frc_span_idx) ? {CRB_BEAT_IDX_W{1'b0}} :
-      frc_span_idx - frc_span_back;
-  wire [CRB_BEAT_IDX_W-1:0] frc_span_first = (frc_span_early < frc_span_floor) ? frc_span_floor : frc_span_early;
+  // began, but never into the span before. The three moved beats are formed
+  // from registers alone and the raise flags only pick one, to keep the
+  // detectors off this path.
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_back_both = (frc_span_back_drop == {CRB_BEAT_IDX_W{1'b0}}) ?
+      IDX_ONE : frc_span_back_drop;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_less_drop = (frc_span_back_drop > frc_span_idx) ?
+      {CRB_BEAT_IDX_W{1'b0}} : frc_span_idx - frc_span_back_drop;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_less_ta = (frc_span_idx == {CRB_BEAT_IDX_W{1'b0}}) ?
+      {CRB_BEAT_IDX_W{1'b0}} : frc_span_idx - IDX_ONE;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_less_both = (frc_span_back_both > frc_span_idx) ?
+      {CRB_BEAT_IDX_W{1'b0}} : frc_span_idx - frc_span_back_both;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_from_drop = (frc_span_less_drop < frc_span_floor) ?
+      frc_span_floor : frc_span_less_drop;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_from_ta = (frc_span_less_ta < frc_span_floor) ?
+      frc_span_floor : frc_span_less_ta;
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_from_both = (frc_span_less_both < frc_span_floor) ?
+      frc_span_floor : frc_span_less_both;
+
+  wire [CRB_BEAT_IDX_W-1:0] frc_span_first = frc_span_drop_raise ?
+      (frc_span_ta_raise ? frc_span_from_both : frc_span_from_drop) :
+      (frc_span_ta_raise ? frc_span_from_ta : frc_span_idx);
 
   assign frc_span_overflow_now = frc_span_overflow_base | (frc_span_start & ~frc_span_room);
 
