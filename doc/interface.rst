@@ -640,9 +640,10 @@ asperity, dropout, loss of lock), set when the fault was active on at least
 one beat of the sector. The loss-of-lock bit is also set when timing
 recovery declares the loss after the sector's last beat has left the front
 end, up to the clock in which the next sector's first beat leaves the front
-end or the 16th clock after the last beat, whichever comes first. ``SECT_STATUS.SPAN_OVERFLOW``
-is set when the sector had more than four defect spans. Both are posted
-with the rest of the sector status, also for replay passes.
+end or the 16th clock after the last beat, whichever comes first.
+``SECT_STATUS.SPAN_OVERFLOW`` is set when the sector had more than four
+defect spans. Both are posted with the rest of the sector status, also for
+replay passes.
 
 Defect spans
 ~~~~~~~~~~~~
@@ -667,7 +668,9 @@ dropped and the sector's span overflow is set.
 The spans of a live sector are stored with its capture, with the overflow,
 the span count, and whether the sector lost lock or never locked (its
 loss-of-lock bit, or timing recovery not locked in the clock that ends the
-loss-of-lock window above). Replay passes record no spans.
+loss-of-lock window above). With the timing loop disabled timing recovery
+never reports lock, so every captured sector then counts as never locked.
+The spans of a replay pass are counted for its span overflow but not kept.
 
 Spans in a replay pass
 ~~~~~~~~~~~~~~~~~~~~~~
