@@ -625,9 +625,11 @@ freeze gain, freeze baseline, erase.
 - The thermal-asperity mode of the baseline loop is on while the asperity
   fault is active and ``FLT_TA_COMP`` [0] is set (``ALT_FLT_TA_COMP`` on a
   replay pass).
-- The freeze and the asperity mode caused by a beat act on the loop updates
-  from the clock after that beat leaves the front end. Both drop in the
-  clock after the first beat of the next sector enters the front end.
+- The freeze and the asperity mode that beat *n* causes are applied in the
+  clock after beat *n* leaves the front end. Beats of a sector are
+  contiguous, so that is the clock in which beat *n* + 3 enters the front
+  end. Both drop in the clock after the first beat of the next sector
+  enters the front end.
 
 The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
 loops and erases, and it leaves timing running.
