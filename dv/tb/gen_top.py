@@ -57,6 +57,7 @@ FLT_TA = 0x204
 FLT_DROP = 0x208
 FLT_LOL = 0x20C
 FLT_MASK = 0x210
+ALT_FLT_TA = 0x290
 
 # Reset values of the control, status and datapath registers, from the
 # register map. The FDTS tables come from the model's table generator.
@@ -185,6 +186,7 @@ QUIET_FAULTS = [
     (FLT_TA, 0x01F001FF),  # baseline measure of a beat pair stays within 16 x 31
     (FLT_DROP, 0x00FF0000),  # envelope below 0
     (FLT_LOL, 0xFFFFFFFF),
+    (ALT_FLT_TA, 0x01F001FF),  # the same for replay passes
 ]
 
 
