@@ -23,8 +23,12 @@ checkers, and targets ASAP7 at 320 MHz.
 ## Features
 
 - Sample front end with offset, digital gain, rounding and saturation,
-  full-scale flags and envelope and baseline measures.
-- 10-tap eight-lane FIR equalizer with coefficients from a shadowed table.
+  full-scale flags and envelope and baseline measures, a decision-directed
+  gain loop and a baseline-wander loop with a fast feed-forward estimate for
+  thermal asperities. Replayed samples enter with two fraction bits.
+- 10-tap eight-lane FIR equalizer with sign-error LMS adaptation toward the
+  target, a per-tap adapt mask and a per-sector choice between the table and
+  the last adapted coefficients.
 - Depth-2 signal-space FDTS/DF tentative detector built from the reference
   documents' construction: trit-weighted planes over shared multiplies, an
   AND/OR mapper and the in-clock lookahead over prior decisions. Tables are
@@ -83,6 +87,9 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 3 of 20 locked, worst excursion after symbol 256 0.295 UI, latest first correct symbol 177 (missed, see known issues) | `make test-top-lock_target` |
+| LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
+| Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
+| Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
 | Mutants of `crb_vit`, `crb_fdts`, `crb_sync` and `crb_regs` | every mutant killed, at most two waived | 13 of 15 killed, 2 waived with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
@@ -128,8 +135,8 @@ Features that are not built yet:
   rule. The zero-phase start brings the phase to within about 0.1 UI of a
   whole symbol, but afterwards the timing loop leaves most of the frequency
   offset untracked, and the worst excursion after symbol 256 is 0.295 UI
-  against 0.1 UI. `lock_target`, `loop_gain`, `loop_back_to_back` and
-  `loop_full_sector` fail for this reason (sectors miss the lock rule and
+  against 0.1 UI. `lock_target`, `loop_gain_channel`, `loop_back_to_back`
+  and `loop_full_sector` fail for this reason (sectors miss the lock rule and
   some deliver wrong bits) and are listed as known failures in
   `dv/tb/top.mk`.
 - The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
@@ -183,3 +190,11 @@ Open points and weaknesses:
 - The gain, baseline and LMS loops adapt from the first beat of a sector, so
   during preamble acquisition they also take the errors of wrong tentative
   decisions. No register delays their start.
+- The LMS loop and the timing loop can trade delay: at a coarse LMS step
+  the FIR shifts its delay while the sampling phase drifts the other way,
+  so the data stay right but the lock rule's phase excursion grows. On the
+  loop tests' Lorentzian channel, step 4 gave excursions of 0.16 to 0.25 UI
+  in `loop_back_to_back` and a sync miss in `loop_lms`, where step 8 gave
+  0.07 to 0.15 UI and no sync miss (top-level runs with only the step
+  changed in the generated stimulus). Nothing in the equalizer pins its
+  delay.
