@@ -61,7 +61,7 @@ module crb_frc_fault (
   localparam TAIL_W = 5;
   localparam [TAIL_W-1:0] TAIL_ONE = 1;
   localparam [TAIL_W-1:0] TAIL_START = CRB_TR_LOL_TAIL;
-  localparam QUEUE_W = 4;  // sectors between the front end and sync_done
+  localparam QUEUE_W = 4;  // up to 11 one-beat sectors lie between here and sync_done
   localparam QUEUE_DEPTH = 1 << QUEUE_W;
   localparam [QUEUE_W-1:0] QUEUE_ONE = 1;
   localparam ENTRY_W = 6;
