@@ -870,9 +870,11 @@ freeze gain, freeze baseline, erase.
 - The thermal-asperity mode of the baseline loop is on while the asperity
   fault is active and ``FLT_TA_COMP`` [0] is set (``ALT_FLT_TA_COMP`` on a
   replay pass).
-- The freeze and the asperity mode caused by a beat act on the loop updates
-  from the clock after that beat leaves the front end. Both drop in the
-  clock after the first beat of the next sector enters the front end.
+- The freeze and the asperity mode that beat *n* causes are applied in the
+  clock after beat *n* leaves the front end. Beats of a sector are
+  contiguous, so that is the clock in which beat *n* + 3 enters the front
+  end. Both drop in the clock after the first beat of the next sector
+  enters the front end.
 
 The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
 loops and erases, and it leaves timing running.
@@ -885,9 +887,10 @@ asperity, dropout, loss of lock), set when the fault was active on at least
 one beat of the sector. The loss-of-lock bit is also set when timing
 recovery declares the loss after the sector's last beat has left the front
 end, up to the clock in which the next sector's first beat leaves the front
-end or the 16th clock after the last beat, whichever comes first. ``SECT_STATUS.SPAN_OVERFLOW``
-is set when the sector had more than four defect spans. Both are posted
-with the rest of the sector status, also for replay passes.
+end or the 16th clock after the last beat, whichever comes first.
+``SECT_STATUS.SPAN_OVERFLOW`` is set when the sector had more than four
+defect spans. Both are posted with the rest of the sector status, also for
+replay passes.
 
 Defect spans
 ~~~~~~~~~~~~
@@ -912,7 +915,9 @@ dropped and the sector's span overflow is set.
 The spans of a live sector are stored with its capture, with the overflow,
 the span count, and whether the sector lost lock or never locked (its
 loss-of-lock bit, or timing recovery not locked in the clock that ends the
-loss-of-lock window above). Replay passes record no spans.
+loss-of-lock window above). With the timing loop disabled timing recovery
+never reports lock, so every captured sector then counts as never locked.
+The spans of a replay pass are counted for its span overflow but not kept.
 
 Spans in a replay pass
 ~~~~~~~~~~~~~~~~~~~~~~
