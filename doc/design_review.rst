@@ -32,7 +32,7 @@ First review
        read gate low, no commit pending and the gap met.
      - ``make test-top`` (``replay_auto_retry``: a sync-miss sector
        auto-retried with a commit pending, commit first, then the pass with
-       the new settings). Known failure until the replay buffer is built.
+       the new settings).
    * - 2
      - Sector A fails at the decoder and B starts 8 clocks later and
        overwrites the held capture. A later REPLAY replays B twice and A is
@@ -43,16 +43,15 @@ First review
      - Tags on every decoder beat: ``make test-top`` (``tags``). Stale-tag
        LOCK and REPLAY rejected after A and B at the gap, LOCK during capture
        holds that sector: ``make test-top`` (``replay_stale_tag``,
-       ``replay_lock_capture``), known failures until the replay buffer is
-       built.
+       ``replay_lock_capture``).
    * - 3
      - Auto-retry locks A with a replay pending, firmware writes RELEASE, B
        is captured over A and the pending replay runs B under B's tag.
      - High (loss and duplication)
      - RELEASE is rejected while a replay is pending or running. CANCEL
        withdraws a pending replay.
-     - ``make test-top`` (``replay_busy_release``), a known failure until
-       the replay buffer is built.
+     - ``make test-top`` (``replay_busy_release``). ``make formal-replay``
+       (no pass without a request, depth 30).
    * - 4
      - A 5,120-byte sector with its preamble and mark needs more than 5,156
        beats against 5,120. A REPLAY or LOCK accepted during that capture was
@@ -62,9 +61,9 @@ First review
        REPLAY is cancelled, the buffer is unlocked and Invalid, and an error
        bit and interrupt report it.
      - ``make test-top`` (``replay_overflow``: read gate held past 5,120
-       beats with a REPLAY and a LOCK accepted during the capture), a known
-       failure until the replay buffer is built. *planned*: the replay
-       proof's overflow case.
+       beats with a REPLAY and a LOCK accepted during the capture).
+       ``make formal-replay`` (overflow of a ten-beat buffer with an accepted
+       command, reached in the cover task and checked to depth 30).
    * - 5
      - The read gate low time was the only gap rule. A live rise one clock
        after a replay's last beat started a sector whose first Viterbi
@@ -78,8 +77,7 @@ First review
        ``make test-top`` (``back_to_back``, ``late_start``) and
        ``make test-vit`` (back-to-back windows). After a replay:
        ``make test-top`` (``replay_gap``, the live sector exactly 8 clocks
-       after the replay's last beat and a rise 5 clocks inside the gap),
-       a known failure until the replay buffer is built.
+       after the replay's last beat and a rise 5 clocks inside the gap).
    * - 6
      - A replay treated any live read gate as a collision, so good sectors of
        a sequential read were lost until the next revolution.
@@ -87,8 +85,10 @@ First review
      - A live read gate pre-empts a replay. The replay's output, if started,
        ends with last and abort, the request stays pending and reruns from
        its first beat, and the live sector starts after the gap.
-     - ``make test-top`` (``replay_preempt``), a known failure until the
-       replay buffer is built.
+     - ``make test-top`` (``replay_preempt``), a known failure on its
+       ``CNT_SECTORS`` count only (see the README). ``make formal-replay``
+       (a pre-empted pass is marked and its rerun reads every captured beat
+       once and in order, depth 30).
    * - 7
      - A -0.5 UI zero-phase-start jump in one step shortens one clock period
        to 2,930 ps against 3,125 ps sign-off.
@@ -152,8 +152,8 @@ Second review
      - High (duplication)
      - A pass, and its request, completes when its last beat or sync miss
        leaves the framing stage. A later read gate only stops the pad reads.
-     - ``make test-top`` (``replay_preempt_pad``), a known failure until the
-       replay buffer is built.
+     - ``make test-top`` (``replay_preempt_pad``). ``make formal-replay``
+       (a pass complete at framing leaves nothing pending, depth 30).
    * - 13
      - ``rst_n`` pulsed in mid-sector moves the phase word by up to 64 steps
        at once and shortens a clock beyond sign-off. The change is also
@@ -174,15 +174,15 @@ Second review
        later capture is discarded if the earlier sector locks.
      - ``make test-top`` (``replay_lock_after_next``: a sync-miss sector,
        whose auto-lock is also decided at the framing stage, with the next
-       sector at the gap), a known failure until the replay buffer is built.
-       *planned*: the same with a fault detected in the last beats.
+       sector at the gap). *planned*: the same with a fault detected in the
+       last beats.
    * - 15
      - The 8-bit tag wraps while a sector is locked, so after 256 sectors a
        new sector shares its tag and a REPLAY for it replays the old one.
      - High (wrong data delivered)
      - The tag counter skips the tag of the locked sector.
      - ``make test-top`` (``replay_tag_skip``: 260 sectors with tag 1
-       locked), a known failure until the replay buffer is built.
+       locked).
 
 Review of the replay retiming change
 ------------------------------------

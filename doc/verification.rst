@@ -91,6 +91,9 @@ Tests
      - the whole block at its ports, tests listed below
    * - ``formal-fdts``
      - proof of the FDTS lane against nearest-neighbor search
+   * - ``formal-replay``
+     - bounded proof that the replay controller neither loses nor duplicates
+       a sector, and a cover task that reaches its main cases
    * - ``test-itp-model``
      - the interpolator model against the coefficient table (DC gain, unit
        impulse at phase 0), held passes equal to four times the codes, the
@@ -107,8 +110,8 @@ decisions hide an arithmetic error of a few LSBs in the front end or the
 equalizer. Each compares every decoder beat with the model and reads the
 sector status, counters and interrupt status over APB. ``saturation_fault``
 checks that long runs of full-scale codes set the saturation kind of the
-sector status. ``stale_tag`` covers the replay buffer, which is not built
-yet, and is a known failure.
+sector status. ``stale_tag`` checks that buffer commands with a tag that is
+neither held nor capturing are rejected.
 
 Loop tests
 ----------
@@ -183,6 +186,47 @@ in the testbench and runs with assertions on in every top-level test. The
 thresholds of ``loop_lms``, ``loop_gain`` and ``loop_baseline`` are ours,
 because the specification does not state a convergence measure for these
 loops yet.
+
+Replay proof
+------------
+
+``make formal-replay`` runs the sector sequencer, the buffer controller, the
+capture packer and the replay reader in SymbiYosys with a two-word buffer (ten
+beats) and 3-bit beats. The environment is free: read gate, commands with
+tags near the counter, capture and retry controls, fault and sync-miss
+results, interpolator readiness, and the time at which each sector's status
+is posted (up to three sectors in flight, in order). The interpolator model
+starts its output after its first raw beat, keeps it contiguous and ends it
+at a time of its choosing after the last raw beat. A replay pass's last data
+beat leaves the framing stage at a time of the environment's choosing unless
+the pass was pre-empted first.
+
+The properties are checked as immediate assertions to depth 30 (smtbmc with
+bitwuzla), and the same properties run as concurrent assertions in the
+checker bound to ``crb_frc`` in every top-level test:
+
+- a pass starts only for an accepted REPLAY or auto-retry, and a request
+  stays visible (pending, running or with its pass in flight) until it
+  completes or is cancelled with ``BUF_ERR.CANCELLED`` or CANCEL;
+- ``REPLAY_DONE`` comes once per request, only after a pass that took every
+  captured beat, or one whose last data beat had left the framing stage;
+- in every pass each raw beat has the next index from 0, lies in the
+  capture, carries the captured data (an arbitrary tracked beat in the
+  proof, every beat in simulation) and is last exactly at the captured
+  length, and replay beats carry the captured tag;
+- a pre-empted pass is closed with an end beat and marked, stays pending
+  unless it was complete, and its rerun starts again from beat 0;
+- no RAM write reaches a locked sector, capture and replay never share the
+  RAM port, and a capture starts only with capture enabled on an unlocked
+  buffer.
+
+The cover task (depth 30) reaches a complete pass, a pre-emption, a
+pre-empted request completed by its rerun, a pre-empted pass that was
+already complete, an overflow with a cancelled command and a discarded
+capture with a cancelled command. The proof is bounded and does not show
+that a request ends, only that it never ends twice and never silently. It
+also takes the interpolator as ending after the last raw beat, which a
+retimed pass need not do.
 
 Replay and retry tests
 ----------------------
