@@ -720,6 +720,13 @@ capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the tag of
 the capture that is running, or else of the held sector.
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
 pass starts, including while the REPLAY waits for its capture to complete.
+``BUF_STATUS.LOCK_LOST``, ``SPAN_OVERFLOW`` and ``SPAN_COUNT`` describe the
+held sector and read 0 while no sector is held. ``LOCK_LOST`` is set when the
+capture completes if loss of lock was seen during it or the timing unit is
+not locked at its last beat, and also when its status is posted with loss of
+lock. ``SPAN_COUNT`` follows the fault detectors' span record, which arrives
+a few clocks after the last beat, and ``SPAN_OVERFLOW`` is set when the
+status is posted.
 
 Commands
 ~~~~~~~~
@@ -778,8 +785,8 @@ Replay passes
   sector with the replay flag and the captured tag.
 - The pass's timing mode is chosen when it starts from ``ALT_TR_MODE``: 0
   held, 1 retimed, 2 retimed if the captured sector lost lock or never
-  locked and held otherwise. Value 3 acts as held. ``SECT_STATUS.RETIMED``
-  of the pass says which mode ran.
+  locked and held otherwise. ``SECT_STATUS.RETIMED`` of the pass says which
+  mode ran.
 - The capture records its slew beat, the captured beat that entered the
   front end ``CRB_INTERP_DELAY`` (4) clocks after the timing unit reported
   the end of its zero-phase-start slew, and the defect spans that the fault

@@ -494,7 +494,7 @@ module crb_frc_buf #(
   always @(*) begin
     span_count = {CRB_SPAN_COUNT_W{1'b0}};
     for (span = 0; span < CRB_SPANS; span = span + 1) begin
-      span_count = span_count + {{(CRB_SPAN_COUNT_W - 1) {1'b0}}, held_span_valid[span]};
+      span_count = span_count + {{(CRB_SPAN_COUNT_W - 1) {1'b0}}, held_valid && held_span_valid[span]};
     end
   end
 
@@ -509,8 +509,8 @@ module crb_frc_buf #(
   assign frc_span_first = held_span_first;
   assign frc_span_last = held_span_last;
   assign frc_span_valid = held_span_valid;
-  assign frc_capt_lock_lost = held_lock_lost;
-  assign frc_capt_span_overflow = held_span_overflow;
+  assign frc_capt_lock_lost = held_valid && held_lock_lost;
+  assign frc_capt_span_overflow = held_valid && held_span_overflow;
   assign frc_span_count = span_count;
 
 endmodule
