@@ -215,37 +215,49 @@ module crb_frc (
   wire flt_span_overflow;
   reg rpl_span_q;
 
-  // The fault detectors are not built yet. Their outputs sit at the values
-  // of a sector with no fault and no recorded span.
-  assign flt_kinds = {CRB_FAULT_KINDS_W{1'b0}};
-  assign flt_lock_lost = 1'b0;
-  assign flt_rec_done = 1'b0;
-  assign flt_rec_tag = {CRB_TAG_W{1'b0}};
-  assign flt_rec_first = {SPAN_BUS_W{1'b0}};
-  assign flt_rec_last = {SPAN_BUS_W{1'b0}};
-  assign flt_rec_valid = {CRB_SPANS{1'b0}};
-  assign flt_span_overflow = 1'b0;
-  assign frc_beat_fault = 1'b0;
-  assign frc_freeze = {CRB_FREEZE_W{1'b0}};
-  assign frc_ta_mode = 1'b0;
+  wire [CRB_SPANS*CRB_SPAN_KINDS_W-1:0] flt_rec_kinds;
+  wire [CRB_SPAN_COUNT_W-1:0] flt_rec_count;
+  wire flt_rec_overflow;
 
-  wire flt_unused = &{
-    1'b0,
-    regs_flt_sat,
-    regs_flt_ta,
-    regs_alt_flt_ta,
-    regs_flt_drop,
-    regs_flt_mask,
-    regs_flt_holdoff,
-    regs_flt_ta_comp,
-    regs_alt_flt_ta_comp,
-    regs_alt_span,
-    sfe_sb,
-    sfe_fullscale,
-    sfe_envelope,
-    sfe_baseline,
-    rpl_span_q
-  };
+  crb_frc_fault u_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_flt_sat(regs_flt_sat),
+      .regs_flt_ta(regs_flt_ta),
+      .regs_alt_flt_ta(regs_alt_flt_ta),
+      .regs_flt_drop(regs_flt_drop),
+      .regs_flt_mask(regs_flt_mask),
+      .regs_flt_holdoff(regs_flt_holdoff),
+      .regs_flt_ta_comp(regs_flt_ta_comp),
+      .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_alt_span(regs_alt_span),
+      .frc_sb(frc_sb),
+      .frc_rpl_span(rpl_span_q),
+      .sfe_sb(sfe_sb),
+      .sfe_fullscale(sfe_fullscale),
+      .sfe_envelope(sfe_envelope),
+      .sfe_baseline(sfe_baseline),
+      .tr_lock(tr_lock),
+      .tr_lol(tr_lol),
+      .sync_done(sync_done),
+      .frc_beat_fault(frc_beat_fault),
+      .frc_freeze(frc_freeze),
+      .frc_ta_mode(frc_ta_mode),
+      .frc_fault_kinds(flt_kinds),
+      .frc_span_overflow(flt_span_overflow),
+      .frc_sect_lock_lost(flt_lock_lost),
+      .frc_rec_done(flt_rec_done),
+      .frc_rec_tag(flt_rec_tag),
+      .frc_rec_first(flt_rec_first),
+      .frc_rec_last(flt_rec_last),
+      .frc_rec_valid(flt_rec_valid),
+      .frc_rec_kinds(flt_rec_kinds),
+      .frc_rec_count(flt_rec_count),
+      .frc_rec_overflow(flt_rec_overflow)
+  );
+
+  // Kinds, count and overflow of the spans reach the buffer by other paths.
+  wire flt_unused = &{1'b0, flt_rec_kinds, flt_rec_count, flt_rec_overflow};
 
   assign frc_fault_kinds   = flt_kinds;
   assign frc_span_overflow = flt_span_overflow;

@@ -317,6 +317,75 @@ module tb_crb_rdc;
     if (sum / count > sector.mse_limit) loop_failures++;
   endfunction
 
+  // Mean detector error over each window from drift_from to the end of the
+  // sector, and the RMS of those means.
+  function automatic void check_drift(crb_head_pkg::head_sector sector);
+    real sum;
+    real squares;
+    int windows;
+    int samples;
+    squares = 0.0;
+    windows = 0;
+    for (int first = sector.drift_from; first + sector.drift_window <= 8 * lock_errors_seen.size();
+         first += sector.drift_window) begin
+      sum = 0.0;
+      samples = 0;
+      for (int n = first; n < first + sector.drift_window; n++) begin
+        sum += real'($signed(lock_errors_seen[n/8][9*(n%8)+:9]));
+        samples++;
+      end
+      squares += (sum / samples) * (sum / samples);
+      windows++;
+    end
+    if (windows == 0) begin
+      $display("[%0t] DRIFT %s: no whole window", $time, sector.name);
+      loop_failures++;
+      return;
+    end
+    $display("DRIFT %s: %0d windows of %0d samples from %0d, RMS of the window means %.3f, limit %.3f: %s",
+             sector.name, windows, sector.drift_window, sector.drift_from,
+             $sqrt(squares / windows), sector.drift_limit,
+             $sqrt(squares / windows) <= sector.drift_limit ? "PASS" : "FAIL");
+    if ($sqrt(squares / windows) > sector.drift_limit) loop_failures++;
+  endfunction
+
+  function automatic void check_codes(crb_head_pkg::head_sector sector);
+    $display("HEAD %s: %0d beats played, %0d predicted, %0d codes differ", sector.name,
+             sector.played.size(), sector.expected.size(), sector.code_mismatches);
+    if (sector.code_mismatches != 0 || sector.played.size() != sector.expected.size()) begin
+      loop_failures++;
+    end
+  endfunction
+
+  // Bit-true front end at unity gain and FIR with the given coefficients over
+  // the codes of a played sector, against the ideal samples of its bits.
+  function automatic real coefficient_mse(crb_head_pkg::head_sector sector,
+                                          input int coef[10], input int first, input int last);
+    real sum;
+    int count;
+    sum = 0.0;
+    count = 0;
+    for (int n = first; n <= last; n++) begin
+      longint acc;
+      int y;
+      real ideal;
+      acc = 0;
+      for (int k = 0; k < 10; k++) begin
+        if (n - k >= 0) begin
+          acc += longint'(coef[k]) * 4
+              * longint'($signed(sector.played[(n-k)/8][6*((n-k)%8)+:6]));
+        end
+      end
+      acc = (acc + 128) >>> 8;
+      y = acc > 127 ? 127 : acc < -128 ? -128 : int'(acc);
+      ideal = 0.0;
+      for (int j = 0; j < 4; j++) ideal += sector.target[j] * sector.symbol(n - sector.eq_delay - j);
+      sum += (y - ideal) * (y - ideal);
+      count++;
+    end
+    return count == 0 ? 0.0 : sum / count;
+  endfunction
+
   initial
     forever begin
       @(negedge clk);
@@ -335,6 +404,8 @@ module tb_crb_rdc;
           if (fdts_sb[SB_EOS]) begin
             if (lock_sector.check_lock) check_lock(lock_sector);
             if (lock_sector.mse_to > lock_sector.mse_from) check_mse(lock_sector);
+            if (lock_sector.drift_window > 0) check_drift(lock_sector);
+            if (lock_sector.expected.size() != 0) check_codes(lock_sector);
             lock_checked++;
             lock_sector = null;
           end
@@ -604,6 +675,28 @@ module tb_crb_rdc;
         end
       end
       "HS": if (!u_head.play_sector()) fail_command("HS without an open sector and its bits");
+      "HX": if (!u_head.expect_codes(a[47:0], b[7:0])) fail_command("HX without an open sector");
+      // LMSMSE first last limit reads the live coefficients and applies them
+      // to the last modelled sector's codes over samples first to last.
+      "LMSMSE": begin
+        int first, last;
+        real limit;
+        real mse;
+        int coef[10];
+        if ($sscanf(line, "%s %d %d %f", op, first, last, limit) != 4 || u_head.sectors.size() == 0) begin
+          fail_command($sformatf("bad check '%s'", line));
+        end else begin
+          for (int k = 0; k < 10; k++) begin
+            u_apb.read(12'h080 + 12'(4 * k), data, error);
+            coef[k] = int'($signed(data[9:0]));
+          end
+          mse = coefficient_mse(u_head.sectors[u_head.sectors.size()-1], coef, first, last);
+          $display("LMS: coefficients %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, mean squared error %.3f over samples %0d to %0d, limit %.3f: %s",
+                   coef[0], coef[1], coef[2], coef[3], coef[4], coef[5], coef[6], coef[7], coef[8],
+                   coef[9], mse, first, last, limit, mse <= limit ? "PASS" : "FAIL");
+          if (mse > limit) loop_failures++;
+        end
+      end
       // WB n waits until beat n of the last modelled sector has been driven.
       // RS reads a register into a snapshot and RSAME reads it again and
       // expects the snapshot value.
@@ -669,7 +762,7 @@ module tb_crb_rdc;
       "END": ;
       default: begin
         logic known;
-        run_retry_command(op, a, b, known);
+        run_retry_command(op, a, b, c, d, known);
         if (!known) fail_command($sformatf("unknown command '%s'", op));
       end
     endcase
@@ -771,10 +864,13 @@ module tb_crb_rdc;
       end
     end
 
+  logic [27:0] retry_flexible[$];  // nrz, care, flags, tag
+  logic [27:0] retry_written[$];  // written byte, erasure allowed, flags, tag
+
   // Aborted passes
   // When an armed abort beat appears, the expected beats left of the aborted
-  // pass are dropped from the scoreboard and the abort beat is expected in
-  // their place, ahead of the beats that follow.
+  // pass are dropped and the abort beat is expected in their place, ahead of
+  // the beats that follow.
   initial
     forever begin
       @(posedge clk);
@@ -788,6 +884,14 @@ module tb_crb_rdc;
         rest.delete();
         retry_aborts_armed--;
         tag = dec_tag;
+        // A pass counted against the written data drops its XW entries instead
+        if (u_scoreboard.expected.size() == 0) begin
+          while (retry_written.size() != 0) begin
+            entry = {1'b0, retry_written.pop_front()};
+            tag   = entry[7:0];
+            if (entry[9]) break;
+          end
+        end
         forever begin
           if (u_scoreboard.expected.size() == 0) break;
           entry = u_scoreboard.expected.pop_front();
@@ -800,6 +904,230 @@ module tb_crb_rdc;
           u_scoreboard.push(rest[k][27:20], rest[k][19:12], {
                             rest[k][28], rest[k][8], rest[k][9], rest[k][10], rest[k][11]},
                             rest[k][7:0]);
+        end
+      end
+    end
+
+  // Decoder beats with don't-care lanes
+  // An XE entry is used for the next decoder beat when the scoreboard has
+  // nothing queued. Lanes outside its care mask, and the erasure flags, take
+  // the value seen, and the scoreboard then compares the rest.
+
+  initial
+    forever begin
+      @(posedge clk);
+      #1;
+      if (rst_n && dec_valid && u_scoreboard.expected.size() == 0 && retry_flexible.size() != 0)
+      begin
+        logic [27:0] entry;
+        entry = retry_flexible.pop_front();
+        u_scoreboard.push((entry[27:20] & entry[19:12]) | (dec_nrz & ~entry[19:12]), dec_erasure,
+                          {1'b0, entry[11:8]}, entry[7:0]);
+      end
+      if (!rst_n) retry_flexible.delete();
+    end
+
+  // Decoder beats against the written data
+  // An XW entry is used like an XE entry with no lane judged by the
+  // scoreboard. Instead its written byte is compared here, and wrong bits and
+  // erasures are counted apart from the scoreboard: wrong bits not erased,
+  // wrong bits erased, wrong bits outside the lanes of the defect (where an
+  // erasure is allowed), and erased bits outside those lanes.
+  int unsigned retry_wrong_clear;
+  int unsigned retry_wrong_erased;
+  int unsigned retry_erased_outside;
+  int unsigned retry_erased;
+  int unsigned retry_wrong_outside;
+
+  initial begin
+    retry_wrong_outside = 0;
+    retry_wrong_clear = 0;
+    retry_wrong_erased = 0;
+    retry_erased_outside = 0;
+    retry_erased = 0;
+  end
+
+  initial
+    forever begin
+      @(posedge clk);
+      #1;
+      if (rst_n && dec_valid && u_scoreboard.expected.size() == 0 && retry_flexible.size() == 0
+          && retry_written.size() != 0) begin
+        logic [27:0] entry;
+        logic [7:0] wrong;
+        entry = retry_written.pop_front();
+        wrong = dec_nrz ^ entry[27:20];
+        retry_wrong_clear += $countones(wrong & ~dec_erasure);
+        retry_wrong_erased += $countones(wrong & dec_erasure);
+        retry_erased_outside += $countones(dec_erasure & ~entry[19:12]);
+        retry_erased += $countones(dec_erasure);
+        retry_wrong_outside += $countones(wrong & ~entry[19:12]);
+        u_scoreboard.push(dec_nrz, dec_erasure, {1'b0, entry[11:8]}, entry[7:0]);
+      end
+      if (!rst_n) retry_written.delete();
+    end
+
+  // Recovery after an asperity
+  // Each live modelled sector from the armed index on is judged from 64
+  // symbols after its asperity ends: the sampling phase within its tolerance
+  // of the settled value, and the tentative decisions right.
+  localparam int RECOVERY_SYMBOLS = 64;
+  int retry_model_index;
+  int unsigned retry_recovery_runs;
+  int unsigned retry_recovery_failures;
+  crb_head_pkg::head_sector retry_model;
+  logic [7:0] retry_model_decisions[$];
+
+  initial begin
+    retry_model_index = -1;
+    retry_recovery_runs = 0;
+    retry_recovery_failures = 0;
+    retry_model = null;
+  end
+
+  function automatic void retry_check_recovery(crb_head_pkg::head_sector sector);
+    int ta_first;
+    int from;
+    real settled;
+    real worst;
+    int count;
+    int offset;
+    int errors;
+    bit recovered;
+    ta_first = -1;
+    foreach (sector.event_kind[e]) if (sector.event_kind[e] == 2) ta_first = sector.event_first[e];
+    if (ta_first < 0 || sector.ta_end < 0) begin
+      $display("[%0t] RECOVERY %s: no asperity that ends in the sector", $time, sector.name);
+      retry_recovery_failures++;
+      return;
+    end
+    from = sector.ta_end + RECOVERY_SYMBOLS;
+    settled = 0.0;
+    count = 0;
+    foreach (sector.phase_error[b]) begin
+      if (8 * b >= sector.lock_from && (8 * b < ta_first || 8 * b >= from)) begin
+        settled += sector.phase_error[b];
+        count++;
+      end
+    end
+    settled = count != 0 ? settled / count : 0.0;
+    worst = 0.0;
+    foreach (sector.phase_error[b]) begin
+      if (8 * b >= from && crb_head_pkg::magnitude(sector.phase_error[b] - settled) > worst) begin
+        worst = crb_head_pkg::magnitude(sector.phase_error[b] - settled);
+      end
+    end
+    offset = $rtoi($floor(settled + 0.5));
+    errors = 0;
+    foreach (retry_model_decisions[b]) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        int symbol;
+        symbol = 8 * b + lane - sector.eq_delay + offset;
+        if (symbol >= from && symbol < sector.bits.size()
+            && retry_model_decisions[b][lane] !== sector.bits[symbol]) begin
+          errors++;
+        end
+      end
+    end
+    recovered = worst <= sector.tolerance && errors == 0 && from < sector.bits.size()
+        && retry_model_decisions.size() == sector.beats;
+    $display(
+        "RECOVERY %s: asperity from symbol %0d ends at %0d, checked from %0d: worst excursion %.3f UI, tentative errors %0d: %s",
+        sector.name, ta_first, sector.ta_end, from, worst, errors,
+        recovered ? "RECOVERED" : "NOT RECOVERED");
+    retry_recovery_runs++;
+    if (!recovered) retry_recovery_failures++;
+  endfunction
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) retry_model = null;
+      else if (fdts_sb[SB_VALID] && !fdts_sb[SB_REPLAY]) begin
+        if (fdts_sb[SB_SOS]) begin
+          retry_model = null;
+          if (retry_model_index >= 0 && retry_model_index < int'(u_head.sectors.size())) begin
+            retry_model = u_head.sectors[retry_model_index];
+            retry_model_index++;
+            retry_model_decisions.delete();
+          end
+        end
+        if (retry_model != null) begin
+          retry_model_decisions.push_back(fdts_dec);
+          if (fdts_sb[SB_EOS]) begin
+            retry_check_recovery(retry_model);
+            retry_model = null;
+          end
+        end
+      end
+    end
+
+  // Lock of a replay pass
+  // The tentative decisions of the next replay pass are compared with the
+  // written bits of the latest modelled sector from the lock symbol to the
+  // end of the preamble, at the symbol offset that fits them best. The
+  // sampling phase of a replayed sample is not known here, so this is the
+  // decision half of the lock rule alone.
+  crb_head_pkg::head_sector retry_lock_sector;
+  logic retry_lock_armed;
+  logic retry_lock_collect;
+  int retry_lock_result;  // -1 none, 0 failed, 1 locked
+  logic [7:0] retry_lock_decisions[$];
+
+  initial begin
+    retry_lock_sector = null;
+    retry_lock_armed = 1'b0;
+    retry_lock_collect = 1'b0;
+    retry_lock_result = -1;
+  end
+
+  function automatic int retry_replay_lock(crb_head_pkg::head_sector sector);
+    int best;
+    int best_offset;
+    best = -1;
+    best_offset = 0;
+    for (int offset = -8; offset <= 8; offset++) begin
+      int errors;
+      int compared;
+      errors = 0;
+      compared = 0;
+      foreach (retry_lock_decisions[b]) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          int symbol;
+          symbol = 8 * b + lane - sector.eq_delay + offset;
+          if (symbol >= sector.lock_from && symbol < sector.preamble) begin
+            compared++;
+            if (retry_lock_decisions[b][lane] !== sector.bits[symbol]) errors++;
+          end
+        end
+      end
+      if (compared != 0 && (best < 0 || errors < best)) begin
+        best = errors;
+        best_offset = offset;
+      end
+    end
+    $display("[%0t] REPLAY LOCK %s: %0d preamble decision errors from symbol %0d at offset %0d",
+             $time, sector.name, best, sector.lock_from, best_offset);
+    return best == 0 ? 1 : 0;
+  endfunction
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        retry_lock_collect = 1'b0;
+      end else if (fdts_sb[SB_VALID] && fdts_sb[SB_REPLAY]) begin
+        if (fdts_sb[SB_SOS] && retry_lock_armed) begin
+          retry_lock_armed = 1'b0;
+          retry_lock_collect = 1'b1;
+          retry_lock_decisions.delete();
+        end
+        if (retry_lock_collect) begin
+          retry_lock_decisions.push_back(fdts_dec);
+          if (fdts_sb[SB_EOS]) begin
+            retry_lock_collect = 1'b0;
+            retry_lock_result  = retry_replay_lock(retry_lock_sector);
+          end
         end
       end
     end
@@ -817,12 +1145,87 @@ module tb_crb_rdc;
     end
   endtask
 
+  // Fields are parsed at full width and each command slices its own.
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic run_retry_command(input string op, input longint unsigned a,
-                                   input longint unsigned b, output logic known);
+                                   input longint unsigned b, input longint unsigned c,
+                                   input longint unsigned d, output logic known);
+  /* verilator lint_on UNUSEDSIGNAL */
     longint unsigned start;
     known = 1'b1;
     start = cycle;
     case (op)
+      // XE nrz care flags tag: a decoder beat with don't-care lanes
+      "XE": retry_flexible.push_back({a[7:0], b[7:0], c[3:0], d[7:0]});
+      // XREC: live modelled sectors played from here on are judged for recovery
+      "XREC": retry_model_index = int'(u_head.sectors.size());
+      // XW byte allowed flags tag: a decoder beat counted against the written byte
+      "XW": retry_written.push_back({a[7:0], b[7:0], c[3:0], d[7:0]});
+      // XWCLR: clear the written-data counts
+      "XWCLR": begin
+        retry_wrong_outside = 0;
+        retry_wrong_clear = 0;
+        retry_wrong_erased = 0;
+        retry_erased_outside = 0;
+        retry_erased = 0;
+      end
+      // XWCHK clear outside wrong: at most clear unerased wrong bits, at most
+      // outside erasures outside the allowed lanes, at least wrong wrong bits
+      // outside the allowed lanes
+      "XWCHK": begin
+        if (retry_written.size() != 0) fail_command("XW beats left over");
+        $display(
+            "[%0t] WRITTEN: %0d wrong bits not erased, %0d wrong and erased, %0d wrong outside the defect, %0d erased, %0d erased outside the defect",
+            $time, retry_wrong_clear, retry_wrong_erased, retry_wrong_outside, retry_erased,
+            retry_erased_outside);
+        if (64'(retry_wrong_clear) > a || 64'(retry_erased_outside) > b
+            || 64'(retry_wrong_outside) < c) begin
+          fail_command($sformatf("written-data counts outside %0d, %0d, %0d", a, b, c));
+        end
+      end
+      // WXW t: until every XW beat has been seen
+      "WXW": begin
+        while (retry_written.size() != 0) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command($sformatf("%0d decoder beats never came", retry_written.size()));
+            break;
+          end
+        end
+      end
+      // XRPLLOCK: judge the next replay pass against the latest modelled sector
+      "XRPLLOCK": begin
+        if (u_head.sectors.size() == 0) begin
+          fail_command("XRPLLOCK with no modelled sector");
+        end else begin
+          retry_lock_sector = u_head.sectors[u_head.sectors.size()-1];
+          retry_lock_armed = 1'b1;
+          retry_lock_result = -1;
+        end
+      end
+      "XRPLLOCKCHK": begin
+        if (retry_lock_result != 1) begin
+          fail_command($sformatf("replay pass not locked by symbol 256 (result %0d)",
+                                 retry_lock_result));
+        end
+      end
+      // WXE t: until every XE beat has been seen
+      "WXE": begin
+        while (retry_flexible.size() != 0) begin
+          @(posedge clk);
+          if (cycle - start > a) begin
+            fail_command($sformatf("%0d decoder beats never came", retry_flexible.size()));
+            break;
+          end
+        end
+      end
+      // XRECCHK n: n sectors were judged and every one recovered
+      "XRECCHK": begin
+        if (retry_recovery_runs != int'(a) || retry_recovery_failures != 0) begin
+          fail_command($sformatf("%0d of %0d recovery runs judged, %0d not recovered",
+                                 retry_recovery_runs, a, retry_recovery_failures));
+        end
+      end
       // XABORT n: n pre-empted passes are expected from here on
       "XABORT": retry_aborts_armed += int'(a);
       "XABORTCHK": begin
