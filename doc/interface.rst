@@ -790,9 +790,10 @@ Replay passes
   locked and held otherwise. ``SECT_STATUS.RETIMED`` of the pass says which
   mode ran.
 - The capture records its slew beat, the captured beat that entered the
-  front end ``CRB_INTERP_DELAY`` (4) clocks after the timing unit reported
-  the end of its zero-phase-start slew, and the defect spans that the fault
-  detectors recorded for the sector. Both are given to the pass.
+  front end 4 clocks (the external interpolator and ADC delay) after the
+  timing unit reported the end of its zero-phase-start slew, and the defect
+  spans that the fault detectors recorded for the sector. Both are given to
+  the pass.
 - The pass ends when the interpolator's last beat enters the front end. The
   minimum gap then holds before the next sector.
 - A pass is complete, and its request is done, once its last data beat or
