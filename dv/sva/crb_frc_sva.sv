@@ -10,6 +10,8 @@ module crb_frc_sva (
     input logic [2:0] regs_cmd_op,
     input logic [7:0] regs_cmd_tag,
     input logic [4:0] regs_flt_autolock,
+    input logic [1:0] regs_alt_tr_mode,
+    input logic tr_slew_done,
     input logic sync_done,
     input logic sync_miss,
     input logic sync_replay,
@@ -41,6 +43,10 @@ module crb_frc_sva (
     input logic frc_raw_last,
     input logic frc_pass_start,
     input logic frc_pass_abort,
+    input logic frc_pass_retimed,
+    input logic frc_rpl_retimed,
+    input logic frc_capt_lock_lost,
+    input logic [12:0] frc_slew_beat,
     input logic rpl_beat,
     input logic rpl_sos,
     input logic capt_beat,
@@ -169,6 +175,29 @@ module crb_frc_sva (
             held_beats[beat] <= (beat == cap_index) ? frc_adc_data : cap_beats[beat];
           end
         end
+      end
+    end
+  end
+
+  // SLEW BEAT OF THE CAPTURE
+  // The first slew end seen by a captured beat, 4 clocks after the pulse
+  logic [3:0] slew_line;
+  logic slew_seen;
+  int unsigned slew_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_line <= '0;
+      slew_seen <= 1'b0;
+      slew_index <= 0;
+    end else begin
+      slew_line <= {slew_line[2:0], tr_slew_done};
+      if (capt_beat && capt_first) begin
+        slew_seen  <= slew_line[3];
+        slew_index <= 0;
+      end else if (capt_beat && slew_line[3] && !slew_seen) begin
+        slew_seen  <= 1'b1;
+        slew_index <= cap_index;
       end
     end
   end
@@ -309,6 +338,21 @@ module crb_frc_sva (
   a_capture_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
       capt_first |-> regs_capture_en && !frc_tag_skip && !frc_replaying);
+
+  // TIMING MODE AND SLEW BEAT
+  a_pass_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_start |-> frc_pass_retimed == $past(
+      (regs_alt_tr_mode == CRB_TR_MODE_RETIMED) ||
+          ((regs_alt_tr_mode == CRB_TR_MODE_AUTO) && frc_capt_lock_lost)
+  ));
+
+  a_beat_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && replay |-> frc_rpl_retimed == frc_pass_retimed);
+
+  a_slew_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capt_tail && held_valid |-> 32'(frc_slew_beat) == (slew_seen ? slew_index : 0));
 
   c_replay_done :
   cover property (@(posedge clk) disable iff (!rst_n) frc_replay_done && pass_all);
