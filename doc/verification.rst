@@ -255,7 +255,10 @@ checker bound to ``crb_frc`` in every top-level test:
   unless it was complete, and its rerun starts again from beat 0;
 - no RAM write reaches a locked sector, capture and replay never share the
   RAM port, and a capture starts only with capture enabled on an unlocked
-  buffer.
+  buffer;
+- a pass takes the timing mode that ``ALT_TR_MODE`` and the held sector's
+  lock status select when it starts, and a capture records as its slew beat
+  the first captured beat that enters 4 clocks after a slew end.
 
 The cover task (depth 30) reaches a complete pass, a pre-emption, a
 pre-empted request completed by its rerun, a pre-empted pass that was

@@ -486,6 +486,32 @@ module crb_frc_replay_proof #(
     end
   end
 
+  // TIMING MODE AND SLEW BEAT
+  logic mode_pick_q;
+  logic [3:0] slew_line;
+  logic slew_seen;
+  logic [IDX_W-1:0] slew_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_pick_q <= 1'b0;
+      slew_line <= '0;
+      slew_seen <= 1'b0;
+      slew_index <= '0;
+    end else begin
+      mode_pick_q <= (alt_tr_mode == CRB_TR_MODE_RETIMED) ||
+          ((alt_tr_mode == CRB_TR_MODE_AUTO) && capt_lock_lost);
+      slew_line <= {slew_line[2:0], tr_slew_done};
+      if (capt_beat && capt_first) begin
+        slew_seen  <= slew_line[3];
+        slew_index <= '0;
+      end else if (capt_beat && slew_line[3] && !slew_seen) begin
+        slew_seen  <= 1'b1;
+        slew_index <= cap_index[IDX_W-1:0];
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n && !init) begin
@@ -523,6 +549,10 @@ module crb_frc_replay_proof #(
       assert (!capt_we || !tag_skip || capt_tail);
       assert (!(capt_we && read_re));
       assert (!read_re || pass_open);
+
+      // The pass's timing mode and the capture's slew beat
+      assert (!pass_start || (pass_retimed == mode_pick_q));
+      assert (!(capt_tail && held_valid) || (slew_beat == (slew_seen ? slew_index : '0)));
 
       // A capture starts only with capture enabled on an unlocked buffer
       assert (!capt_first || (capture_en && !tag_skip && !replaying));
