@@ -64,6 +64,7 @@ IRQ_SECTOR_DONE = 1 << 0
 ALL = 0xFFFFFFFF
 PHASE_STEPS = 128
 FREQ_ONE = 1 << 16  # TR_FREQ units per step per clock
+MAIN_TAPS_OUT = 0x3FF & ~(1 << 4 | 1 << 5)
 
 
 @dataclasses.dataclass
@@ -274,6 +275,9 @@ def program_loops(g, stim, target=LOOP_TARGET, coef=None, timing=True, lms=False
     stim.write(FE_AGC, 0x8 | (LOOP_ENABLE if agc else 0))
     stim.write(FE_BLW, 0x8 | (LOOP_ENABLE if blw else 0))
     stim.write(EQ_LMS, 0x8 | (LMS_ENABLE if lms else 0))
+    # The gain and LMS loops both set the signal scale, so with both running
+    # the two main taps of the table stay out of the adaptation.
+    stim.write(EQ_ADAPT_MASK, MAIN_TAPS_OUT if (lms and agc) else 0x3FF)
     stim.write(SECTOR_BYTES, data_bytes)
     stim.commit()
     return delay
@@ -399,16 +403,24 @@ def test_loop_lms_detuned(g, stim, rng):
 GAIN_TOLERANCE = 0.06  # of the expected gain
 
 
+GAIN_LOCK_SYMBOL = 512
+GAIN_PREAMBLE = 768
+
+
 def test_loop_gain_channel(g, stim, rng):
     """With the timing loop closed, the gain loop takes the front-end gain
     from 1.0 to the inverse of a +6 dB or -6 dB channel gain error, within
-    6 %, and every sector locks and delivers its data."""
+    6 %, and every sector locks and delivers its data. The lock target holds
+    at the nominal gain only, and at -6 dB the preamble decisions need the
+    gain loop first, so the lock rule is applied from symbol 512 of a
+    768-symbol preamble."""
     delay = program_loops(g, stim, agc=True, data_bytes=512)
     for index, gain_db in enumerate((6.0, -6.0, 6.0, -6.0)):
         channel = Channel(phase=0.25 if index % 2 else -0.25, ppm=100.0 * (1 - 2 * (index // 2)),
                           gain_db=gain_db, seed=int(rng.integers(1, 1 << 30)))
         sector = loop_sector(rng, f"gain_{index}", g["random_data"](rng, 512), channel,
-                             check_lock=True)
+                             preamble=GAIN_PREAMBLE, check_lock=True)
+        sector.lock_from = GAIN_LOCK_SYMBOL
         play(stim, [sector], delay)
         wait_loop_sectors(stim)
         check_loop_status(stim)
@@ -483,8 +495,6 @@ def test_loop_back_to_back(g, stim, rng):
     """Sectors at the minimum gap, each from its own phase and frequency
     offset, each meeting the lock rule and delivering its data."""
     delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=384)
-    stim.write(EQ_LMS, LMS_STEP | LMS_ENABLE)
-    stim.commit()
     sectors = []
     for index, (phase, ppm, gain_db) in enumerate(
         ((0.5, 200.0, 0.0), (-0.5, -200.0, 3.0), (0.25, -200.0, -3.0), (-0.375, 200.0, 1.0))
