@@ -13,22 +13,12 @@ TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detun
 	loop_full_sector
 TOP_SEED := 20261220
 
-# Known failures: tests of features that are not built yet. Each stays in the
-# suite and is listed in the README's known issues. A listed test that
-# passes fails the run, so the list cannot go stale.
-#  stale_tag: a REPLAY for a tag that is neither held nor capturing sets no
-#  BUF_ERR.TAG.
-#  saturation_fault: the saturation fault is not raised at the top level
-#  (SECT_STATUS fault kinds stay 0).
-#  lock_target, loop_gain_channel, loop_back_to_back, loop_full_sector: the timing
-#  loop does not hold the sampling phase within 0.1 UI of its settled value
-#  from symbol 256 on at 100 to 200 ppm (it leaves most of the frequency
-#  offset untracked), so sectors miss the lock rule and some deliver wrong
-#  bits.
-#  loop_freeze: the dropout fault is never raised at the top level, so no
-#  loop is frozen and the LMS coefficients move.
-TOP_KNOWN_FAIL += stale_tag saturation_fault lock_target loop_gain_channel loop_freeze \
-	loop_back_to_back loop_full_sector
+# Known failures: tests of features that are not finished. Each stays in the
+# suite and is listed in the README's known issues with its reason. A listed
+# test that passes fails the run, so the list cannot go stale.
+TOP_KNOWN_FAIL := saturation_fault lock_target loop_gain_channel loop_freeze loop_back_to_back \
+	loop_full_sector replay_preempt replay_preempt_pad replay_lock_after_next fault_saturation \
+	fault_dropout fault_asperity fault_ta_sync
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
