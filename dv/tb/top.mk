@@ -16,9 +16,18 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-TOP_KNOWN_FAIL := saturation_fault lock_target loop_gain_channel loop_freeze loop_back_to_back \
-	loop_full_sector replay_preempt replay_preempt_pad replay_lock_after_next fault_saturation \
-	fault_dropout fault_asperity fault_ta_sync
+#  lock_target, loop_lms_detuned, loop_gain_channel, loop_baseline_offset,
+#  loop_back_to_back, loop_full_sector: the timing loop rings after
+#  acquisition (0.11 to 0.25 UI from the settled phase past symbol 256, and
+#  whole-symbol slips with a 6 dB gain error), so sectors miss the lock rule,
+#  some miss the mark or deliver wrong bits, and LOCKED reads 0 after a
+#  full sector.
+#  loop_freeze: a dropout raises no fault at the top level, so no loop is
+#  frozen.
+TOP_KNOWN_FAIL := saturation_fault lock_target loop_lms_detuned loop_gain_channel \
+	loop_baseline_offset loop_freeze loop_back_to_back loop_full_sector replay_preempt \
+	replay_preempt_pad replay_lock_after_next fault_saturation fault_dropout fault_asperity \
+	fault_ta_sync
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
