@@ -191,10 +191,11 @@ offset.
        ends within 3 quarter codes of four times the offset, each sector
        locks and delivers its data
    * - ``loop_freeze``
-     - a dropout with every loop in its freeze mask: ``RB_GAIN``,
-       ``RB_FREQ``, ``RB_BASELINE`` and ``RB_COEF0`` to ``RB_COEF9`` read
-       the same twice, 120 beats apart, inside the dropout, and the sector
-       reports the dropout fault
+     - a saturation fault from a 3x overdrive with every loop in its freeze
+       mask: ``RB_GAIN``, ``RB_FREQ``, ``RB_BASELINE`` and ``RB_COEF0`` to
+       ``RB_COEF9`` read the same twice, 120 beats apart, inside the
+       overdrive, and the sector reports the fault. The same sector with the
+       freeze bits cleared first shows that ``RB_GAIN`` does move there.
    * - ``loop_back_to_back``
      - four sectors at the minimum gap, each from its own phase, frequency
        and gain offset, each meeting the lock rule and delivering its data

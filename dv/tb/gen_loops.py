@@ -452,43 +452,45 @@ def test_loop_baseline_offset(g, stim, rng):
         stim.check_irq()
 
 
-FLT_DROP = 0x208
+FLT_SAT = 0x200
 FLT_MASK = 0x210
 FLT_HOLDOFF = 0x214
-DROPOUT_FIRST = 1600  # symbols
-DROPOUT_LAST = 4799
+OVERDRIVE_FIRST = 1600  # symbols
+OVERDRIVE_LAST = 4799
+OVERDRIVE = 3.0
 FROZEN = [RB_GAIN, RB_FREQ, RB_BASELINE] + [RB_COEF0 + 4 * k for k in range(10)]
 
 
 def test_loop_freeze(g, stim, rng):
-    """A dropout with every loop in its freeze mask holds the gain, frequency,
-    baseline and every coefficient exactly: two readbacks taken inside the
-    dropout, 120 beats apart, are equal."""
+    """A saturation fault with every loop in its freeze mask holds the gain,
+    frequency, baseline and every coefficient exactly: two readbacks taken
+    inside a 3x overdrive, 120 beats apart, are equal. The same sector with
+    the freeze bits cleared first shows that the gain loop does move there."""
     delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=768)
-    stim.write(FLT_DROP, 0x0008000A)  # envelope below 10 for 8 beats
-    stim.write(FLT_MASK, 0x1E1F1F1F)
+    stim.write(FLT_SAT, 0x1008)  # 8 full-scale codes in a 16-beat window
     stim.write(FLT_HOLDOFF, 0x8)
-    stim.commit()
-    channel = Channel(phase=0.3, ppm=150.0, gain_db=2.0, offset=2.0, corner=0.002,
-                      seed=int(rng.integers(1, 1 << 30)),
-                      events=[(EVENT_GAIN, DROPOUT_FIRST, DROPOUT_LAST, 0.02, 0.0)])
-    sector = loop_sector(rng, "freeze", g["random_data"](rng, 768), channel)
-    play(stim, [sector], delay, loose=True)
-    first_beat = DROPOUT_FIRST // cm.LANES + 40
-    stim.add(f"WB {first_beat:x} 4000", 0)
-    for addr in FROZEN:
-        stim.add(f"RS {addr:03x}", 4)
-    stim.add(f"WB {first_beat + 120:x} 4000", 0)
-    for addr in FROZEN:
-        stim.add(f"RSAME {addr:03x}", 4)
-    wait_loop_sectors(stim)
-    tag, count = stim.loop_last
-    stim.read(SECT_STATUS, tag | SECT_SYNC_FOUND | (1 << 13) | (1 << 18),
-              (0x0004FFFF | (1 << 13)) & ~SECT_LOCKED)
-    stim.counts["fault"] = stim.counts.get("fault", 0) + 1
-    stim.read(CNT_FAULT, 1)
-    stim.irq |= 1 << 4
-    stim.check_irq()
+    first_beat = OVERDRIVE_FIRST // cm.LANES + 40
+    for index, mask in enumerate((0x1E1F1F10, 0x1E1F1F1F)):
+        stim.write(FLT_MASK, mask)
+        stim.commit()
+        channel = Channel(phase=0.3, ppm=150.0, offset=1.0, corner=0.002,
+                          seed=int(rng.integers(1, 1 << 30)),
+                          events=[(EVENT_GAIN, OVERDRIVE_FIRST, OVERDRIVE_LAST, OVERDRIVE, 0.0)])
+        sector = loop_sector(rng, f"freeze_{index}", g["random_data"](rng, 768), channel)
+        play(stim, [sector], delay, loose=True)
+        stim.add(f"WB {first_beat:x} 4000", 0)
+        for addr in FROZEN if index else [RB_GAIN]:
+            stim.add(f"RS {addr:03x}", 4)
+        stim.add(f"WB {first_beat + 120:x} 4000", 0)
+        for addr in FROZEN if index else [RB_GAIN]:
+            stim.add(f"{'RSAME' if index else 'RDIFF'} {addr:03x}", 4)
+        wait_loop_sectors(stim)
+        tag, count = stim.loop_last
+        stim.read(SECT_STATUS, tag | SECT_SYNC_FOUND | (1 << 13) | (1 << 16),
+                  (0x0001FFFF | (1 << 13)) & ~SECT_LOCKED)
+        stim.read(CNT_FAULT, index + 1)
+        stim.irq |= 1 << 4
+        stim.check_irq()
 
 
 def test_loop_back_to_back(g, stim, rng):

@@ -698,8 +698,8 @@ module tb_crb_rdc;
         end
       end
       // WB n waits until beat n of the last modelled sector has been driven.
-      // RS reads a register into a snapshot and RSAME reads it again and
-      // expects the snapshot value.
+      // RS reads a register into a snapshot, RSAME reads it again and expects
+      // the snapshot value, and RDIFF expects another value.
       "WB": begin
         longint unsigned start;
         start = cycle;
@@ -739,6 +739,12 @@ module tb_crb_rdc;
         u_apb.read(a[11:0], data, error);
         if (error) fail_command($sformatf("snapshot read 0x%03h answered pslverr", a[11:0]));
         snapshot[int'(a[11:0])] = data;
+      end
+      "RDIFF": begin
+        u_apb.read(a[11:0], data, error);
+        if (error || !snapshot.exists(int'(a[11:0])) || data === snapshot[int'(a[11:0])]) begin
+          fail_command($sformatf("register 0x%03h did not move from 0x%08h", a[11:0], data));
+        end
       end
       "RSAME": begin
         u_apb.read(a[11:0], data, error);

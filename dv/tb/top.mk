@@ -22,8 +22,8 @@ TOP_SEED := 20261220
 #  whole-symbol slips with a 6 dB gain error), so sectors miss the lock rule,
 #  some miss the mark or deliver wrong bits, and LOCKED reads 0 after a
 #  full sector.
-#  loop_freeze: a dropout raises no fault at the top level, so no loop is
-#  frozen.
+#  loop_freeze, saturation_fault: full-scale runs raise no saturation fault
+#  at the top level, so no loop is frozen.
 TOP_KNOWN_FAIL := saturation_fault lock_target loop_lms_detuned loop_gain_channel \
 	loop_baseline_offset loop_freeze loop_back_to_back loop_full_sector replay_preempt \
 	replay_preempt_pad replay_lock_after_next fault_saturation fault_dropout fault_asperity \

@@ -136,11 +136,12 @@ Features that are not built yet:
   for this reason (sectors miss the lock rule, some miss the mark or deliver
   wrong bits, and `SECT_STATUS.LOCKED` reads 0 after a full sector) and are
   listed as known failures in `dv/tb/top.mk`.
-- `loop_freeze` fails because a dropout of the head model (amplitude times
-  0.02 for 400 beats, `FLT_DROP` threshold 10 for 8 beats) raises no fault at
-  the top level, so no loop is frozen and two LMS coefficients move while
-  the sector is in the dropout. It is listed as a known failure in
-  `dv/tb/top.mk`.
+- `loop_freeze` fails because an overdrive of the head model (3 times the
+  amplitude for 400 beats, `FLT_SAT` 8 full-scale codes in 16 beats) raises
+  no saturation fault at the top level, so no loop is frozen, and the gain,
+  frequency, baseline and several coefficients move while the freeze should
+  hold them. `saturation_fault` fails for the same reason. Both are listed as
+  known failures in `dv/tb/top.mk`.
 - The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
   `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
   `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
