@@ -66,7 +66,7 @@ package crb_head_pkg;
     int beats;
     longint start_steps;
     real lowpass;
-    real phase_error[$];  // per beat, lane 0, UI
+    real phase_error[$];  // true sampling phase of every sample, UI
     logic [LANES*ADC_W-1:0] played[$];  // codes of every beat
     logic [LANES*ADC_W-1:0] expected[$];  // codes the generator predicts, with
     logic [LANES-1:0] expected_skip[$];  // lanes too near a rounding boundary
@@ -230,7 +230,7 @@ package crb_head_pkg;
         int n;
         n = LANES * index + lane;
         t = phase + n * (1.0 + ppm * 1.0e-6) + real'(steps - start_steps) / STEPS + phase_at(n);
-        if (lane == 0) phase_error.push_back(t - n);
+        phase_error.push_back(t - n);
         value = amplitude * gain * gain_at(n) * response(t);
         lowpass += alpha * (value - lowpass);
         value = value - lowpass + asperity_at(n) + offset;

@@ -236,9 +236,9 @@ module tb_crb_rdc;
     bit locked;
     settled = 0.0;
     count = 0;
-    foreach (sector.phase_error[b]) begin
-      if (8 * b >= sector.lock_from) begin
-        settled += sector.phase_error[b];
+    foreach (sector.phase_error[n]) begin
+      if (n >= sector.lock_from) begin
+        settled += sector.phase_error[n];
         count++;
       end
     end
@@ -251,14 +251,18 @@ module tb_crb_rdc;
     end
     settled = settled / count;
     if ($test$plusargs("lock_trace")) begin
-      foreach (sector.phase_error[b]) begin
-        if (b % 4 == 0) $display("LOCK TRACE %s beat %0d symbol %0d phase error %.4f UI", sector.name, b, 8 * b, sector.phase_error[b]);
+      foreach (sector.phase_error[n]) begin
+        if (n % 32 == 0) begin
+          $display("LOCK TRACE %s symbol %0d phase error %.4f UI", sector.name, n,
+                   sector.phase_error[n]);
+        end
       end
     end
     worst = 0.0;
-    foreach (sector.phase_error[b]) begin
-      if (8 * b >= sector.lock_from && crb_head_pkg::magnitude(sector.phase_error[b] - settled) > worst) begin
-        worst = crb_head_pkg::magnitude(sector.phase_error[b] - settled);
+    foreach (sector.phase_error[n]) begin
+      if (n >= sector.lock_from && crb_head_pkg::magnitude(sector.phase_error[n] - settled) > worst)
+      begin
+        worst = crb_head_pkg::magnitude(sector.phase_error[n] - settled);
       end
     end
     offset = $rtoi($floor(settled + 0.5));
