@@ -122,7 +122,7 @@ applied 4 clocks after it leaves the port, slewed by at most 16 steps per
 clock and kept unwrapped. A larger word samples later. The model then applies
 the preamp gain error, a first-order high-pass corner, a DC offset, Gaussian
 noise, thermal asperities, dropouts and phase disturbances, and rounds and
-clips to the 6-bit codes. It records the true sampling phase of every beat.
+clips to the 6-bit codes. It records the true sampling phase of every sample.
 The FIR table is the least-squares fit of the channel to the EPR4 target
 {24, 24, -24, -24} at the nominal phase, and the FDTS tables come from the
 model for that target. The nominal SNR is 24 dB, the energy of the sampled
