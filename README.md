@@ -23,8 +23,12 @@ checkers, and targets ASAP7 at 320 MHz.
 ## Features
 
 - Sample front end with offset, digital gain, rounding and saturation,
-  full-scale flags and envelope and baseline measures.
-- 10-tap eight-lane FIR equalizer with coefficients from a shadowed table.
+  full-scale flags and envelope and baseline measures, a decision-directed
+  gain loop and a baseline-wander loop with a fast feed-forward estimate for
+  thermal asperities. Replayed samples enter with two fraction bits.
+- 10-tap eight-lane FIR equalizer with sign-error LMS adaptation toward the
+  target, a per-tap adapt mask and a per-sector choice between the table and
+  the last adapted coefficients.
 - Depth-2 signal-space FDTS/DF tentative detector built from the reference
   documents' construction: trit-weighted planes over shared multiplies, an
   AND/OR mapper and the in-clock lookahead over prior decisions. Tables are
@@ -82,7 +86,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
-| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 0 of 20 locked, worst excursion after symbol 256 0.231 UI, latest first correct symbol 177 (missed, see known issues) | `make test-top-lock_target` |
+| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.076 UI, latest first correct symbol 177 | `make test-top-lock_target` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
@@ -125,23 +129,29 @@ Features that are not built yet:
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- The lock target is missed. In `make test-top-lock_target` (preamble 512,
-  512 data bytes, +-0.5 UI start, +-200 ppm, five seeds each, Lorentzian
-  channel at PW50 2.0 with the EPR4 target) no sector meets the lock rule.
-  The zero-phase start brings the phase to within about 0.05 UI of a whole
-  symbol and the frequency is tracked, but the tracking loop rings, and the
-  worst excursion from the settled phase after symbol 256 is 0.231 UI
-  against 0.1 UI. `lock_target`, `loop_lms_detuned`, `loop_gain_channel`,
-  `loop_baseline_offset`, `loop_back_to_back` and `loop_full_sector` fail
-  for this reason (sectors miss the lock rule, some miss the mark or deliver
-  wrong bits, and `SECT_STATUS.LOCKED` reads 0 after a full sector) and are
-  listed as known failures in `dv/tb/top.mk`.
-- `loop_freeze` fails because an overdrive of the head model (3 times the
-  amplitude for 400 beats, `FLT_SAT` 8 full-scale codes in 16 beats) raises
-  no saturation fault at the top level, so no loop is frozen, and the gain,
-  frequency, baseline and several coefficients move while the freeze should
-  hold them. `saturation_fault` fails for the same reason. Both are listed as
-  known failures in `dv/tb/top.mk`.
+- `loop_full_sector` fails: of two 4,096-byte sectors with every loop closed,
+  one (+0.3 UI, -150 ppm, +2 dB, 2 codes of offset, high-pass at 0.002 of the
+  symbol rate) leaves its settled phase by 0.101 UI against 0.1 UI, an
+  undershoot near symbol 320 and an overshoot near symbol 800 after the
+  switch to tracking gains. Its data are right. It is listed as a known
+  failure in `dv/tb/top.mk`.
+- The RTL resets `TR_GAIN_ACQ` to 0x0B05, `TR_GAIN_TRK` to 0x0D07,
+  `TR_SWITCH` to 0x180, `TR_LOCK` to 0x100200 and `ALT_TR_GAIN_ACQ` and
+  `ALT_TR_GAIN_TRK` to 0x0B05 and 0x0D07, where the register map gives
+  0x0A04, 0x0C06, 0x100, 0x100100, 0x0A04 and 0x0C06. `reset_mid_sector`,
+  `pslverr` and `regmap_timing` fail for this reason and are listed as known
+  failures in `dv/tb/top.mk`.
+- Every bit of a replay pass is flagged as an erasure (`dec_erasure` 0xFF),
+  so `replay_stale_tag`, `replay_lock_capture`, `replay_pass`,
+  `replay_busy_release`, `replay_gap`, `replay_preempt`,
+  `replay_preempt_pad`, `replay_commit_drained`, `replay_auto_retry`,
+  `replay_lock_after_next`, `replay_gate_at_start`, `replay_reset`,
+  `replay_held_exact`, `replay_tag_skip` and `fault_ta_sync` fail, and the
+  retimed replay tests `retimed_lost_lock`, `retimed_ppm`,
+  `retimed_six_defects` and `retimed_auto_mode` fail their written-data and
+  status checks. `fault_asperity` fails because the decoder bits under an
+  asperity's erasures differ from the model's. They are listed as known
+  failures in `dv/tb/top.mk`.
 - The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
   `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
   `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
@@ -159,6 +169,10 @@ Features that are not built yet:
 
 Open points and weaknesses:
 
+- The defect spans of a live sector reach the replay buffer only if no
+  later live sector has ended by the time its status is posted. A short live
+  sector (under about 70 beats) that follows at the minimum gap leaves the
+  earlier sector's capture with no recorded spans.
 - A sector that lost timing lock cannot be recovered by a replay, because the
   buffered samples are not retimed (second review, case 11 in
   `doc/design_review.rst`). This needs an architecture change.
@@ -189,3 +203,11 @@ Open points and weaknesses:
 - The gain, baseline and LMS loops adapt from the first beat of a sector, so
   during preamble acquisition they also take the errors of wrong tentative
   decisions. No register delays their start.
+- The LMS loop and the timing loop can trade delay: at a coarse LMS step
+  the FIR shifts its delay while the sampling phase drifts the other way,
+  so the data stay right but the lock rule's phase excursion grows. On the
+  loop tests' Lorentzian channel, step 4 gave excursions of 0.16 to 0.25 UI
+  in `loop_back_to_back` and a sync miss in `loop_lms`, where step 8 gave
+  0.07 to 0.15 UI and no sync miss (top-level runs with only the step
+  changed in the generated stimulus). Nothing in the equalizer pins its
+  delay.
