@@ -20,7 +20,7 @@ TOP_SEED := 20261220
 #  reset_mid_sector, pslverr, regmap_timing: the RTL reset values of the
 #  timing gains, TR_SWITCH and TR_LOCK differ from the register map.
 #  replay_*, retimed_* and fault_ta_sync: every bit of a replay pass is
-#  erased.
+#  erased, because a thermal asperity is detected on the replayed stream.
 #  fault_asperity: the decoder bits under an asperity's erasures differ from
 #  the model's.
 TOP_KNOWN_FAIL := loop_full_sector reset_mid_sector pslverr regmap_timing replay_stale_tag \

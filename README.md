@@ -142,7 +142,8 @@ Features that are not built yet:
   `pslverr` and `regmap_timing` fail for this reason and are listed as known
   failures in `dv/tb/top.mk`.
 - Every bit of a replay pass is flagged as an erasure (`dec_erasure` 0xFF),
-  so `replay_stale_tag`, `replay_lock_capture`, `replay_pass`,
+  because the thermal-asperity fault is raised on the replayed stream of a
+  sector whose live pass has no fault (the pass status reads 0x00123100), so `replay_stale_tag`, `replay_lock_capture`, `replay_pass`,
   `replay_busy_release`, `replay_gap`, `replay_preempt`,
   `replay_preempt_pad`, `replay_commit_drained`, `replay_auto_retry`,
   `replay_lock_after_next`, `replay_gate_at_start`, `replay_reset`,
