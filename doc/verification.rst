@@ -133,7 +133,7 @@ applied 4 clocks after it leaves the port, slewed by at most 16 steps per
 clock and kept unwrapped. A larger word samples later. The model then applies
 the preamp gain error, a first-order high-pass corner, a DC offset, Gaussian
 noise, thermal asperities, dropouts and phase disturbances, and rounds and
-clips to the 6-bit codes. It records the true sampling phase of every beat.
+clips to the 6-bit codes. It records the true sampling phase of every sample.
 The FIR table is the least-squares fit of the channel to the EPR4 target
 {24, 24, -24, -24} at the nominal phase, and the FDTS tables come from the
 model for that target. The nominal SNR is 24 dB, the energy of the sampled
@@ -202,10 +202,11 @@ offset.
        ends within 3 quarter codes of four times the offset, each sector
        locks and delivers its data
    * - ``loop_freeze``
-     - a dropout with every loop in its freeze mask: ``RB_GAIN``,
-       ``RB_FREQ``, ``RB_BASELINE`` and ``RB_COEF0`` to ``RB_COEF9`` read
-       the same twice, 120 beats apart, inside the dropout, and the sector
-       reports the dropout fault
+     - a saturation fault from a 3x overdrive with every loop in its freeze
+       mask: ``RB_GAIN``, ``RB_FREQ``, ``RB_BASELINE`` and ``RB_COEF0`` to
+       ``RB_COEF9`` read the same twice, 120 beats apart, inside the
+       overdrive, and the sector reports the fault. The same sector with the
+       freeze bits cleared first shows that ``RB_GAIN`` does move there.
    * - ``loop_back_to_back``
      - four sectors at the minimum gap, each from its own phase, frequency
        and gain offset, each meeting the lock rule and delivering its data
