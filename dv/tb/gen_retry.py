@@ -51,9 +51,6 @@ def command(stim, op, tag):
 def rejected(stim, op, tag, error):
     """A command that must be rejected, with its error bit and interrupt."""
     command(stim, op, tag)
-    # The specification gives no delay from a BUF_CMD write to BUF_ERR, so a
-    # few clocks are let pass before it is read.
-    stim.wait(8)
     stim.cmd_errors += 1
     stim.irq |= IRQ_CMD_ERROR
     stim.read(top.BUF_ERR, error, error)
@@ -451,6 +448,9 @@ def test_replay_preempt(stim, rng):
     # The live sector starts when the gap after the cut replay ends, so a few
     # of its preamble beats are dropped. Its data do not depend on how many.
     live_late(stim, sector(stim, rng, 400, preamble=128), 6, emit_lead=False)
+
+    # The cut pass posts a status of its own, counted in CNT_SECTORS.
+    stim.counts["sectors"] += 1
     stim.poll(top.SECT_STATUS, a.tag | cm.SECT_REPLAY | cm.SECT_ABORT,
               0xFF | cm.SECT_REPLAY | cm.SECT_ABORT, 400)
     buffer_is(stim, LOCKED, a.tag, pending=True)

@@ -794,7 +794,7 @@ module tb_crb_rdc;
         // A pass counted against the written data drops its XW entries instead
         if (u_scoreboard.expected.size() == 0) begin
           while (retry_written.size() != 0) begin
-            entry = retry_written.pop_front();
+            entry = 29'(retry_written.pop_front());
             tag   = entry[7:0];
             if (entry[9]) break;
           end
@@ -829,7 +829,7 @@ module tb_crb_rdc;
         logic [27:0] entry;
         entry = retry_flexible.pop_front();
         u_scoreboard.push((entry[27:20] & entry[19:12]) | (dec_nrz & ~entry[19:12]), dec_erasure,
-                          entry[11:8], entry[7:0]);
+                          {1'b0, entry[11:8]}, entry[7:0]);
       end
       if (!rst_n) retry_flexible.delete();
     end
@@ -869,7 +869,7 @@ module tb_crb_rdc;
         retry_erased_outside += $countones(dec_erasure & ~entry[19:12]);
         retry_erased += $countones(dec_erasure);
         retry_wrong_outside += $countones(wrong & ~entry[19:12]);
-        u_scoreboard.push(dec_nrz, dec_erasure, entry[11:8], entry[7:0]);
+        u_scoreboard.push(dec_nrz, dec_erasure, {1'b0, entry[11:8]}, entry[7:0]);
       end
       if (!rst_n) retry_written.delete();
     end
