@@ -144,7 +144,8 @@ Second review
        retimed pass the timing loop steers the replay interpolator
        (``crb_itp``) while the phase word holds. The review of that change is
        below (cases 16 to 20).
-     - The lost-lock recovery test of the retimed replay (see case 17).
+     - ``make test-top`` (``retimed_lost_lock``, see case 17), a known
+       failure.
    * - 12
      - A read gate rises after the replay's last data beat has reached the
        decoder while pad beats are still being read. The pass was returned to
@@ -209,8 +210,9 @@ had only the requirements and the changed plan.
      - The capture records the beat at which the live slew took effect, and
        the replay's zero-phase start measures the two preamble beats after
        it. The retimed loop has its own gains for its 19-clock latency.
-     - *planned*: retimed passes of captures at starting phase errors up to
-       +-0.5 UI lock by symbol 256.
+     - ``make test-top`` (``retimed_lock``: captures at -0.5, -0.25, 0,
+       +0.25 and +0.5 UI at 200 ppm, the replay's preamble decisions from
+       symbol 256 and its data), a known failure.
    * - 17
      - An asperity at beats 1,500 to 1,560 makes the live loop lose lock from
        beat 1,600 to the end. A recorded loss-of-lock span, replayed as an
@@ -218,8 +220,9 @@ had only the requirements and the changed plan.
      - High (the sector the feature exists for is lost)
      - Spans record only thermal asperity, dropout and saturation. Loss of
        lock is sector status and selects the automatic timing mode.
-     - *planned*: the lost-lock recovery test, whose erasures must lie within
-       the recorded spans with lead and guard.
+     - ``make test-top`` (``retimed_lost_lock``: five seeds at three defect
+       positions, one near the end, erasures only within 48 symbols of the
+       defects), a known failure.
    * - 18
      - Six short defects spread over a sector. A fifth span merged into the
        fourth grew it to thousands of beats, and the replay erased and froze
@@ -227,7 +230,7 @@ had only the requirements and the changed plan.
      - High
      - A fifth span is dropped and the span-overflow status bit is set. The
        replay's own detectors still see that defect.
-     - *planned*: a sector with six defects.
+     - ``make test-top`` (``retimed_six_defects``), a known failure.
    * - 19
      - At +-1,000 ppm a 5,120-beat capture slips by 41 samples, so a span
        recorded at captured beat 4,800 arrives at output beat 4,795, and a
@@ -236,8 +239,10 @@ had only the requirements and the changed plan.
      - ``crb_itp`` compares the spans with its own read position in captured
        beats. A retimed pass can be up to six beats longer or shorter than
        its capture.
-     - ``make test-itp`` (spans with lead at slipping phases). *planned*:
-       retimed replays at +1,000 and -1,000 ppm with a defect near the end.
+     - ``make test-itp`` (spans with lead at slipping phases) and
+       ``make test-top`` (``retimed_ppm``: +1,000 and -1,000 ppm with a
+       defect near the end, the data and ``dec_last`` of the pass), a known
+       failure. The freeze start itself is not observed at the ports.
    * - 20
      - An auto-retry starts about 85 clocks after its sector, too soon for
        firmware to choose a timing mode, so a fixed mode either wasted the
@@ -246,5 +251,4 @@ had only the requirements and the changed plan.
      - Medium
      - ``ALT_TR_MODE`` selects held, retimed or automatic, where automatic
        is retimed if the captured sector lost lock or never locked.
-     - *planned*: auto-retry of a lost-lock sector and of an asperity sector
-       in automatic mode.
+     - ``make test-top`` (``retimed_auto_mode``), a known failure.

@@ -53,6 +53,10 @@ Model
      - bit-true replay interpolator: slips from the beat phases, the 8-tap
        interpolation from the coefficient include, full-scale flags, span
        flags, pass length, output clocks and aborts
+   * - ``fault_model.py``
+     - saturation, asperity and dropout detectors of one sector from the
+       front-end measures, beat flags from the erase masks, fault kinds and
+       defect spans with their first beat moved back
    * - ``itp_vectors.py``
      - vectors of ``crb_itp`` for its unit testbench from that model: every
        table row and phase value, slips both ways (+-1,000 ppm, +2,100 ppm
@@ -263,8 +267,63 @@ sectors in every test.
        ``ALT_TR_MODE``, ``ALT_TR_GAIN_ACQ``, ``ALT_TR_GAIN_TRK`` and
        ``ALT_SPAN``, their commit, and the new status bits clear at reset
 
-These tests set ``ALT_TR_MODE`` to held, because the loops stay disabled in
-them. The clock checks have limits that follow from watching the ports and
+The fault tests with the loops off take their expected decoder beats, fault
+kinds and status from the model's fault detectors (``fault_model.py``:
+saturation, asperity and dropout from the front-end measures, the erase
+masks, the erasure guard). The closed-loop and retimed tests run on the
+Lorentzian head model and count the decoder bits against the written data,
+because the model has no loops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``fault_saturation``
+     - full-scale runs at two window settings, erasures bit-exact with the
+       model, the fault kind, ``FAULT``, ``CNT_FAULT``, then a clean sector
+   * - ``fault_dropout``
+     - dropouts at two positions flagged from their first low beat, every
+       wrong bit erased, then a clean sector
+   * - ``fault_asperity``
+     - asperities of the specified model (rise in 8 symbols, 500-symbol
+       decay) at three data positions, bit-exact with the model
+   * - ``fault_ta_sync``
+     - an asperity during the sync mark: the live pass misses the mark, auto
+       retry with ``ALT_SYNC_TOL`` and the alternate asperity thresholds finds
+       it and delivers every unerased bit right
+   * - ``fault_recovery``
+     - closed loops, asperities of 48 and 64 codes at three data positions:
+       from 64 symbols after the asperity ends the tentative decisions and
+       the decoder bits are right and the sampling phase stays within 0.1 UI
+       of its settled value
+   * - ``retimed_lost_lock``
+     - 200 ppm from +-0.5 UI, a dropout of 480 symbols at three positions
+       (one near the end), five seeds: the live pass has wrong bits beyond the
+       defect and ``LOCK_LOST``, the automatic auto-retry runs retimed, no
+       unerased bit is wrong and every erasure lies within 48 symbols of the
+       defect
+   * - ``retimed_lock``
+     - retimed passes of clean captures at -0.5 to +0.5 UI: preamble
+       decisions right from symbol 256, data right, ``RETIMED`` and
+       ``LOCKED``
+   * - ``retimed_ppm``
+     - +1,000 and -1,000 ppm with a defect near the end, as
+       ``retimed_lost_lock``
+   * - ``retimed_six_defects``
+     - six dropouts: ``SPAN_OVERFLOW`` and four spans, erasures of the
+       retimed pass only at the six defects
+   * - ``retimed_auto_mode``
+     - automatic mode runs held for an asperity sector that kept lock and
+       retimed for a lost-lock sector
+   * - ``retimed_preempt``
+     - a retimed pass cut by a live gate, the abort beat, the rerun's data
+   * - ``retimed_reset``
+     - ``rst_n`` in a retimed pass, an APB read in the first clock, no pass
+       after the reset
+
+The replay tests with the loops off set ``ALT_TR_MODE`` to held. The clock checks have limits that follow from watching the ports and
 the front-end stream:
 
 - ``replay_commit_drained`` and ``replay_auto_retry`` compare the clock in
@@ -274,6 +333,15 @@ the front-end stream:
 - In ``replay_preempt`` and ``replay_preempt_pad`` the number of dropped
   preamble beats of the live sector is not predicted, so its sync position
   is not compared. Its data and late-start status are.
+- The lock of a replay pass is judged by its preamble decisions from symbol
+  256 alone. The sampling instant of a replayed sample is not known at the
+  testbench, so the phase half of the lock rule is not measured for
+  replays.
+- In the closed-loop tests an asperity ends at a sample index, which can
+  differ from the written symbol by the settled phase, so decoder bits are
+  judged from 2 symbols after the 64.
+- The freeze of the loops is seen only through its effect on the decisions
+  and the phase. No test reads a loop state during a freeze.
 
 Open test plan
 --------------
@@ -283,9 +351,8 @@ These tests belong to features that are not built yet:
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
   ends;
-- faults: saturation, thermal asperity (including during the sync mark, with
-  auto-retry), dropout and loss of lock, freeze and release, erasures;
-- loops: recovery within 64 symbols after a thermal asperity.
+- faults: loss of lock in mid-sector with its erasures, and a dropout with
+  the loops closed.
 
 Mutants
 -------

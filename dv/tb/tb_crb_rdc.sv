@@ -1090,12 +1090,14 @@ module tb_crb_rdc;
           fail_command($sformatf("written-data counts outside %0d, %0d, %0d", a, b, c));
         end
       end
-      // WXW t: until every XW beat has been seen
+      // WXW t: until every XW beat has been seen. Beats that never came are
+      // dropped, so that they are not counted against a later sector.
       "WXW": begin
         while (retry_written.size() != 0) begin
           @(posedge clk);
           if (cycle - start > a) begin
             fail_command($sformatf("%0d decoder beats never came", retry_written.size()));
+            retry_written.delete();
             break;
           end
         end

@@ -137,17 +137,35 @@ Features that are not built yet:
   the top level, so no loop is frozen and two LMS coefficients move while
   the sector is in the dropout. It is listed as a known failure in
   `dv/tb/top.mk`.
-- The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
-  `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
-  `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
-  `replay_auto_retry`, `replay_lock_after_next`, `replay_gate_at_start`,
-  `replay_reset`, `replay_held_exact` and `replay_tag_skip` fail because the
-  replay buffer and its commands are not built. They are listed as known
-  failures in `dv/tb/retry.mk`.
-- `TR_LOCK`, `ALT_TR_MODE`, `ALT_TR_GAIN_ACQ`, `ALT_TR_GAIN_TRK` and
-  `ALT_SPAN` are not built and answer PSLVERR, so `regmap_timing`, `pslverr`
-  and `reset_mid_sector` (whose reset map includes them) fail and are listed
-  as known failures in `dv/tb/retry.mk`.
+- `replay_preempt_pad` fails: a read gate that rises during the pad of a
+  replay pass whose last decoder beat has already left makes
+  `STATUS.REPLAY_PENDING` read 1 for a while, although the request is done.
+  No second pass follows.
+- `replay_lock_after_next` fails: when a sector that misses its sync mark is
+  followed at the minimum gap by another, the buffer ends up holding the
+  later sector (Held) instead of keeping the earlier one Locked by
+  auto-lock, and a REPLAY with the later tag is accepted.
+- `fault_saturation`, `fault_dropout`, `fault_asperity`, `fault_ta_sync` and
+  `fault_recovery` fail because the fault detectors are not instantiated in
+  the integrated `crb_frc`: no beat is flagged and no asperity mode or
+  freeze engages. `fault_recovery` then misses the recovery target (4 to 89
+  tentative errors from 64 symbols after the asperity ends).
+- `retimed_lock` and `retimed_preempt` fail: retimed passes of clean
+  captures deliver wrong bits (23 and 1,158 in the first two captures of
+  `retimed_lock`, 43 in the rerun of `retimed_preempt`) and end with
+  `SECT_STATUS.LOCKED` clear.
+- `retimed_lost_lock`, `retimed_ppm`, `retimed_auto_mode` and
+  `retimed_six_defects` fail because no defect raises a fault (no auto-lock,
+  no recorded span, no span overflow), so no auto-retry runs.
+- `retimed_lost_lock` does not yet show a live pass that loses lock. With
+  the current timing loop, dropouts of 480 and 800 symbols, a weak inverted
+  signal over 600 symbols, a polarity flip over 300 and a 2% amplitude over
+  600, each at 200 ppm from +0.5 UI, left no wrong bit further than 48
+  symbols from the defect: the loop coasts through them. `BUF_STATUS.LOCK_LOST`
+  was set for every one of those sectors all the same, and
+  `SECT_STATUS.LOCKED` was clear. The test keeps its check that the live
+  pass delivered wrong bits beyond the defect, so it fails on this until a
+  defect model that drives the live loop off lock is found.
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
   built.
@@ -164,14 +182,14 @@ Open points and weaknesses:
   Viterbi engines.
 - `make synth` times the netlist before placement with ideal wires and
   reports hold only for reference. No layout has been run.
-- An aborted replay pass will post its sector status with nothing that marks
-  it as aborted. This must be added with the replay buffer.
 - The generated FDTS tables never use the two fraction bits of the base and
   feedback coefficients or the "must be 0" mapper code, so the unit testbench
   reaches those only through the model's `--flip-planes` option and directed
   cases.
-- The Python model has no fault detectors or loops, so the top-level tests
-  keep the fault thresholds out of reach.
+- The Python model has no loops and no loss-of-lock detection. Its fault
+  detectors (saturation, asperity, dropout) hold with the loops off, so the
+  bit-exact fault tests run with the loops off and the closed-loop fault
+  tests compare against the written data instead.
 - The line of mutant M017 of `crb_sfe` (the zero fraction bits of a live
   code) is gone, because the front end now takes quarter codes, and the line
   of M001 has moved from `crb_eq.v` to `crb_eq_lms.v`. The `crb_sfe` and
