@@ -95,6 +95,9 @@ Tests
      - the whole block at its ports, tests listed below
    * - ``formal-fdts``
      - proof of the FDTS lane against nearest-neighbor search
+   * - ``test-itp-vectors``
+     - the vector set of ``itp_vectors.py`` on the ``crb_itp`` unit
+       testbench
    * - ``test-itp-model``
      - the interpolator model against the coefficient table (DC gain, unit
        impulse at phase 0), held passes equal to four times the codes, the

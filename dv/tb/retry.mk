@@ -20,3 +20,18 @@ TOP_TESTS += $(RETRY_TESTS)
 # Their known failures are listed with the others in top.mk.
 
 $(BUILD)/top/stim/stamp: dv/tb/gen_retry.py
+
+# INTERPOLATOR VECTORS
+# The reference model's own vector set, run on the interpolator's unit
+# testbench, whose build rule is in dv/unit/itp/itp_unit.mk.
+ITP_VECTORS := $(BUILD)/itp_vectors
+.PHONY: test-itp-vectors
+TEST_TARGETS += test-itp-vectors
+
+test-itp-vectors: $(BUILD)/unit/itp/obj/Vcrb_itp_tb dv/model/itp_vectors.py dv/model/itp_model.py
+	mkdir -p $(ITP_VECTORS)
+	python3 dv/model/itp_vectors.py --out $(ITP_VECTORS)
+	for f in $(ITP_VECTORS)/*.vec; do echo "$$(basename $$f .vec) $$f"; done > $(ITP_VECTORS)/cases.list
+	$< +verilator+rand+reset+2 +verilator+seed+17 +cases=$(ITP_VECTORS)/cases.list \
+		| tee $(ITP_VECTORS)/test.log
+	grep -q '^itp unit: PASS' $(ITP_VECTORS)/test.log
