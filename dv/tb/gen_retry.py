@@ -69,6 +69,9 @@ def buffer_is(stim, state, tag=None, pending=False):
 
 
 def setup(stim, count, ctrl=CAPTURE_EN):
+    # Replay passes judge asperities by ALT_FLT_TA, which the main-path quiet
+    # settings leave at its reset value, so it is quieted here too.
+    stim.write(ALT_FLT_TA, 0x01F001FF)
     stim.quiet_faults()
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
     stim.shadow.alt_tr_mode = cm.TR_MODE_HELD
@@ -735,6 +738,8 @@ FLT_DROP = 0x208
 FLT_LOL = 0x20C
 FLT_MASK = 0x210
 ALT_FLT_TA = 0x290
+FLT_TA_COMP = 0x21C
+ALT_FLT_TA_COMP = 0x294
 IRQ_FAULT = 1 << 4
 SECT_FAULT = 1 << 13
 PREAMBLE_PEAK = 1.5  # response units, 2T preamble through {1.0, 0.4, -0.1}
@@ -748,8 +753,12 @@ def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=0x01FF, ta=0x01F001FF, alt_ta=
     setup(stim, count, ctrl)
     stim.faults = fm.FaultSettings(sat, ta, alt_ta, drop, mask)
     stim.fault_count = 0
+    stim.alt_span = 0xF21
+    stim.live_spans = []
+    # The model has no asperity mode of the baseline estimate, so it is off.
     for addr, value in ((FLT_SAT, sat), (FLT_TA, ta), (ALT_FLT_TA, alt_ta), (FLT_DROP, drop),
-                        (FLT_MASK, mask), (FLT_LOL, 0xFFFFFFFF)):
+                        (FLT_MASK, mask), (FLT_LOL, 0xFFFFFFFF), (FLT_TA_COMP, 0),
+                        (ALT_FLT_TA_COMP, 0)):
         stim.write(addr, value)
     stim.commit()
 
@@ -819,15 +828,26 @@ def expect_faulty(stim, codes, tag, replay, late=False):
     eos = np.zeros_like(valid)
     sos[12] = 1
     eos[11 + count] = 1
+    flagged = faults.flagged.copy()
+    if replay and stim.alt_span & 1:
+        # Recorded spans of the live pass, from the lead ahead of each
+        lead = (stim.alt_span >> 4) & 0xF
+        beats = np.arange(count)
+        for first, last, _ in stim.live_spans[: cm.SPANS]:
+            flagged |= (beats <= last) & (beats + lead >= first)
     fault = np.zeros_like(valid)
-    fault[12 : 12 + count] = faults.flagged
+    fault[12 : 12 + count] = flagged
     sb = cm.sb_pack(valid, sos, eos, int(replay), fault, tag * valid, int(late) * valid)
     [result], _ = cm.main_path(stream, sb, stim.active)
     expect_beats(stim, result.frame, tag, replay)
     stim.count(result)
     status, frame = stim.last_status
-    status |= (cm.SECT_REPLAY if replay else 0) | (SECT_FAULT if faults.flagged.any() else 0)
+    status |= (cm.SECT_REPLAY if replay else 0) | (SECT_FAULT if flagged.any() else 0)
     status |= faults.kinds << 16
+    if len(faults.spans) > cm.SPANS:
+        status |= cm.SECT_SPAN_OVERFLOW
+    if not replay:
+        stim.live_spans = faults.spans
     stim.last_status = (status, frame)
     if faults.kinds:
         stim.fault_count += 1
@@ -977,6 +997,7 @@ def test_fault_ta_sync(stim, rng):
         raise cm.ModelError("fault_ta_sync: the replay does not find the written mark")
     data_check(replay, data, replay_faults, "fault_ta_sync replay")
     wait_replays(stim)
+    stim.add("WQ", 0)
     buffer_is(stim, LOCKED, tag)
     check_faulty(stim)
 
@@ -1093,6 +1114,7 @@ def defect_lanes(data_bytes, mark_end, first, last, margin):
 
 DEFECT_MARGIN = 48  # symbols: lead, guard, detector delay and settled offset
 RETIMED_BYTES = 400
+CLEAN = [0] * RETIMED_BYTES  # no erasure allowed anywhere
 SECT_RETIMED = cm.SECT_RETIMED
 
 
@@ -1245,6 +1267,9 @@ def test_retimed_preempt(stim, rng):
 
     delay = retimed_setup(stim, RETIMED_BYTES)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    # The pass itself is judged here, so loss of lock stays out of reach and
+    # erases nothing.
+    stim.write(FLT_LOL, 0xFFFFFFFF)
     stim.commit()
     stim.write(top.CTRL, CAPTURE_EN)
     channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
@@ -1252,11 +1277,12 @@ def test_retimed_preempt(stim, rng):
     tag = stim.next_tag
     stim.next_tag = (tag + 1) % cm.TAG_MOD
     stim.note("a clean sector, then a retimed replay cut by a live gate")
-    expect_written(stim, data, tag, False)
+    expect_written(stim, data, tag, False, CLEAN)
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
+    stim.add("XWCHK 0 0 0")
     stim.add("XWCLR")
-    expect_written(stim, data, tag, True)
+    expect_written(stim, data, tag, True, CLEAN)
     stim.add("XABORT 1")
     command(stim, REPLAY, tag)
     stim.add("WRPL 6000", 600)
@@ -1266,12 +1292,12 @@ def test_retimed_preempt(stim, rng):
                                               seed=int(rng.integers(1, 1 << 30))))
     live_tag = stim.next_tag
     stim.next_tag = (live_tag + 1) % cm.TAG_MOD
-    expect_written(stim, live_data, live_tag, False)
+    expect_written(stim, live_data, live_tag, False, CLEAN)
     stim.add(f"I {LEAD:x}", LEAD)
     gl.emit_sector(stim, live_bits, delay)
     stim.add("I 28", 40)
     stim.note("the rerun delivers the sector once")
-    expect_written(stim, data, tag, True)
+    expect_written(stim, data, tag, True, CLEAN)
     stim.add("WXW 16000", 16000)
     stim.add("XABORTCHK")
     stim.add("XWCHK 0 0 0")
@@ -1314,6 +1340,9 @@ def test_retimed_lock(stim, rng):
 
     delay = retimed_setup(stim, RETIMED_BYTES)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    # The pass itself is judged here, so loss of lock stays out of reach and
+    # erases nothing.
+    stim.write(FLT_LOL, 0xFFFFFFFF)
     stim.commit()
     stim.write(top.CTRL, CAPTURE_EN)
     for phase in (-0.5, -0.25, 0.0, 0.25, 0.5):
@@ -1324,10 +1353,12 @@ def test_retimed_lock(stim, rng):
         stim.next_tag = (tag + 1) % cm.TAG_MOD
         stim.note(f"capture at {phase:+.2f} UI, retimed replay")
         stim.add("XWCLR")
-        expect_written(stim, data, tag, False)
+        expect_written(stim, data, tag, False, CLEAN)
         play_closed(stim, sector_bits, delay)
         stim.add("WXW 8000", 8000)
-        expect_written(stim, data, tag, True)
+        stim.add("XWCHK 0 0 0")
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, True, CLEAN)
         stim.add("XRPLLOCK 100")
         command(stim, REPLAY, tag)
         stim.add("WXW 12000", 12000)

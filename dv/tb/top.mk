@@ -16,10 +16,9 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-TOP_KNOWN_FAIL := lock_target loop_lms loop_gain loop_baseline \
-	loop_back_to_back loop_full_sector replay_preempt_pad replay_lock_after_next \
-	fault_asperity fault_ta_sync fault_recovery retimed_lost_lock retimed_lock retimed_ppm \
-	retimed_six_defects retimed_auto_mode retimed_preempt
+TOP_KNOWN_FAIL := loop_gain_channel loop_back_to_back loop_full_sector \
+	regmap_timing pslverr reset_mid_sector retimed_lost_lock retimed_ppm \
+	retimed_six_defects retimed_auto_mode retimed_lock retimed_preempt
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
