@@ -302,7 +302,10 @@ sectors in every test.
 The fault tests with the loops off take their expected decoder beats, fault
 kinds and status from the model's fault detectors (``fault_model.py``:
 saturation, asperity and dropout from the front-end measures, the erase
-masks, the erasure guard). The closed-loop and retimed tests run on the
+masks, the erasure guard, the span overflow, and in a replay pass the spans
+recorded by its live pass from their lead). They run with ``FLT_TA_COMP``
+and ``ALT_FLT_TA_COMP`` clear, because the model has no asperity mode of the
+baseline estimate. That mode is exercised by ``fault_recovery`` only. The closed-loop and retimed tests run on the
 Lorentzian head model and count the decoder bits against the written data,
 because the model has no loops.
 
@@ -337,9 +340,9 @@ because the model has no loops.
        unerased bit is wrong and every erasure lies within 48 symbols of the
        defect
    * - ``retimed_lock``
-     - retimed passes of clean captures at -0.5 to +0.5 UI: preamble
-       decisions right from symbol 256, data right, ``RETIMED`` and
-       ``LOCKED``
+     - retimed passes of clean captures at -0.5 to +0.5 UI, loss of lock
+       out of reach: preamble decisions right from symbol 256, every data bit
+       right and none erased, ``RETIMED`` and ``LOCKED``
    * - ``retimed_ppm``
      - +1,000 and -1,000 ppm with a defect near the end, as
        ``retimed_lost_lock``
@@ -351,6 +354,7 @@ because the model has no loops.
        retimed for a lost-lock sector
    * - ``retimed_preempt``
      - a retimed pass cut by a live gate, the abort beat, the rerun's data
+       right with no erasure
    * - ``retimed_reset``
      - ``rst_n`` in a retimed pass, an APB read in the first clock, no pass
        after the reset

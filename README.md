@@ -139,34 +139,31 @@ Features that are not built yet:
   and `loop_full_sector` fail for this reason (sectors miss the lock rule and
   some deliver wrong bits) and are listed as known failures in
   `dv/tb/top.mk`.
-- `replay_preempt_pad` fails: a read gate that rises during the pad of a
-  replay pass whose last decoder beat has already left makes
-  `STATUS.REPLAY_PENDING` read 1 for a while, although the request is done.
-  No second pass follows.
-- `replay_lock_after_next` fails: when a sector that misses its sync mark is
-  followed at the minimum gap by another, the buffer ends up holding the
-  later sector (Held) instead of keeping the earlier one Locked by
-  auto-lock, and a REPLAY with the later tag is accepted.
-- `fault_saturation`, `fault_dropout`, `fault_asperity`, `fault_ta_sync` and
-  `fault_recovery` fail because the fault detectors are not instantiated in
-  the integrated `crb_frc`: no beat is flagged and no asperity mode or
-  freeze engages. `fault_recovery` then misses the recovery target (4 to 89
-  tentative errors from 64 symbols after the asperity ends).
+- `regmap_timing`, `pslverr` and `reset_mid_sector` fail on reset values.
+  The register map gives `TR_LOCK` 0x00100100, `ALT_TR_GAIN_ACQ` 0x0A04 and
+  `ALT_TR_GAIN_TRK` 0x0C06 (and 0x0A04, 0x0C06, 0x100 for `TR_GAIN_ACQ`,
+  `TR_GAIN_TRK`, `TR_SWITCH`), while the block resets them to 0x00100200,
+  0x0B05 and 0x0D07 (and 0x0B05, 0x0D07, 0x180). One of the two must change.
 - `retimed_lock` and `retimed_preempt` fail: retimed passes of clean
-  captures deliver wrong bits (23 and 1,158 in the first two captures of
-  `retimed_lock`, 43 in the rerun of `retimed_preempt`) and end with
-  `SECT_STATUS.LOCKED` clear.
+  captures (loss of lock out of reach) deliver a few wrong bits that are not
+  erased, 1 in the -0.5 UI capture of `retimed_lock` and 2 in the rerun of
+  `retimed_preempt`.
 - `retimed_lost_lock`, `retimed_ppm`, `retimed_auto_mode` and
-  `retimed_six_defects` fail because no defect raises a fault (no auto-lock,
-  no recorded span, no span overflow), so no auto-retry runs.
+  `retimed_six_defects` fail. With `FLT_LOL` and `TR_LOCK` at their reset
+  values, loss of lock is declared on the closed-loop sectors of these tests
+  before their data field, so every data bit of the live pass and of its
+  retimed replay is erased (2,623 of 3,200 bits outside the 48-symbol
+  margin of the defect in `retimed_lost_lock`). The same sectors meet the
+  lock rule when loss of lock is kept out of reach. In
+  `retimed_six_defects` no dropout raised a fault (no span, no span
+  overflow).
 - `retimed_lost_lock` does not yet show a live pass that loses lock. With
   the current timing loop, dropouts of 480 and 800 symbols, a weak inverted
-  signal over 600 symbols, a polarity flip over 300 and a 2% amplitude over
-  600, each at 200 ppm from +0.5 UI, left no wrong bit further than 48
-  symbols from the defect: the loop coasts through them. `BUF_STATUS.LOCK_LOST`
-  was set for every one of those sectors all the same, and
-  `SECT_STATUS.LOCKED` was clear. The test keeps its check that the live
-  pass delivered wrong bits beyond the defect, so it fails on this until a
+  signal over 600 symbols, a polarity flip over 300, 2% amplitude over 600
+  and phase steps of 0.45 and 0.5 UI inside a dropout, each at 200 ppm from
+  +0.5 UI, left no wrong bit further than 48 symbols from the defect: the
+  loop coasts through them. The test keeps its check that the live pass
+  delivered wrong bits beyond the defect, so it fails on this until a
   defect model that drives the live loop off lock is found.
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
