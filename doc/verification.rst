@@ -347,8 +347,11 @@ because the model has no loops.
      - +1,000 and -1,000 ppm with a defect near the end, as
        ``retimed_lost_lock``
    * - ``retimed_six_defects``
-     - six dropouts: ``SPAN_OVERFLOW`` and four spans, erasures of the
-       retimed pass only at the six defects
+     - six dropouts, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
+       spans, erasures of the live and the retimed pass only within 48
+       symbols of the six defects. Wrong bits that are not erased are
+       allowed, because the replay's own detector flags the two unrecorded
+       dropouts only after their first low beats.
    * - ``retimed_auto_mode``
      - automatic mode runs held for an asperity sector that kept lock and
        retimed for a lost-lock sector

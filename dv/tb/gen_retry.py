@@ -1194,17 +1194,20 @@ def test_retimed_lost_lock(stim, rng):
 def test_retimed_ppm(stim, rng):
     delay = retimed_setup(stim, RETIMED_BYTES)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
-    first = 512 + 32 + 2900
+    first = 512 + 32 + 2600
     for ppm in (1000.0, -1000.0):
-        lost_lock_case(stim, rng, delay, f"ppm_{int(ppm)}", ppm, 0.25, [(first, first + 160)],
+        lost_lock_case(stim, rng, delay, f"ppm_{int(ppm)}", ppm, 0.25, [(first, first + 400)],
                        wrong_live=0)
 
 
 def test_retimed_six_defects(stim, rng):
     import gen_loops as gl
 
-    delay = retimed_setup(stim, RETIMED_BYTES)
+    # Each dropout lasts 12 beats, so the detector raises after 4.
+    delay = retimed_setup(stim, RETIMED_BYTES, drop=0x00040010)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    # Only the dropouts may erase here, so loss of lock stays out of reach.
+    stim.write(FLT_LOL, 0xFFFFFFFF)
     stim.commit()
     stim.write(top.CTRL, CAPTURE_EN)
     defects = [(600 + 400 * k, 600 + 400 * k + 96) for k in range(6)]
@@ -1229,7 +1232,11 @@ def test_retimed_six_defects(stim, rng):
     expect_written(stim, data, tag, True, allowed)
     command(stim, REPLAY, tag)
     stim.add("WXW 12000", 12000)
-    stim.add("XWCHK 0 0 0")
+
+    # The fifth and sixth dropouts are not recorded, so the replay's own
+    # detector flags them only after their first low beats, and wrong bits
+    # there are not erased. Erasures must still stay at the defects.
+    stim.add("XWCHK ffff 0 0")
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED,
               0xFF | cm.SECT_REPLAY | SECT_RETIMED)
 

@@ -18,7 +18,7 @@ TOP_SEED := 20261220
 # test that passes fails the run, so the list cannot go stale.
 TOP_KNOWN_FAIL := loop_gain_channel loop_back_to_back loop_full_sector \
 	regmap_timing pslverr reset_mid_sector retimed_lost_lock retimed_ppm \
-	retimed_six_defects retimed_auto_mode retimed_lock retimed_preempt
+	retimed_auto_mode retimed_lock retimed_preempt
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc

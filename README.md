@@ -148,15 +148,12 @@ Features that are not built yet:
   captures (loss of lock out of reach) deliver a few wrong bits that are not
   erased, 1 in the -0.5 UI capture of `retimed_lock` and 2 in the rerun of
   `retimed_preempt`.
-- `retimed_lost_lock`, `retimed_ppm`, `retimed_auto_mode` and
-  `retimed_six_defects` fail. With `FLT_LOL` and `TR_LOCK` at their reset
+- `retimed_lost_lock`, `retimed_ppm` and `retimed_auto_mode` fail. With `FLT_LOL` and `TR_LOCK` at their reset
   values, loss of lock is declared on the closed-loop sectors of these tests
   before their data field, so every data bit of the live pass and of its
   retimed replay is erased (2,623 of 3,200 bits outside the 48-symbol
   margin of the defect in `retimed_lost_lock`). The same sectors meet the
-  lock rule when loss of lock is kept out of reach. In
-  `retimed_six_defects` no dropout raised a fault (no span, no span
-  overflow).
+  lock rule when loss of lock is kept out of reach.
 - `retimed_lost_lock` does not yet show a live pass that loses lock. With
   the current timing loop, dropouts of 480 and 800 symbols, a weak inverted
   signal over 600 symbols, a polarity flip over 300, 2% amplitude over 600
