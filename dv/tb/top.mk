@@ -16,18 +16,12 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-#  loop_full_sector: one sector leaves its settled phase by 0.101 UI.
 #  reset_mid_sector, pslverr, regmap_timing: the RTL reset values of the
 #  timing gains, TR_SWITCH and TR_LOCK differ from the register map.
-#  replay_*, retimed_* and fault_ta_sync: every bit of a replay pass is
-#  erased, because a thermal asperity is detected on the replayed stream.
-#  fault_asperity: the decoder bits under an asperity's erasures differ from
-#  the model's.
-TOP_KNOWN_FAIL := loop_full_sector reset_mid_sector pslverr regmap_timing replay_stale_tag \
-	replay_lock_capture replay_pass replay_busy_release replay_gap replay_commit_drained \
-	replay_auto_retry replay_gate_at_start replay_reset replay_held_exact replay_tag_skip \
-	retimed_lost_lock retimed_ppm retimed_six_defects retimed_auto_mode replay_preempt \
-	replay_preempt_pad replay_lock_after_next fault_asperity fault_ta_sync
+#  retimed_lost_lock, retimed_ppm, retimed_auto_mode: retimed passes deliver
+#  wrong bits.
+TOP_KNOWN_FAIL := reset_mid_sector pslverr regmap_timing retimed_lost_lock retimed_ppm \
+	retimed_auto_mode
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
