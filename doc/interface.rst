@@ -1485,15 +1485,15 @@ replay pass uses.
      - [19:0] frequency, signed, 2^-16 steps per clock.
    * - 0x18C
      - ``TR_GAIN_ACQ``
-     - 0x0A04
+     - 0x0B05
      - [4:0] proportional shift, [12:8] integral shift, acquisition.
    * - 0x190
      - ``TR_GAIN_TRK``
-     - 0x0C06
+     - 0x0D07
      - [4:0] proportional shift, [12:8] integral shift, tracking.
    * - 0x194
      - ``TR_SWITCH``
-     - 0x100
+     - 0x180
      - [10:0] preamble symbols before tracking gains.
    * - 0x198
      - ``TR_ZPS_TARGET``
@@ -1501,7 +1501,7 @@ replay pass uses.
      - [6:0] target preamble phase for zero-phase start.
    * - 0x19C
      - ``TR_LOCK``
-     - 0x00100100
+     - 0x00100200
      - [15:0] lock threshold, [23:16] lock count in beats, used by the lock
        detector as the timing recovery section states.
    * - 0x1C0
@@ -1602,12 +1602,12 @@ by replay passes.
        otherwise). A write of 3 stores 2.
    * - 0x2AC
      - ``ALT_TR_GAIN_ACQ``
-     - 0x0A04
+     - 0x0B05
      - [4:0] proportional shift, [12:8] integral shift, acquisition gains
        of a retimed pass.
    * - 0x2B0
      - ``ALT_TR_GAIN_TRK``
-     - 0x0C06
+     - 0x0D07
      - [4:0] proportional shift, [12:8] integral shift, tracking gains of a
        retimed pass.
    * - 0x2B4
