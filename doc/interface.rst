@@ -673,7 +673,7 @@ Registers
      - [19:0] frequency, signed, 2^-16 steps per clock. The loop starts
        every live sector from it.
    * - ``TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] *kp*, [12:8] *ki* for acquisition errors.
    * - ``TR_GAIN_TRK``
      - 0x0D07
@@ -695,7 +695,7 @@ Registers
      - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
        index by which the sector must be locked.
    * - ``ALT_TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - As ``TR_GAIN_ACQ``, for a retimed pass.
    * - ``ALT_TR_GAIN_TRK``
      - 0x0D07
@@ -727,7 +727,7 @@ seeds each) through the testbench's Lorentzian head model at the reset gains.
      - Latest first correct preamble decision
    * - ``make test-top`` (``lock_target``)
      - 20 of 20
-     - 0.089 UI
+     - 0.074 UI
      - symbol 177
 
 Decoder stream
