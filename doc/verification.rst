@@ -20,8 +20,9 @@ masks and the holdoff and compares the loop freeze with it in every clock.
 It also checks that the thermal-asperity mode comes only with an asperity
 fault, that every flagged beat has an erasing fault or a replay span, that
 at most four defect spans are recorded, each with its first beat not after
-its last and after the span before, and that every sector's fault status is
-posted exactly once.
+its last and after the span before, that every sector's fault status is
+posted exactly once, and that timing recovery restarts its lock state on
+the first beat of every sector, which the loss-of-lock fault relies on.
 
 Model
 -----

@@ -90,6 +90,8 @@ bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
     .frc_sb(frc_sb),
     .sfe_sb(sfe_sb),
     .sync_done(sync_done),
+    .tr_lol(tr_lol),
+    .tr_lock(tr_lock),
     .frc_flt_active(frc_flt_active),
     .frc_flt_span(frc_flt_span),
     .frc_ta_q(frc_ta_q),

@@ -8,6 +8,8 @@ module crb_frc_fault_sva (
     frc_sb,
     sfe_sb,
     sync_done,
+    tr_lol,
+    tr_lock,
     frc_flt_active,
     frc_flt_span,
     frc_ta_q,
@@ -36,6 +38,8 @@ module crb_frc_fault_sva (
   input logic [CRB_SB_W-1:0] frc_sb;
   input logic [CRB_SB_W-1:0] sfe_sb;
   input logic sync_done;
+  input logic tr_lol;
+  input logic tr_lock;
   input logic [CRB_FAULT_KINDS_W-1:0] frc_flt_active;
   input logic frc_flt_span;
   input logic frc_ta_q;
@@ -125,6 +129,12 @@ module crb_frc_fault_sva (
   // Every assertion is disabled by the asynchronous reset, which the lint
   // takes for a synchronous use of that reset.
   /* verilator lint_off SYNCASYNCNET */
+
+  // TIMING LOOP SECTOR FRAME
+  // Loss of lock is taken for the sector now at the front-end output, which
+  // holds only while timing recovery restarts its lock state on that beat.
+  a_lol_restarts_with_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) sos |=> !tr_lol && !tr_lock);
 
   // FREEZE AND ASPERITY MODE
   a_freeze_held_through_holdoff :
