@@ -156,10 +156,18 @@ Features that are not built yet:
 
 Open points and weaknesses:
 
-- The defect spans of a live sector reach the replay buffer only if no
-  later live sector has ended by the time its status is posted. A short live
-  sector (under about 70 beats) that follows at the minimum gap leaves the
-  earlier sector's capture with no recorded spans.
+- The loss-of-lock kind of a sector counts a declaration by timing recovery
+  up to 16 clocks after the sector's last beat has left the front end, or
+  until the next sector starts there. A later declaration for that sector
+  is lost from its status. The fault detectors also rely on timing recovery
+  restarting its lock state on the first beat of every sector (a bound
+  assertion checks it).
+- A saturation window that reached its count keeps the fault raised through
+  the whole next window, so up to two windows of beats after the last
+  full-scale code are flagged and frozen.
+- The asperity measure spans two beats only, so with data on top of a
+  decaying asperity it can cross the clear threshold and return, and one
+  asperity can record several spans.
 - A sector that lost timing lock cannot be recovered by a replay, because the
   buffered samples are not retimed (second review, case 11 in
   `doc/design_review.rst`). This needs an architecture change.
