@@ -41,6 +41,8 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .regs_cmd_op(regs_cmd_op),
     .regs_cmd_tag(regs_cmd_tag),
     .regs_flt_autolock(regs_flt_autolock),
+    .regs_alt_tr_mode(regs_alt_tr_mode),
+    .tr_slew_done(tr_slew_done),
     .sync_done(sync_done),
     .sync_miss(sync_miss),
     .sync_replay(sync_replay),
@@ -72,6 +74,10 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .frc_raw_last(frc_raw_last),
     .frc_pass_start(frc_pass_start),
     .frc_pass_abort(frc_pass_abort),
+    .frc_pass_retimed(frc_pass_retimed),
+    .frc_rpl_retimed(frc_rpl_retimed),
+    .frc_capt_lock_lost(frc_capt_lock_lost),
+    .frc_slew_beat(frc_slew_beat),
     .rpl_beat(rpl_beat),
     .rpl_sos(rpl_sos),
     .capt_beat(capt_beat),
@@ -148,6 +154,8 @@ bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
     .regs_alt_fe_blw(regs_alt_fe_blw),
     .frc_freeze(frc_freeze),
     .frc_ta_mode(frc_ta_mode),
+    .fdts_err(fdts_err),
+    .fdts_ideal(fdts_ideal),
     .fdts_sb(fdts_sb),
     .sfe_data(sfe_data),
     .sfe_sb(sfe_sb),
@@ -161,6 +169,7 @@ bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
 bind crb_eq crb_eq_sva u_crb_eq_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .sfe_data(sfe_data),
     .sfe_sb(sfe_sb),
     .frc_beat_fault(frc_beat_fault),
     .regs_eq_coef(regs_eq_coef),
@@ -169,6 +178,7 @@ bind crb_eq crb_eq_sva u_crb_eq_sva (
     .regs_eq_adapt_mask(regs_eq_adapt_mask),
     .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
     .frc_freeze(frc_freeze),
+    .fdts_err(fdts_err),
     .fdts_sb(fdts_sb),
     .eq_sb(eq_sb),
     .eq_coef(eq_coef),
@@ -197,8 +207,19 @@ bind crb_fdts crb_fdts_sva #(
 bind crb_tr crb_tr_sva u_crb_tr_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .frc_sb(frc_sb),
-    .phase_word(phase_word)
+    .phase_word(phase_word),
+    .tr_itp_phase(tr_itp_phase),
+    .tr_freq(tr_freq),
+    .tr_lock(tr_lock),
+    .tr_lol(tr_lol),
+    .tr_slew_done(tr_slew_done),
+    .tr_loop_en(tr_loop_en),
+    .tr_live_hold(tr_live_hold),
+    .tr_sos(tr_sos),
+    .tr_replay_q(tr_replay_q),
+    .tr_retimed_q(tr_retimed_q),
+    .tr_retimed_pass_q(tr_retimed_pass_q),
+    .tr_int_s1(tr_int_s1)
 );
 
 // REPLAY INTERPOLATOR

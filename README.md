@@ -86,7 +86,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
-| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 3 of 20 locked, worst excursion after symbol 256 0.295 UI, latest first correct symbol 177 (missed, see known issues) | `make test-top-lock_target` |
+| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.076 UI, latest first correct symbol 177 | `make test-top-lock_target` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
@@ -129,16 +129,30 @@ Features that are not built yet:
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- The lock target is missed. In `make test-top-lock_target` (preamble 512,
-  512 data bytes, +-0.5 UI start, +-200 ppm, five seeds each, Lorentzian
-  channel at PW50 2.0 with the EPR4 target) 3 of 20 sectors meet the lock
-  rule. The zero-phase start brings the phase to within about 0.1 UI of a
-  whole symbol, but afterwards the timing loop leaves most of the frequency
-  offset untracked, and the worst excursion after symbol 256 is 0.295 UI
-  against 0.1 UI. `lock_target`, `loop_gain_channel`, `loop_back_to_back`
-  and `loop_full_sector` fail for this reason (sectors miss the lock rule and
-  some deliver wrong bits) and are listed as known failures in
-  `dv/tb/top.mk`.
+- `loop_full_sector` fails: of two 4,096-byte sectors with every loop closed,
+  one (+0.3 UI, -150 ppm, +2 dB, 2 codes of offset, high-pass at 0.002 of the
+  symbol rate) leaves its settled phase by 0.101 UI against 0.1 UI, an
+  undershoot near symbol 320 and an overshoot near symbol 800 after the
+  switch to tracking gains. Its data are right. It is listed as a known
+  failure in `dv/tb/top.mk`.
+- The RTL resets `TR_GAIN_ACQ` to 0x0B05, `TR_GAIN_TRK` to 0x0D07,
+  `TR_SWITCH` to 0x180, `TR_LOCK` to 0x100200 and `ALT_TR_GAIN_ACQ` and
+  `ALT_TR_GAIN_TRK` to 0x0B05 and 0x0D07, where the register map gives
+  0x0A04, 0x0C06, 0x100, 0x100100, 0x0A04 and 0x0C06. `reset_mid_sector`,
+  `pslverr` and `regmap_timing` fail for this reason and are listed as known
+  failures in `dv/tb/top.mk`.
+- Every bit of a replay pass is flagged as an erasure (`dec_erasure` 0xFF),
+  because the thermal-asperity fault is raised on the replayed stream of a
+  sector whose live pass has no fault (the pass status reads 0x00123100), so `replay_stale_tag`, `replay_lock_capture`, `replay_pass`,
+  `replay_busy_release`, `replay_gap`, `replay_preempt`,
+  `replay_preempt_pad`, `replay_commit_drained`, `replay_auto_retry`,
+  `replay_lock_after_next`, `replay_gate_at_start`, `replay_reset`,
+  `replay_held_exact`, `replay_tag_skip` and `fault_ta_sync` fail, and the
+  retimed replay tests `retimed_lost_lock`, `retimed_ppm`,
+  `retimed_six_defects` and `retimed_auto_mode` fail their written-data and
+  status checks. `fault_asperity` fails because the decoder bits under an
+  asperity's erasures differ from the model's. They are listed as known
+  failures in `dv/tb/top.mk`.
 - The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
   `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
   `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
