@@ -125,10 +125,6 @@ Features that are not built yet:
   Mueller-Muller tracking) and the lock detector. The phase word follows the
   programmed phase and frequency. `tr_lock` is 0, so `SECT_STATUS.LOCKED`
   and the `LOCK_LOST` interrupt never set.
-- The replay buffer with capture, the buffer commands and retry. The
-  registers exist and `BUF_STATUS` stays Empty. The top-level test
-  `stale_tag` fails for this reason and is listed as a known failure in
-  `dv/tb/top.mk`.
 - The lock target is missed. In `make test-top-lock_target` (preamble 512,
   512 data bytes, +-0.5 UI start, +-200 ppm, five seeds each, Lorentzian
   channel at PW50 2.0 with the EPR4 target) 3 of 20 sectors meet the lock
@@ -139,13 +135,15 @@ Features that are not built yet:
   and `loop_full_sector` fail for this reason (sectors miss the lock rule and
   some deliver wrong bits) and are listed as known failures in
   `dv/tb/top.mk`.
-- The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
-  `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
-  `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
-  `replay_auto_retry`, `replay_lock_after_next`, `replay_gate_at_start`,
-  `replay_reset`, `replay_held_exact` and `replay_tag_skip` fail because the
-  replay buffer and its commands are not built. They are listed as known
-  failures in `dv/tb/retry.mk`.
+- Every replayed beat arrives with all erasure flags set in the replay
+  tests, because their quiet fault settings raise `FLT_TA` but leave
+  `ALT_FLT_TA` at its reset value, which the thermal-asperity detector
+  crosses on their data during a replay pass. With `ALT_FLT_TA` raised like
+  `FLT_TA` in the stimulus, every `replay_*` test passes except
+  `replay_preempt`.
+- `replay_preempt` fails on `CNT_SECTORS`: it expects a pre-empted pass not
+  to be counted, while the register map counts every posted status,
+  pre-empted passes included.
 - `TR_LOCK`, `ALT_TR_MODE`, `ALT_TR_GAIN_ACQ`, `ALT_TR_GAIN_TRK` and
   `ALT_SPAN` are not built and answer PSLVERR, so `regmap_timing`, `pslverr`
   and `reset_mid_sector` (whose reset map includes them) fail and are listed
@@ -156,10 +154,6 @@ Features that are not built yet:
 
 Open points and weaknesses:
 
-- The defect spans of a live sector reach the replay buffer only if no
-  later live sector has ended by the time its status is posted. A short live
-  sector (under about 70 beats) that follows at the minimum gap leaves the
-  earlier sector's capture with no recorded spans.
 - A sector that lost timing lock cannot be recovered by a replay, because the
   buffered samples are not retimed (second review, case 11 in
   `doc/design_review.rst`). This needs an architecture change.
@@ -170,8 +164,15 @@ Open points and weaknesses:
   Viterbi engines.
 - `make synth` times the netlist before placement with ideal wires and
   reports hold only for reference. No layout has been run.
-- An aborted replay pass will post its sector status with nothing that marks
-  it as aborted. This must be added with the replay buffer.
+- The replay proof (`make formal-replay`) is bounded at depth 30 with a
+  ten-beat buffer and starts from reset only. It takes the interpolator as
+  ending a pass after its last raw beat, which a retimed pass need not do,
+  and it does not show that a request ends, only that it never ends twice
+  and never silently.
+- A held sector can be auto-locked only until the next capture completes or
+  reaches its first word. A live sector shorter than the framing latency
+  (about 80 beats) that follows at the minimum gap therefore makes the
+  earlier sector's auto-lock and auto-retry impossible.
 - The generated FDTS tables never use the two fraction bits of the base and
   feedback coefficients or the "must be 0" mapper code, so the unit testbench
   reaches those only through the model's `--flip-planes` option and directed
