@@ -152,6 +152,8 @@ bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
     .regs_alt_fe_blw(regs_alt_fe_blw),
     .frc_freeze(frc_freeze),
     .frc_ta_mode(frc_ta_mode),
+    .fdts_err(fdts_err),
+    .fdts_ideal(fdts_ideal),
     .fdts_sb(fdts_sb),
     .sfe_data(sfe_data),
     .sfe_sb(sfe_sb),
@@ -165,6 +167,7 @@ bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
 bind crb_eq crb_eq_sva u_crb_eq_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .sfe_data(sfe_data),
     .sfe_sb(sfe_sb),
     .frc_beat_fault(frc_beat_fault),
     .regs_eq_coef(regs_eq_coef),
@@ -173,6 +176,7 @@ bind crb_eq crb_eq_sva u_crb_eq_sva (
     .regs_eq_adapt_mask(regs_eq_adapt_mask),
     .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
     .frc_freeze(frc_freeze),
+    .fdts_err(fdts_err),
     .fdts_sb(fdts_sb),
     .eq_sb(eq_sb),
     .eq_coef(eq_coef),
@@ -201,8 +205,19 @@ bind crb_fdts crb_fdts_sva #(
 bind crb_tr crb_tr_sva u_crb_tr_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .frc_sb(frc_sb),
-    .phase_word(phase_word)
+    .phase_word(phase_word),
+    .tr_itp_phase(tr_itp_phase),
+    .tr_freq(tr_freq),
+    .tr_lock(tr_lock),
+    .tr_lol(tr_lol),
+    .tr_slew_done(tr_slew_done),
+    .tr_loop_en(tr_loop_en),
+    .tr_live_hold(tr_live_hold),
+    .tr_sos(tr_sos),
+    .tr_replay_q(tr_replay_q),
+    .tr_retimed_q(tr_retimed_q),
+    .tr_retimed_pass_q(tr_retimed_pass_q),
+    .tr_int_s1(tr_int_s1)
 );
 
 // REPLAY INTERPOLATOR

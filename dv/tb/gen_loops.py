@@ -37,9 +37,6 @@ EQ_ADAPT_MASK = 0x170
 TR_CTRL = 0x180
 TR_PHASE = 0x184
 TR_FREQ = 0x188
-TR_GAIN_ACQ = 0x18C
-TR_GAIN_TRK = 0x190
-TR_SWITCH = 0x194
 TR_ZPS_TARGET = 0x198
 SECTOR_BYTES = 0x1E0
 SECT_STATUS = 0x024
@@ -49,7 +46,6 @@ CNT_SYNC_MISS = 0x034
 CNT_FAULT = 0x040
 RB_GAIN = 0x060
 RB_FREQ = 0x064
-RB_PHASE = 0x068
 RB_BASELINE = 0x06C
 RB_COEF0 = 0x080
 
@@ -57,13 +53,13 @@ TR_LOOP_EN = 1 << 0
 TR_ZPS_EN = 1 << 1
 LOOP_ENABLE = 1 << 8  # FE_AGC and FE_BLW
 LMS_ENABLE = 1 << 4
-LMS_FROM_ADAPTED = 1 << 5
 SECT_SYNC_FOUND = 1 << 8
 SECT_LOCKED = 1 << 14
 IRQ_SECTOR_DONE = 1 << 0
 ALL = 0xFFFFFFFF
 PHASE_STEPS = 128
 FREQ_ONE = 1 << 16  # TR_FREQ units per step per clock
+MAIN_TAPS_OUT = 0x3FF & ~(1 << 4 | 1 << 5)
 
 
 @dataclasses.dataclass
@@ -274,6 +270,9 @@ def program_loops(g, stim, target=LOOP_TARGET, coef=None, timing=True, lms=False
     stim.write(FE_AGC, 0x8 | (LOOP_ENABLE if agc else 0))
     stim.write(FE_BLW, 0x8 | (LOOP_ENABLE if blw else 0))
     stim.write(EQ_LMS, 0x8 | (LMS_ENABLE if lms else 0))
+    # The gain and LMS loops both set the signal scale, so with both running
+    # the two main taps of the table stay out of the adaptation.
+    stim.write(EQ_ADAPT_MASK, MAIN_TAPS_OUT if (lms and agc) else 0x3FF)
     stim.write(SECTOR_BYTES, data_bytes)
     stim.commit()
     return delay
@@ -399,16 +398,24 @@ def test_loop_lms_detuned(g, stim, rng):
 GAIN_TOLERANCE = 0.06  # of the expected gain
 
 
+GAIN_LOCK_SYMBOL = 512
+GAIN_PREAMBLE = 768
+
+
 def test_loop_gain_channel(g, stim, rng):
     """With the timing loop closed, the gain loop takes the front-end gain
     from 1.0 to the inverse of a +6 dB or -6 dB channel gain error, within
-    6 %, and every sector locks and delivers its data."""
+    6 %, and every sector locks and delivers its data. The lock target holds
+    at the nominal gain only, and at -6 dB the preamble decisions need the
+    gain loop first, so the lock rule is applied from symbol 512 of a
+    768-symbol preamble."""
     delay = program_loops(g, stim, agc=True, data_bytes=512)
     for index, gain_db in enumerate((6.0, -6.0, 6.0, -6.0)):
         channel = Channel(phase=0.25 if index % 2 else -0.25, ppm=100.0 * (1 - 2 * (index // 2)),
                           gain_db=gain_db, seed=int(rng.integers(1, 1 << 30)))
         sector = loop_sector(rng, f"gain_{index}", g["random_data"](rng, 512), channel,
-                             check_lock=True)
+                             preamble=GAIN_PREAMBLE, check_lock=True)
+        sector.lock_from = GAIN_LOCK_SYMBOL
         play(stim, [sector], delay)
         wait_loop_sectors(stim)
         check_loop_status(stim)
@@ -440,51 +447,51 @@ def test_loop_baseline_offset(g, stim, rng):
         stim.check_irq()
 
 
-FLT_DROP = 0x208
+FLT_SAT = 0x200
 FLT_MASK = 0x210
 FLT_HOLDOFF = 0x214
-DROPOUT_FIRST = 1600  # symbols
-DROPOUT_LAST = 4799
+OVERDRIVE_FIRST = 1600  # symbols
+OVERDRIVE_LAST = 4799
+OVERDRIVE = 3.0
 FROZEN = [RB_GAIN, RB_FREQ, RB_BASELINE] + [RB_COEF0 + 4 * k for k in range(10)]
 
 
 def test_loop_freeze(g, stim, rng):
-    """A dropout with every loop in its freeze mask holds the gain, frequency,
-    baseline and every coefficient exactly: two readbacks taken inside the
-    dropout, 120 beats apart, are equal."""
+    """A saturation fault with every loop in its freeze mask holds the gain,
+    frequency, baseline and every coefficient exactly: two readbacks taken
+    inside a 3x overdrive, 120 beats apart, are equal. The same sector with
+    the freeze bits cleared first shows that the gain loop does move there."""
     delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=768)
-    stim.write(FLT_DROP, 0x0008000A)  # envelope below 10 for 8 beats
-    stim.write(FLT_MASK, 0x1E1F1F1F)
+    stim.write(FLT_SAT, 0x1008)  # 8 full-scale codes in a 16-beat window
     stim.write(FLT_HOLDOFF, 0x8)
-    stim.commit()
-    channel = Channel(phase=0.3, ppm=150.0, gain_db=2.0, offset=2.0, corner=0.002,
-                      seed=int(rng.integers(1, 1 << 30)),
-                      events=[(EVENT_GAIN, DROPOUT_FIRST, DROPOUT_LAST, 0.02, 0.0)])
-    sector = loop_sector(rng, "freeze", g["random_data"](rng, 768), channel)
-    play(stim, [sector], delay, loose=True)
-    first_beat = DROPOUT_FIRST // cm.LANES + 40
-    stim.add(f"WB {first_beat:x} 4000", 0)
-    for addr in FROZEN:
-        stim.add(f"RS {addr:03x}", 4)
-    stim.add(f"WB {first_beat + 120:x} 4000", 0)
-    for addr in FROZEN:
-        stim.add(f"RSAME {addr:03x}", 4)
-    wait_loop_sectors(stim)
-    tag, count = stim.loop_last
-    stim.read(SECT_STATUS, tag | SECT_SYNC_FOUND | (1 << 13) | (1 << 18),
-              (0x0004FFFF | (1 << 13)) & ~SECT_LOCKED)
-    stim.counts["fault"] = stim.counts.get("fault", 0) + 1
-    stim.read(CNT_FAULT, 1)
-    stim.irq |= 1 << 4
-    stim.check_irq()
+    first_beat = OVERDRIVE_FIRST // cm.LANES + 40
+    for index, mask in enumerate((0x1E1F1F10, 0x1E1F1F1F)):
+        stim.write(FLT_MASK, mask)
+        stim.commit()
+        channel = Channel(phase=0.3, ppm=150.0, offset=1.0, corner=0.002,
+                          seed=int(rng.integers(1, 1 << 30)),
+                          events=[(EVENT_GAIN, OVERDRIVE_FIRST, OVERDRIVE_LAST, OVERDRIVE, 0.0)])
+        sector = loop_sector(rng, f"freeze_{index}", g["random_data"](rng, 768), channel)
+        play(stim, [sector], delay, loose=True)
+        stim.add(f"WB {first_beat:x} 4000", 0)
+        for addr in FROZEN if index else [RB_GAIN]:
+            stim.add(f"RS {addr:03x}", 4)
+        stim.add(f"WB {first_beat + 120:x} 4000", 0)
+        for addr in FROZEN if index else [RB_GAIN]:
+            stim.add(f"{'RSAME' if index else 'RDIFF'} {addr:03x}", 4)
+        wait_loop_sectors(stim)
+        tag, count = stim.loop_last
+        stim.read(SECT_STATUS, tag | SECT_SYNC_FOUND | (1 << 13) | (1 << 16),
+                  (0x0001FFFF | (1 << 13)) & ~SECT_LOCKED)
+        stim.read(CNT_FAULT, index + 1)
+        stim.irq |= 1 << 4
+        stim.check_irq()
 
 
 def test_loop_back_to_back(g, stim, rng):
     """Sectors at the minimum gap, each from its own phase and frequency
     offset, each meeting the lock rule and delivering its data."""
     delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=384)
-    stim.write(EQ_LMS, LMS_STEP | LMS_ENABLE)
-    stim.commit()
     sectors = []
     for index, (phase, ppm, gain_db) in enumerate(
         ((0.5, 200.0, 0.0), (-0.5, -200.0, 3.0), (0.25, -200.0, -3.0), (-0.375, 200.0, 1.0))
