@@ -333,6 +333,11 @@ because the model has no loops.
        from 64 symbols after the asperity ends the tentative decisions and
        the decoder bits are right and the sampling phase stays within 0.1 UI
        of its settled value
+   * - ``fault_dropout_loops``
+     - closed loops at 200 ppm, a 400-symbol dropout at two positions: every
+       wrong bit erased, no erasure further than 48 symbols from the dropout,
+       the dropout kind and ``FAULT`` in the status, then a clean sector with
+       no wrong or erased bit. Loss of lock is kept out of reach.
    * - ``retimed_lost_lock``
      - 200 ppm from +-0.5 UI, a dropout of 480 symbols at three positions
        (one near the end), five seeds: the live pass has wrong bits beyond the
@@ -390,8 +395,7 @@ These tests belong to features that are not built yet:
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
   ends;
-- faults: loss of lock in mid-sector with its erasures, and a dropout with
-  the loops closed.
+- faults: loss of lock in mid-sector with its erasures.
 
 Mutants
 -------

@@ -1376,6 +1376,44 @@ def test_retimed_lock(stim, rng):
         command(stim, RELEASE, tag)
 
 
+def test_fault_dropout_loops(stim, rng):
+    import gen_loops as gl
+
+    # Ordinary beats of this channel reach an envelope of about 28, so a
+    # threshold of 6 for 2 beats flags only the dropout.
+    delay = retimed_setup(stim, RETIMED_BYTES, drop=0x00020006)
+    stim.write(FLT_LOL, 0xFFFFFFFF)
+    stim.write(top.CTRL, CAPTURE_EN)
+    stim.commit()
+    for position in (600, 1800):
+        first = 512 + 32 + position
+        defects = [(first, first + 400)]
+        channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)),
+                             events=[dropout(first, 400)])
+        data, sector_bits = closed_sector(stim, rng, f"dropout_{position}", channel)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        stim.note(f"closed loops, a 400-symbol dropout at data symbol {position}")
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, False, defect_allowed(sector_bits, defects))
+        play_closed(stim, sector_bits, delay)
+        stim.add("WXW 8000", 8000)
+        stim.add("XWCHK 0 0 0")
+        stim.poll(top.SECT_STATUS, tag | (1 << 18) | SECT_FAULT, 0xFF | (0xF << 16) | SECT_FAULT)
+
+        stim.note("the next sector is clean")
+        channel = gl.Channel(phase=-0.25, ppm=-200.0, seed=int(rng.integers(1, 1 << 30)))
+        data, sector_bits = closed_sector(stim, rng, f"after_dropout_{position}", channel)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, False, CLEAN)
+        play_closed(stim, sector_bits, delay)
+        stim.add("WXW 8000", 8000)
+        stim.add("XWCHK 0 0 0")
+        stim.poll(top.SECT_STATUS, tag, 0xFF | (0xF << 16) | SECT_FAULT)
+
+
 RETRY_TESTS = {
     "replay_stale_tag": test_replay_stale_tag,
     "replay_lock_capture": test_replay_lock_capture,
@@ -1398,6 +1436,7 @@ RETRY_TESTS = {
     "fault_asperity": test_fault_asperity,
     "fault_ta_sync": test_fault_ta_sync,
     "fault_recovery": test_fault_recovery,
+    "fault_dropout_loops": test_fault_dropout_loops,
     "retimed_lost_lock": test_retimed_lost_lock,
     "retimed_lock": test_retimed_lock,
     "retimed_ppm": test_retimed_ppm,
