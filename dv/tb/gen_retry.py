@@ -714,6 +714,11 @@ def test_regmap_timing(stim, rng):
     for mode in (cm.TR_MODE_HELD, cm.TR_MODE_RETIMED, cm.TR_MODE_AUTO):
         stim.write(cm.ALT_TR_MODE, mode)
         stim.read(cm.ALT_TR_MODE, mode)
+    stim.write(cm.ALT_TR_MODE, 0x3)
+    stim.read(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.write(cm.ALT_TR_MODE, 0xFFFFFFFF)
+    stim.read(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
     stim.note("byte strobes")
     stim.write(cm.TR_LOCK, 0x00ABCDEF, 0x4)
     stim.read(cm.TR_LOCK, 0x00AB0100)
