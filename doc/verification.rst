@@ -344,18 +344,22 @@ because the model has no loops.
        the dropout kind and ``FAULT`` in the status, then a clean sector with
        no wrong or erased bit. Loss of lock is kept out of reach.
    * - ``retimed_lost_lock``
-     - 200 ppm from +-0.5 UI, a dropout of 480 symbols at three positions
-       (one near the end), five seeds: the live pass has wrong bits beyond the
-       defect and ``LOCK_LOST``, the automatic auto-retry runs retimed, no
-       unerased bit is wrong and every erasure lies within 48 symbols of the
-       defect
+     - 200 ppm from +-0.5 UI, an 800-symbol defect that inverts and clips
+       the signal at three positions (one near the end), five seeds. The
+       live pass flags it as saturation without freezing timing. Checks: the
+       live pass has wrong bits further than 96 symbols from the defect and
+       ``LOCK_LOST``, the automatic auto-retry runs retimed, no unerased bit
+       of the replay is wrong and every erasure lies within 96 symbols of
+       the defect (span lead 8 beats, guard 2). Loss of lock is kept out of
+       reach.
    * - ``retimed_lock``
      - retimed passes of clean captures at -0.5 to +0.5 UI, loss of lock
        out of reach: preamble decisions right from symbol 256, every data bit
        right and none erased, ``RETIMED`` and ``LOCKED``
    * - ``retimed_ppm``
-     - +1,000 and -1,000 ppm with a defect near the end, as
-       ``retimed_lost_lock``
+     - +1,000 and -1,000 ppm with a 400-symbol defect near the end, as
+       ``retimed_lost_lock`` but without requiring the live pass to lose
+       lock
    * - ``retimed_six_defects``
      - six dropouts, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
        spans, erasures of the live and the retimed pass only within 48

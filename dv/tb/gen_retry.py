@@ -1104,6 +1104,34 @@ def retimed_setup(stim, count, drop=0x00180010):
     return delay
 
 
+def corruption_setup(stim):
+    """Settings of the lost-lock cases: a saturation span starts the retry.
+
+    Loss of lock is kept out of reach, because at its reset settings it
+    erases whole sectors of this channel. The timing mode still sees the
+    lost lock through the lock detector. About one sample in eight of the
+    defect is at full scale and none outside it, so 3 in 4-beat windows
+    raises saturation over the defect. The live pass does not freeze timing
+    on it, which is how the live loop integrates the defect and loses lock,
+    while the replay freezes every loop over the recorded span. Saturation
+    joins the auto-lock mask, and the span lead of 8 beats reaches back over
+    the detector delay.
+    """
+    stim.write(FLT_LOL, 0xFFFFFFFF)
+    stim.write(FLT_SAT, 0x0403)
+    stim.write(FLT_MASK, 0x1E1F1F1E)
+    stim.write(FLT_AUTOLOCK_REG, 0x1F)
+    stim.write(ALT_SPAN_REG, 0xF81)
+    stim.commit()
+
+
+def corruption(first, length):
+    """A media defect that inverts and clips the signal, which drives the loop off."""
+    import gen_loops as gl
+
+    return (gl.EVENT_GAIN, first, first + length, -3.0, 0.0)
+
+
 def defect_lanes(data_bytes, mark_end, first, last, margin):
     """Per data byte, the lanes whose written symbol lies within margin of a defect."""
     lanes = []
@@ -1120,6 +1148,7 @@ def defect_lanes(data_bytes, mark_end, first, last, margin):
 DEFECT_MARGIN = 48  # symbols: lead, guard, detector delay and settled offset
 RETIMED_BYTES = 400
 CLEAN = [0] * RETIMED_BYTES  # no erasure allowed anywhere
+LOST_LOCK_MARGIN = 96  # symbols: span lead 8, guard 2 and 2 beats of slack
 SECT_RETIMED = cm.SECT_RETIMED
 
 
@@ -1157,14 +1186,14 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     """A live sector with defects, its auto-retry in automatic mode, and the checks."""
     import gen_loops as gl
 
-    events = [dropout(first, last - first) for first, last in defects]
+    events = [corruption(first, last - first) for first, last in defects]
     channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)),
                          events=events)
     data, sector_bits = closed_sector(stim, rng, name, channel)
-    allowed = defect_allowed(sector_bits, defects)
+    allowed = defect_allowed(sector_bits, defects, LOST_LOCK_MARGIN)
     tag = stim.next_tag
     stim.next_tag = (tag + 1) % cm.TAG_MOD
-    stim.note(f"{name}: {ppm:+.0f} ppm, {phase:+.2f} UI, dropouts {defects}")
+    stim.note(f"{name}: {ppm:+.0f} ppm, {phase:+.2f} UI, defects {defects}")
 
     # Live pass: lock lost, wrong bits outside the defects
     stim.add("XWCLR")
@@ -1187,17 +1216,19 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
 
 def test_retimed_lost_lock(stim, rng):
     delay = retimed_setup(stim, RETIMED_BYTES)
+    corruption_setup(stim)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
-    for index, position in enumerate((800, 1600, 2600)):
+    for index, position in enumerate((600, 1400, 2300)):
         for seed in range(5):
             first = 512 + 32 + position
             phase = 0.5 if seed % 2 == 0 else -0.5
             lost_lock_case(stim, rng, delay, f"lost_lock_{position}_s{seed}", 200.0, phase,
-                           [(first, first + 480)])
+                           [(first, first + 800)])
 
 
 def test_retimed_ppm(stim, rng):
     delay = retimed_setup(stim, RETIMED_BYTES)
+    corruption_setup(stim)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
     first = 512 + 32 + 2600
     for ppm in (1000.0, -1000.0):
@@ -1270,8 +1301,9 @@ def test_retimed_auto_mode(stim, rng):
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY | SECT_RETIMED)
 
     stim.note("a lost-lock sector: the auto-retry runs retimed")
-    first = 512 + 32 + 1600
-    lost_lock_case(stim, rng, delay, "auto_lost_lock", 200.0, 0.5, [(first, first + 480)])
+    corruption_setup(stim)
+    first = 512 + 32 + 1400
+    lost_lock_case(stim, rng, delay, "auto_lost_lock", 200.0, 0.5, [(first, first + 800)])
 
 
 def test_retimed_preempt(stim, rng):

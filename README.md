@@ -148,20 +148,25 @@ Features that are not built yet:
   captures (loss of lock out of reach) deliver a few wrong bits that are not
   erased, 1 in the -0.5 UI capture of `retimed_lock` and 2 in the rerun of
   `retimed_preempt`.
-- `retimed_lost_lock`, `retimed_ppm` and `retimed_auto_mode` fail. With `FLT_LOL` and `TR_LOCK` at their reset
-  values, loss of lock is declared on the closed-loop sectors of these tests
-  before their data field, so every data bit of the live pass and of its
-  retimed replay is erased (2,623 of 3,200 bits outside the 48-symbol
-  margin of the defect in `retimed_lost_lock`). The same sectors meet the
-  lock rule when loss of lock is kept out of reach.
-- `retimed_lost_lock` does not yet show a live pass that loses lock. With
-  the current timing loop, dropouts of 480 and 800 symbols, a weak inverted
-  signal over 600 symbols, a polarity flip over 300, 2% amplitude over 600
-  and phase steps of 0.45 and 0.5 UI inside a dropout, each at 200 ppm from
-  +0.5 UI, left no wrong bit further than 48 symbols from the defect: the
-  loop coasts through them. The test keeps its check that the live pass
-  delivered wrong bits beyond the defect, so it fails on this until a
-  defect model that drives the live loop off lock is found.
+- The lost-lock recovery target is missed: `retimed_lost_lock`,
+  `retimed_ppm` and `retimed_auto_mode` fail. In `make
+  test-top-retimed_lost_lock` (200 ppm from +-0.5 UI, an 800-symbol defect
+  that inverts and clips the signal at three positions, five seeds, saturation
+  flagged without a timing freeze in the live pass, spans applied with a lead
+  of 8 beats) every live pass loses lock (335 to 845 wrong bits further than
+  96 symbols from the defect), but the retimed replays still deliver 16 to
+  862 wrong bits that are not erased, against none allowed; in one case the
+  sector kept `BUF_STATUS.LOCK_LOST` clear and its replay ran held. In
+  `retimed_ppm` the replay at +1,000 ppm has 40 unerased wrong bits and the
+  one at -1,000 ppm does not come.
+- With `FLT_LOL` and `TR_LOCK` at their reset values, loss of lock is
+  declared on clean closed-loop sectors of the loop tests' channel before
+  their data field, so every data bit is erased. The retimed and closed-loop
+  fault tests keep loss of lock out of reach for this reason.
+- Dropouts, weak or inverted stretches of up to 800 symbols and phase steps
+  inside a dropout all leave the live timing loop locked when its fault
+  freezes timing, so the lost-lock tests let saturation erase without
+  freezing timing in the live pass (`FLT_MASK` 0x1E1F1F1E).
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
   built.
