@@ -57,6 +57,7 @@ FLT_TA = 0x204
 FLT_DROP = 0x208
 FLT_LOL = 0x20C
 FLT_MASK = 0x210
+ALT_FLT_TA = 0x290
 
 # Reset values of the control, status and datapath registers, from the
 # register map. The FDTS tables come from the model's table generator.
@@ -96,9 +97,9 @@ RESET_VALUES = [
     (0x180, 0x0),
     (0x184, 0x0),
     (0x188, 0x0),
-    (0x18C, 0x0A04),
-    (0x190, 0x0C06),
-    (0x194, 0x100),
+    (0x18C, 0x0B05),
+    (0x190, 0x0D07),
+    (0x194, 0x180),
     (0x198, 0x0),
     (0x1C0, 0xFFFF),
     (0x1C4, 0x4),
@@ -185,6 +186,7 @@ QUIET_FAULTS = [
     (FLT_TA, 0x01F001FF),  # baseline measure of a beat pair stays within 16 x 31
     (FLT_DROP, 0x00FF0000),  # envelope below 0
     (FLT_LOL, 0xFFFFFFFF),
+    (ALT_FLT_TA, 0x01F001FF),  # the same for replay passes
 ]
 
 

@@ -86,7 +86,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
-| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 3 of 20 locked, worst excursion after symbol 256 0.295 UI, latest first correct symbol 177 (missed, see known issues) | `make test-top-lock_target` |
+| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.076 UI, latest first correct symbol 177 | `make test-top-lock_target` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
@@ -129,21 +129,12 @@ Features that are not built yet:
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- The lock target is missed. In `make test-top-lock_target` (preamble 512,
-  512 data bytes, +-0.5 UI start, +-200 ppm, five seeds each, Lorentzian
-  channel at PW50 2.0 with the EPR4 target) 3 of 20 sectors meet the lock
-  rule. The zero-phase start brings the phase to within about 0.1 UI of a
-  whole symbol, but afterwards the timing loop leaves most of the frequency
-  offset untracked, and the worst excursion after symbol 256 is 0.295 UI
-  against 0.1 UI. `lock_target`, `loop_gain_channel`, `loop_back_to_back`
-  and `loop_full_sector` fail for this reason (sectors miss the lock rule and
-  some deliver wrong bits) and are listed as known failures in
-  `dv/tb/top.mk`.
-- `regmap_timing`, `pslverr` and `reset_mid_sector` fail on reset values.
-  The register map gives `TR_LOCK` 0x00100100, `ALT_TR_GAIN_ACQ` 0x0A04 and
-  `ALT_TR_GAIN_TRK` 0x0C06 (and 0x0A04, 0x0C06, 0x100 for `TR_GAIN_ACQ`,
-  `TR_GAIN_TRK`, `TR_SWITCH`), while the block resets them to 0x00100200,
-  0x0B05 and 0x0D07 (and 0x0B05, 0x0D07, 0x180). One of the two must change.
+- `loop_full_sector` fails: of two 4,096-byte sectors with every loop closed,
+  one (+0.3 UI, -150 ppm, +2 dB, 2 codes of offset, high-pass at 0.002 of the
+  symbol rate) leaves its settled phase by 0.101 UI against 0.1 UI, an
+  undershoot near symbol 320 and an overshoot near symbol 800 after the
+  switch to tracking gains. Its data are right. It is listed as a known
+  failure in `dv/tb/top.mk`.
 - `retimed_lock` and `retimed_preempt` fail: retimed passes of clean
   captures (loss of lock out of reach) deliver a few wrong bits that are not
   erased, 1 in the -0.5 UI capture of `retimed_lock` and 2 in the rerun of
@@ -187,14 +178,14 @@ Open points and weaknesses:
   Viterbi engines.
 - `make synth` times the netlist before placement with ideal wires and
   reports hold only for reference. No layout has been run.
+- An aborted replay pass will post its sector status with nothing that marks
+  it as aborted. This must be added with the replay buffer.
 - The generated FDTS tables never use the two fraction bits of the base and
   feedback coefficients or the "must be 0" mapper code, so the unit testbench
   reaches those only through the model's `--flip-planes` option and directed
   cases.
-- The Python model has no loops and no loss-of-lock detection. Its fault
-  detectors (saturation, asperity, dropout) hold with the loops off, so the
-  bit-exact fault tests run with the loops off and the closed-loop fault
-  tests compare against the written data instead.
+- The Python model has no fault detectors or loops, so the top-level tests
+  keep the fault thresholds out of reach.
 - The line of mutant M017 of `crb_sfe` (the zero fraction bits of a live
   code) is gone, because the front end now takes quarter codes, and the line
   of M001 has moved from `crb_eq.v` to `crb_eq_lms.v`. The `crb_sfe` and
