@@ -107,9 +107,6 @@ Tests
        spans with lead, the end-of-pass rule, aborts, a reset in mid-pass
        and a start that abandons a pass, with the sos clock checked against
        the fill rule and the bound checker on
-   * - ``test-itp-vectors``
-     - the vector set of ``itp_vectors.py`` on the ``crb_itp`` unit
-       testbench
    * - ``test-itp-model``
      - the interpolator model against the coefficient table (DC gain, unit
        impulse at phase 0), held passes equal to four times the codes, the
@@ -390,19 +387,28 @@ because the model has no loops.
        from 64 symbols after the asperity ends the tentative decisions and
        the decoder bits are right and the sampling phase stays within 0.1 UI
        of its settled value
+   * - ``fault_dropout_loops``
+     - closed loops at 200 ppm, a 400-symbol dropout at two positions: every
+       wrong bit erased, no erasure further than 48 symbols from the dropout,
+       the dropout kind and ``FAULT`` in the status, then a clean sector with
+       no wrong or erased bit. Loss of lock is kept out of reach.
    * - ``retimed_lost_lock``
-     - 200 ppm from +-0.5 UI, a dropout of 480 symbols at three positions
-       (one near the end), five seeds: the live pass has wrong bits beyond the
-       defect and ``LOCK_LOST``, the automatic auto-retry runs retimed, no
-       unerased bit is wrong and every erasure lies within 48 symbols of the
-       defect
+     - 200 ppm from +-0.5 UI, an 800-symbol defect that inverts and clips
+       the signal at three positions (one near the end), five seeds. The
+       live pass flags it as saturation without freezing timing. Checks: the
+       live pass has wrong bits further than 96 symbols from the defect and
+       ``LOCK_LOST``, the automatic auto-retry runs retimed, no unerased bit
+       of the replay is wrong and every erasure lies within 96 symbols of
+       the defect (span lead 8 beats, guard 2). Loss of lock is kept out of
+       reach.
    * - ``retimed_lock``
      - retimed passes of clean captures at -0.5 to +0.5 UI, loss of lock
        out of reach: preamble decisions right from symbol 256, every data bit
        right and none erased, ``RETIMED`` and ``LOCKED``
    * - ``retimed_ppm``
-     - +1,000 and -1,000 ppm with a defect near the end, as
-       ``retimed_lost_lock``
+     - +1,000 and -1,000 ppm with a 400-symbol defect near the end, as
+       ``retimed_lost_lock`` but without requiring the live pass to lose
+       lock
    * - ``retimed_six_defects``
      - six dropouts, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
        spans, erasures of the live and the retimed pass only within 48
@@ -447,8 +453,7 @@ These tests belong to features that are not built yet:
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
   ends;
-- faults: loss of lock in mid-sector with its erasures, and a dropout with
-  the loops closed.
+- faults: loss of lock in mid-sector with its erasures.
 
 Mutants
 -------

@@ -135,35 +135,29 @@ Features that are not built yet:
   undershoot near symbol 320 and an overshoot near symbol 800 after the
   switch to tracking gains. Its data are right. It is listed as a known
   failure in `dv/tb/top.mk`.
-- The RTL resets `TR_GAIN_ACQ` to 0x0B05, `TR_GAIN_TRK` to 0x0D07,
-  `TR_SWITCH` to 0x180, `TR_LOCK` to 0x100200 and `ALT_TR_GAIN_ACQ` and
-  `ALT_TR_GAIN_TRK` to 0x0B05 and 0x0D07, where the register map gives
-  0x0A04, 0x0C06, 0x100, 0x100100, 0x0A04 and 0x0C06. `reset_mid_sector`,
-  `pslverr` and `regmap_timing` fail for this reason and are listed as known
-  failures in `dv/tb/top.mk`.
-- Every bit of a replay pass is flagged as an erasure (`dec_erasure` 0xFF),
-  because the thermal-asperity fault is raised on the replayed stream of a
-  sector whose live pass has no fault (the pass status reads 0x00123100), so `replay_stale_tag`, `replay_lock_capture`, `replay_pass`,
-  `replay_busy_release`, `replay_gap`, `replay_preempt`,
-  `replay_preempt_pad`, `replay_commit_drained`, `replay_auto_retry`,
-  `replay_lock_after_next`, `replay_gate_at_start`, `replay_reset`,
-  `replay_held_exact`, `replay_tag_skip` and `fault_ta_sync` fail, and the
-  retimed replay tests `retimed_lost_lock`, `retimed_ppm`,
-  `retimed_six_defects` and `retimed_auto_mode` fail their written-data and
-  status checks. `fault_asperity` fails because the decoder bits under an
-  asperity's erasures differ from the model's. They are listed as known
-  failures in `dv/tb/top.mk`.
-- The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
-  `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
-  `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
-  `replay_auto_retry`, `replay_lock_after_next`, `replay_gate_at_start`,
-  `replay_reset`, `replay_held_exact` and `replay_tag_skip` fail because the
-  replay buffer and its commands are not built. They are listed as known
-  failures in `dv/tb/retry.mk`.
-- `TR_LOCK`, `ALT_TR_MODE`, `ALT_TR_GAIN_ACQ`, `ALT_TR_GAIN_TRK` and
-  `ALT_SPAN` are not built and answer PSLVERR, so `regmap_timing`, `pslverr`
-  and `reset_mid_sector` (whose reset map includes them) fail and are listed
-  as known failures in `dv/tb/retry.mk`.
+- `retimed_lock` and `retimed_preempt` fail: retimed passes of clean
+  captures (loss of lock out of reach) deliver a few wrong bits that are not
+  erased, 1 in the -0.5 UI capture of `retimed_lock` and 2 in the rerun of
+  `retimed_preempt`.
+- The lost-lock recovery target is missed: `retimed_lost_lock`,
+  `retimed_ppm` and `retimed_auto_mode` fail. In `make
+  test-top-retimed_lost_lock` (200 ppm from +-0.5 UI, an 800-symbol defect
+  that inverts and clips the signal at three positions, five seeds, saturation
+  flagged without a timing freeze in the live pass, spans applied with a lead
+  of 8 beats) every live pass loses lock (335 to 845 wrong bits further than
+  96 symbols from the defect), but the retimed replays still deliver 16 to
+  862 wrong bits that are not erased, against none allowed; in one case the
+  sector kept `BUF_STATUS.LOCK_LOST` clear and its replay ran held. In
+  `retimed_ppm` the replay at +1,000 ppm has 40 unerased wrong bits and the
+  one at -1,000 ppm does not come.
+- With `FLT_LOL` and `TR_LOCK` at their reset values, loss of lock is
+  declared on clean closed-loop sectors of the loop tests' channel before
+  their data field, so every data bit is erased. The retimed and closed-loop
+  fault tests keep loss of lock out of reach for this reason.
+- Dropouts, weak or inverted stretches of up to 800 symbols and phase steps
+  inside a dropout all leave the live timing loop locked when its fault
+  freezes timing, so the lost-lock tests let saturation erase without
+  freezing timing in the live pass (`FLT_MASK` 0x1E1F1F1E).
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
   built.
