@@ -301,7 +301,7 @@
 #define CRB_RESET_TR_CTRL         0x00000000u
 #define CRB_RESET_TR_PHASE        0x00000000u
 #define CRB_RESET_TR_FREQ         0x00000000u
-#define CRB_RESET_TR_GAIN_ACQ     0x00000B05u
+#define CRB_RESET_TR_GAIN_ACQ     0x00000C04u
 #define CRB_RESET_TR_GAIN_TRK     0x00000D07u
 #define CRB_RESET_TR_SWITCH       0x00000180u
 #define CRB_RESET_TR_ZPS_TARGET   0x00000000u
@@ -324,7 +324,7 @@
 #define CRB_RESET_FLT_TA_COMP     0x00000001u
 /* Every other ALT_ register resets to the value of its normal copy. */
 #define CRB_RESET_ALT_TR_MODE     0x00000002u
-#define CRB_RESET_ALT_TR_GAIN_ACQ 0x00000B05u
+#define CRB_RESET_ALT_TR_GAIN_ACQ 0x00000C04u
 #define CRB_RESET_ALT_TR_GAIN_TRK 0x00000D07u
 #define CRB_RESET_ALT_SPAN        0x00000F21u
 
