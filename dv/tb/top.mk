@@ -16,12 +16,9 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-#  reset_mid_sector, pslverr, regmap_timing: the RTL reset values of the
-#  timing gains, TR_SWITCH and TR_LOCK differ from the register map.
 #  retimed_lost_lock, retimed_ppm, retimed_auto_mode: retimed passes deliver
 #  wrong bits.
-TOP_KNOWN_FAIL := reset_mid_sector pslverr regmap_timing retimed_lost_lock retimed_ppm \
-	retimed_auto_mode
+TOP_KNOWN_FAIL := retimed_lost_lock retimed_ppm retimed_auto_mode
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
