@@ -94,8 +94,9 @@ mutant_one() { # id file line old new target unit
     result=baseline-fail
   elif ! OLD=$old NEW=$new LINE=$line perl -e '
       # The row names its line by number and text. Edits above it move the
-      # text, so a row whose number no longer matches takes the one line of
-      # the file that still holds exactly that text, and is gone otherwise.
+      # text, so a row whose number no longer matches takes the line nearest
+      # to that number that still holds exactly the text, and is gone if no
+      # line does.
       my $path = $ARGV[0];
       open(my $in, "<", $path) or die "$path: $!";
       my @lines = <$in>;
@@ -106,8 +107,8 @@ mutant_one() { # id file line old new target unit
         $code =~ s{\s*//.*$}{};
         push @hits, $i if $code eq $ENV{OLD};
       }
-      my $at = (grep { $_ == $ENV{LINE} - 1 } @hits) ? $ENV{LINE} - 1
-             : (@hits == 1 ? $hits[0] : -1);
+      my @near = sort { abs($a - $ENV{LINE} + 1) <=> abs($b - $ENV{LINE} + 1) } @hits;
+      my $at = @near ? $near[0] : -1;
       if ($at >= 0) {
         my ($indent) = $lines[$at] =~ /^(\s*)/;
         $lines[$at] = $indent . $ENV{NEW} . "\n";
