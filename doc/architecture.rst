@@ -3,100 +3,153 @@ Cranesbill-RDC architecture notes
 
 The block runs in one 320 MHz clock domain and moves eight samples per clock
 from unit to unit as a beat. A beat carries eight lanes (lane 0 earliest) and
-a 14-bit sideband: valid, start and end of sector, replay, fault, the 8-bit
-sector tag and the late-start flag. No unit stalls and nothing has
-backpressure. Each unit delays the sideband by exactly its own latency, so
-two sectors can be in the pipeline at once and every unit resets its
-per-sector state on the start-of-sector beat.
+a 14-bit sideband (``CRB_SB_*``): valid, start and end of sector, replay,
+fault, the 8-bit sector tag and the late-start flag. Within a sector the
+beats are contiguous. No unit on the main stream stalls and none has
+backpressure, and every unit delays the sideband by exactly its own latency.
+Two sectors can therefore be in the pipeline at once, and each unit restarts
+its per-sector state on the start-of-sector beat.
+
+Live and replayed sectors share one stream from the front-end input on. The
+sequencer in ``crb_frc`` puts either a live beat from the ADC bus or a
+replayed beat from ``crb_itp`` on ``frc_sb``, and the rest of the pipeline
+tells them apart by the replay bit alone. The only handshake in the block is
+the raw replay stream from the buffer reader into ``crb_itp`` (valid and
+ready).
+
+::
+
+   adc_data ─► crb_frc_seq ─► crb_sfe ─► crb_eq ─┬─► crb_vit ─► crb_sync ─► dec_*
+                 ▲     │         │               │
+                 │     │         ▼               ▼
+                 │     │    crb_frc_fault     crb_fdts ─► errors to crb_sfe,
+                 │     ▼                                  crb_eq_lms, crb_tr
+                 │   crb_frc_buf_capt ─► crb_ram_sp
+                 │                          │
+              crb_itp ◄─ crb_frc_buf_read ◄─┘
+                 ▲
+   crb_tr ─► tr_itp_phase, phase_word
 
 Units
 -----
 
+Latencies are in clocks. Bound checkers hold the front end, the equalizer,
+the tentative detector, the main detector and the sync unit to theirs. The
+sequencer latency counts from the register that samples the ADC bus.
+
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 56 14
+   :widths: 18 24 44 14
 
    * - Unit
-     - Module
+     - Modules
      - Job
      - Latency
-   * - Sequencer, faults, retry
-     - ``crb_frc``
-     - Registers the ADC bus, cuts sectors from the read gate, keeps the
-       8-clock minimum gap, hands out tags, tracks drained. Later also
-       captures and replays sectors and runs the fault detectors.
-     - 1 (port to front-end input)
+   * - Sequencer
+     - ``crb_frc_seq``
+     - Samples the ADC bus and read gate, cuts sectors, keeps the 8-clock
+       minimum gap and the late start, hands out tags (skipping a locked
+       tag), counts sectors in flight for drained, and merges replay beats
+       into the stream.
+     - 1 to the front-end input
+   * - Fault detectors
+     - ``crb_frc_fault``, ``crb_frc_fault_span``
+     - Saturation, thermal asperity and dropout on the beat at the
+       front-end output, loss of lock from ``tr_lol``, freeze masks and
+       holdoff, beat erasure flag, sector fault kinds and up to four defect
+       spans.
+     - flag joins the beat at the equalizer input, freeze one clock after
+       the beat
+   * - Buffer controller
+     - ``crb_frc_buf``, ``crb_frc_buf_capt``, ``crb_frc_buf_read``
+     - Buffer states, commands and tag checks, auto-lock and auto-retry,
+       capture packer (five beats per 256-bit word), replay reader with a
+       two-word prefetch, slew beat and span record, pass start, timing
+       mode and pre-emption.
+     - 1 from ``itp_data`` to the front-end input
+   * - Replay RAM
+     - ``crb_ram_sp``, ``crb_ram_bank``
+     - 1,024 x 256 single port from four 256 x 256 banks, a behavioral
+       model in simulation and ``fakeram7_256x256`` in synthesis.
+     - 1 (read)
+   * - Replay interpolator
+     - ``crb_itp``
+     - 16-beat raw buffer, elastic three-beat window, 8-tap polyphase FIR
+       at 1/32 UI on eight lanes, full-scale and span flags, end of pass.
+     - 3 from ``tr_itp_phase``, beat 0 four clocks after the filling beat
    * - Front end
      - ``crb_sfe``
-     - Input select, offset and baseline subtraction, digital gain,
-       rounding and saturation, full-scale flags, envelope and baseline
-       measures.
+     - Input select, offset and baseline subtraction, gain, rounding and
+       saturation, full-scale flags, envelope and baseline measures, gain
+       and baseline loops.
      - 2
    * - Equalizer
-     - ``crb_eq``
-     - 10-tap FIR on eight lanes, 80 multipliers.
+     - ``crb_eq``, ``crb_eq_lms``
+     - 10-tap FIR on eight lanes (80 multipliers), sign-error LMS
+       coefficient accumulators with the adapt mask.
      - 4
    * - Tentative detector
-     - ``crb_fdts``
-     - Depth-2 signal-space FDTS/DF with 16 planes, an 8-term AND/OR mapper
-       and the in-clock lookahead. Also forms the ideal sample and the error.
+     - ``crb_fdts``, ``crb_fdts_lane``, ``crb_fdts_chain``,
+       ``crb_fdts_ctx_offset``
+     - Depth-2 FDTS/DF with 16 planes, an 8-term AND/OR mapper and the
+       in-clock lookahead. Also the ideal sample and the error.
      - 6
    * - Timing recovery
-     - ``crb_tr``
-     - Phase accumulator, second-order loop filter, slew-limited phase word.
+     - ``crb_tr``, ``crb_tr_det``, ``crb_tr_cordic``, ``crb_tr_lock``,
+       ``crb_tr_slew``
+     - Zero-phase start, preamble and Mueller-Muller detectors, CORDIC,
+       second-order loop, live and replay phase accumulators, slew-limited
+       phase word and replay phase, lock and loss of lock.
      - 1 (phase register)
    * - Main detector
-     - ``crb_vit``
-     - Eight radix-4 Viterbi engines over overlapping windows.
+     - ``crb_vit``, ``crb_vit_engine``, ``crb_vit_acs``, ``crb_vit_bm``,
+       ``crb_vit_erase``
+     - Eight radix-4 engines over overlapping windows, erasure guard.
      - 68
    * - Sync and output
-     - ``crb_sync``
-     - Sync-mark search, realignment, framing and the decoder stream.
+     - ``crb_sync``, ``crb_sync_search``
+     - Sync-mark search, realignment, framing, decoder stream and sector
+       status.
      - 3, or 4 when the data does not start on lane 0
    * - Registers
-     - ``crb_regs``
-     - APB4 slave, shadow and active settings, commit, status, counters,
-       interrupts.
-     -
+     - ``crb_regs``, ``crb_regs_ctrl``, ``crb_regs_set``,
+       ``crb_regs_fdts``
+     - APB4 slave, shadow and active settings and tables, commit, status,
+       counters, interrupts.
+     - reads take one wait state
 
-The shared pieces are ``crb_reset_sync`` (two-flop release), ``crb_ram_sp``
-(the replay buffer, four 256 x 256 banks behind ``crb_ram_bank``, which is a
-behavioral model in simulation and the ASAP7 ``fakeram7_256x256`` macro in
-synthesis) and the include files ``crb_defs.vh`` (widths, sideband, table
-sizes, latencies), ``crb_regmap.vh`` (register offsets and reset values) and
-``crb_fdts_defaults.vh`` (the generated reset tables).
+``crb_reset_sync`` releases the reset through two flops. The include files
+are ``crb_defs.vh`` (widths, sideband, latencies), ``crb_regmap.vh``
+(offsets and reset values), ``crb_fdts_defaults.vh`` (generated reset tables)
+and ``crb_itp_coef.vh`` (generated interpolator table).
 
-Front end and equalizer
------------------------
+Live sector
+-----------
 
-The front end subtracts the offset in quarter codes, multiplies by the gain in
-its own stage and rounds and saturates in the next, so its latency is two
-clocks. Outside a sector it outputs zeros, which clears the equalizer's
+The sequencer registers the ADC bus and the read gate, and the end of a
+sector is known one clock after its last beat is sampled, when the gate is
+seen low. The beat then enters the front end one clock after it was sampled.
+Drained is counted from the first beat sampled at the port to the sector's
+status leaving the framing stage, so a commit in the clock in which a first
+beat is sampled still comes first.
+
+The front end subtracts the offset and the baseline estimate in quarter
+codes, multiplies by the gain in its own stage and rounds and saturates in
+the next. Outside a sector it outputs zeros, which clears the equalizer's
 history before every sector because the minimum gap is longer than the FIR.
-
 The equalizer keeps the last nine samples of the previous beat, multiplies in
-the first stage and sums the ten products of each lane in a three-stage adder
-tree with the rounding and saturation in the last stage.
+its first stage and sums the ten products of each lane in a three-stage adder
+tree.
 
-Tentative detector
-------------------
-
-The detector follows the construction of the reference documents ("Fixed
-Decision Delay Detector for Intersymbol Interference Channel", Sections IV and
-V, and the signal-space partitioning paper on FDTS, Sections III and VI).
-Each equalized sample is multiplied once by f0, f1 and f2, and the common
-terms u0, u1 and u2 are formed by adds. Every plane weight is a trit vector
-over the common terms, so a plane costs adds only. Per lane and plane the
-exact difference of the dot product and the base threshold is formed once and
-narrowed. The eight context offsets of a plane are computed once per sector
-from the table and shared by all lanes.
-
-For every lane and context the comparisons and the mapper give a conditional
-decision in the stages before the loop. In the last stage a chain of eight
-8-to-1 selections, seeded by the last three decisions of the previous beat,
-resolves the beat. This chain is the only feedback path in the unit. Lanes 6
-and 7 need the first two samples of the next beat, which costs one clock of
-latency. The pipeline has six stages.
+The tentative detector follows the construction of "Fixed Decision Delay
+Detector for Intersymbol Interference Channel" (Sections IV and V) and the
+signal-space partitioning paper on FDTS (Sections III and VI). Each equalized
+sample is multiplied once by f0, f1 and f2, the common terms are formed by
+adds, and every plane is a trit vector over them, so a plane costs adds
+only. Per lane and plane the exact difference of the dot product and the
+base threshold is formed once and narrowed. The eight context offsets of a
+plane are computed from the table through one register stage and shared by
+all lanes.
 
 .. list-table::
    :header-rows: 1
@@ -115,102 +168,228 @@ latency. The pipeline has six stages.
      - saturation to 19 bits, the compares against the context offsets and
        the mapper, giving 64 conditional decisions
    * - 5
-     - the chain of eight 8-to-1 selections
+     - the chain of eight 8-to-1 selections, seeded by the last three
+       decisions of the previous beat
    * - 6
      - ideal sample from a 16-entry table of the target, error and the output
        registers
 
-The plane difference is registered inside ``crb_fdts_lane`` because the path
-from the common terms to a conditional decision took 2.6 ns in a trial
-mapping, against 3,075 ps. The context offsets and the ideal table are formed
-from the register tables through one register stage.
+Lanes 6 and 7 need the first two samples of the next beat, which costs one
+clock. The plane difference is registered inside ``crb_fdts_lane`` because
+the path from the common terms to a conditional decision was too long for
+one clock in a trial mapping.
 
-Main detector
--------------
+In the Viterbi detector window *w* decides symbols 64w to 64w+63 with a
+32-symbol warm-up and a 32-symbol tail. An engine takes two symbols per
+clock, so a window takes 64 clocks and a new one starts every 8 clocks.
+Eight engines in strict rotation keep pace, and the rotation pointer carries
+across sectors, so at the minimum gap the engine that a new sector's first
+window needs has finished with four clocks to spare. Within a sector there is
+no slack, and a bound assertion checks that a window never goes to a busy
+engine. Each engine has its own sample buffer, two branch-metric blocks of
+16 squared distances (the distance saturates before the square, which is
+exact because every distance above 181 clips at every shift) and a 64-bit
+register-exchange survivor per state. A path that has used a removed branch
+keeps a flag so that it loses every compare against a clean one.
 
-Window *w* decides symbols 64w to 64w+63 with a 32-symbol warm-up before it
-and a 32-symbol tail after it. An engine takes two symbols per clock, so a
-window takes 64 clocks and a new window starts every 8 clocks. Eight engines
-in strict rotation keep pace, and the rotation pointer carries across sectors.
-With the 8-clock minimum gap the engine that the first window of a new sector
-needs has always finished. Within a sector an engine gets its next window in
-the clock of its last read, so there is no slack, and at the minimum gap
-window 0 of the next sector has four clocks to spare. A bound assertion checks
-that a window is never given to a busy engine. Each engine keeps its own
-window sample buffer, two branch-metric blocks of 16 squared distances (the
-distance saturates before the square, which is exact because every distance
-above 181 clips at every shift) and a register-exchange survivor of 64 bits
-per state, and takes the settings of a sector from its first beat. A path
-that has used a removed branch keeps a flag so that it loses every compare
-against a clean one. The add-compare-select is one 12-bit add, six
-parallel 12-bit modulo compares and a one-hot select per state. Branch
-metrics are formed in the pipeline before it.
-
-Sync and framing
-----------------
-
-The search compares the last ``SYNC_LEN`` decided bits at all eight bit
-positions of a beat in parallel, with the popcount pipelined, and the first
-match in the window wins. A shifter then realigns the data bits so that the
-first one is lane 0 of the first decoder beat. When the first data bit is not
-on lane 0 the first decoder beat waits for the next Viterbi beat, so the unit
-takes one clock more for that sector. The status of a sector is posted 3
-clocks after its end beat leaves the Viterbi detector, or 4 when a short
-sector's last bits go out in the clock after its end.
-
-The sequencer registers the ADC bus and the read gate, so a beat sampled at
-the port enters the front end one clock later. The end of a sector needs the
-gate seen low in the next clock, which this register provides. Drained is
-counted from the first beat sampled at the port to the sector's status leaving
-the framing stage, so a commit in the clock in which a first beat is sampled
-still comes first.
+The sync search compares the last ``SYNC_LEN`` decided bits at all eight bit
+positions of a beat in parallel with the popcount pipelined, and the first
+match in the window wins. A shifter realigns the data so that the first bit
+is lane 0 of the first decoder beat. When that bit is not on lane 0 the first
+decoder beat waits for the next Viterbi beat, which is the one extra clock in
+the table. The status of a sector is posted 3 clocks after its end beat
+leaves the Viterbi detector, or 4 when a short sector's last bits go out in
+the clock after its end.
 
 Loops
 -----
 
+Every loop is restarted by the first beat of a sector and takes errors only
+from the sector now entering, so the tail of the sector before never steers
+it. The latency of a loop below runs from a beat at the front-end output
+(at the equalizer input for LMS) to the first beat that its correction
+reaches at the same point. The plan's figures are the first estimates that
+the budgets were made with.
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 22 26
+   :widths: 20 22 20 10 28
 
    * - Loop
      - Detector input
-     - Latency (clocks)
-     - Freeze
+     - Latency as built
+     - Plan
+     - Freeze and restart
    * - Timing, acquisition
-     - front-end output, known 2T pattern
-     - 2 + 2 + 2 + 4 = 10
-     - coasts at the held frequency
+     - front-end output, preamble DFT and CORDIC angle
+     - 8 to the accumulator, 1 word register, 4 external, 3 to the
+       front-end output = 16
+     - 10
+     - coasts (no proportional term, frequency held), restarts from
+       ``TR_FREQ``
    * - Timing, tracking
-     - equalized and ideal samples
-     - 2 + 4 + 6 + 2 + 2 + 4 = 20
-     - coasts at the held frequency
-   * - LMS
-     - error and the delayed FIR inputs
-     - about 16
-     - holds coefficients
+     - equalized and ideal samples (Mueller-Muller)
+     - 15 to the accumulator + 8 = 23
+     - 20
+     - as acquisition
+   * - Retimed, acquisition
+     - as live
+     - 8 to the replay accumulator, 1 phase register, 3 in ``crb_itp``, 3
+       to the front-end output = 15
+     - about 19 (tracking)
+     - coasts, restarts from frequency 0
+   * - Retimed, tracking
+     - as live
+     - 15 + 7 = 22
+     -
+     - as retimed acquisition
    * - Gain
      - error times ideal sample
+     - 15
      - about 16
-     - holds gain
+     - holds, restarts from ``FE_GAIN``
    * - Baseline wander
-     - error, or the front-end baseline estimate in thermal-asperity mode
-     - about 16, 3 in thermal-asperity mode
-     - holds the estimate
+     - error, or the fast estimate in thermal-asperity mode
+     - 15, and the fast estimate uses the two beats before
+     - about 16, 3
+     - holds (normal mode only), restarts from 0
+   * - LMS
+     - error sign and the delayed FIR inputs
+     - 12
+     - about 16
+     - holds, restarts from the table or keeps the adapted values
+       (``EQ_LMS`` [5])
 
-The external interpolator and ADC delay is 4 clocks. The phase accumulator
-keeps 16 fraction bits below the 7-bit word, which resolves 200 ppm (0.2
-steps per clock) to better than 0.01 %. The detectors of the timing loop, the
-LMS, gain and baseline loops are not built yet. The phase word follows the
-programmed phase and frequency.
+The 8 clocks from the front-end output to the timing accumulator are the
+preamble DFT (1), the five-stage CORDIC, the proportional and integral
+register and the accumulator. The tracking path adds the equalizer and the
+tentative detector (10 clocks) and three stages of Mueller-Muller products
+and sums ahead of the same two registers. The phase accumulator has 7
+integer and 16 fraction bits, and the integrator is clamped at 500 ppm live
+and 1,000 ppm retimed.
 
-Budgets
--------
+Zero-phase start measures beats 2 and 3 of a live sector. The move is in the
+accumulator 12 clocks after the first beat is at the front-end output, and
+the word slews to it at 16 steps per clock in one to four clocks. The
+detector then stays blanked for 7 clocks until samples taken after the last
+step reach it, and tracking waits a further 14 so that its equalized beats
+hold only such samples. With four slew clocks the first acquisition
+correction reaches the samples at beat 39 (symbol 312), and at beat 36 with
+one. That is later than the plan's budget, which had corrections back by
+symbol 216, so the lock target rests on the zero-phase-start accuracy and
+the drift until symbol 256 alone. ``make test-top-lock_target`` measured 20
+of 20 sectors locked, with a worst excursion after symbol 256 of 0.076 UI and
+the latest first correct preamble symbol at 177, as the README reports.
 
-- Clock: 3,125 ps at the ASAP7 slow corner with 50 ps of setup uncertainty
-  for phase slewing. Every multiply is 8 to 10 bits wide and has its own
-  stage. The single-clock loops are the FDTS selection chain, the radix-4
-  add-compare-select and the loop accumulators.
-- Area: about 210,000 cells (FDTS 90,000, Viterbi 70,000, equalizer 20,000,
-  registers with both table copies 12,000, the rest 18,000) plus four RAM
-  macros.
-- RAM: 48 bits per clock need one 256-bit access every five clocks.
+The fault detectors judge the beat at the front-end output, and the freeze
+and the thermal-asperity mode that beat *n* causes act from the next clock,
+in which beat *n* + 3 enters the front end. The erasure flag of a
+beat joins its sideband at the equalizer input and travels with it to the
+Viterbi erasure guard. Loss of lock is the level ``tr_lol`` from timing
+recovery. It judges a beat some clocks after the beat left the front end, so
+the sector's lock record stays open until the next sector starts there or 16
+clocks after its last beat, whichever comes first. Sector fault kinds wait in
+a 16-entry queue for ``sync_done``.
+
+Replay path
+-----------
+
+A capture writes the live beats on ``frc_sb`` as they enter the front end.
+The packer fills a 256-bit word with five beats (240 bits) and writes one
+word every five clocks, starting at the word after the previous capture and
+wrapping, so the held sector survives until the new capture completes or
+reaches its first word. The capture also keeps:
+
+- the slew beat, the first captured beat that enters the front end 4 clocks
+  (``CRB_INTERP_DELAY``) after ``tr_slew_done``,
+- the defect spans, which ``crb_frc_fault_span`` hands over in the clock
+  after the sector's last beat, with their count and overflow,
+- whether the sector lost lock or never locked.
+
+A pending pass starts on a drained clock with the read gate low, no commit
+pending and the gap met, and its timing mode is fixed then from
+``ALT_TR_MODE`` and the held sector's lock record. The reader keeps two words
+(the one being offered and the one behind it) and offers at most one raw
+beat per clock. With a read latency of one clock and one read per five
+beats, two words keep one beat per clock going. Capture and replay never
+share the RAM port, because a capture needs an unlocked buffer and a pass a
+locked one.
+
+``crb_itp`` fills its 16-beat raw buffer before it emits beat 0, with 2 raw
+beats in a held pass and 16 in a retimed one. Each output beat takes the
+phase of that clock, and a wrap of the phase since the previous beat moves
+the window by one sample either way, so a beat consumes seven, eight or nine
+raw samples. The filter runs in three stages: tap and coefficient row
+selection, 64 products of 6 by 10 bits, then the sum, rounding and
+saturation to 8-bit quarter codes. Row 0 is a unit impulse, so a held pass
+gives four times the captured codes and its front-end output is bit-exact
+with the live pass. Spans are compared with the unit's own read position in
+captured beats, so a lead and a span stay on the defect whatever the slips.
+
+Because the reader supplies one beat per clock and a retimed pass consumes up
+to nine samples per clock, forward slips are served from the prefilled raw
+buffer. Its headroom covers a net forward slip of 90 samples, about 2,200 ppm
+over the longest sector. A retimed pass ends when the next beat would reach
+past the capture, so at zero slip it has one beat fewer than its capture.
+
+In a retimed pass timing recovery runs the same detectors and filter on the
+replayed beats with the alternate gains, but adds to a separate replay
+accumulator that starts at 0 with the frequency at 0, and the live phase word
+holds. Zero-phase start measures beats *b* + 1 and *b* + 2, where *b* is the
+recorded slew beat, because the captured samples already carry the live
+move. ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
+clock, so the interpolator can tell the wrap direction, and a move takes one
+to three clocks. A held pass keeps the loop open and feeds its errors to the
+lock detector alone.
+
+A read gate during a pass pre-empts it. The reader stops, ``frc_pass_abort``
+empties the interpolator, and the stream into the front end ends with the
+beat of that clock. A pass cut before its first beat still sends one beat
+with start and end, so every pass posts exactly one status.
+
+Pipelines and budgets
+---------------------
+
+Every multiply has its own stage. The front end multiplies the offset and
+baseline bias once per beat and subtracts it after the lane multiplies, so
+those stay 8 by 10 bits. The Viterbi squares are formed as one row of partial
+products per magnitude bit.
+
+The logic that must close in one clock is:
+
+- the FDTS chain of eight 8-to-1 selections,
+- the radix-4 add-compare-select (one 12-bit add, six parallel 12-bit modulo
+  compares and a one-hot select per state),
+- the loop accumulators (23-bit phase, 20-bit frequency with its clamp,
+  26-bit gain and baseline, 28-bit LMS taps) and the lock average,
+- the window advance of ``crb_itp`` and the control state of the sequencer
+  and the buffer controller.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Budget
+     - Target
+     - Status
+   * - Clock
+     - 3,125 ps at the ASAP7 slow corner with 50 ps of setup uncertainty for
+       phase slewing
+     - ``make synth`` in the README reports +1,386 ps worst setup slack
+       before placement
+   * - Area
+     - about 210,000 cells plus four RAM macros (the plan's estimate, not a
+       requirement)
+     - ``make synth`` in the README reports 535,140 cells
+   * - RAM
+     - one 256-bit access every five clocks for capture, one every 4.4
+       clocks for a retimed pass
+     - at most one access every five clocks in both, the retimed excess
+       coming from the prefilled raw buffer
+
+The ``make synth`` figures in the README predate the timing detectors, the
+fault detectors, the replay buffer controller and ``crb_itp`` (its unit table
+has no ``crb_itp`` and 728 cells for ``crb_frc``), and no synthesis of the
+present RTL has been run, so neither figure covers the design as built. The
+known issues of the README list the targets that the replay path still
+misses.

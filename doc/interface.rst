@@ -719,19 +719,7 @@ the port in clock *c0* + 32 and reaches the samples from beat 39 (symbol
 
 The lock test runs 20 sectors (+0.5 and -0.5 UI, +200 and -200 ppm, five
 seeds each) through the testbench's Lorentzian head model at the reset gains.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 18 36
-
-   * - Run
-     - Locked
-     - Worst excursion
-     - Latest first correct preamble decision
-   * - ``make test-top`` (``lock_target``)
-     - 20 of 20
-     - 0.074 UI
-     - symbol 177
+Every sector must meet the lock rule.
 
 Decoder stream
 --------------
@@ -950,12 +938,13 @@ Its state and the rules for the commands follow.
    * - Capturing
      - a live sector starts, ``CTRL.CAPTURE_EN`` is set, and the buffer is
        neither locked nor replaying
-     - the sector ends (to Held, or Locked when auto-lock matches or a LOCK
-       or REPLAY for its tag was accepted), or the buffer fills (to Invalid)
+     - the sector ends (to Held, or Locked when a LOCK or REPLAY for its tag
+       was accepted), or the buffer fills (to Invalid)
    * - Held
      - a capture completes
-     - a new capture completes or reaches its first word, or a LOCK or
-       accepted REPLAY (to Locked)
+     - a new capture completes or reaches its first word, or a LOCK, an
+       accepted REPLAY or auto-lock when the sector's status is posted (to
+       Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
      - RELEASE (to Held)
@@ -967,9 +956,9 @@ Its state and the rules for the commands follow.
      - the capture overflowed
      - a new capture starts
 
-``BUF_STATUS.STATE`` shows Replaying while a pass runs, then Capturing while a
-capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the tag of
-the capture that is running, or else of the held sector.
+``BUF_STATUS.STATE`` shows Replaying in the Replaying state, then Capturing
+while a capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the
+tag of the capture that is running, or else of the held sector.
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
 pass starts, including while the REPLAY waits for its capture to complete.
 ``BUF_STATUS.LOCK_LOST``, ``SPAN_OVERFLOW`` and ``SPAN_COUNT`` describe the
@@ -1485,7 +1474,7 @@ replay pass uses.
      - [19:0] frequency, signed, 2^-16 steps per clock.
    * - 0x18C
      - ``TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] proportional shift, [12:8] integral shift, acquisition.
    * - 0x190
      - ``TR_GAIN_TRK``
@@ -1502,8 +1491,8 @@ replay pass uses.
    * - 0x19C
      - ``TR_LOCK``
      - 0x00100200
-     - [15:0] lock threshold, [23:16] lock count in beats, used by the lock
-       detector as the timing recovery section states.
+     - [15:0] lock threshold, [23:16] lock count in detector errors, used by
+       the lock detector as the timing recovery section states.
    * - 0x1C0
      - ``VIT_MASK``
      - 0xFFFF
@@ -1602,7 +1591,7 @@ by replay passes.
        otherwise). A write of 3 stores 2.
    * - 0x2AC
      - ``ALT_TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] proportional shift, [12:8] integral shift, acquisition gains
        of a retimed pass.
    * - 0x2B0
@@ -1735,4 +1724,4 @@ Races and their outcomes
      - The lock wins and the later capture is discarded.
 
 The tests that cover these rules are listed in the verification notes,
-which also list the tests of the retry rules that are not built yet.
+which also list the rules that no test covers yet.
