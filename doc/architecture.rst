@@ -208,8 +208,8 @@ Every loop is restarted by the first beat of a sector and takes errors only
 from the sector now entering, so the tail of the sector before never steers
 it. The latency of a loop below runs from a beat at the front-end output
 (at the equalizer input for LMS) to the first beat that its correction
-reaches at the same point. The plan's figures are the first estimates that
-the budgets were made with.
+reaches at the same point. The first estimates are the figures the budgets
+were made with.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +218,7 @@ the budgets were made with.
    * - Loop
      - Detector input
      - Latency as built
-     - Plan
+     - First estimate
      - Freeze and restart
    * - Timing, acquisition
      - front-end output, preamble DFT and CORDIC angle
@@ -236,12 +236,12 @@ the budgets were made with.
      - as live
      - 8 to the replay accumulator, 1 phase register, 3 in ``crb_itp``, 3
        to the front-end output = 15
-     - about 19 (tracking)
+     -
      - coasts, restarts from frequency 0
    * - Retimed, tracking
      - as live
      - 15 + 7 = 22
-     -
+     - about 19
      - as retimed acquisition
    * - Gain
      - error times ideal sample
@@ -266,7 +266,8 @@ register and the accumulator. The tracking path adds the equalizer and the
 tentative detector (10 clocks) and three stages of Mueller-Muller products
 and sums ahead of the same two registers. The phase accumulator has 7
 integer and 16 fraction bits, and the integrator is clamped at 500 ppm live
-and 1,000 ppm retimed.
+and 1,000 ppm retimed. With the loop enabled the live phase carries over from
+one sector to the next, and only the frequency restarts.
 
 Zero-phase start measures beats 2 and 3 of a live sector. The move is in the
 accumulator 12 clocks after the first beat is at the front-end output, and
@@ -275,8 +276,7 @@ detector then stays blanked for 7 clocks until samples taken after the last
 step reach it, and tracking waits a further 14 so that its equalized beats
 hold only such samples. With four slew clocks the first acquisition
 correction reaches the samples at beat 39 (symbol 312), and at beat 36 with
-one. That is later than the plan's budget, which had corrections back by
-symbol 216, so the lock target rests on the zero-phase-start accuracy and
+one. The first lock budget had corrections back by symbol 216, so as built the lock target rests on the zero-phase-start accuracy and
 the drift until symbol 256 alone. ``make test-top-lock_target`` measured 20
 of 20 sectors locked, with a worst excursion after symbol 256 of 0.076 UI and
 the latest first correct preamble symbol at 177, as the README reports.
@@ -315,13 +315,13 @@ beats, two words keep one beat per clock going. Capture and replay never
 share the RAM port, because a capture needs an unlocked buffer and a pass a
 locked one.
 
-``crb_itp`` fills its 16-beat raw buffer before it emits beat 0, with 2 raw
-beats in a held pass and 16 in a retimed one. Each output beat takes the
-phase of that clock, and a wrap of the phase since the previous beat moves
-the window by one sample either way, so a beat consumes seven, eight or nine
-raw samples. The filter runs in three stages: tap and coefficient row
-selection, 64 products of 6 by 10 bits, then the sum, rounding and
-saturation to 8-bit quarter codes. Row 0 is a unit impulse, so a held pass
+``crb_itp`` holds up to 16 raw beats and emits beat 0 once 2 of them (held
+pass) or 16 (retimed pass) are in. One phase serves the eight lanes of a
+beat, and a wrap of the phase since the previous beat moves the window by one
+sample either way, so a beat consumes seven, eight or nine raw samples. The
+filter runs in three stages: tap and coefficient row selection, 64 products
+of 6 by 10 bits, then the sum, rounding and saturation to 8-bit quarter
+codes. Row 0 is a unit impulse, so a held pass
 gives four times the captured codes and its front-end output is bit-exact
 with the live pass. Spans are compared with the unit's own read position in
 captured beats, so a lead and a span stay on the defect whatever the slips.
@@ -370,7 +370,7 @@ The logic that must close in one clock is:
    :widths: 14 46 40
 
    * - Budget
-     - Target
+     - Target or first estimate
      - Status
    * - Clock
      - 3,125 ps at the ASAP7 slow corner with 50 ps of setup uncertainty for
@@ -378,18 +378,19 @@ The logic that must close in one clock is:
      - ``make synth`` in the README reports +1,386 ps worst setup slack
        before placement
    * - Area
-     - about 210,000 cells plus four RAM macros (the plan's estimate, not a
+     - about 210,000 cells plus four RAM macros (an estimate, not a
        requirement)
      - ``make synth`` in the README reports 535,140 cells
    * - RAM
-     - one 256-bit access every five clocks for capture, one every 4.4
-       clocks for a retimed pass
+     - one port, with one 256-bit access every five clocks for capture and
+       one every 4.4 clocks for a retimed pass
      - at most one access every five clocks in both, the retimed excess
        coming from the prefilled raw buffer
 
 The ``make synth`` figures in the README predate the timing detectors, the
 fault detectors, the replay buffer controller and ``crb_itp`` (its unit table
-has no ``crb_itp`` and 728 cells for ``crb_frc``), and no synthesis of the
-present RTL has been run, so neither figure covers the design as built. The
+has no ``crb_itp`` and 728 cells for ``crb_frc``). These notes have no
+synthesis figure for the present RTL, so neither figure covers the design as
+built. The
 known issues of the README list the targets that the replay path still
 misses.
