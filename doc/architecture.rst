@@ -206,7 +206,8 @@ Loops
 
 Every loop is restarted by the first beat of a sector and takes errors only
 from the sector now entering, so the tail of the sector before never steers
-it. The latency of a loop below runs from a beat at the front-end output
+it. The latencies below are counted from the pipeline registers. The
+latency of a loop runs from a beat at the front-end output
 (at the equalizer input for LMS) to the first beat that its correction
 reaches at the same point. The first estimates are the figures the budgets
 were made with.
@@ -276,10 +277,10 @@ detector then stays blanked for 7 clocks until samples taken after the last
 step reach it, and tracking waits a further 14 so that its equalized beats
 hold only such samples. With four slew clocks the first acquisition
 correction reaches the samples at beat 39 (symbol 312), and at beat 36 with
-one. The first lock budget had corrections back by symbol 216, so as built the lock target rests on the zero-phase-start accuracy and
-the drift until symbol 256 alone. ``make test-top-lock_target`` measured 20
-of 20 sectors locked, with a worst excursion after symbol 256 of 0.076 UI and
-the latest first correct preamble symbol at 177, as the README reports.
+one. The first lock budget had corrections back by symbol 216, so as built
+the lock target rests on the zero-phase-start accuracy and the drift until
+symbol 256 alone. The README gives the result that ``make
+test-top-lock_target`` measured.
 
 The fault detectors judge the beat at the front-end output, and the freeze
 and the thermal-asperity mode that beat *n* causes act from the next clock,
@@ -375,22 +376,21 @@ The logic that must close in one clock is:
    * - Clock
      - 3,125 ps at the ASAP7 slow corner with 50 ps of setup uncertainty for
        phase slewing
-     - ``make synth`` in the README reports +1,386 ps worst setup slack
-       before placement
+     - met with positive setup slack before placement in the README's
+       ``make synth`` results
    * - Area
      - about 210,000 cells plus four RAM macros (an estimate, not a
        requirement)
-     - ``make synth`` in the README reports 535,140 cells
+     - well over the estimate in the same results
    * - RAM
      - one port, with one 256-bit access every five clocks for capture and
        one every 4.4 clocks for a retimed pass
      - at most one access every five clocks in both, the retimed excess
        coming from the prefilled raw buffer
 
-The ``make synth`` figures in the README predate the timing detectors, the
+The ``make synth`` results in the README predate the timing detectors, the
 fault detectors, the replay buffer controller and ``crb_itp`` (its unit table
-has no ``crb_itp`` and 728 cells for ``crb_frc``). These notes have no
-synthesis figure for the present RTL, so neither figure covers the design as
-built. The
+has no ``crb_itp`` and 728 cells for ``crb_frc``). We have no synthesis
+result for the present RTL, so neither status covers the design as built. The
 known issues of the README list the targets that the replay path still
 misses.
