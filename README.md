@@ -86,7 +86,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
-| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 3 of 20 locked, worst excursion after symbol 256 0.295 UI, latest first correct symbol 177 (missed, see known issues) | `make test-top-lock_target` |
+| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.074 UI, latest first correct symbol 177 | `make test-top-lock_target` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
@@ -121,24 +121,13 @@ an 8-core machine of the development flow.
 
 Features that are not built yet:
 
-- The timing-recovery detectors (zero-phase start, preamble acquisition,
-  Mueller-Muller tracking) and the lock detector. The phase word follows the
-  programmed phase and frequency. `tr_lock` is 0, so `SECT_STATUS.LOCKED`
-  and the `LOCK_LOST` interrupt never set.
 - The replay buffer with capture, the buffer commands and retry. The
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- The lock target is missed. In `make test-top-lock_target` (preamble 512,
-  512 data bytes, +-0.5 UI start, +-200 ppm, five seeds each, Lorentzian
-  channel at PW50 2.0 with the EPR4 target) 3 of 20 sectors meet the lock
-  rule. The zero-phase start brings the phase to within about 0.1 UI of a
-  whole symbol, but afterwards the timing loop leaves most of the frequency
-  offset untracked, and the worst excursion after symbol 256 is 0.295 UI
-  against 0.1 UI. `lock_target`, `loop_gain_channel`, `loop_back_to_back`
-  and `loop_full_sector` fail for this reason (sectors miss the lock rule and
-  some deliver wrong bits) and are listed as known failures in
-  `dv/tb/top.mk`.
+- `lock_target` now meets the lock rule but is still listed as a known
+  failure in `dv/tb/top.mk`, so `make test-top` reports it as a listed test
+  that passes until the list is updated.
 - The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
   `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
   `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
@@ -190,6 +179,16 @@ Open points and weaknesses:
 - The gain, baseline and LMS loops adapt from the first beat of a sector, so
   during preamble acquisition they also take the errors of wrong tentative
   decisions. No register delays their start.
+- The slope of the Mueller-Muller tracking detector depends on the target:
+  for {24, 24, -24, -24} it is about 2.5 times that of {1.0, 0.4, -0.1}.
+  The reset gains were chosen on the loop tests' EPR4 channel, so another
+  target needs its own `TR_GAIN_TRK`. `TR_SWITCH` must not exceed the
+  preamble length, because the acquisition detector assumes the 2T
+  preamble.
+- The lock budget has little margin at 200 ppm. The zero-phase start is
+  measured on beats 2 and 3, and the first acquisition correction reaches
+  the samples about 36 beats later, so the phase drifts by about 0.06 UI
+  before the loop acts.
 - The LMS loop and the timing loop can trade delay: at a coarse LMS step
   the FIR shifts its delay while the sampling phase drifts the other way,
   so the data stay right but the lock rule's phase excursion grows. On the
