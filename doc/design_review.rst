@@ -32,7 +32,7 @@ First review
        read gate low, no commit pending and the gap met.
      - ``make test-top`` (``replay_auto_retry``: a sync-miss sector
        auto-retried with a commit pending, commit first, then the pass with
-       the new settings). Known failure until the replay buffer is built.
+       the new settings).
    * - 2
      - Sector A fails at the decoder and B starts 8 clocks later and
        overwrites the held capture. A later REPLAY replays B twice and A is
@@ -43,16 +43,15 @@ First review
      - Tags on every decoder beat: ``make test-top`` (``tags``). Stale-tag
        LOCK and REPLAY rejected after A and B at the gap, LOCK during capture
        holds that sector: ``make test-top`` (``replay_stale_tag``,
-       ``replay_lock_capture``), known failures until the replay buffer is
-       built.
+       ``replay_lock_capture``).
    * - 3
      - Auto-retry locks A with a replay pending, firmware writes RELEASE, B
        is captured over A and the pending replay runs B under B's tag.
      - High (loss and duplication)
      - RELEASE is rejected while a replay is pending or running. CANCEL
        withdraws a pending replay.
-     - ``make test-top`` (``replay_busy_release``), a known failure until
-       the replay buffer is built.
+     - ``make test-top`` (``replay_busy_release``). ``make formal-replay``
+       (no pass without a request, depth 30).
    * - 4
      - A 5,120-byte sector with its preamble and mark needs more than 5,156
        beats against 5,120. A REPLAY or LOCK accepted during that capture was
@@ -62,9 +61,9 @@ First review
        REPLAY is cancelled, the buffer is unlocked and Invalid, and an error
        bit and interrupt report it.
      - ``make test-top`` (``replay_overflow``: read gate held past 5,120
-       beats with a REPLAY and a LOCK accepted during the capture), a known
-       failure until the replay buffer is built. *planned*: the replay
-       proof's overflow case.
+       beats with a REPLAY and a LOCK accepted during the capture).
+       ``make formal-replay`` (overflow of a ten-beat buffer with an accepted
+       command, reached in the cover task and checked to depth 30).
    * - 5
      - The read gate low time was the only gap rule. A live rise one clock
        after a replay's last beat started a sector whose first Viterbi
@@ -78,8 +77,7 @@ First review
        ``make test-top`` (``back_to_back``, ``late_start``) and
        ``make test-vit`` (back-to-back windows). After a replay:
        ``make test-top`` (``replay_gap``, the live sector exactly 8 clocks
-       after the replay's last beat and a rise 5 clocks inside the gap),
-       a known failure until the replay buffer is built.
+       after the replay's last beat and a rise 5 clocks inside the gap).
    * - 6
      - A replay treated any live read gate as a collision, so good sectors of
        a sequential read were lost until the next revolution.
@@ -87,8 +85,10 @@ First review
      - A live read gate pre-empts a replay. The replay's output, if started,
        ends with last and abort, the request stays pending and reruns from
        its first beat, and the live sector starts after the gap.
-     - ``make test-top`` (``replay_preempt``), a known failure until the
-       replay buffer is built.
+     - ``make test-top`` (``replay_preempt``), a known failure on its
+       ``CNT_SECTORS`` count only (see the README). ``make formal-replay``
+       (a pre-empted pass is marked and its rerun reads every captured beat
+       once and in order, depth 30).
    * - 7
      - A -0.5 UI zero-phase-start jump in one step shortens one clock period
        to 2,930 ps against 3,125 ps sign-off.
@@ -145,7 +145,8 @@ Second review
        retimed pass the timing loop steers the replay interpolator
        (``crb_itp``) while the phase word holds. The review of that change is
        below (cases 16 to 20).
-     - The lost-lock recovery test of the retimed replay (see case 17).
+     - ``make test-top`` (``retimed_lost_lock``, see case 17), a known
+       failure.
    * - 12
      - A read gate rises after the replay's last data beat has reached the
        decoder while pad beats are still being read. The pass was returned to
@@ -153,8 +154,8 @@ Second review
      - High (duplication)
      - A pass, and its request, completes when its last beat or sync miss
        leaves the framing stage. A later read gate only stops the pad reads.
-     - ``make test-top`` (``replay_preempt_pad``), a known failure until the
-       replay buffer is built.
+     - ``make test-top`` (``replay_preempt_pad``). ``make formal-replay``
+       (a pass complete at framing leaves nothing pending, depth 30).
    * - 13
      - ``rst_n`` pulsed in mid-sector moves the phase word by up to 64 steps
        at once and shortens a clock beyond sign-off. The change is also
@@ -175,15 +176,15 @@ Second review
        later capture is discarded if the earlier sector locks.
      - ``make test-top`` (``replay_lock_after_next``: a sync-miss sector,
        whose auto-lock is also decided at the framing stage, with the next
-       sector at the gap), a known failure until the replay buffer is built.
-       *planned*: the same with a fault detected in the last beats.
+       sector at the gap). *planned*: the same with a fault detected in the
+       last beats.
    * - 15
      - The 8-bit tag wraps while a sector is locked, so after 256 sectors a
        new sector shares its tag and a REPLAY for it replays the old one.
      - High (wrong data delivered)
      - The tag counter skips the tag of the locked sector.
      - ``make test-top`` (``replay_tag_skip``: 260 sectors with tag 1
-       locked), a known failure until the replay buffer is built.
+       locked).
 
 Review of the replay retiming change
 ------------------------------------
@@ -210,8 +211,9 @@ had only the requirements and the changed plan.
      - The capture records the beat at which the live slew took effect, and
        the replay's zero-phase start measures the two preamble beats after
        it. The retimed loop has its own gains for its 19-clock latency.
-     - *planned*: retimed passes of captures at starting phase errors up to
-       +-0.5 UI lock by symbol 256.
+     - ``make test-top`` (``retimed_lock``: captures at -0.5, -0.25, 0,
+       +0.25 and +0.5 UI at 200 ppm, the replay's preamble decisions from
+       symbol 256 and its data), a known failure.
    * - 17
      - An asperity at beats 1,500 to 1,560 makes the live loop lose lock from
        beat 1,600 to the end. A recorded loss-of-lock span, replayed as an
@@ -219,8 +221,9 @@ had only the requirements and the changed plan.
      - High (the sector the feature exists for is lost)
      - Spans record only thermal asperity, dropout and saturation. Loss of
        lock is sector status and selects the automatic timing mode.
-     - *planned*: the lost-lock recovery test, whose erasures must lie within
-       the recorded spans with lead and guard.
+     - ``make test-top`` (``retimed_lost_lock``: five seeds at three defect
+       positions, one near the end, erasures only within 48 symbols of the
+       defects), a known failure.
    * - 18
      - Six short defects spread over a sector. A fifth span merged into the
        fourth grew it to thousands of beats, and the replay erased and froze
@@ -228,7 +231,7 @@ had only the requirements and the changed plan.
      - High
      - A fifth span is dropped and the span-overflow status bit is set. The
        replay's own detectors still see that defect.
-     - *planned*: a sector with six defects.
+     - ``make test-top`` (``retimed_six_defects``), a known failure.
    * - 19
      - At +-1,000 ppm a 5,120-beat capture slips by 41 samples, so a span
        recorded at captured beat 4,800 arrives at output beat 4,795, and a
@@ -237,8 +240,10 @@ had only the requirements and the changed plan.
      - ``crb_itp`` compares the spans with its own read position in captured
        beats. A retimed pass can be up to six beats longer or shorter than
        its capture.
-     - ``make test-itp`` (spans with lead at slipping phases). *planned*:
-       retimed replays at +1,000 and -1,000 ppm with a defect near the end.
+     - ``make test-itp`` (spans with lead at slipping phases) and
+       ``make test-top`` (``retimed_ppm``: +1,000 and -1,000 ppm with a
+       defect near the end, the data and ``dec_last`` of the pass), a known
+       failure. The freeze start itself is not observed at the ports.
    * - 20
      - An auto-retry starts about 85 clocks after its sector, too soon for
        firmware to choose a timing mode, so a fixed mode either wasted the
@@ -247,5 +252,4 @@ had only the requirements and the changed plan.
      - Medium
      - ``ALT_TR_MODE`` selects held, retimed or automatic, where automatic
        is retimed if the captured sector lost lock or never locked.
-     - *planned*: auto-retry of a lost-lock sector and of an asperity sector
-       in automatic mode.
+     - ``make test-top`` (``retimed_auto_mode``), a known failure.

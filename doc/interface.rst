@@ -229,9 +229,9 @@ For an error beat with errors ``e_j`` and ideal samples ``i_j`` on lanes 0
 to 7, with ``P = sum e_j * i_j`` and ``U = sum e_j``:
 
 - ``G = clip(G - ((P * 2^12) >> s), 0, 2^26 - 1)`` with ``s = FE_AGC[4:0]``,
-  a change of ``-P * 2^-(s+4)`` gain LSB.
+  a change of about ``-P * 2^-(s+4)`` gain LSB.
 - ``B = clip(B + ((U * 2^16) >> s), -2^25, 2^25 - 1)`` with
-  ``s = FE_BLW[4:0]``, a change of ``U * 2^-s`` quarter codes.
+  ``s = FE_BLW[4:0]``, a change of about ``U * 2^-s`` quarter codes.
 
 The error of the beat that entered the front end in clock *t* updates the
 state at the end of clock *t* + 14, and the first beat to use it enters in
@@ -246,9 +246,10 @@ mark included. Further rules:
 - The first beat of a sector restarts both loops in the clock it enters:
   *G* takes the programmed gain with zero fraction and *B* is 0. A restart
   takes precedence over a freeze and over the thermal-asperity mode.
-- An update that falls in a clock where ``frc_freeze`` [2] (gain) or [3]
-  (baseline) is high is dropped, and the state holds exactly.
-- While ``frc_ta_mode`` is high in the clock a beat enters, that beat uses
+- An update that falls in a clock in which its loop is frozen (see Faults,
+  freeze and erasures) is dropped, and the state holds exactly.
+- While the thermal-asperity mode is on in the clock a beat enters, that
+  beat uses
   the fast estimate ``clip(((Q1 + Q2 + 8) >> 4) - FE_OFFSET, -512, 511)``,
   where *Q1* and *Q2* are the sample sums of the two beats before it in the
   stream, and *B* takes the same value with zero fraction. Errors and the
@@ -289,11 +290,12 @@ energy of the channel's symbol response over the noise variance at the ADC.
      - The error averaged over each 2,048-symbol window from symbol 4,096
        to the end of the sector has an RMS over the windows of at most 0.4.
    * - Freeze
-     - Any enabled loop, ``frc_freeze`` bit held high over a run of beats,
-       thermal-asperity mode off.
+     - Any enabled loop, frozen over a run of clocks, thermal-asperity mode
+       off.
      - The gain or baseline estimate applied to every beat entering from
-       the clock in which the bit rises to the clock after it falls is
-       unchanged, bit for bit.
+       the first frozen clock to the clock after the last one is unchanged,
+       bit for bit. The coefficients of a frozen LMS loop hold the same
+       way.
 
 Equalizer
 ~~~~~~~~~
@@ -324,12 +326,13 @@ After reset every ``A_k`` is 0.
 
   where ``sgn`` is -1, 0 or +1 and ``x(n0+j-k)`` is the front end sample
   that multiplied ``c_k`` to form ``y(n0+j)``. The change is
-  ``-g_k * 2^-(s+3)`` coefficient LSB.
+  ``-g_k * 2^-(s+3)`` coefficient LSB, exactly.
 - The error of the beat that entered the equalizer in clock *u* updates the
   accumulators at the end of clock *u* + 11, and the first beat to use them
   enters in clock *u* + 12.
 - The rules of the front-end loops for sector ownership, dropped updates
-  and freeze apply, with ``frc_freeze`` [1]. A replay pass uses
+  and freeze apply, counted at the equalizer input instead of the front-end
+  input and with the LMS freeze. A replay pass uses
   ``ALT_EQ_LMS`` and ``ALT_EQ_ADAPT_MASK``, the error beat's settings
   deciding an update and the first beat's settings deciding the source.
 - ``RB_COEF0`` to ``RB_COEF9`` read ``A_k >> 18``, the coefficients the next
@@ -740,10 +743,9 @@ beat for a one-byte sector.
 
 A replay pass that is pre-empted after its first beat was delivered ends with
 one beat carrying ``dec_last`` and ``dec_abort``, with NRZ 0 and every
-erasure flag set. A pass
-is complete, and its request is done, once its last beat or its sync-miss
-status leaves the framing stage. A read gate after that stops only the
-remaining pad reads of the pass.
+erasure flag set. A pass is complete, and its request is done, once its last
+beat or its sync-miss status leaves the framing stage. A read gate after that
+stops only the remaining pad reads of the pass.
 
 A pre-empted pass still posts a status when its end leaves the framing
 stage, whether or not its output had started. That status has
@@ -868,9 +870,11 @@ freeze gain, freeze baseline, erase.
 - The thermal-asperity mode of the baseline loop is on while the asperity
   fault is active and ``FLT_TA_COMP`` [0] is set (``ALT_FLT_TA_COMP`` on a
   replay pass).
-- The freeze and the asperity mode caused by a beat act on the loop updates
-  from the clock after that beat leaves the front end. Both drop in the
-  clock after the first beat of the next sector enters the front end.
+- The freeze and the asperity mode that beat *n* causes are applied in the
+  clock after beat *n* leaves the front end. Beats of a sector are
+  contiguous, so that is the clock in which beat *n* + 3 enters the front
+  end. Both drop in the clock after the first beat of the next sector
+  enters the front end.
 
 The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
 loops and erases, and it leaves timing running.
@@ -883,9 +887,10 @@ asperity, dropout, loss of lock), set when the fault was active on at least
 one beat of the sector. The loss-of-lock bit is also set when timing
 recovery declares the loss after the sector's last beat has left the front
 end, up to the clock in which the next sector's first beat leaves the front
-end or the 16th clock after the last beat, whichever comes first. ``SECT_STATUS.SPAN_OVERFLOW``
-is set when the sector had more than four defect spans. Both are posted
-with the rest of the sector status, also for replay passes.
+end or the 16th clock after the last beat, whichever comes first.
+``SECT_STATUS.SPAN_OVERFLOW`` is set when the sector had more than four
+defect spans. Both are posted with the rest of the sector status, also for
+replay passes.
 
 Defect spans
 ~~~~~~~~~~~~
@@ -910,7 +915,9 @@ dropped and the sector's span overflow is set.
 The spans of a live sector are stored with its capture, with the overflow,
 the span count, and whether the sector lost lock or never locked (its
 loss-of-lock bit, or timing recovery not locked in the clock that ends the
-loss-of-lock window above). Replay passes record no spans.
+loss-of-lock window above). With the timing loop disabled timing recovery
+never reports lock, so every captured sector then counts as never locked.
+The spans of a replay pass are counted for its span overflow but not kept.
 
 Spans in a replay pass
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -965,6 +972,13 @@ capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the tag of
 the capture that is running, or else of the held sector.
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
 pass starts, including while the REPLAY waits for its capture to complete.
+``BUF_STATUS.LOCK_LOST``, ``SPAN_OVERFLOW`` and ``SPAN_COUNT`` describe the
+held sector and read 0 while no sector is held. ``LOCK_LOST`` is set when the
+capture completes if loss of lock was seen during it or the timing unit is
+not locked at its last beat, and also when its status is posted with loss of
+lock. ``SPAN_COUNT`` follows the fault detectors' span record, which arrives
+a few clocks after the last beat, and ``SPAN_OVERFLOW`` is set when the
+status is posted.
 
 Commands
 ~~~~~~~~
@@ -1023,12 +1037,13 @@ Replay passes
   sector with the replay flag and the captured tag.
 - The pass's timing mode is chosen when it starts from ``ALT_TR_MODE``: 0
   held, 1 retimed, 2 retimed if the captured sector lost lock or never
-  locked and held otherwise. Value 3 acts as held. ``SECT_STATUS.RETIMED``
-  of the pass says which mode ran.
+  locked and held otherwise. ``SECT_STATUS.RETIMED`` of the pass says which
+  mode ran.
 - The capture records its slew beat, the captured beat that entered the
-  front end ``CRB_INTERP_DELAY`` (4) clocks after the timing unit reported
-  the end of its zero-phase-start slew, and the defect spans that the fault
-  detectors recorded for the sector. Both are given to the pass.
+  front end 4 clocks (the external interpolator and ADC delay) after the
+  timing unit reported the end of its zero-phase-start slew, and the defect
+  spans that the fault detectors recorded for the sector. Both are given to
+  the pass.
 - The pass ends when the interpolator's last beat enters the front end. The
   minimum gap then holds before the next sector.
 - A pass is complete, and its request is done, once its last data beat or
@@ -1470,15 +1485,15 @@ replay pass uses.
      - [19:0] frequency, signed, 2^-16 steps per clock.
    * - 0x18C
      - ``TR_GAIN_ACQ``
-     - 0x0A04
+     - 0x0B05
      - [4:0] proportional shift, [12:8] integral shift, acquisition.
    * - 0x190
      - ``TR_GAIN_TRK``
-     - 0x0C06
+     - 0x0D07
      - [4:0] proportional shift, [12:8] integral shift, tracking.
    * - 0x194
      - ``TR_SWITCH``
-     - 0x100
+     - 0x180
      - [10:0] preamble symbols before tracking gains.
    * - 0x198
      - ``TR_ZPS_TARGET``
@@ -1486,7 +1501,7 @@ replay pass uses.
      - [6:0] target preamble phase for zero-phase start.
    * - 0x19C
      - ``TR_LOCK``
-     - 0x00100100
+     - 0x00100200
      - [15:0] lock threshold, [23:16] lock count in beats, used by the lock
        detector as the timing recovery section states.
    * - 0x1C0
@@ -1587,12 +1602,12 @@ by replay passes.
        otherwise). A write of 3 stores 2.
    * - 0x2AC
      - ``ALT_TR_GAIN_ACQ``
-     - 0x0A04
+     - 0x0B05
      - [4:0] proportional shift, [12:8] integral shift, acquisition gains
        of a retimed pass.
    * - 0x2B0
      - ``ALT_TR_GAIN_TRK``
-     - 0x0C06
+     - 0x0D07
      - [4:0] proportional shift, [12:8] integral shift, tracking gains of a
        retimed pass.
    * - 0x2B4
