@@ -730,7 +730,7 @@ seeds each) through the testbench's Lorentzian head model at the reset gains.
      - Latest first correct preamble decision
    * - ``make test-top`` (``lock_target``)
      - 20 of 20
-     - 0.074 UI
+     - 0.075 UI
      - symbol 177
 
 Decoder stream

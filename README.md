@@ -86,7 +86,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
-| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.076 UI, latest first correct symbol 177 | `make test-top-lock_target` |
+| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm, 20 sectors | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.075 UI, latest first correct symbol 177 | `make test-top-lock_target` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
