@@ -129,12 +129,6 @@ Features that are not built yet:
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- `loop_full_sector` fails: of two 4,096-byte sectors with every loop closed,
-  one (+0.3 UI, -150 ppm, +2 dB, 2 codes of offset, high-pass at 0.002 of the
-  symbol rate) leaves its settled phase by 0.101 UI against 0.1 UI, an
-  undershoot near symbol 320 and an overshoot near symbol 800 after the
-  switch to tracking gains. Its data are right. It is listed as a known
-  failure in `dv/tb/top.mk`.
 - The RTL resets `TR_GAIN_ACQ` to 0x0C04, `TR_GAIN_TRK` to 0x0D07,
   `TR_SWITCH` to 0x180, `TR_LOCK` to 0x100200 and `ALT_TR_GAIN_ACQ` and
   `ALT_TR_GAIN_TRK` to 0x0C04 and 0x0D07, where the register map gives
