@@ -1218,7 +1218,7 @@ def test_retimed_lost_lock(stim, rng):
     delay = retimed_setup(stim, RETIMED_BYTES)
     corruption_setup(stim)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
-    for index, position in enumerate((600, 1400, 2300)):
+    for index, position in enumerate((600, 1400, 2100)):
         for seed in range(5):
             first = 512 + 32 + position
             phase = 0.5 if seed % 2 == 0 else -0.5

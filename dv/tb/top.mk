@@ -20,8 +20,7 @@ TOP_SEED := 20261220
 #  timing gains, TR_SWITCH and TR_LOCK differ from the register map.
 #  retimed_lost_lock, retimed_ppm, retimed_auto_mode: retimed passes deliver
 #  wrong bits.
-TOP_KNOWN_FAIL := reset_mid_sector pslverr regmap_timing retimed_lost_lock retimed_ppm \
-	retimed_auto_mode
+TOP_KNOWN_FAIL := retimed_lost_lock retimed_ppm retimed_auto_mode
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc

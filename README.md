@@ -129,27 +129,20 @@ Features that are not built yet:
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- `loop_full_sector` fails: of two 4,096-byte sectors with every loop closed,
-  one (+0.3 UI, -150 ppm, +2 dB, 2 codes of offset, high-pass at 0.002 of the
-  symbol rate) leaves its settled phase by 0.101 UI against 0.1 UI, an
-  undershoot near symbol 320 and an overshoot near symbol 800 after the
-  switch to tracking gains. Its data are right. It is listed as a known
-  failure in `dv/tb/top.mk`.
-- `retimed_lock` and `retimed_preempt` fail: retimed passes of clean
-  captures (loss of lock out of reach) deliver a few wrong bits that are not
-  erased, 1 in the -0.5 UI capture of `retimed_lock` and 2 in the rerun of
-  `retimed_preempt`.
 - The lost-lock recovery target is missed: `retimed_lost_lock`,
   `retimed_ppm` and `retimed_auto_mode` fail. In `make
   test-top-retimed_lost_lock` (200 ppm from +-0.5 UI, an 800-symbol defect
-  that inverts and clips the signal at three positions, five seeds, saturation
-  flagged without a timing freeze in the live pass, spans applied with a lead
-  of 8 beats) every live pass loses lock (335 to 845 wrong bits further than
-  96 symbols from the defect), but the retimed replays still deliver 16 to
-  862 wrong bits that are not erased, against none allowed; in one case the
-  sector kept `BUF_STATUS.LOCK_LOST` clear and its replay ran held. In
-  `retimed_ppm` the replay at +1,000 ppm has 40 unerased wrong bits and the
-  one at -1,000 ppm does not come.
+  that inverts and clips the signal at data symbols 600, 1400 and 2100, five
+  seeds each, saturation flagged without a timing freeze in the live pass,
+  spans applied with a lead of 8 beats) the live passes at 600 and 1400 lose
+  lock (326 to 831 wrong bits further than 96 symbols from the defect).
+  Their retimed replays keep every erasure within 96 symbols of the defect,
+  but only one of the ten delivers no unerased wrong bit; the others leave 52
+  to 530. The first sector kept `BUF_STATUS.LOCK_LOST` clear and its replay
+  ran held. At 2100 the bound checker `a_itp_idle` of `crb_tr` fails during
+  the first replay and stops the test. In `retimed_ppm` the replay at
+  +1,000 ppm leaves 83 unerased wrong bits and the one at -1,000 ppm does
+  not come.
 - With `FLT_LOL` and `TR_LOCK` at their reset values, loss of lock is
   declared on clean closed-loop sectors of the loop tests' channel before
   their data field, so every data bit is erased. The retimed and closed-loop
