@@ -390,7 +390,7 @@ def test_replay_overflow(stim, rng):
 
     stim.note("the next sector that fits is captured")
     top.set_bytes(stim, 200)
-    [(c, c_codes)] = live(stim, sector(stim, rng, 200))
+    [(c, _)] = live(stim, sector(stim, rng, 200))
     stim.wait_sectors()
     buffer_is(stim, HELD, c.tag)
     check_all(stim)
@@ -1075,10 +1075,7 @@ def test_fault_recovery(stim, rng):
 
 
 # RETIMED REPLAY
-ALT_SPAN_REG = 0x2B4
-FLT_AUTOLOCK_REG = 0x218
 SECT_LOL = 1 << 19
-BUF_LOCK_LOST = 1 << 16
 
 
 def expect_written(stim, data, tag, replay, allowed=None):
@@ -1098,8 +1095,8 @@ def retimed_setup(stim, count, drop=0x00180010):
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
     stim.write(FLT_LOL, 0x00800400)
     stim.write(FLT_DROP, drop)
-    stim.write(FLT_AUTOLOCK_REG, 0x1E)
-    stim.write(ALT_SPAN_REG, 0xF21)
+    stim.write(FLT_AUTOLOCK, 0x1E)
+    stim.write(cm.ALT_SPAN, 0xF21)
     stim.commit()
     return delay
 
@@ -1120,8 +1117,8 @@ def corruption_setup(stim):
     stim.write(FLT_LOL, 0xFFFFFFFF)
     stim.write(FLT_SAT, 0x0403)
     stim.write(FLT_MASK, 0x1E1F1F1E)
-    stim.write(FLT_AUTOLOCK_REG, 0x1F)
-    stim.write(ALT_SPAN_REG, 0xF81)
+    stim.write(FLT_AUTOLOCK, 0x1F)
+    stim.write(cm.ALT_SPAN, 0xF81)
     stim.commit()
 
 
@@ -1201,7 +1198,7 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
     stim.add(f"XWCHK ffff ffff {wrong_live:x}")
-    stim.poll(top.BUF_STATUS, BUF_LOCK_LOST | (tag << 8), BUF_LOCK_LOST | BUF_TAG_MASK)
+    stim.poll(top.BUF_STATUS, cm.BUF_LOCK_LOST | (tag << 8), cm.BUF_LOCK_LOST | BUF_TAG_MASK)
 
     # Retimed replay: written bits wherever not erased, erasures at the defects
     stim.add("XWCLR")
@@ -1295,7 +1292,7 @@ def test_retimed_auto_mode(stim, rng):
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
     stim.poll(top.SECT_STATUS, tag | (1 << 17), 0xFF | (1 << 17) | SECT_LOL)
-    stim.poll(top.BUF_STATUS, tag << 8, BUF_LOCK_LOST | BUF_TAG_MASK)
+    stim.poll(top.BUF_STATUS, tag << 8, cm.BUF_LOCK_LOST | BUF_TAG_MASK)
     expect_written(stim, data, tag, True)
     stim.add("WXW 12000", 12000)
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY | SECT_RETIMED)
