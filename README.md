@@ -144,9 +144,11 @@ Features that are not built yet:
   +1,000 ppm leaves 83 unerased wrong bits and the one at -1,000 ppm does
   not come.
 - With `FLT_LOL` and `TR_LOCK` at their reset values, loss of lock is
-  declared on clean closed-loop sectors of the loop tests' channel before
-  their data field, so every data bit is erased. The retimed and closed-loop
-  fault tests keep loss of lock out of reach for this reason.
+  declared on some clean closed-loop sectors of the loop tests' channel.
+  Run as `retimed_lock` but with `FLT_LOL` at reset, the -0.25 UI capture
+  had all 3,200 data bits erased with none wrong, and its replay 2,731. The
+  retimed and closed-loop fault tests keep loss of lock out of reach for this
+  reason.
 - Dropouts, weak or inverted stretches of up to 800 symbols and phase steps
   inside a dropout all leave the live timing loop locked when its fault
   freezes timing, so the lost-lock tests let saturation erase without
