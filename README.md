@@ -204,11 +204,11 @@ Open points and weaknesses:
 - The gain, baseline and LMS loops adapt from the first beat of a sector, so
   during preamble acquisition they also take the errors of wrong tentative
   decisions. No register delays their start.
-- The LMS loop and the timing loop can trade delay: at a coarse LMS step
-  the FIR shifts its delay while the sampling phase drifts the other way,
-  so the data stay right but the lock rule's phase excursion grows. On the
-  loop tests' Lorentzian channel, step 4 gave excursions of 0.16 to 0.25 UI
-  in `loop_back_to_back` and a sync miss in `loop_lms`, where step 8 gave
-  0.07 to 0.15 UI and no sync miss (top-level runs with only the step
-  changed in the generated stimulus). Nothing in the equalizer pins its
-  delay.
+- The LMS loop and the timing loop can trade delay, because nothing in the
+  equalizer pins its delay: at a coarse LMS step the FIR shifts its delay
+  while the sampling phase drifts the other way, and the data stay right.
+  With an earlier timing loop this pushed the lock rule's excursion to 0.16
+  to 0.25 UI at step 4 in `loop_back_to_back`. With the current one
+  `loop_back_to_back` at step 4 meets the rule (worst excursion 0.087 UI in
+  `make test-top`). The drift has no bound by design and is known only
+  from these runs.
