@@ -1485,7 +1485,7 @@ replay pass uses.
      - [19:0] frequency, signed, 2^-16 steps per clock.
    * - 0x18C
      - ``TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] proportional shift, [12:8] integral shift, acquisition.
    * - 0x190
      - ``TR_GAIN_TRK``
@@ -1602,7 +1602,7 @@ by replay passes.
        otherwise). A write of 3 stores 2.
    * - 0x2AC
      - ``ALT_TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] proportional shift, [12:8] integral shift, acquisition gains
        of a retimed pass.
    * - 0x2B0
