@@ -6,15 +6,15 @@ from unit to unit as a beat. A beat carries eight lanes (lane 0 earliest) and
 a 14-bit sideband (``CRB_SB_*``): valid, start and end of sector, replay,
 fault, the 8-bit sector tag and the late-start flag. Within a sector the
 beats are contiguous. No unit on the main stream stalls and none has
-backpressure, and every unit delays the sideband by exactly its own latency.
+backpressure, and every unit delays the sideband by its own latency.
 Two sectors can therefore be in the pipeline at once, and each unit restarts
 its per-sector state on the start-of-sector beat.
 
 Live and replayed sectors share one stream from the front-end input on. The
 sequencer in ``crb_frc`` puts either a live beat from the ADC bus or a
-replayed beat from ``crb_itp`` on ``frc_sb``, and the rest of the pipeline
-tells them apart by the replay bit alone. The only handshake in the block is
-the raw replay stream from the buffer reader into ``crb_itp`` (valid and
+replayed beat from ``crb_itp`` on ``frc_sb``, and the units downstream tell
+them apart by the replay bit. Apart from APB, the only handshake in the block
+is the raw replay stream from the buffer reader into ``crb_itp`` (valid and
 ready).
 
 ::
