@@ -133,9 +133,9 @@ Drained is counted from the first beat sampled at the port to the sector's
 status leaving the framing stage, so a commit in the clock in which a first
 beat is sampled still comes first.
 
-The front end subtracts the offset and the baseline estimate in quarter
-codes, multiplies by the gain in its own stage and rounds and saturates in
-the next. Outside a sector it outputs zeros, which clears the equalizer's
+In its first stage the front end multiplies the eight quarter-code samples
+by the gain, and the sum of the offset and the baseline estimate once for the
+beat. The second stage subtracts, rounds and saturates. Outside a sector it outputs zeros, which clears the equalizer's
 history before every sector because the minimum gap is longer than the FIR.
 The equalizer keeps the last nine samples of the previous beat, multiplies in
 its first stage and sums the ten products of each lane in a three-stage adder
@@ -351,9 +351,9 @@ with start and end, so every pass posts exactly one status.
 Pipelines and budgets
 ---------------------
 
-Every multiply has its own stage. The front end multiplies the offset and
-baseline bias once per beat and subtracts it after the lane multiplies, so
-those stay 8 by 10 bits. The Viterbi squares are formed as one row of partial
+Every multiply has its own stage. Because the front end multiplies its bias
+separately and subtracts it afterwards, the lane multiplies stay 8 by 10
+bits. The Viterbi squares are formed as one row of partial
 products per magnitude bit.
 
 The logic that must close in one clock is:
