@@ -622,8 +622,11 @@ and compares the integer part of *M*.
   leaves *M* above it.
 - Loss of lock is declared when a tracking error leaves *M* above
   ``FLT_LOL[15:0]``, or when the beat with index ``FLT_LOL[31:16]`` is at the
-  front-end output and ``tr_lock`` is low. Once declared it holds until the
-  next sector starts.
+  front-end output and ``tr_lock`` is low. The first rule is armed only once
+  ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or below
+  ``TR_LOCK[15:0]``, so the settling after the change from acquisition to
+  tracking is not taken for a loss. Once declared, loss of lock holds until
+  the next sector starts.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.

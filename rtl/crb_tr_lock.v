@@ -73,8 +73,32 @@ module crb_tr_lock (
   end
 
   // LOSS OF LOCK
-  // Raised once per sector and held until the next sector starts.
-  wire lol_error = lock_sample & lock_tracking & (lock_mean > lock_lol_threshold);
+  // Raised once per sector and held until the next sector starts. The error
+  // threshold is armed only after the lock count has been met by tracking
+  // errors alone, so the settling that follows the change of detector does
+  // not count as a loss. A sector that never locks is caught by the
+  // acquisition limit.
+  reg [CRB_TR_LOCK_COUNT_W-1:0] lol_count_q;
+  reg lol_armed_q;
+  wire [CRB_TR_LOCK_COUNT_W-1:0] lol_count_next = !lock_good ? {CRB_TR_LOCK_COUNT_W{1'b0}} :
+      (lol_count_q == COUNT_MAX[CRB_TR_LOCK_COUNT_W-1:0]) ? lol_count_q : lol_count_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lol_count_q <= {CRB_TR_LOCK_COUNT_W{1'b0}};
+      lol_armed_q <= 1'b0;
+    end else if (lock_start) begin
+      lol_count_q <= {CRB_TR_LOCK_COUNT_W{1'b0}};
+      lol_armed_q <= 1'b0;
+    end else if (lock_sample && lock_tracking) begin
+      lol_count_q <= lol_count_next;
+      if (lock_good && lol_count_next >= lock_count_min) begin
+        lol_armed_q <= 1'b1;
+      end
+    end
+  end
+
+  wire lol_error = lock_sample & lock_tracking & lol_armed_q & (lock_mean > lock_lol_threshold);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin
