@@ -1198,11 +1198,14 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
     stim.add(f"XWCHK ffff ffff {wrong_live:x}")
-    stim.poll(top.BUF_STATUS, cm.BUF_LOCK_LOST | (tag << 8), cm.BUF_LOCK_LOST | BUF_TAG_MASK)
 
     # Retimed replay: written bits wherever not erased, erasures at the defects
+    # The auto-retry starts a few dozen clocks after the capture, so its beats
+    # are queued before the buffer status is polled. A poll that waits would
+    # otherwise leave the replay's beats with nothing to meet them.
     stim.add("XWCLR")
     expect_written(stim, data, tag, True, allowed)
+    stim.poll(top.BUF_STATUS, cm.BUF_LOCK_LOST | (tag << 8), cm.BUF_LOCK_LOST | BUF_TAG_MASK)
     stim.add("WXW 12000", 12000)
     stim.add("XWCHK 0 0 0")
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND,
@@ -1291,9 +1294,9 @@ def test_retimed_auto_mode(stim, rng):
     expect_written(stim, data, tag, False)
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
+    expect_written(stim, data, tag, True)
     stim.poll(top.SECT_STATUS, tag | (1 << 17), 0xFF | (1 << 17) | SECT_LOL)
     stim.poll(top.BUF_STATUS, tag << 8, cm.BUF_LOCK_LOST | BUF_TAG_MASK)
-    expect_written(stim, data, tag, True)
     stim.add("WXW 12000", 12000)
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY | SECT_RETIMED)
 
