@@ -16,8 +16,9 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-#  retimed_lost_lock, retimed_ppm, retimed_auto_mode: retimed passes deliver
-#  wrong bits.
+#  retimed_lost_lock, retimed_ppm, retimed_auto_mode: the live pass slips a
+#  whole symbol inside the defect span, which a retimed replay cannot undo,
+#  and the +-1,000 ppm replays leave wrong bits (README, known issues).
 TOP_KNOWN_FAIL := retimed_lost_lock retimed_ppm retimed_auto_mode
 
 TOP_BUILD := $(BUILD)/top

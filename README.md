@@ -134,15 +134,27 @@ Features that are not built yet:
   test-top-retimed_lost_lock` (200 ppm from +-0.5 UI, an 800-symbol defect
   that inverts and clips the signal at data symbols 600, 1400 and 2100, five
   seeds each, saturation flagged without a timing freeze in the live pass,
-  spans applied with a lead of 8 beats) the live passes at 600 and 1400 lose
-  lock (326 to 831 wrong bits further than 96 symbols from the defect).
-  Their retimed replays keep every erasure within 96 symbols of the defect,
-  but only one of the ten delivers no unerased wrong bit; the others leave 52
-  to 530. The first sector kept `BUF_STATUS.LOCK_LOST` clear and its replay
-  ran held. At 2100 the bound checker `a_itp_idle` of `crb_tr` fails during
-  the first replay and stops the test. In `retimed_ppm` the replay at
-  +1,000 ppm leaves 83 unerased wrong bits and the one at -1,000 ppm does
-  not come.
+  spans applied with a lead of 8 beats) every live pass at 600 and 1400
+  comes out of the defect shifted by exactly one symbol and is right again
+  at that offset, which gives its 369 to 830 wrong bits outside the defect.
+  In the sector traced (600, seed 1) the live word moved by 109 steps (0.85
+  UI) from beat 136 to beat 256, where the recorded span lies, against under
+  0.1 step per clock before the defect. The retimed replay coasts over the
+  span as specified and then tracks modulo 1 UI, so it settles on the
+  slipped symbol too (one replay one symbol further), with 434 to 750
+  unerased wrong bits in the nine retimed replays, while every erasure stays
+  within 96 symbols of the defect. The buffered samples do not hold the
+  slip, so no replay can undo it, and the case needs a defect that makes the
+  live pass lose lock with well under half a UI of phase movement inside the
+  span. The first sector keeps `BUF_STATUS.LOCK_LOST` clear (the live loop
+  relocks on the slipped symbol and `FLT_LOL` is out of reach) and its
+  replay runs held. The lost-lock sector of `retimed_auto_mode` is the same
+  case. In `retimed_ppm` the replay at +1,000 ppm leaves 14 unerased wrong
+  bits at the start of the data. Its trace shows the zero-phase move at
+  about beat 35, so the pass gets about five beats of acquisition before
+  `TR_SWITCH`, against a capture that still drifts by the 500 ppm the live
+  loop could not follow. The replay at -1,000 ppm leaves 43 after the
+  defect, where its live pass had 61.
 - With `FLT_LOL` and `TR_LOCK` at their reset values, loss of lock is
   declared on some clean closed-loop sectors of the loop tests' channel.
   Run as `retimed_lock` but with `FLT_LOL` at reset, the -0.25 UI capture
