@@ -93,10 +93,11 @@ if [ -n "$draw_units" ]; then
   [ -s "$candidates" ] || { echo "mutants_draw: no candidate lines in $draw_units" >&2; exit 1; }
 fi
 
-# Lines already in the table are not drawn again.
+# Lines already in the table are not drawn again, by number or, for a row
+# whose line has moved since its draw, by text.
 if [ -f "$table" ]; then
-  awk -F'\t' 'NR == FNR { if ($1 !~ /^#/ && $1 != "id") seen[$2 FS $3] = 1; next }
-              !(($1 FS $2) in seen)' "$table" "$candidates" >"$candidates.new"
+  awk -F'\t' 'NR == FNR { if ($1 !~ /^#/ && $1 != "id") { seen[$2 FS $3] = 1; text[$2 FS $4] = 1 }; next }
+              !(($1 FS $2) in seen) && !(($1 FS $5) in text)' "$table" "$candidates" >"$candidates.new"
   mv "$candidates.new" "$candidates"
 fi
 

@@ -1,10 +1,13 @@
 #!/usr/bin/env bash
 # Usage: tools/mutants_run.sh BUILD
+# MUTANT_UNITS (space separated, or "all") replaces dv/mutants/units.txt and
+# MUTANT_ROWS (space separated ids) keeps only those rows, for scratch runs.
 set -euo pipefail
 
 build=$(realpath -m "${1:?usage: tools/mutants_run.sh BUILD}")
 timeout_s=${MUTANT_TIMEOUT:-900}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-6}
+proof_jobs=${MUTANT_PROOF_JOBS:-2}
 # Runs on the repository that holds the current directory.
 root=$(git rev-parse --show-toplevel)
 cd "$root"
@@ -12,6 +15,7 @@ cd "$root"
 table=dv/mutants/table.tsv
 units_file=dv/mutants/units.txt
 waivers=dv/mutants/waivers.tsv
+proofs=dv/mutants/proofs
 work=$build/mutants
 
 fail() {
@@ -20,9 +24,13 @@ fail() {
 }
 
 [ -f "$table" ] || fail "no $table"
-[ -f "$units_file" ] || fail "no $units_file, so no unit's mutants are listed to run"
-units=$(grep -v '^\s*#' "$units_file" | awk 'NF { print $1 }')
-[ -n "$units" ] || fail "$units_file lists no unit"
+if [ -n "${MUTANT_UNITS:-}" ]; then
+  units=$(tr ' ' '\n' <<<"$MUTANT_UNITS" | awk 'NF')
+else
+  [ -f "$units_file" ] || fail "no $units_file, so no unit's mutants are listed to run"
+  units=$(grep -v '^\s*#' "$units_file" | awk 'NF { print $1 }')
+fi
+[ -n "$units" ] || fail "no unit is listed"
 
 # WAIVERS
 # At most two survivors may be waived, each with its reason.
@@ -37,9 +45,12 @@ fi
 [ "${#waived[@]}" -le 2 ] || fail "${#waived[@]} waivers, at most 2 are allowed"
 
 # ROWS
-rows=$(awk -F'\t' -v units="$units" '
-  BEGIN { split(units, list, "\n"); for (i in list) keep[list[i]] = 1 }
-  $1 ~ /^M[0-9]+$/ && ($7 in keep)' "$table")
+rows=$(awk -F'\t' -v units="$units" -v only="${MUTANT_ROWS:-}" '
+  BEGIN {
+    split(units, list, "\n"); for (i in list) keep[list[i]] = 1
+    n = split(only, ids, " "); for (i = 1; i <= n; i++) pick[ids[i]] = 1
+  }
+  $1 ~ /^M[0-9]+$/ && (keep["all"] || ($7 in keep)) && (n == 0 || ($1 in pick))' "$table")
 [ -n "$rows" ] || fail "no rows of the listed units in $table"
 
 # SOURCE COPY
@@ -57,45 +68,44 @@ run_target() { # directory target log
 
 # BASELINE
 # Each catching test must pass on the unchanged copy, or its kills mean
-# nothing. The baselines run side by side.
+# nothing. The baselines run side by side, and a passing baseline keeps its
+# build folder, which seeds every mutant of that test. Make then rebuilds
+# only what depends on the mutated file, which is newer than every output,
+# so the stimulus and model vectors are made once. The folder stays in
+# place until the end, because some case lists name their files by
+# absolute path.
 baseline_one() { # target
   cp -a "$work/source" "$work/baseline-$1"
   if run_target "$work/baseline-$1" "$1" "$work/baseline-$1.log"; then
-    echo pass >"$work/baseline-$1.result"
+    echo pass >"$work/baseline-$1.part"
   else
-    echo fail >"$work/baseline-$1.result"
+    echo fail >"$work/baseline-$1.part"
   fi
-  rm -rf "$work/baseline-$1"
+  mv "$work/baseline-$1.part" "$work/baseline-$1.result"
 }
-declare -A baseline=()
 targets=$(printf '%s\n' "$rows" | cut -f6 | sort -u | grep -v '^-$' || true)
 for target in $targets; do
   baseline_one "$target" &
 done
-wait
-for target in $targets; do
-  baseline[$target]=$(cat "$work/baseline-$target.result")
-  if [ "${baseline[$target]}" != pass ]; then
-    echo "mutants_run: $target fails without a mutant, see $work/baseline-$target.log" >&2
-  fi
-done
 
 # MUTANTS
-# Each mutant runs in its own copy, MUTANT_JOBS at a time, and writes its
-# result line to its own file.
+# Each mutant runs in its own copy and writes its result line to its own
+# file. A mutant starts once its test's baseline has finished.
 mutant_one() { # id file line old new target unit
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6 unit=$7
-  local copy=$work/$id result rc
+  local copy=$work/$id result rc baseline=
   cp -a "$work/source" "$copy"
   result=
+  [ "$target" != "-" ] && baseline=$(cat "$work/baseline-$target.result")
   if [ "$target" = "-" ]; then
     result=no-test
-  elif [ "${baseline[$target]:-}" != pass ]; then
+  elif [ "$baseline" != pass ]; then
     result=baseline-fail
   elif ! OLD=$old NEW=$new LINE=$line perl -e '
       # The row names its line by number and text. Edits above it move the
-      # text, so a row whose number no longer matches takes the one line of
-      # the file that still holds exactly that text, and is gone otherwise.
+      # text, so a row whose number no longer matches takes the line that
+      # still holds exactly that text. Where several do, the one nearest the
+      # recorded number is taken, and a tie counts as gone.
       my $path = $ARGV[0];
       open(my $in, "<", $path) or die "$path: $!";
       my @lines = <$in>;
@@ -106,8 +116,12 @@ mutant_one() { # id file line old new target unit
         $code =~ s{\s*//.*$}{};
         push @hits, $i if $code eq $ENV{OLD};
       }
-      my $at = (grep { $_ == $ENV{LINE} - 1 } @hits) ? $ENV{LINE} - 1
-             : (@hits == 1 ? $hits[0] : -1);
+      my $want = $ENV{LINE} - 1;
+      my @near = sort { abs($a - $want) <=> abs($b - $want) } @hits;
+      my $at = -1;
+      if (@near == 1 || (@near > 1 && abs($near[0] - $want) < abs($near[1] - $want))) {
+        $at = $near[0];
+      }
       if ($at >= 0) {
         my ($indent) = $lines[$at] =~ /^(\s*)/;
         $lines[$at] = $indent . $ENV{NEW} . "\n";
@@ -121,6 +135,8 @@ mutant_one() { # id file line old new target unit
     >"$copy/build.log" 2>&1; then
     result=no-build
   else
+    rm -rf "$copy/build"
+    cp -a "$work/baseline-$target/build" "$copy/build"
     rc=0
     run_target "$copy" "$target" "$copy/test.log" || rc=$?
     case $rc in
@@ -129,6 +145,20 @@ mutant_one() { # id file line old new target unit
       *) result=killed ;;
     esac
   fi
+
+  # A survivor with a committed eqy proof is equivalent only if the proof
+  # runs and passes on this copy against the unchanged source.
+  if [ "$result" = survived ] && [ -f "$proofs/$id.eqy" ]; then
+    mkdir -p "$copy/eqy"
+    sed -e "s|@GOLD@|$work/source|g" -e "s|@GATE@|$copy|g" "$proofs/$id.eqy" >"$copy/eqy/$id.eqy"
+    rc=0
+    (cd "$copy/eqy" && timeout "$timeout_s" eqy -f -j "$proof_jobs" "$id.eqy") >"$copy/eqy.log" 2>&1 || rc=$?
+    if [ "$rc" = 0 ] && grep -q 'DONE (PASS, rc=0)' "$copy/eqy.log"; then
+      result="equivalent (eqy)"
+    else
+      result="survived (eqy proof failed, rc $rc)"
+    fi
+  fi
   if [ "$result" = survived ] && [ -n "${waived[$id]:-}" ]; then
     result="survived (waived: ${waived[$id]})"
   fi
@@ -136,11 +166,39 @@ mutant_one() { # id file line old new target unit
   printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$target" "$result" >"$work/$id.result"
 }
 
+# Rows with a proof go first, because the proof is the longest step.
+pending=()
 while IFS=$'\t' read -r id file line old new target unit class; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
-  mutant_one "$id" "$file" "$line" "$old" "$new" "$target" "$unit" &
+  if [ -f "$proofs/$id.eqy" ]; then
+    pending=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$target"$'\t'"$unit" "${pending[@]}")
+  else
+    pending+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$target"$'\t'"$unit")
+  fi
 done <<<"$rows"
+
+while [ "${#pending[@]}" -gt 0 ]; do
+  started=no
+  waiting=()
+  for entry in "${pending[@]}"; do
+    IFS=$'\t' read -r id file line old new target unit <<<"$entry"
+    if [ "$started" = no ] && [ "$(jobs -rp | wc -l)" -lt "$jobs" ] &&
+      { [ "$target" = "-" ] || [ -f "$work/baseline-$target.result" ]; }; then
+      mutant_one "$id" "$file" "$line" "$old" "$new" "$target" "$unit" &
+      started=yes
+    else
+      waiting+=("$entry")
+    fi
+  done
+  pending=("${waiting[@]+"${waiting[@]}"}")
+  [ "$started" = yes ] || sleep 2
+done
 wait
+
+for target in $targets; do
+  if [ "$(cat "$work/baseline-$target.result")" != pass ]; then
+    echo "mutants_run: $target fails without a mutant, see $work/baseline-$target.log" >&2
+  fi
+done
 
 results=$work/results.tsv
 printf 'id\tunit\ttest\tresult\n' >"$results"
@@ -153,13 +211,14 @@ while IFS=$'\t' read -r id rest; do
   fi
   tee -a "$results" <"$work/$id.result"
   case $(cut -f4 "$work/$id.result") in
-    killed | "survived (waived:"*) ;;
+    killed | "equivalent (eqy)" | "survived (waived:"*) ;;
     *) status=1 ;;
   esac
 done <<<"$rows"
+rm -rf "$work"/baseline-*/
 
 # SUMMARY
 echo
 echo "mutants summary ($results)"
-cut -f4 "$results" | tail -n +2 | sed 's/ (waived.*//' | sort | uniq -c
+cut -f4 "$results" | tail -n +2 | sed 's/ (.*//' | sort | uniq -c
 exit "$status"
