@@ -62,8 +62,12 @@ git ls-files -z --cached --others --exclude-standard |
     [ -e "$file" ] || [ -L "$file" ] && printf '%s\0' "$file"
   done | xargs -0 cp -P --parents -t "$work/source"
 
+# The model's C++ is compiled at -O0, in the baselines as in the mutants,
+# because the compile takes most of a mutant's time and most mutants fail
+# their first test.
 run_target() { # directory target log
-  (cd "$1" && timeout "$timeout_s" make --no-print-directory "$2" BUILD="$1/build") >"$3" 2>&1
+  (cd "$1" && timeout "$timeout_s" make --no-print-directory "$2" BUILD="$1/build" \
+    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0) >"$3" 2>&1
 }
 
 # BASELINE
@@ -93,7 +97,7 @@ done
 # file. A mutant starts once its test's baseline has finished.
 mutant_one() { # id file line old new target unit
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6 unit=$7
-  local copy=$work/$id result rc baseline=
+  local copy=$work/$id result rc run_name baseline=
   cp -a "$work/source" "$copy"
   result=
   [ "$target" != "-" ] && baseline=$(cat "$work/baseline-$target.result")
@@ -137,8 +141,11 @@ mutant_one() { # id file line old new target unit
   else
     rm -rf "$copy/build"
     cp -a "$work/baseline-$target/build" "$copy/build"
+    # test-top stops at its first failure here, see dv/tb/mutants.mk
+    run_name=$target
+    [ "$target" = test-top ] && run_name=mutant-test-top
     rc=0
-    run_target "$copy" "$target" "$copy/test.log" || rc=$?
+    run_target "$copy" "$run_name" "$copy/test.log" || rc=$?
     case $rc in
       0) result=survived ;;
       124) result=timeout ;;
@@ -162,7 +169,10 @@ mutant_one() { # id file line old new target unit
   if [ "$result" = survived ] && [ -n "${waived[$id]:-}" ]; then
     result="survived (waived: ${waived[$id]})"
   fi
-  [ "$result" = killed ] && rm -rf "$copy"
+  if [ "$result" = killed ]; then
+    grep -m 1 -E '^(  )?FAIL|%Error|Assertion failed|FAIL' "$copy/test.log" >"$work/$id.why" || true
+    rm -rf "$copy"
+  fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$target" "$result" >"$work/$id.result"
 }
 

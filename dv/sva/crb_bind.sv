@@ -300,3 +300,19 @@ bind crb_regs crb_regs_sva #(
 );
 
 `undef CRB_REGS_ACTIVE_SET
+
+// RESET SYNCHRONIZER
+bind crb_rdc crb_reset_sva u_crb_reset_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rst_sync_n(rst_sync_n)
+);
+
+// REPLAY PHASE OF A HELD PASS
+bind crb_rdc crb_held_pass_sva u_crb_held_pass_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .frc_sb(frc_sb),
+    .frc_rpl_retimed(frc_rpl_retimed),
+    .tr_itp_phase(tr_itp_phase)
+);

@@ -970,6 +970,10 @@ import gen_loops  # noqa: E402
 
 gen_loops.register(globals())
 
+import gen_mutants  # noqa: E402
+
+gen_mutants.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
