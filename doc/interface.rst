@@ -622,8 +622,11 @@ and compares the integer part of *M*.
   leaves *M* above it.
 - Loss of lock is declared when a tracking error leaves *M* above
   ``FLT_LOL[15:0]``, or when the beat with index ``FLT_LOL[31:16]`` is at the
-  front-end output and ``tr_lock`` is low. Once declared it holds until the
-  next sector starts.
+  front-end output and ``tr_lock`` is low. The first rule is armed only once
+  ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or below
+  ``TR_LOCK[15:0]``, so the settling after the change from acquisition to
+  tracking is not taken for a loss. Once declared, loss of lock holds until
+  the next sector starts.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
@@ -676,7 +679,7 @@ Registers
      - [19:0] frequency, signed, 2^-16 steps per clock. The loop starts
        every live sector from it.
    * - ``TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] *kp*, [12:8] *ki* for acquisition errors.
    * - ``TR_GAIN_TRK``
      - 0x0D07
@@ -698,7 +701,7 @@ Registers
      - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
        index by which the sector must be locked.
    * - ``ALT_TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - As ``TR_GAIN_ACQ``, for a retimed pass.
    * - ``ALT_TR_GAIN_TRK``
      - 0x0D07
@@ -730,7 +733,7 @@ seeds each) through the testbench's Lorentzian head model at the reset gains.
      - Latest first correct preamble decision
    * - ``make test-top`` (``lock_target``)
      - 20 of 20
-     - 0.089 UI
+     - 0.075 UI
      - symbol 177
 
 Decoder stream
@@ -1485,7 +1488,7 @@ replay pass uses.
      - [19:0] frequency, signed, 2^-16 steps per clock.
    * - 0x18C
      - ``TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] proportional shift, [12:8] integral shift, acquisition.
    * - 0x190
      - ``TR_GAIN_TRK``
@@ -1602,7 +1605,7 @@ by replay passes.
        otherwise). A write of 3 stores 2.
    * - 0x2AC
      - ``ALT_TR_GAIN_ACQ``
-     - 0x0B05
+     - 0x0C04
      - [4:0] proportional shift, [12:8] integral shift, acquisition gains
        of a retimed pass.
    * - 0x2B0

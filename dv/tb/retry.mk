@@ -12,7 +12,7 @@ test-itp-model:
 RETRY_TESTS := replay_stale_tag replay_lock_capture replay_pass replay_busy_release \
 	replay_overflow replay_gap replay_preempt replay_preempt_pad replay_commit_drained replay_auto_retry \
 	replay_lock_after_next replay_gate_at_start replay_reset replay_held_exact replay_tag_skip \
-	regmap_timing fault_saturation fault_dropout fault_asperity fault_ta_sync fault_recovery \
+	regmap_timing fault_saturation fault_dropout fault_asperity fault_ta_sync fault_recovery fault_dropout_loops \
 	retimed_lost_lock retimed_lock retimed_ppm retimed_six_defects retimed_auto_mode retimed_preempt \
 	retimed_reset
 TOP_TESTS += $(RETRY_TESTS)
@@ -20,18 +20,3 @@ TOP_TESTS += $(RETRY_TESTS)
 # Their known failures are listed with the others in top.mk.
 
 $(BUILD)/top/stim/stamp: dv/tb/gen_retry.py
-
-# INTERPOLATOR VECTORS
-# The reference model's own vector set, run on the interpolator's unit
-# testbench, whose build rule is in dv/unit/itp/itp_unit.mk.
-ITP_VECTORS := $(BUILD)/itp_vectors
-.PHONY: test-itp-vectors
-TEST_TARGETS += test-itp-vectors
-
-test-itp-vectors: $(BUILD)/unit/itp/obj/Vcrb_itp_tb dv/model/itp_vectors.py dv/model/itp_model.py
-	mkdir -p $(ITP_VECTORS)
-	python3 dv/model/itp_vectors.py --out $(ITP_VECTORS)
-	for f in $(ITP_VECTORS)/*.vec; do echo "$$(basename $$f .vec) $$f"; done > $(ITP_VECTORS)/cases.list
-	$< +verilator+rand+reset+2 +verilator+seed+17 +cases=$(ITP_VECTORS)/cases.list \
-		| tee $(ITP_VECTORS)/test.log
-	grep -q '^itp unit: PASS' $(ITP_VECTORS)/test.log

@@ -129,51 +129,60 @@ Features that are not built yet:
   registers exist and `BUF_STATUS` stays Empty. The top-level test
   `stale_tag` fails for this reason and is listed as a known failure in
   `dv/tb/top.mk`.
-- `loop_full_sector` fails: of two 4,096-byte sectors with every loop closed,
-  one (+0.3 UI, -150 ppm, +2 dB, 2 codes of offset, high-pass at 0.002 of the
-  symbol rate) leaves its settled phase by 0.101 UI against 0.1 UI, an
-  undershoot near symbol 320 and an overshoot near symbol 800 after the
-  switch to tracking gains. Its data are right. It is listed as a known
-  failure in `dv/tb/top.mk`.
-- The RTL resets `TR_GAIN_ACQ` to 0x0B05, `TR_GAIN_TRK` to 0x0D07,
-  `TR_SWITCH` to 0x180, `TR_LOCK` to 0x100200 and `ALT_TR_GAIN_ACQ` and
-  `ALT_TR_GAIN_TRK` to 0x0B05 and 0x0D07, where the register map gives
-  0x0A04, 0x0C06, 0x100, 0x100100, 0x0A04 and 0x0C06. `reset_mid_sector`,
-  `pslverr` and `regmap_timing` fail for this reason and are listed as known
-  failures in `dv/tb/top.mk`.
-- Every bit of a replay pass is flagged as an erasure (`dec_erasure` 0xFF),
-  because the thermal-asperity fault is raised on the replayed stream of a
-  sector whose live pass has no fault (the pass status reads 0x00123100), so `replay_stale_tag`, `replay_lock_capture`, `replay_pass`,
-  `replay_busy_release`, `replay_gap`, `replay_preempt`,
-  `replay_preempt_pad`, `replay_commit_drained`, `replay_auto_retry`,
-  `replay_lock_after_next`, `replay_gate_at_start`, `replay_reset`,
-  `replay_held_exact`, `replay_tag_skip` and `fault_ta_sync` fail, and the
-  retimed replay tests `retimed_lost_lock`, `retimed_ppm`,
-  `retimed_six_defects` and `retimed_auto_mode` fail their written-data and
-  status checks. `fault_asperity` fails because the decoder bits under an
-  asperity's erasures differ from the model's. They are listed as known
-  failures in `dv/tb/top.mk`.
-- The replay and race tests `replay_stale_tag`, `replay_lock_capture`,
-  `replay_pass`, `replay_busy_release`, `replay_overflow`, `replay_gap`,
-  `replay_preempt`, `replay_preempt_pad`, `replay_commit_drained`,
-  `replay_auto_retry`, `replay_lock_after_next`, `replay_gate_at_start`,
-  `replay_reset`, `replay_held_exact` and `replay_tag_skip` fail because the
-  replay buffer and its commands are not built. They are listed as known
-  failures in `dv/tb/retry.mk`.
-- `TR_LOCK`, `ALT_TR_MODE`, `ALT_TR_GAIN_ACQ`, `ALT_TR_GAIN_TRK` and
-  `ALT_SPAN` are not built and answer PSLVERR, so `regmap_timing`, `pslverr`
-  and `reset_mid_sector` (whose reset map includes them) fail and are listed
-  as known failures in `dv/tb/retry.mk`.
+- The lost-lock recovery target is missed: `retimed_lost_lock`,
+  `retimed_ppm` and `retimed_auto_mode` fail. In `make
+  test-top-retimed_lost_lock` (200 ppm from +-0.5 UI, an 800-symbol defect
+  that inverts and clips the signal at data symbols 600, 1400 and 2100, five
+  seeds each, saturation flagged without a timing freeze in the live pass,
+  spans applied with a lead of 8 beats) every live pass at 600 and 1400
+  comes out of the defect shifted by exactly one symbol and is right again
+  at that offset, which gives its 369 to 830 wrong bits outside the defect.
+  In the sector traced (600, seed 1) the live word moved by 109 steps (0.85
+  UI) from beat 136 to beat 256, where the recorded span lies, against under
+  0.1 step per clock before the defect. The retimed replay coasts over the
+  span as specified and then tracks modulo 1 UI, so it settles on the
+  slipped symbol too (one replay one symbol further), with 434 to 750
+  unerased wrong bits in the nine retimed replays, while every erasure stays
+  within 96 symbols of the defect. The buffered samples do not hold the
+  slip, so no replay can undo it, and the case needs a defect that makes the
+  live pass lose lock with well under half a UI of phase movement inside the
+  span. The first sector keeps `BUF_STATUS.LOCK_LOST` clear (the live loop
+  relocks on the slipped symbol and `FLT_LOL` is out of reach) and its
+  replay runs held. The lost-lock sector of `retimed_auto_mode` is the same
+  case. In `retimed_ppm` the replay at +1,000 ppm leaves 14 unerased wrong
+  bits at the start of the data. Its trace shows the zero-phase move at
+  about beat 35, so the pass gets about five beats of acquisition before
+  `TR_SWITCH`, against a capture that still drifts by the 500 ppm the live
+  loop could not follow. The replay at -1,000 ppm leaves 43 after the
+  defect, where its live pass had 61.
+- With `FLT_LOL` and `TR_LOCK` at their reset values, loss of lock is
+  declared on some clean closed-loop sectors of the loop tests' channel.
+  Run as `retimed_lock` but with `FLT_LOL` at reset, the -0.25 UI capture
+  had all 3,200 data bits erased with none wrong, and its replay 2,731. The
+  retimed and closed-loop fault tests keep loss of lock out of reach for this
+  reason.
+- Dropouts, weak or inverted stretches of up to 800 symbols and phase steps
+  inside a dropout all leave the live timing loop locked when its fault
+  freezes timing, so the lost-lock tests let saturation erase without
+  freezing timing in the live pass (`FLT_MASK` 0x1E1F1F1E).
 - `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
   `crb_frc` and the RAM wrapper do not run yet, because their features are not
   built.
 
 Open points and weaknesses:
 
-- The defect spans of a live sector reach the replay buffer only if no
-  later live sector has ended by the time its status is posted. A short live
-  sector (under about 70 beats) that follows at the minimum gap leaves the
-  earlier sector's capture with no recorded spans.
+- The loss-of-lock kind of a sector counts a declaration by timing recovery
+  up to 16 clocks after the sector's last beat has left the front end, or
+  until the next sector starts there. A later declaration for that sector
+  is lost from its status. The fault detectors also rely on timing recovery
+  restarting its lock state on the first beat of every sector (a bound
+  assertion checks it).
+- A saturation window that reached its count keeps the fault raised through
+  the whole next window, so up to two windows of beats after the last
+  full-scale code are flagged and frozen.
+- The asperity measure spans two beats only, so with data on top of a
+  decaying asperity it can cross the clear threshold and return, and one
+  asperity can record several spans.
 - A sector that lost timing lock cannot be recovered by a replay, because the
   buffered samples are not retimed (second review, case 11 in
   `doc/design_review.rst`). This needs an architecture change.
@@ -204,11 +213,11 @@ Open points and weaknesses:
 - The gain, baseline and LMS loops adapt from the first beat of a sector, so
   during preamble acquisition they also take the errors of wrong tentative
   decisions. No register delays their start.
-- The LMS loop and the timing loop can trade delay: at a coarse LMS step
-  the FIR shifts its delay while the sampling phase drifts the other way,
-  so the data stay right but the lock rule's phase excursion grows. On the
-  loop tests' Lorentzian channel, step 4 gave excursions of 0.16 to 0.25 UI
-  in `loop_back_to_back` and a sync miss in `loop_lms`, where step 8 gave
-  0.07 to 0.15 UI and no sync miss (top-level runs with only the step
-  changed in the generated stimulus). Nothing in the equalizer pins its
-  delay.
+- The LMS loop and the timing loop can trade delay, because nothing in the
+  equalizer pins its delay: at a coarse LMS step the FIR shifts its delay
+  while the sampling phase drifts the other way, and the data stay right.
+  With an earlier timing loop this pushed the lock rule's excursion to 0.16
+  to 0.25 UI at step 4 in `loop_back_to_back`. With the current one
+  `loop_back_to_back` at step 4 meets the rule (worst excursion 0.087 UI in
+  `make test-top`). The drift has no bound by design and is known only
+  from these runs.
