@@ -458,11 +458,183 @@ These tests belong to features that are not built yet:
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds the one-line faults. They are deliberate test
-bugs, applied by ``tools/mutants_run.sh`` to copies of the repository, never
-to the product. ``dv/mutants/units.txt`` lists the units whose share runs in
-``make mutants``, and ``dv/mutants/waivers.tsv`` gives the reason for each
-waived survivor (at most two). The shares of ``crb_sfe``, ``crb_eq``,
-``crb_tr``, ``crb_frc`` and the RAM wrapper join when their loops, fault
-detectors and replay buffer are built, because some of their mutants only
-differ once those exist.
+The planted faults of ``make mutants`` are one-line changes to the RTL. They
+are deliberate test bugs. ``dv/mutants/table.tsv`` keeps each one as file,
+line, old text, new text, catching test, unit and class (control or
+datapath). ``tools/mutants_run.sh`` applies each row to its own copy of the
+repository and runs the catching test there, so the product RTL is never
+changed.
+
+``tools/mutants_draw.sh`` draws the lines with ``shuf`` from a named seed,
+half in control logic and half in the datapath, round robin over the units
+it is given, and picks each line's fault from a fixed list of operators. A
+later draw only appends rows. A row leaves the table only when its mutant
+does not build or its line is gone. ``dv/mutants/units.txt`` lists the units
+whose rows run in CI, and every unit is listed.
+
+We classify a row as follows:
+
+- killed: the catching test fails, by a check, a bound assertion or the
+  testbench's cycle watchdog;
+- survived: the test passes;
+- equivalent (eqy): the test passes and the row's proof in
+  ``dv/mutants/proofs`` passes on the mutant's copy against the unchanged
+  source (a proof that fails or cannot run leaves the row a survivor);
+- waived: a survivor listed in ``dv/mutants/waivers.tsv`` with its reason
+  (at most two rows);
+- no-build, line-gone, timeout: the mutant does not pass Verilator lint, its
+  text is no longer in the file, or the run hit the wall-clock limit of
+  ``MUTANT_TIMEOUT`` (900 s). None of these is a kill.
+
+``make mutants`` fails on any row that is not killed, equivalent or waived.
+A row whose line has moved takes the line nearest its recorded number that
+holds exactly its text. Each catching test first runs on the unchanged copy,
+and its build folder seeds every mutant of that test, so only the Verilator
+model is rebuilt per mutant. Mutant builds and their baselines compile the
+model's C++ at ``-O0``. A row whose test is ``test-top`` runs
+``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the same tests with
+the same known failures and stops at the first result that would fail
+``test-top``. ``MUTANT_JOBS`` (6) mutants run at a time.
+
+Results
+~~~~~~~
+
+The table holds 39 rows, 20 of them in control logic. ``make mutants`` on
+the current tree gave these results and took 11 minutes 23 seconds (wall clock) on the 8-core
+machine of the development flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 10 16 10 10
+
+   * - Unit
+     - Rows
+     - Control
+     - Killed
+     - Equivalent (eqy)
+     - Waived
+     - Survived
+   * - ``crb_sfe``
+     - 4
+     - 2
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``crb_eq``
+     - 3
+     - 1
+     - 3
+     - 0
+     - 0
+     - 0
+   * - ``crb_fdts``
+     - 3
+     - 1
+     - 2
+     - 0
+     - 1
+     - 0
+   * - ``crb_tr``
+     - 4
+     - 2
+     - 3
+     - 0
+     - 0
+     - 1
+   * - ``crb_vit``
+     - 4
+     - 2
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``crb_sync``
+     - 4
+     - 2
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``crb_frc``
+     - 6
+     - 4
+     - 4
+     - 1
+     - 1
+     - 0
+   * - ``crb_itp``
+     - 4
+     - 2
+     - 3
+     - 1
+     - 0
+     - 0
+   * - ``crb_regs``
+     - 4
+     - 2
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``crb_rdc``
+     - 3
+     - 2
+     - 3
+     - 0
+     - 0
+     - 0
+   * - Total
+     - 39
+     - 20
+     - 34
+     - 2
+     - 2
+     - 1
+
+The rows that are not killed:
+
+- M004 (``crb_fdts``, reset value of the last-decision register) is waived
+  as equivalent. Every sector begins with a start-of-sector beat, which
+  seeds the selection chain, so the reset value never reaches a decision.
+- M033 (``crb_itp``, ``>`` to ``>=`` in a minimum) and M037
+  (``crb_frc_fault_span``, ``>`` to ``>=`` in a subtraction clamped at 0)
+  give the same value when the two operands are equal. ``eqy`` proves each
+  equivalent to the unchanged unit (``sat`` strategy, depth 5) in every run.
+- M035 (``crb_frc_buf``, ``&&`` to ``||`` in the slew-beat capture) is
+  waived as equivalent in operation. ``tr_slew_done`` pulses once per live
+  sector and a capture takes a beat in every clock of its sector, so the
+  mutant marks the first captured beat, then takes the slew beat when the
+  pulse comes, and holds the same slew beat at the end of every capture.
+  It cannot be proved with ``eqy``, which compares the unit with its inputs
+  unconstrained.
+- M040 (``crb_tr``, ``&`` to ``|`` in the retimed flag taken at the start of
+  a sector) survives, so ``make mutants`` fails. The mutant runs the retimed
+  schedule inside ``crb_tr`` for a held replay pass: zero-phase start
+  measures after the recorded slew beat, the slew count and the alternate
+  gains and limits are chosen. The replay accumulator still stays at 0 and
+  the phase word holds, so the difference can only reach the ports through
+  the lock detector's view of the held pass. ``held_lock`` (held replays of
+  two clean captures with the timing loop closed, checking data and
+  ``SECT_STATUS.LOCKED``) passes with and without the mutant. No test
+  catches it yet.
+
+M014 (first flop of the reset synchronizer reset to 1) leaves reset one
+clock early, which no test saw. The bound checker ``crb_reset_sva`` now
+asserts that reset is asserted at once and released at the second rising
+edge after ``rst_n`` rises, as the clock and reset section of the interface
+specification gives, and it kills M014. A second new checker,
+``crb_held_pass_sva``, asserts that ``tr_itp_phase`` is 0 on every beat of a
+held pass. It does not catch M040, because the mutant keeps the replay
+accumulator at 0.
+
+Seven rows were removed, because their lines are gone from the files they
+name: M001 (``crb_eq.v``, the line moved to ``crb_eq_lms.v``), M006
+(``crb_frc.v``, the tied-off replay data), M017 (``crb_sfe.v``, the zero
+fraction bits of a live code) and M023 to M026 (``crb_tr.v``, rewritten
+with the detectors). No row failed to build. M020 (``crb_sync``, the
+pre-empted replay path) was waived as unreachable before the replay buffer
+existed. It is now killed by ``replay_preempt`` and its waiver is gone.
+Rows M035 to M042 (seed ``crb-mutants-2``, ``crb_tr`` and ``crb_frc``) and
+M043 to M046 (seed ``crb-mutants-3``, ``crb_eq`` and ``crb_sfe``) were
+drawn and committed before their first run.

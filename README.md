@@ -90,7 +90,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
-| Mutants of `crb_vit`, `crb_fdts`, `crb_sync` and `crb_regs` | every mutant killed, at most two waived | 13 of 15 killed, 2 waived with reasons in `dv/mutants/waivers.tsv` | `make mutants` |
+| Mutants of every unit (39 rows, 20 in control logic) | every mutant killed, at most two waived | 34 killed, 2 proved equivalent with eqy, 2 waived with reasons in `dv/mutants/waivers.tsv`, 1 survived (M040), in 11 min 23 s | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -165,9 +165,13 @@ Features that are not built yet:
   inside a dropout all leave the live timing loop locked when its fault
   freezes timing, so the lost-lock tests let saturation erase without
   freezing timing in the live pass (`FLT_MASK` 0x1E1F1F1E).
-- `make coverage` and `make pnr` do not exist yet. The mutants of `crb_tr`,
-  `crb_frc` and the RAM wrapper do not run yet, because their features are not
-  built.
+- `make coverage` and `make pnr` do not exist yet.
+- `make mutants` fails, because mutant M040 of `crb_tr` survives. It turns
+  every replay pass into a retimed one inside `crb_tr` (zero-phase start
+  after the recorded slew beat, the retimed slew count, the alternate gains
+  and limits) while the replay accumulator stays at 0 and the phase word
+  holds, so only the lock detector's view of a held pass can differ. No test
+  catches it yet, `held_lock` included.
 
 Open points and weaknesses:
 
@@ -201,10 +205,10 @@ Open points and weaknesses:
   cases.
 - The Python model has no fault detectors or loops, so the top-level tests
   keep the fault thresholds out of reach.
-- The line of mutant M017 of `crb_sfe` (the zero fraction bits of a live
-  code) is gone, because the front end now takes quarter codes, and the line
-  of M001 has moved from `crb_eq.v` to `crb_eq_lms.v`. The `crb_sfe` and
-  `crb_eq` shares do not run in CI yet.
+- Mutant M035 of `crb_frc_buf` (the slew-beat capture) is waived as
+  equivalent in operation, an argument from the interface rules (one
+  `tr_slew_done` per live sector, a captured beat in every clock of the
+  sector) that no proof checks.
 - The baseline loop is driven by the detector's error, which reaches it 15
   clocks (120 symbols) after the sample. It removes a slow drift but cannot
   follow the faster part of the wander of a high-pass channel, and a
