@@ -500,8 +500,9 @@ Results
 ~~~~~~~
 
 The table holds 39 rows, 20 of them in control logic. ``make mutants`` on
-the current tree gave these results and took 11 minutes 23 seconds (wall clock) on the 8-core
-machine of the development flow.
+the current tree gave these results. It took 11 minutes 23 seconds on the
+8-core machine of the development flow, which other jobs shared during the
+run.
 
 .. list-table::
    :header-rows: 1
