@@ -7,9 +7,10 @@ top_space = {}
 def test_held_lock(stim, rng):
     """Held replays of clean captures with the timing loop closed.
 
-    A held pass runs the live schedule with a move of 0 on the captured
-    samples, so it must report the lock that its live pass reported and
-    deliver the written data.
+    A held pass runs the live schedule with a move of 0 and judges lock on
+    the replayed samples, so the replay of a clean capture whose live pass
+    locked is expected to report lock as well, and both deliver the written
+    data.
     """
     import gen_loops as gl
 
