@@ -500,7 +500,7 @@ Results
 ~~~~~~~
 
 The table holds 39 rows, 20 of them in control logic. ``make mutants`` on
-the current tree gave these results. It took 11 minutes 23 seconds on the
+the current tree gave these results. It took 12 minutes 44 seconds on the
 8-core machine of the development flow, which other jobs shared during the
 run.
 

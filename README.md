@@ -90,7 +90,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
-| Mutants of every unit (39 rows, 20 in control logic) | every mutant killed, at most two waived | 34 killed, 2 proved equivalent with eqy, 2 waived with reasons in `dv/mutants/waivers.tsv`, 1 survived (M040), in 11 min 23 s | `make mutants` |
+| Mutants of every unit (39 rows, 20 in control logic) | every mutant killed, at most two waived | 34 killed, 2 proved equivalent with eqy, 2 waived with reasons in `dv/mutants/waivers.tsv`, 1 survived (M040), in 12 min 44 s on a shared machine | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
