@@ -140,8 +140,7 @@ on a path in `crb_tr` from the CORDIC angle register to the lock counter. The
 run took 65 minutes with four jobs.
 
 Each BER point uses about a million bits. The SNR is the target energy over
-the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) took
-CI_TIME minutes on the 8-core machine of the development flow.
+the noise variance at the Viterbi input.
 
 ## Known issues
 
