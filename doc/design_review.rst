@@ -85,8 +85,7 @@ First review
      - A live read gate pre-empts a replay. The replay's output, if started,
        ends with last and abort, the request stays pending and reruns from
        its first beat, and the live sector starts after the gap.
-     - ``make test-top`` (``replay_preempt``), a known failure on its
-       ``CNT_SECTORS`` count only (see the README). ``make formal-replay``
+     - ``make test-top`` (``replay_preempt``). ``make formal-replay``
        (a pre-empted pass is marked and its rerun reads every captured beat
        once and in order, depth 30).
    * - 7
@@ -213,7 +212,7 @@ had only the requirements and the changed plan.
        it. The retimed loop has its own gains for its 19-clock latency.
      - ``make test-top`` (``retimed_lock``: captures at -0.5, -0.25, 0,
        +0.25 and +0.5 UI at 200 ppm, the replay's preamble decisions from
-       symbol 256 and its data), a known failure.
+       symbol 256 and its data).
    * - 17
      - An asperity at beats 1,500 to 1,560 makes the live loop lose lock from
        beat 1,600 to the end. A recorded loss-of-lock span, replayed as an
@@ -231,7 +230,7 @@ had only the requirements and the changed plan.
      - High
      - A fifth span is dropped and the span-overflow status bit is set. The
        replay's own detectors still see that defect.
-     - ``make test-top`` (``retimed_six_defects``), a known failure.
+     - ``make test-top`` (``retimed_six_defects``).
    * - 19
      - At +-1,000 ppm a 5,120-beat capture slips by 41 samples, so a span
        recorded at captured beat 4,800 arrives at output beat 4,795, and a
