@@ -5,9 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was raised later against
 the same plan. Each finding below gives the failing case, its severity, the
 fix now in the specification (or the reason for none) and the test or run
-that covers it. A covering entry marked *planned* names a test that belongs to
-a unit that is not built yet. It is listed in the known issues of the README
-until it runs.
+that covers it. A covering entry marked *planned* names a case that has no
+test yet. It is listed in the open test plan of the verification notes until
+it runs.
 
 First review
 ------------

@@ -448,7 +448,7 @@ the front-end stream:
 Open test plan
 --------------
 
-These tests belong to features that are not built yet:
+These cases have no test yet, although their features are built:
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
@@ -470,7 +470,8 @@ half in control logic and half in the datapath, round robin over the units
 it is given, and picks each line's fault from a fixed list of operators. A
 later draw only appends rows. A row leaves the table only when its mutant
 does not build or its line is gone. ``dv/mutants/units.txt`` lists the units
-whose rows run in CI, and every unit is listed.
+whose rows run in CI. Every unit but ``crb_tr`` is listed, for the reason
+given below.
 
 We classify a row as follows:
 
