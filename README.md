@@ -140,7 +140,11 @@ on a path in `crb_tr` from the CORDIC angle register to the lock counter. The
 run took 65 minutes with four jobs.
 
 Each BER point uses about a million bits. The SNR is the target energy over
-the noise variance at the Viterbi input.
+the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) took
+26 minutes (1,557 s) on the 8-core machine of the development flow: lint
+28 s, test 523 s, elab 30 s, formal 351 s and mutants 621 s. In it `make
+mutants` ran the 35 rows of the listed units (every unit but `crb_tr`): 31
+killed, 2 proved equivalent and 2 waived.
 
 ## Known issues
 
