@@ -5,8 +5,8 @@
 # replays all of them with the bound checker on.
 ITP_UNIT_DIR := $(BUILD)/unit/itp
 ITP_UNIT_RTL := rtl/crb_itp.v
-ITP_UNIT_SVA := $(wildcard dv/sva/crb_itp_sva.sv)
-ITP_UNIT_BIND := $(if $(ITP_UNIT_SVA),dv/unit/itp/crb_itp_tb_bind.sv)
+ITP_UNIT_SVA := dv/sva/crb_itp_sva.sv
+ITP_UNIT_BIND := dv/sva/crb_itp_bind.sv
 ITP_UNIT_SIM := $(ITP_UNIT_DIR)/obj/Vcrb_itp_tb
 
 TEST_TARGETS += test-itp

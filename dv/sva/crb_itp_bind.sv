@@ -1,4 +1,4 @@
-// Checker binding for the unit testbench, the same as in the shared bind file.
+// REPLAY INTERPOLATOR
 bind crb_itp crb_itp_sva #(
     .RAW_W  (CRB_ADC_BUS_W),
     .OUT_W  (CRB_RPL_BUS_W),
