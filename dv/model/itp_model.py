@@ -16,6 +16,12 @@ PHASE_LEAD = 3  # clocks from the phase to its beat on itp_data
 END_MARGIN = 20
 ADC_MIN = -32
 ADC_MAX = 31
+LIVE_W = 16
+LIVE_MOD = 1 << LIVE_W
+LIVE_SLOT = 2  # word slot whose live phase the buffer keeps
+WORD_BEATS = 5
+DEROT_SLEW = 16  # de-rotation steps per output beat
+ITP_STEP_LIMIT = 32  # tr_itp_phase moves by less than this per clock
 
 COEF_PATH = os.path.join(
     os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "include", "crb_itp_coef.vh"
@@ -80,23 +86,96 @@ def slips(phases):
 def check_phase_steps(phases):
     for m in range(1, len(phases)):
         delta = ((int(phases[m]) - int(phases[m - 1]) + 64) % PHASE_MOD) - 64
-        if abs(delta) >= 32:
+        if abs(delta) >= ITP_STEP_LIMIT:
             raise ItpError(f"phase moves by {delta} steps at beat {m}")
 
 
-def beat_count(n_beats, retimed, phases):
-    """Number of output beats and the base sample of each."""
+# DE-ROTATION
+def signed_live(value):
+    value = int(value) % LIVE_MOD
+    return value - LIVE_MOD if value >= LIVE_MOD // 2 else value
+
+
+def word_record(per_beat):
+    """Live phase each buffer word keeps, repeated for its beats.
+
+    The word keeps the value of its slot-2 beat, or of its last beat when it
+    holds fewer than three beats.
+    """
+    count = len(per_beat)
+    out = []
+    for k in range(count):
+        first = k - k % WORD_BEATS
+        slot = min(first + LIVE_SLOT, count - 1)
+        out.append(int(per_beat[slot]) % LIVE_MOD)
+    return out
+
+
+def derotation_targets(live, slew_beat, slew_live):
+    """e[k] of every captured beat from its word's record and the slew record."""
+    return [signed_live(int(v) - int(slew_live)) if k >= slew_beat else 0
+            for k, v in enumerate(live)]
+
+
+def target_beat(m, base_before):
+    """Captured beat whose target steers output beat m."""
+    if m == 0:
+        return 0
+    return (base_before + LANES) >> 3
+
+
+def clamp(value, limit):
+    return max(-limit, min(limit, value))
+
+
+def plan_pass(n_beats, retimed, phases, targets=None):
+    """Beat count, base sample, phase and de-rotation of every output beat.
+
+    phases are the tr_itp_phase values of the output beats and targets the
+    e[k] of the captured beats (all 0 without a live record).
+    """
     if not retimed:
-        return n_beats, [8 * m for m in range(n_beats)]
-    slip = slips(phases)
+        zero = [0] * n_beats
+        return {"count": n_beats, "base": [8 * m for m in range(n_beats)], "phi": zero,
+                "slip": zero, "rotation": zero, "target": zero, "source": zero}
+    check_phase_steps(phases)
+    if targets is None:
+        targets = [0] * n_beats
     base = []
+    phi = []
+    slip = []
+    rotation = []
+    target = []
+    source = []
     total = 0
+    applied = 0
     for m in range(len(phases)):
-        total += slip[m]
+        q = target_beat(m, base[-1] if base else 0)
+        if not 0 <= q < n_beats:
+            raise ItpError(f"beat {m} takes its target from captured beat {q} of {n_beats}")
+        applied += clamp(targets[q] - applied, DEROT_SLEW)
+        phase = (int(phases[m]) - applied) % PHASE_MOD
+        step = 0
+        if m:
+            delta = ((phase - phi[-1] + 64) % PHASE_MOD) - 64
+            step = 1 if phi[-1] + delta >= PHASE_MOD else -1 if phi[-1] + delta < 0 else 0
+        total += step
         base.append(8 * m + total)
+        phi.append(phase)
+        slip.append(step)
+        rotation.append(applied)
+        target.append(targets[q])
+        source.append(q)
         if 8 * m + total + END_MARGIN >= 8 * n_beats:
-            return m + 1, base
+            return {"count": m + 1, "base": base, "phi": phi, "slip": slip, "rotation": rotation,
+                    "target": target, "source": source}
     raise ItpError("too few phases for the retimed pass")
+
+
+def beat_count(n_beats, retimed, phases):
+    """Number of output beats and the base sample of each, without a live record."""
+    plan = plan_pass(n_beats, retimed, phases)
+    return plan["count"], plan["base"]
 
 
 def span_flag(base, alt_span, span_first, span_last, span_valid):
@@ -119,12 +198,14 @@ def output_clock(n_beats, retimed, delay, m):
 
 
 def run_pass(raw, phases, retimed, alt_span, span_first, span_last, span_valid, delay=1,
-             abort=None):
+             abort=None, live=None, slew_beat=0, slew_live=0, trace=None):
     """Expected output beats of one pass.
 
-    raw holds the N captured beats (eight codes each), phases the phase of
-    each output beat in order (ignored in a held pass). Beats presented after
-    an abort clock are left out.
+    raw holds the N captured beats (eight codes each), phases the
+    tr_itp_phase of each output beat in order and live the frc_raw_live of
+    each captured beat. A held pass ignores phases and the live record.
+    Beats presented after an abort clock are left out. A dict passed as
+    trace receives the pass plan.
     """
     raw = np.asarray(raw, dtype=np.int64).reshape(-1, LANES)
     n_beats = len(raw)
@@ -134,20 +215,23 @@ def run_pass(raw, phases, retimed, alt_span, span_first, span_last, span_valid, 
         raise ItpError("raw code out of range")
     if delay < 1:
         raise ItpError("the first raw beat comes at least one clock after the start")
+    if live is not None and len(live) != n_beats:
+        raise ItpError("the live record needs one value per captured beat")
     coef = coefficients()
-    if retimed:
-        check_phase_steps(phases)
-        beat_phase = [int(p) % PHASE_MOD for p in phases]
-    else:
-        beat_phase = [0] * n_beats
-    count, base = beat_count(n_beats, retimed, beat_phase)
+    targets = None
+    if retimed and live is not None:
+        targets = derotation_targets(live, slew_beat, slew_live)
+    plan = plan_pass(n_beats, retimed, phases, targets)
+    if trace is not None:
+        trace.update(plan)
+    count = plan["count"]
+    base = plan["base"]
+    beat_phase = plan["phi"]
 
     samples = raw.reshape(-1)
-    pad = np.zeros(64, dtype=np.int64)
-    padded = np.concatenate((pad, samples, pad))
 
     def r(n):
-        return int(padded[n + len(pad)]) if -len(pad) <= n < len(samples) + len(pad) else 0
+        return int(samples[n]) if 0 <= n < len(samples) else 0
 
     out = []
     for m in range(count):
