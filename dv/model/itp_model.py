@@ -117,11 +117,14 @@ def derotation_targets(live, slew_beat, slew_live):
             for k, v in enumerate(live)]
 
 
-def target_beat(m, base_before):
-    """Captured beat whose target steers output beat m."""
-    if m == 0:
-        return 0
-    return (base_before + LANES) >> 3
+def target_beat(m, base):
+    """Captured beat whose target steers output beat m, or None for beats 0 and 1.
+
+    It is the beat that holds sample b[m-2] + 8, read two beats earlier.
+    """
+    if m < 2:
+        return None
+    return (base[m - 2] >> 3) + 1
 
 
 def clamp(value, limit):
@@ -150,10 +153,11 @@ def plan_pass(n_beats, retimed, phases, targets=None):
     total = 0
     applied = 0
     for m in range(len(phases)):
-        q = target_beat(m, base[-1] if base else 0)
-        if not 0 <= q < n_beats:
+        q = target_beat(m, base)
+        if q is not None and not 0 <= q < n_beats:
             raise ItpError(f"beat {m} takes its target from captured beat {q} of {n_beats}")
-        applied += clamp(targets[q] - applied, DEROT_SLEW)
+        goal = 0 if q is None else targets[q]
+        applied = (applied + clamp(signed_live(goal - applied), DEROT_SLEW)) % LIVE_MOD
         phase = (int(phases[m]) - applied) % PHASE_MOD
         step = 0
         if m:
@@ -163,9 +167,9 @@ def plan_pass(n_beats, retimed, phases, targets=None):
         base.append(8 * m + total)
         phi.append(phase)
         slip.append(step)
-        rotation.append(applied)
-        target.append(targets[q])
-        source.append(q)
+        rotation.append(signed_live(applied))
+        target.append(goal)
+        source.append(-1 if q is None else q)
         if 8 * m + total + END_MARGIN >= 8 * n_beats:
             return {"count": m + 1, "base": base, "phi": phi, "slip": slip, "rotation": rotation,
                     "target": target, "source": source}

@@ -388,14 +388,14 @@ def classes_of(p, beats, plan):
     target = plan["target"][:count]
     before = [0] + rotation[:-1]
     for m in range(count):
-        move = target[m] - before[m]
+        move = im.signed_live(target[m] - before[m])
         if move > im.DEROT_SLEW:
             found.add("clamp up")
         if move < -im.DEROT_SLEW:
             found.add("clamp down")
-        if 0 < rotation[m] - before[m]:
+        if 0 < im.signed_live(rotation[m] - before[m]):
             found.add("follow up")
-        if rotation[m] - before[m] < 0:
+        if im.signed_live(rotation[m] - before[m]) < 0:
             found.add("follow down")
     loop = im.slips([int(v) % im.PHASE_MOD for v in p.phases[:count]])
     for m in range(count):

@@ -62,16 +62,27 @@ class ItpModelTest(unittest.TestCase):
         self.assertEqual(im.derotation_targets(live, 0, 0x0010)[:3], [-32, -32, 0])
 
     def test_slew_limit(self):
-        # A jump of 40 steps is followed at 16 per beat, and the phase wraps
-        # back once the rotation passes the loop phase of 10.
+        # A jump of 40 steps at captured beat 10 steers output beat 11 on,
+        # at 16 steps per beat, and the phase wraps back once the rotation
+        # passes the loop phase of 10.
         raw = np.zeros((40, 8), dtype=np.int64)
         live = [0] * 10 + [40] * 30
         trace = {}
         im.run_pass(raw, [10] * 60, True, 0, (0,) * 4, (0,) * 4, 0, live=live, slew_beat=3,
                     slew_live=0, trace=trace)
-        self.assertEqual(trace["rotation"][:14], [0] * 10 + [16, 32, 40, 40])
-        self.assertEqual(trace["phi"][10:13], [122, 106, 98])
-        self.assertEqual(trace["slip"][9:13], [0, -1, 0, 0])
+        self.assertEqual(trace["source"][:4], [-1, -1, 1, 2])
+        self.assertEqual(trace["rotation"][:15], [0] * 11 + [16, 32, 40, 40])
+        self.assertEqual(trace["phi"][11:14], [122, 106, 98])
+        self.assertEqual(trace["slip"][10:14], [0, -1, 0, 0])
+
+    def test_rotation_wraps(self):
+        # The rotation and its move are taken modulo 2^16, so a target across
+        # the wrap is reached the short way.
+        raw = np.zeros((30, 8), dtype=np.int64)
+        trace = {}
+        im.run_pass(raw, [0] * 40, True, 0, (0,) * 4, (0,) * 4, 0, live=[0x7FF8] * 30,
+                    slew_beat=0, slew_live=0x8008, trace=trace)
+        self.assertEqual(trace["rotation"][:4], [0, 0, -16, -16])
 
     def test_held_ignores_record(self):
         rng = np.random.default_rng(3)
