@@ -324,9 +324,9 @@ def derotation_cases(rng):
         aborts.append(with_live(p, rng, 1, [(2, 12, int(rng.choice([-160, 160])))]))
     out["derot_abort"] = aborts
 
-    # Short passes whose last word holds one to four beats and moves at the end
+    # Short passes whose last word holds one to five beats and moves at the end
     ends = []
-    for beats, size in ((17, 40), (22, -40), (23, 30), (26, -30), (27, 50), (21, -50)):
+    for beats, size in ((17, 40), (22, -40), (23, 30), (26, -30), (28, 50), (25, -50)):
         p = Pass(band_codes(rng, beats), ramp(int(rng.integers(0, 128)), 0, extra(beats)), True,
                  delay=int(rng.integers(1, 4)))
         ends.append(with_live(p, rng, 1, [(2, 8, -size), (beats - 5, beats - 1, size)]))
@@ -371,7 +371,7 @@ DEROTATION_CLASSES = (
     "derotation slip back", "loop slip forward with derotation", "loop slip back with derotation",
     "whole UI rotation", "counter wrap", "ignored before slew", "slot before slew", "slew at 0",
     "slew at slot 0", "slew at slot 1", "slew at slot 2", "slew at slot 3", "slew at slot 4",
-    "short last word", "held with record", "span with derotation", "abort with derotation",
+    "last word target", "held with record", "span with derotation", "abort with derotation",
 )
 
 
@@ -419,11 +419,11 @@ def classes_of(p, beats, plan):
     if slew == 0:
         found.add("slew at 0")
     found.add(f"slew at slot {slew % im.WORD_BEATS}")
-    last_word = len(p.raw) - len(p.raw) % im.WORD_BEATS
-    sources = plan["source"][:count]
-    if (len(p.raw) % im.WORD_BEATS in (1, 2) and live[last_word] != live[last_word - 1]
-            and max(sources) >= last_word):
-        found.add("short last word")
+    # A word of one or two beats at the end is never a target of a complete
+    # pass, since the target beat stays three beats short of the end.
+    last_word = (len(p.raw) - 1) - (len(p.raw) - 1) % im.WORD_BEATS
+    if max(plan["source"][:count]) >= last_word and live[last_word] != live[last_word - 1]:
+        found.add("last word target")
     if any(b["span"] for b in beats) and any(rotation):
         found.add("span with derotation")
     if p.abort >= 0 and any(rotation):
