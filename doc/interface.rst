@@ -1067,6 +1067,13 @@ In a retimed pass the timing loop steers its phase (``tr_itp_phase``), and
 each output beat consumes seven, eight or nine raw samples as the phase
 wraps. Live samples do not pass through it.
 
+A retimed pass also takes out the moves that the live loop made to
+``phase_word`` after the slew beat of the captured sector. The replay buffer
+gives the live phase recorded with each raw beat, and the interpolator
+subtracts a slew-limited copy of it from the loop's phase (de-rotation). The
+live zero-phase-start move, which is complete at the slew beat, stays in the
+samples, so the retimed loop measures and removes it itself.
+
 Interpolator ports
 ~~~~~~~~~~~~~~~~~~
 
@@ -1094,6 +1101,10 @@ Interpolator ports
      - in
      - 1
      - The beat is the last captured beat.
+   * - ``frc_raw_live``
+     - in
+     - 16
+     - Recorded live phase of the beat, unwrapped, 1/128 UI per step.
    * - ``itp_raw_ready``
      - out
      - 1
@@ -1124,10 +1135,18 @@ Interpolator ports
      - in
      - 12
      - Active ``ALT_SPAN`` (enable in bit 0, lead in bits [7:4]).
+   * - ``frc_slew_beat``
+     - in
+     - 13
+     - Recorded slew beat of the captured sector.
+   * - ``frc_slew_live``
+     - in
+     - 16
+     - Recorded live phase of the slew beat.
    * - ``tr_itp_phase``
      - in
      - 7
-     - Interpolator phase, 1/128 UI per step, modulo 1 UI.
+     - Phase from the timing loop, 1/128 UI per step, modulo 1 UI.
    * - ``itp_valid``, ``itp_sos``, ``itp_eos``
      - out
      - 1 each
@@ -1146,8 +1165,9 @@ Interpolator ports
      - 1
      - The beat lies inside a recorded span, lead included.
 
-Every output is registered. The span inputs, ``regs_alt_span`` and
-``frc_pass_retimed`` must not change during a pass.
+Every output is registered. The span inputs, ``regs_alt_span``,
+``frc_pass_retimed``, ``frc_slew_beat`` and ``frc_slew_live`` must not change
+during a pass.
 
 Sample indexing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1157,10 +1177,16 @@ numbered ``r[n]`` for 0 <= *n* < 8 *N*, where ``r[8k + l]`` is lane *l* of
 captured beat *k*. A sample outside that range reads as 0.
 
 The output beats of a pass are numbered *m* = 0, 1, ... Beat *m* has a phase
-``phi[m]`` (7 bits). In a retimed pass ``phi[m]`` is the value of
-``tr_itp_phase`` in the clock three clocks before the clock in which beat *m*
-is on ``itp_data``. In a held pass ``phi[m]`` is 0 for every beat. One phase
-applies to all eight lanes of a beat. A larger phase samples later.
+``phi[m]`` (7 bits). In a retimed pass
+
+- ``phi[m] = (h[m] - a[m]) mod 128``,
+
+where ``h[m]`` is the value of ``tr_itp_phase`` in the clock three clocks
+before the clock in which beat *m* is on ``itp_data`` and ``a[m]`` is the
+de-rotation of the beat (see De-rotation). In a held pass ``phi[m]`` is 0 for
+every beat, and ``frc_raw_live``, ``frc_slew_beat`` and ``frc_slew_live`` are
+ignored. One phase applies to all eight lanes of a beat. A larger phase
+samples later.
 
 The slip of a beat tells whether the phase wrapped since the previous beat.
 ``s[0]`` = 0, and for *m* >= 1, with
@@ -1170,10 +1196,40 @@ The slip of a beat tells whether the phase wrapped since the previous beat.
 - ``s[m]`` = -1 when ``phi[m-1] + delta < 0`` (wrapped back),
 - ``s[m]`` = 0 otherwise.
 
-``tr_itp_phase`` must move by less than 32 steps per clock, so that
-``delta`` is the true move and a beat slips at most once. The base sample
-of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is the sum of ``s[0]``
-to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples after beat *m* - 1.
+``tr_itp_phase`` must move by less than 32 steps per clock. Because
+``a[m]`` moves by at most 16 steps per beat, ``phi`` then moves by less than
+48 steps per beat, so ``delta`` is the true move and a beat slips at most
+once. The base sample of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is
+the sum of ``s[0]`` to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples
+after beat *m* - 1.
+
+De-rotation
+~~~~~~~~~~~
+
+All de-rotation values are 16-bit two's complement in steps of 1/128 UI and
+wrap modulo 2^16. With ``v[k]`` the value of ``frc_raw_live`` offered with
+captured beat *k*, the target of captured beat *k* is
+
+- ``e[k] = v[k] - frc_slew_live`` for *k* >= ``frc_slew_beat``,
+- ``e[k] = 0`` for *k* < ``frc_slew_beat``.
+
+Output beat *m* follows the target of the captured beat *q* that holds raw
+sample ``b[m-2] + 8``, which was read two beats earlier:
+
+- ``t[m] = e[q]`` with ``q = (b[m-2] >> 3) + 1`` for *m* >= 2, and
+  ``t[m] = 0`` for *m* = 0 and 1,
+- ``a[m] = a[m-1] + clamp(t[m] - a[m-1], -CRB_DEROT_SLEW, +CRB_DEROT_SLEW)``
+  with ``a[-1] = 0`` and ``CRB_DEROT_SLEW`` = 16, where the difference
+  ``t[m] - a[m-1]`` is taken modulo 2^16 and read as signed before the clamp.
+
+``a[m]`` is formed in the clock before the one in which ``h[m]`` is taken
+(clock *t* + *m* in the terms of Handshake and timing), from raw beats
+already taken, and no input of that clock changes it. ``a[m]`` restarts from
+0 at every ``frc_pass_start``.
+
+A larger ``phase_word`` samples later at the ADC and a larger ``phi`` reads
+later in the raw stream, so a live move of +*x* steps after the slew beat
+raises ``e`` by *x* and is taken out by reading *x* steps earlier.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -1237,7 +1293,8 @@ Let *K* be 2 for a held pass and 16 for a retimed one. If the *K*-th raw
 beat of the pass, or the last raw beat if that comes first, is taken in
 clock *t*, beat 0 is on ``itp_data`` in clock *t* + 4 and beat *m* in clock
 *t* + 4 + *m*. The phase of beat *m* is therefore ``tr_itp_phase`` in clock
-*t* + 1 + *m*. The phase in earlier clocks has no effect.
+*t* + 1 + *m*, and its de-rotation is formed in clock *t* + *m*. The phase in
+earlier clocks has no effect.
 
 From the first raw beat of a pass to its last, the replay buffer must offer
 a beat (``frc_raw_valid`` high) in every clock in which ``itp_raw_ready``
