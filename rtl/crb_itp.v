@@ -6,6 +6,7 @@ module crb_itp (
     frc_raw_data,
     frc_raw_beat,
     frc_raw_last,
+    frc_raw_live,
     frc_pass_start,
     frc_pass_retimed,
     frc_pass_abort,
@@ -13,6 +14,8 @@ module crb_itp (
     frc_span_last,
     frc_span_valid,
     regs_alt_span,
+    frc_slew_beat,
+    frc_slew_live,
     tr_itp_phase,
     itp_raw_ready,
     itp_valid,
@@ -63,6 +66,10 @@ module crb_itp (
   localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
   localparam [STATE_W-1:0] STATE_FILL = 2'd1;
   localparam [STATE_W-1:0] STATE_RUN = 2'd2;
+  localparam TARGET_WIN_W = WIN_BEATS * CRB_LIVE_PHASE_W;
+  localparam [OFFSET_W-1:0] OFFSET_NEXT_BEAT = 5;  // sample b + 8 is in the newest window beat from here
+  localparam signed [CRB_LIVE_PHASE_W-1:0] SLEW_UP = CRB_DEROT_SLEW;
+  localparam signed [CRB_LIVE_PHASE_W-1:0] SLEW_DOWN = -CRB_DEROT_SLEW;
   localparam ADVANCE_W = 2;  // raw beats moved into the window per output beat
   localparam [ADVANCE_W-1:0] ADVANCE_HOLD = 2'd0;
   localparam [ADVANCE_W-1:0] ADVANCE_ONE = 2'd1;
@@ -74,6 +81,7 @@ module crb_itp (
   input wire [CRB_ADC_BUS_W-1:0] frc_raw_data;
   input wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
   input wire frc_raw_last;
+  input wire [CRB_LIVE_PHASE_W-1:0] frc_raw_live;
   input wire frc_pass_start;
   input wire frc_pass_retimed;
   input wire frc_pass_abort;
@@ -81,6 +89,8 @@ module crb_itp (
   input wire [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_span_last;
   input wire [CRB_SPANS-1:0] frc_span_valid;
   input wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
+  input wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  input wire [CRB_LIVE_PHASE_W-1:0] frc_slew_live;
   input wire [CRB_PHASE_W-1:0] tr_itp_phase;
   output reg itp_raw_ready;
   output reg itp_valid;
@@ -104,21 +114,33 @@ module crb_itp (
   reg [LEVEL_W-1:0] itp_level;
   wire itp_push = frc_raw_valid && itp_raw_ready && !itp_clear;
 
+  // De-rotation target of each raw beat, relative to the slew beat
+  reg [CRB_LIVE_PHASE_W-1:0] itp_target_buf[0:DEPTH-1];
+  wire itp_after_slew = frc_raw_beat >= frc_slew_beat;
+  wire [CRB_LIVE_PHASE_W-1:0] itp_target_in = itp_after_slew ? frc_raw_live - frc_slew_live : {CRB_LIVE_PHASE_W{1'b0}};
+
   always @(posedge clk) begin
     if (itp_push) begin
       itp_buf[itp_wr_ptr] <= frc_raw_data;
+      itp_target_buf[itp_wr_ptr] <= itp_target_in;
     end
   end
 
   // Beats not yet taken read as zeros, which covers the end of the capture.
-  wire [CRB_ADC_BUS_W-1:0] itp_head0 = (itp_level >= LEVEL_ONE) ? itp_buf[itp_rd_ptr] : {CRB_ADC_BUS_W{1'b0}};
-  wire [CRB_ADC_BUS_W-1:0] itp_head1 = (itp_level >= LEVEL_TWO) ? itp_buf[itp_rd_ptr+PTR_ONE] : {CRB_ADC_BUS_W{1'b0}};
+  wire itp_have0 = itp_level >= LEVEL_ONE;
+  wire itp_have1 = itp_level >= LEVEL_TWO;
+  wire [CRB_ADC_BUS_W-1:0] itp_head0 = itp_have0 ? itp_buf[itp_rd_ptr] : {CRB_ADC_BUS_W{1'b0}};
+  wire [CRB_ADC_BUS_W-1:0] itp_head1 = itp_have1 ? itp_buf[itp_rd_ptr+PTR_ONE] : {CRB_ADC_BUS_W{1'b0}};
+  wire [CRB_LIVE_PHASE_W-1:0] itp_head0_target = itp_have0 ? itp_target_buf[itp_rd_ptr] : {CRB_LIVE_PHASE_W{1'b0}};
+  wire [CRB_LIVE_PHASE_W-1:0] itp_head1_target = itp_have1 ? itp_target_buf[itp_rd_ptr+PTR_ONE] : {CRB_LIVE_PHASE_W{1'b0}};
 
   // WINDOW STATE
   reg [WIN_W-1:0] itp_win;  // three raw beats, oldest in the low bits
   reg [OFFSET_W-1:0] itp_offset;  // first tap sample of lane 0 in the window
   reg [POS_W-1:0] itp_popped;  // raw beats moved into the window
   reg [CRB_PHASE_W-1:0] itp_phase_prev;
+  reg [TARGET_WIN_W-1:0] itp_win_target;  // de-rotation targets of the window beats
+  reg [CRB_LIVE_PHASE_W-1:0] itp_derot;  // a[m] of the beat formed in this clock
 
   // BEAT START
   wire itp_filled = itp_last_seen || (itp_level >= (itp_retimed ? LEVEL_RETIMED : LEVEL_HELD));
@@ -126,8 +148,28 @@ module crb_itp (
   wire itp_stop;
   wire itp_go = (itp_first || (itp_state == STATE_RUN)) && !itp_stop && !itp_clear;
 
+  // DE-ROTATION
+  // a[m + 1] is taken from the window of beat m - 1 (sample b[m - 1] + 8), so
+  // the clamp stays off the phase path and only a 7-bit subtract is added.
+  wire itp_target_late = itp_offset >= OFFSET_NEXT_BEAT;
+  wire [CRB_LIVE_PHASE_W-1:0] itp_target = itp_target_late ? itp_win_target[2*CRB_LIVE_PHASE_W+:CRB_LIVE_PHASE_W] :
+      itp_win_target[CRB_LIVE_PHASE_W+:CRB_LIVE_PHASE_W];
+  wire signed [CRB_LIVE_PHASE_W-1:0] itp_derot_error = itp_target - itp_derot;
+  reg signed [CRB_LIVE_PHASE_W-1:0] itp_derot_step;
+
+  always @(*) begin
+    if (itp_derot_error > SLEW_UP) begin
+      itp_derot_step = SLEW_UP;
+    end else if (itp_derot_error < SLEW_DOWN) begin
+      itp_derot_step = SLEW_DOWN;
+    end else begin
+      itp_derot_step = itp_derot_error;
+    end
+  end
+  wire [CRB_LIVE_PHASE_W-1:0] itp_derot_next = itp_derot + itp_derot_step;
+
   // SLIP
-  wire [CRB_PHASE_W-1:0] itp_phase = itp_retimed ? tr_itp_phase : {CRB_PHASE_W{1'b0}};
+  wire [CRB_PHASE_W-1:0] itp_phase = itp_retimed ? tr_itp_phase - itp_derot[CRB_PHASE_W-1:0] : {CRB_PHASE_W{1'b0}};
   wire [CRB_PHASE_W-1:0] itp_delta = itp_phase - itp_phase_prev;
   wire itp_wrap_up = !itp_delta[CRB_PHASE_W-1] && (itp_phase < itp_phase_prev);
   wire itp_wrap_down = itp_delta[CRB_PHASE_W-1] && (itp_phase > itp_phase_prev);
@@ -138,6 +180,7 @@ module crb_itp (
   reg [ADVANCE_W-1:0] itp_advance;
   reg [OFFSET_W-1:0] itp_offset_next;
   reg [WIN_W-1:0] itp_win_next;
+  reg [TARGET_WIN_W-1:0] itp_win_target_next;
 
   always @(*) begin
     itp_advance = ADVANCE_ONE;
@@ -157,9 +200,20 @@ module crb_itp (
     end
 
     case (itp_advance)
-      ADVANCE_HOLD: itp_win_next = itp_win;
-      ADVANCE_ONE: itp_win_next = {itp_head0, itp_win[WIN_W-1:CRB_ADC_BUS_W]};
-      default: itp_win_next = {itp_head1, itp_head0, itp_win[WIN_W-1:2*CRB_ADC_BUS_W]};
+      ADVANCE_HOLD: begin
+        itp_win_next = itp_win;
+        itp_win_target_next = itp_win_target;
+      end
+      ADVANCE_ONE: begin
+        itp_win_next = {itp_head0, itp_win[WIN_W-1:CRB_ADC_BUS_W]};
+        itp_win_target_next = {itp_head0_target, itp_win_target[TARGET_WIN_W-1:CRB_LIVE_PHASE_W]};
+      end
+      default: begin
+        itp_win_next = {itp_head1, itp_head0, itp_win[WIN_W-1:2*CRB_ADC_BUS_W]};
+        itp_win_target_next = {
+          itp_head1_target, itp_head0_target, itp_win_target[TARGET_WIN_W-1:2*CRB_LIVE_PHASE_W]
+        };
+      end
     endcase
   end
 
@@ -212,6 +266,7 @@ module crb_itp (
       itp_offset <= OFFSET_START;
       itp_popped <= {POS_W{1'b0}};
       itp_phase_prev <= {CRB_PHASE_W{1'b0}};
+      itp_derot <= {CRB_LIVE_PHASE_W{1'b0}};
     end else if (itp_clear) begin
       itp_state <= frc_pass_start ? STATE_FILL : STATE_IDLE;
       itp_retimed <= frc_pass_start && frc_pass_retimed;
@@ -222,6 +277,7 @@ module crb_itp (
       itp_raw_ready <= frc_pass_start;
       itp_offset <= OFFSET_START;
       itp_popped <= {POS_W{1'b0}};
+      itp_derot <= {CRB_LIVE_PHASE_W{1'b0}};
     end else begin
       if (itp_push) begin
         itp_wr_ptr <= itp_wr_ptr + PTR_ONE;
@@ -245,6 +301,9 @@ module crb_itp (
         itp_offset <= itp_offset_next;
         itp_popped <= itp_popped + {{(POS_W - ADVANCE_W) {1'b0}}, itp_advance};
         itp_phase_prev <= itp_phase;
+        if (itp_retimed) begin
+          itp_derot <= itp_derot_next;
+        end
       end
     end
   end
@@ -252,8 +311,10 @@ module crb_itp (
   always @(posedge clk) begin
     if (frc_pass_start) begin
       itp_win <= {WIN_W{1'b0}};
+      itp_win_target <= {TARGET_WIN_W{1'b0}};
     end else if (itp_go) begin
       itp_win <= itp_win_next;
+      itp_win_target <= itp_win_target_next;
     end
   end
 

@@ -6,7 +6,8 @@ bind crb_itp crb_itp_sva #(
     .PHASE_W(CRB_PHASE_W),
     .ADVANCE_W(ADVANCE_W),
     .LEVEL_W(LEVEL_W),
-    .OFFSET_W(OFFSET_W)
+    .OFFSET_W(OFFSET_W),
+    .LIVE_W(CRB_LIVE_PHASE_W)
 ) u_crb_itp_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -32,5 +33,8 @@ bind crb_itp crb_itp_sva #(
     .itp_offset(itp_offset),
     .itp_offset_next(itp_offset_next),
     .itp_slip_up(itp_slip_up),
-    .itp_slip_down(itp_slip_down)
+    .itp_slip_down(itp_slip_down),
+    .itp_phase(itp_phase),
+    .itp_target(itp_target),
+    .itp_derot(itp_derot)
 );

@@ -1,4 +1,4 @@
-// Bound checkers of the replay interpolator: raw order, slips, output stream and held passes.
+// Bound checkers of the replay interpolator: raw order, slips, de-rotation, output stream and held passes.
 module crb_itp_sva #(
     parameter int RAW_W = 48,
     parameter int OUT_W = 64,
@@ -6,7 +6,8 @@ module crb_itp_sva #(
     parameter int PHASE_W = 7,
     parameter int ADVANCE_W = 2,
     parameter int LEVEL_W = 5,
-    parameter int OFFSET_W = 3
+    parameter int OFFSET_W = 3,
+    parameter int LIVE_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +33,10 @@ module crb_itp_sva #(
     input logic [OFFSET_W-1:0] itp_offset,
     input logic [OFFSET_W-1:0] itp_offset_next,
     input logic itp_slip_up,
-    input logic itp_slip_down
+    input logic itp_slip_down,
+    input logic [PHASE_W-1:0] itp_phase,
+    input logic [LIVE_W-1:0] itp_target,
+    input logic [LIVE_W-1:0] itp_derot
 );
 
   `include "crb_defs.vh"
@@ -122,6 +126,40 @@ module crb_itp_sva #(
   a_held_no_slip :
   assert property (@(posedge clk) disable iff (!rst_n)
       itp_go && !itp_retimed |-> !itp_slip_up && !itp_slip_down && int'(itp_offset_next) == HELD_OFFSET);
+
+  // DE-ROTATION
+  function automatic int signed wrapped(input logic [LIVE_W-1:0] difference);
+    return int'($signed(difference));
+  endfunction
+
+  a_derot_slew :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itp_go |=> wrapped(itp_derot - $past(itp_derot)) inside {[-CRB_DEROT_SLEW : CRB_DEROT_SLEW]});
+
+  a_derot_moves_with_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !itp_go && !frc_pass_start && !frc_pass_abort |=> $stable(itp_derot));
+
+  // A target within the slew is reached, and a farther one is approached at the full slew.
+  a_derot_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itp_go && itp_retimed |=>
+      (wrapped($past(itp_target) - $past(itp_derot)) inside {[-CRB_DEROT_SLEW : CRB_DEROT_SLEW]}) ?
+      itp_derot == $past(itp_target) :
+      wrapped(itp_derot - $past(itp_derot)) == ((wrapped($past(itp_target) - $past(itp_derot)) > 0) ?
+                                                CRB_DEROT_SLEW : -CRB_DEROT_SLEW));
+
+  a_derot_first_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itp_go && itp_first |-> itp_derot == '0 ##1 itp_derot == '0);
+
+  a_held_no_derot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !itp_retimed |-> itp_derot == '0 && (itp_go |-> itp_phase == '0));
+
+  a_retimed_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itp_go && itp_retimed |-> itp_phase == PHASE_W'(tr_itp_phase - itp_derot[PHASE_W-1:0]));
 
   // OUTPUT STREAM
   a_contiguous :
