@@ -128,13 +128,19 @@ module crb_itp_sva #(
       itp_go && !itp_retimed |-> !itp_slip_up && !itp_slip_down && int'(itp_offset_next) == HELD_OFFSET);
 
   // DE-ROTATION
+  localparam int SLEW = CRB_DEROT_SLEW;
+
   function automatic int signed wrapped(input logic [LIVE_W-1:0] difference);
     return int'($signed(difference));
   endfunction
 
+  function automatic logic within_slew(input int signed move);
+    return move >= -SLEW && move <= SLEW;
+  endfunction
+
   a_derot_slew :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itp_go |=> wrapped(itp_derot - $past(itp_derot)) inside {[-CRB_DEROT_SLEW : CRB_DEROT_SLEW]});
+      itp_go |=> within_slew(wrapped(itp_derot - $past(itp_derot))));
 
   a_derot_moves_with_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,10 +150,8 @@ module crb_itp_sva #(
   a_derot_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       itp_go && itp_retimed |=>
-      (wrapped($past(itp_target) - $past(itp_derot)) inside {[-CRB_DEROT_SLEW : CRB_DEROT_SLEW]}) ?
-      itp_derot == $past(itp_target) :
-      wrapped(itp_derot - $past(itp_derot)) == ((wrapped($past(itp_target) - $past(itp_derot)) > 0) ?
-                                                CRB_DEROT_SLEW : -CRB_DEROT_SLEW));
+      within_slew(wrapped($past(itp_target) - $past(itp_derot))) ? itp_derot == $past(itp_target) :
+      wrapped(itp_derot - $past(itp_derot)) == ((wrapped($past(itp_target) - $past(itp_derot)) > 0) ? SLEW : -SLEW));
 
   a_derot_first_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,7 +159,7 @@ module crb_itp_sva #(
 
   a_held_no_derot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !itp_retimed |-> itp_derot == '0 && (itp_go |-> itp_phase == '0));
+      !itp_retimed |-> itp_derot == '0 && (!itp_go || itp_phase == '0));
 
   a_retimed_phase :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,6 +27,7 @@ module crb_itp_tb;
   reg [CRB_ADC_BUS_W-1:0] frc_raw_data;
   reg [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
   reg frc_raw_last;
+  reg [CRB_LIVE_PHASE_W-1:0] frc_raw_live;
   reg frc_pass_start;
   reg frc_pass_retimed;
   reg frc_pass_abort;
@@ -34,6 +35,8 @@ module crb_itp_tb;
   reg [CRB_SPANS*CRB_BEAT_IDX_W-1:0] frc_span_last;
   reg [CRB_SPANS-1:0] frc_span_valid;
   reg [CRB_ALT_SPAN_W-1:0] regs_alt_span;
+  reg [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  reg [CRB_LIVE_PHASE_W-1:0] frc_slew_live;
   reg [CRB_PHASE_W-1:0] tr_itp_phase;
   wire itp_raw_ready;
   wire itp_valid;
@@ -50,6 +53,7 @@ module crb_itp_tb;
       .frc_raw_data(frc_raw_data),
       .frc_raw_beat(frc_raw_beat),
       .frc_raw_last(frc_raw_last),
+      .frc_raw_live(frc_raw_live),
       .frc_pass_start(frc_pass_start),
       .frc_pass_retimed(frc_pass_retimed),
       .frc_pass_abort(frc_pass_abort),
@@ -57,6 +61,8 @@ module crb_itp_tb;
       .frc_span_last(frc_span_last),
       .frc_span_valid(frc_span_valid),
       .regs_alt_span(regs_alt_span),
+      .frc_slew_beat(frc_slew_beat),
+      .frc_slew_live(frc_slew_live),
       .tr_itp_phase(tr_itp_phase),
       .itp_raw_ready(itp_raw_ready),
       .itp_valid(itp_valid),
@@ -70,6 +76,7 @@ module crb_itp_tb;
   // PASS VECTORS
   reg [CRB_ADC_BUS_W-1:0] raw_data[0:MAX_BEATS-1];
   reg raw_last[0:MAX_BEATS-1];
+  reg [CRB_LIVE_PHASE_W-1:0] raw_live[0:MAX_BEATS-1];
   reg [CRB_PHASE_W-1:0] phase[0:MAX_OUT-1];
   reg [CRB_RPL_BUS_W-1:0] exp_data[0:MAX_OUT-1];
   reg [CRB_LANES-1:0] exp_full[0:MAX_OUT-1];
@@ -86,6 +93,8 @@ module crb_itp_tb;
   integer pass_last[0:CRB_SPANS-1];
   integer pass_delay;
   integer pass_abort;
+  integer pass_slew_beat;
+  reg [CRB_LIVE_PHASE_W-1:0] pass_slew_live;
   integer pass_cut;  // how the pass is cut short other than by an abort
   integer pass_cut_clock;
   reg chain_start;  // the next pass starts in the current clock
@@ -134,6 +143,8 @@ module crb_itp_tb;
       frc_span_valid = pass_span_valid;
       regs_alt_span = pass_alt_span;
       frc_pass_retimed = pass_retimed[0];
+      frc_slew_beat = pass_slew_beat[CRB_BEAT_IDX_W-1:0];
+      frc_slew_live = pass_slew_live;
 
       clock = 0;
       taken = 0;
@@ -201,6 +212,7 @@ module crb_itp_tb;
         frc_raw_data = offered ? raw_data[taken] : {CRB_ADC_BUS_W{1'b0}};
         frc_raw_beat = offered ? taken[CRB_BEAT_IDX_W-1:0] : {CRB_BEAT_IDX_W{1'b0}};
         frc_raw_last = offered && raw_last[taken];
+        frc_raw_live = offered ? raw_live[taken] : CRB_LIVE_PHASE_W'($urandom_range(2 ** CRB_LIVE_PHASE_W - 1));
         if (fill_clock >= 0 && clock > fill_clock && clock - fill_clock - 1 < phase_count) begin
           tr_itp_phase = phase[clock-fill_clock-1];
         end else if (fill_clock < 0) begin
@@ -241,6 +253,7 @@ module crb_itp_tb;
     reg [8*1024-1:0] line;
     reg [8*8-1:0] kind;
     reg [63:0] wide;
+    reg [31:0] live;
     reg [7:0] full_bits;
     reg have_pass;
     begin
@@ -257,10 +270,13 @@ module crb_itp_tb;
           status = $sscanf(line, "%s", kind);
           if (kind == "P") begin
             if (have_pass) run_pass(name);
-            status = $sscanf(line, "P %d %h %h %d %d %d %d %d %d %d %d %d %d", pass_retimed, pass_alt_span,
+            status = $sscanf(line, "P %d %h %h %d %d %d %d %d %d %d %d %d %d %d %h", pass_retimed, pass_alt_span,
                              pass_span_valid, pass_first[0], pass_last[0], pass_first[1], pass_last[1], pass_first[2],
-                             pass_last[2], pass_first[3], pass_last[3], pass_delay, pass_abort);
-            if (status != 13) begin
+                             pass_last[2], pass_first[3], pass_last[3], pass_delay, pass_abort, pass_slew_beat,
+                             live);
+            pass_slew_live = live[CRB_LIVE_PHASE_W-1:0];
+            if (status != 15 || pass_slew_beat < 0 || pass_slew_beat >= 2 ** CRB_BEAT_IDX_W ||
+                live >= 2 ** CRB_LIVE_PHASE_W) begin
               $display("itp unit: bad P line in %0s", path);
               $fatal(1);
             end
@@ -271,13 +287,14 @@ module crb_itp_tb;
             phase_count = 0;
             exp_count = 0;
           end else if (kind == "R") begin
-            status = $sscanf(line, "R %d %d %h", value[0], value[1], wide);
-            if (status != 3 || value[0] != raw_count || raw_count >= MAX_BEATS) begin
+            status = $sscanf(line, "R %d %d %h %h", value[0], value[1], wide, live);
+            if (status != 4 || value[0] != raw_count || raw_count >= MAX_BEATS || live >= 2 ** CRB_LIVE_PHASE_W) begin
               $display("itp unit: bad R line in %0s", path);
               $fatal(1);
             end
             raw_data[raw_count] = wide[CRB_ADC_BUS_W-1:0];
             raw_last[raw_count] = value[1][0];
+            raw_live[raw_count] = live[CRB_LIVE_PHASE_W-1:0];
             raw_count = raw_count + 1;
           end else if (kind == "H") begin
             status = $sscanf(line, "H %d", value[0]);
@@ -329,6 +346,9 @@ module crb_itp_tb;
     frc_raw_data = {CRB_ADC_BUS_W{1'b0}};
     frc_raw_beat = {CRB_BEAT_IDX_W{1'b0}};
     frc_raw_last = 1'b0;
+    frc_raw_live = {CRB_LIVE_PHASE_W{1'b0}};
+    frc_slew_beat = {CRB_BEAT_IDX_W{1'b0}};
+    frc_slew_live = {CRB_LIVE_PHASE_W{1'b0}};
     frc_pass_start = 1'b0;
     frc_pass_retimed = 1'b0;
     frc_pass_abort = 1'b0;

@@ -23,6 +23,10 @@ LANES = 8
 SPANS = 4
 PHASE_STEPS = 128
 NO_ABORT = -1
+WORD_BEATS = 5
+LIVE_SLOT = 2
+LIVE_MOD = 1 << 16
+NO_SLEW = (1 << 13) - 1  # a slew beat past every capture, so nothing is de-rotated
 
 
 def random_codes(rng, beats, full_scale=0.05):
@@ -76,16 +80,57 @@ def walk_phases(rng, count, largest=31):
     return phases
 
 
+def live_walk(rng, beats, start=None, drift=0.0, largest=16, jumps=0):
+    """Unwrapped live phase per captured beat, as the buffer words record it.
+
+    The live word moves by at most 16 steps a clock, so a beat moves by at
+    most that. drift adds a frequency offset in steps per beat and jumps
+    adds slews of up to 64 steps spread over four beats.
+    """
+    value = rng.randrange(LIVE_MOD) if start is None else start
+    jump_at = {rng.randrange(beats): rng.randint(-64, 64) for _ in range(jumps)}
+    pending = 0
+    carry = 0.0
+    per_beat = []
+    for beat in range(beats):
+        per_beat.append(value % LIVE_MOD)
+        pending += jump_at.get(beat, 0)
+        carry += drift
+        step = int(carry)
+        carry -= step
+        if pending:
+            move = max(-16, min(16, pending))
+            pending -= move
+            step = move
+        elif largest:
+            step += rng.randint(-largest, largest)
+        value += max(-16, min(16, step))
+    words = []
+    for beat in range(beats):
+        first = beat - beat % WORD_BEATS
+        words.append(per_beat[min(first + LIVE_SLOT, beats - 1)])
+    return words
+
+
 CUTS = {"reset": 1, "restart": 2}
 
 
-def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=NO_ABORT, cut=None):
+def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=NO_ABORT, cut=None, live=None,
+               slew_beat=None, slew_live=None):
     """One pass: P line, raw beats, phases and the model's expected beats.
 
     An abort, a reset (cut=("reset", clock)) or the next pass's start
     (cut=("restart", clock)) in clock c of the pass keeps the beats presented
-    up to and including clock c.
+    up to and including clock c. Without a live record the pass gets a random
+    one and a slew beat past its end, so it is not de-rotated.
     """
+    if live is None:
+        live = [rng.randrange(LIVE_MOD) for _ in raw]
+        slew_beat = NO_SLEW if slew_beat is None else slew_beat
+    if slew_beat is None:
+        slew_beat = rng.randrange(len(raw))
+    if slew_live is None:
+        slew_live = live[min(slew_beat, len(raw) - 1)]
     first = [0] * SPANS
     last = [0] * SPANS
     valid = 0
@@ -97,16 +142,18 @@ def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=N
         valid |= 1 << index
     stop = cut[1] if cut else abort
     expected = itp_model.run_pass(raw, phases, retimed, alt_span, first, last, valid,
-                                  delay=delay, abort=None if stop == NO_ABORT else stop)
-    lines = ["P %d %03X %X %s %d %d" % (int(retimed), alt_span, valid,
-                                       " ".join(f"{a} {b}" for a, b in zip(first, last)), delay, abort)]
+                                  delay=delay, abort=None if stop == NO_ABORT else stop, live=live,
+                                  slew_beat=slew_beat, slew_live=slew_live)
+    lines = ["P %d %03X %X %s %d %d %d %04X" % (int(retimed), alt_span, valid,
+                                               " ".join(f"{a} {b}" for a, b in zip(first, last)), delay, abort,
+                                               slew_beat, slew_live)]
     if cut:
         lines.append(f"C {CUTS[cut[0]]} {cut[1]}")
     for index, beat in enumerate(raw):
         word = 0
         for lane, code in enumerate(beat):
             word |= (code & 0x3F) << (6 * lane)
-        lines.append(f"R {index} {int(index == len(raw) - 1)} {word:012X}")
+        lines.append(f"R {index} {int(index == len(raw) - 1)} {word:012X} {live[index]:04X}")
     lines.extend(f"H {value}" for value in phases)
     for beat in expected:
         word = 0
@@ -188,6 +235,50 @@ def cases(rng):
                                              cut=(kind, clock)))
                 cut_passes.append(pass_lines(rng, channel_codes(rng, 20), walk_phases(rng, 30), not retimed))
     table["reset_restart"] = cut_passes
+
+    # De-rotation: held passes ignore the record whatever it holds
+    table["derot_held"] = [pass_lines(rng, random_codes(rng, beats, 0.2), walk_phases(rng, beats + 8), False,
+                                      live=live_walk(rng, beats, jumps=3), slew_beat=slew)
+                           for beats, slew in ((1, 0), (7, 0), (40, 3), (300, 17))]
+
+    # Live wandering after the slew beat, at every slew beat near the start
+    derot = []
+    for slew in (0, 1, 2, 3, 5, 17, 39, 199):
+        derot.append(pass_lines(rng, channel_codes(rng, 200), offset_phases(rng, 240, 3000), True,
+                                live=live_walk(rng, 200, jumps=2), slew_beat=slew))
+    table["derot_walk"] = derot
+
+    # Targets far from the record of the slew beat, so the clamp is held for
+    # many beats, and records wrapping past 2^15 and past 0
+    derot = []
+    for start, drift in ((0x7F80, 9.0), (0x0040, -9.0), (0xFFF0, 14.0), (0x8008, -14.0)):
+        live = live_walk(rng, 300, start=start, drift=drift, largest=2)
+        derot.append(pass_lines(rng, channel_codes(rng, 300), walk_phases(rng, 340, 31), True, live=live,
+                                slew_beat=20, slew_live=(live[0] + rng.randint(-3000, 3000)) % LIVE_MOD))
+    table["derot_clamp_wrap"] = derot
+
+    # A live frequency offset taken out over a long pass, with the loop phase
+    # still, so the de-rotation alone slips the window both ways
+    derot = []
+    for drift in (0.4, -0.4, 2.0, -2.0):
+        derot.append(pass_lines(rng, channel_codes(rng, 2000), [rng.randrange(PHASE_STEPS)] * 2100, True,
+                                live=live_walk(rng, 2000, drift=drift, largest=0), slew_beat=25))
+    table["derot_offset"] = derot
+
+    # Spans, aborts and restarts with a moving de-rotation
+    derot = []
+    for abort in (1, 18, 19, 20, 60):
+        derot.append(pass_lines(rng, channel_codes(rng, 100), offset_phases(rng, 140, -4000), True,
+                                live=live_walk(rng, 100, jumps=4), slew_beat=4, abort=abort))
+        derot.append(pass_lines(rng, channel_codes(rng, 80), walk_phases(rng, 120), True,
+                                live=live_walk(rng, 80, jumps=4), slew_beat=6, alt_span=0x0F31,
+                                spans=[(10, 12), (40, 41), (None, None), (70, 79)]))
+    for clock in (17, 30):
+        derot.append(pass_lines(rng, channel_codes(rng, 60), walk_phases(rng, 90), True,
+                                live=live_walk(rng, 60, jumps=2), slew_beat=2, cut=("restart", clock)))
+        derot.append(pass_lines(rng, channel_codes(rng, 60), walk_phases(rng, 90), True,
+                                live=live_walk(rng, 60, jumps=2), slew_beat=2))
+    table["derot_abort_spans"] = derot
     return table
 
 
