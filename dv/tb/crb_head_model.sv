@@ -141,6 +141,14 @@ module crb_head_model (
   longint applied_steps;
   int unsigned phase_moves;
 
+  // SAMPLED PHASE RECORD
+  // Every beat driven with the gate high, in order, with the unwrapped steps
+  // that sampled it. The live-record monitor finds a captured sector here by
+  // its codes. Reset does not clear it, because a replay after a reset can
+  // only be of a sector captured after it.
+  logic [47:0] gated_codes[$];
+  longint gated_steps[$];
+
   initial begin
     adc_data = '0;
     read_gate = 1'b0;
@@ -186,8 +194,14 @@ module crb_head_model (
           driven_index = int'(beat.index);
           codes = sector.beat(int'(beat.index), applied_steps);
           adc_data <= codes;
+          gated_codes.push_back(codes);
+          gated_steps.push_back(applied_steps);
         end else begin
           adc_data <= beat.codes;
+          if (beat.gate) begin
+            gated_codes.push_back(beat.codes);
+            gated_steps.push_back(applied_steps);
+          end
         end
         driven <= driven + 1;
       end else begin

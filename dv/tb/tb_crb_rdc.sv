@@ -773,6 +773,7 @@ module tb_crb_rdc;
       default: begin
         logic known;
         run_retry_command(op, a, b, c, d, known);
+        if (!known) run_live_command(op, a, known);
         if (!known) fail_command($sformatf("unknown command '%s'", op));
       end
     endcase
@@ -1324,6 +1325,242 @@ module tb_crb_rdc;
         else retry_place(retry_replay_sos + a - 1 + b - longint'(retry_latency));
       end
       default:  known = 1'b0;
+    endcase
+  endtask
+
+  // LIVE RECORD MONITOR
+  // Each raw beat offered to the interpolator carries the live phase kept by
+  // its buffer word, the value of the word's slot-2 beat or of the capture's
+  // last beat when the word holds fewer than three. Its difference from the
+  // recorded slew live phase must equal the difference of the head model's
+  // steps between those two beats. The captured sector is found in the head
+  // model's record by its codes, and a pass whose codes fit several places
+  // with different steps is counted as ambiguous, not checked.
+  localparam int LIVE_W = 16;
+  localparam int LIVE_BEAT_W = 13;
+  localparam int LIVE_WORD_BEATS = 5;
+  localparam int LIVE_SLOT = 2;
+  localparam int LIVE_CANDIDATES = 4;  // places compared before giving up on a pass
+
+  logic live_pass_start;
+  logic live_pass_abort;
+  logic live_raw_valid;
+  logic live_raw_ready;
+  logic live_raw_last;
+  logic [47:0] live_raw_data;
+  logic [LIVE_BEAT_W-1:0] live_raw_beat;
+  logic [LIVE_W-1:0] live_raw_live;
+  logic [LIVE_BEAT_W-1:0] live_slew_beat;
+  logic [LIVE_W-1:0] live_slew_live;
+  assign live_pass_start = dut.frc_pass_start;
+  assign live_pass_abort = dut.frc_pass_abort;
+  assign live_raw_valid = dut.frc_raw_valid;
+  assign live_raw_ready = dut.itp_raw_ready;
+  assign live_raw_last = dut.frc_raw_last;
+  assign live_raw_data = dut.frc_raw_data;
+  assign live_raw_beat = dut.frc_raw_beat;
+  assign live_raw_live = dut.frc_raw_live;
+  assign live_slew_beat = dut.frc_slew_beat;
+  assign live_slew_live = dut.frc_slew_live;
+
+  logic live_open;
+  logic live_complete;  // the last captured beat was taken
+  logic live_have_slew;
+  int live_offer_beat[$];
+  logic [47:0] live_offer_data[$];
+  logic [LIVE_W-1:0] live_offer_value[$];
+  logic [LIVE_BEAT_W-1:0] live_pass_slew_beat;
+  logic [LIVE_W-1:0] live_pass_slew_live;
+  int unsigned live_passes;
+  int unsigned live_passes_checked;
+  int unsigned live_beats_checked;
+  int unsigned live_beats_unchecked;
+  int unsigned live_mismatches;
+  int unsigned live_unmatched;
+  int unsigned live_ambiguous;
+  int unsigned live_slew_moves;
+
+  initial begin
+    live_open = 1'b0;
+    live_complete = 1'b0;
+    live_have_slew = 1'b0;
+    live_passes = 0;
+    live_passes_checked = 0;
+    live_beats_checked = 0;
+    live_beats_unchecked = 0;
+    live_mismatches = 0;
+    live_unmatched = 0;
+    live_ambiguous = 0;
+    live_slew_moves = 0;
+  end
+
+  // Beat whose live phase word k keeps, or -1 while the pass has not shown it
+  function automatic int live_kept_beat(input int k, input int count, input bit complete);
+    int slot;
+    slot = k - k % LIVE_WORD_BEATS + LIVE_SLOT;
+    if (slot < count) return slot;
+    return complete ? count - 1 : -1;
+  endfunction
+
+  task automatic live_check_pass();
+    logic [47:0] codes[int];
+    int places[$];
+    longint expected[$];
+    int count;
+    int reference;
+    int first;
+    int slew;
+    int wrong;
+    bit agree;
+
+    foreach (live_offer_beat[i]) if (!codes.exists(live_offer_beat[i])) codes[live_offer_beat[i]] = live_offer_data[i];
+    count = codes.size();
+    if (count == 0) return;
+    live_passes++;
+    for (int k = 0; k < count; k++) begin
+      if (!codes.exists(k)) begin
+        fail_command($sformatf("LIVE: replay offered %0d beats but not captured beat %0d", count, k));
+        return;
+      end
+    end
+
+    // Places in the head record whose codes fit the pass, latest first
+    for (int g = int'(u_head.gated_codes.size()) - count; g >= 0 && places.size() < LIVE_CANDIDATES; g--) begin
+      bit same;
+      same = 1'b1;
+      for (int k = 0; k < count && same; k++) same = u_head.gated_codes[g+k] === codes[k];
+      if (same) places.push_back(g);
+    end
+    if (places.size() == 0) begin
+      live_unmatched++;
+      fail_command($sformatf("LIVE: the %0d beats of a replay pass are nowhere in the head model's record", count));
+      return;
+    end
+
+    // Differences are taken from the slew beat when it lies among the offered
+    // beats, and otherwise from the first word whose kept beat is known.
+    slew = int'(live_pass_slew_beat);
+    first = -1;
+    foreach (live_offer_beat[i]) begin
+      if (first < 0 && live_kept_beat(live_offer_beat[i], count, live_complete) >= 0) first = i;
+    end
+    if (slew < count) reference = slew;
+    else if (first >= 0) reference = live_kept_beat(live_offer_beat[first], count, live_complete);
+    else reference = -1;
+
+    agree = 1'b1;
+    foreach (places[p]) begin
+      foreach (live_offer_beat[i]) begin
+        int beat;
+        longint difference;
+        beat = live_kept_beat(live_offer_beat[i], count, live_complete);
+        difference = -1;
+        if (beat >= 0 && reference >= 0) begin
+          difference = (u_head.gated_steps[places[p]+beat] - u_head.gated_steps[places[p]+reference])
+              & ((64'd1 << LIVE_W) - 1);
+        end
+        if (p == 0) expected.push_back(difference);
+        else if (expected[i] != difference) agree = 1'b0;
+      end
+    end
+    if (!agree) begin
+      live_ambiguous++;
+      $display("[%0t] LIVE: replay pass of %0d beats fits %0d places of the head record with different steps, not checked",
+               $time, count, places.size());
+      return;
+    end
+
+    wrong = 0;
+    foreach (live_offer_beat[i]) begin
+      longint seen;
+      if (expected[i] < 0) begin
+        live_beats_unchecked++;
+        continue;
+      end
+      if (slew < count) seen = longint'(LIVE_W'(live_offer_value[i] - live_pass_slew_live));
+      else seen = longint'(LIVE_W'(live_offer_value[i] - live_offer_value[first]));
+      live_beats_checked++;
+      if (seen != expected[i]) begin
+        if (wrong < REPORT_LIMIT) begin
+          $display("[%0t] LIVE: captured beat %0d carries live %04h, slew beat %0d live %04h: difference %0d, head model %0d",
+                   $time, live_offer_beat[i], live_offer_value[i], slew, live_pass_slew_live, seen, expected[i]);
+        end
+        wrong++;
+      end
+    end
+    if (slew >= count) begin
+      $display("[%0t] LIVE: slew beat %0d is not among the %0d offered beats, so only differences between words were checked",
+               $time, slew, count);
+    end
+    live_passes_checked++;
+    live_mismatches += wrong;
+    $display("[%0t] LIVE: replay pass of %0d captured beats%s, slew beat %0d, %0d offers checked, %0d wrong",
+             $time, count, live_complete ? "" : " (cut short)", slew, live_offer_beat.size(), wrong);
+    if (wrong != 0) fail_command($sformatf("LIVE: %0d offered beats carry a live phase the head model did not sample", wrong));
+  endtask
+
+  task automatic live_close();
+    if (live_open) live_check_pass();
+    live_open = 1'b0;
+    live_complete = 1'b0;
+    live_have_slew = 1'b0;
+    live_offer_beat.delete();
+    live_offer_data.delete();
+    live_offer_value.delete();
+  endtask
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        live_open = 1'b0;
+        live_close();
+        continue;
+      end
+      if (live_pass_start) begin
+        live_close();
+        live_open = 1'b1;
+      end
+      if (live_open && live_raw_valid) begin
+        if (!live_have_slew) begin
+          live_pass_slew_beat = live_slew_beat;
+          live_pass_slew_live = live_slew_live;
+          live_have_slew = 1'b1;
+        end else if (live_slew_beat !== live_pass_slew_beat || live_slew_live !== live_pass_slew_live) begin
+          live_slew_moves++;
+          fail_command($sformatf("LIVE: slew record moved during a pass, beat %0d live %04h to beat %0d live %04h",
+                                 live_pass_slew_beat, live_pass_slew_live, live_slew_beat, live_slew_live));
+          live_pass_slew_beat = live_slew_beat;
+          live_pass_slew_live = live_slew_live;
+        end
+        live_offer_beat.push_back(int'(live_raw_beat));
+        live_offer_data.push_back(live_raw_data);
+        live_offer_value.push_back(live_raw_live);
+        if (live_raw_last && live_raw_ready) begin
+          live_complete = 1'b1;
+          live_close();
+        end
+      end
+      if (live_pass_abort) live_close();
+    end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic run_live_command(input string op, input longint unsigned a, output logic known);
+  /* verilator lint_on UNUSEDSIGNAL */
+    known = 1'b1;
+    case (op)
+      // XLIVE n: at least n replay passes had their live record checked, and none was wrong
+      "XLIVE": begin
+        $display("[%0t] LIVE RECORD: %0d passes, %0d checked, %0d offers checked, %0d not decided, %0d wrong, %0d unmatched, %0d ambiguous",
+                 $time, live_passes, live_passes_checked, live_beats_checked, live_beats_unchecked,
+                 live_mismatches, live_unmatched, live_ambiguous);
+        if (live_passes_checked < int'(a) || live_mismatches != 0 || live_unmatched != 0
+            || live_ambiguous != 0 || live_slew_moves != 0) begin
+          fail_command($sformatf("live record: %0d passes checked of %0d expected, %0d wrong", live_passes_checked, a,
+                                 live_mismatches));
+        end
+      end
+      default: known = 1'b0;
     endcase
   endtask
 
