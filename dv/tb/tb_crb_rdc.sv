@@ -1494,8 +1494,8 @@ module tb_crb_rdc;
     end
     live_passes_checked++;
     live_mismatches += wrong;
-    $display("[%0t] LIVE: replay pass of %0d captured beats%s, slew beat %0d, %0d offers checked, %0d wrong",
-             $time, count, live_complete ? "" : " (cut short)", slew, live_offer_beat.size(), wrong);
+    $display("[%0t] LIVE: replay pass of %0d captured beats, %s, slew beat %0d, %0d offers checked, %0d wrong",
+             $time, count, string'(live_complete ? "complete" : "cut short"), slew, live_offer_beat.size(), wrong);
     if (wrong != 0) fail_command($sformatf("LIVE: %0d offered beats carry a live phase the head model did not sample", wrong));
   endtask
 
