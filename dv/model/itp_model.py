@@ -96,17 +96,21 @@ def signed_live(value):
     return value - LIVE_MOD if value >= LIVE_MOD // 2 else value
 
 
-def word_record(per_beat):
+def word_record(per_beat, slew_beat=None):
     """Live phase each buffer word keeps, repeated for its beats.
 
     The word keeps the value of its slot-2 beat, or of its last beat when it
-    holds fewer than three beats.
+    holds fewer than three beats. The word of a slew beat in slot 3 or 4
+    keeps the slew beat's own value, because its slot-2 beat was sampled
+    during the live slew.
     """
     count = len(per_beat)
     out = []
     for k in range(count):
         first = k - k % WORD_BEATS
         slot = min(first + LIVE_SLOT, count - 1)
+        if slew_beat is not None and first + LIVE_SLOT < slew_beat < first + WORD_BEATS:
+            slot = slew_beat
         out.append(int(per_beat[slot]) % LIVE_MOD)
     return out
 

@@ -87,8 +87,7 @@ def live_record(rng, beats, slew_beat, moves=(), origin=None, before="slew", zps
 
     Beats from the slew beat on follow the moves. Before it the word was
     still slewing by the zero-phase-start move (before="slew"), holds still
-    (before="flat"), or the values are random (before="random") apart from
-    a slot-2 beat that its word needs at or after the slew beat.
+    (before="flat"), or the values are random (before="random").
     """
     origin = int(rng.integers(0, im.LIVE_MOD)) if origin is None else origin
     phase = origin + live_moves(beats, moves)
@@ -102,12 +101,8 @@ def live_record(rng, beats, slew_beat, moves=(), origin=None, before="slew", zps
         else:
             left = slew_beat - k
             phase[k] = origin - (zps if left >= clocks else int(zps * left / clocks))
-    word_first = slew_beat - slew_beat % im.WORD_BEATS
-    slot = min(word_first + im.LIVE_SLOT, beats - 1)
-    if before == "random" and slot < slew_beat:
-        phase[slot] = origin + int(rng.integers(-40, 41))
     per_beat = [int(v) % im.LIVE_MOD for v in phase]
-    return im.word_record(per_beat), per_beat[min(slew_beat, beats - 1)]
+    return im.word_record(per_beat, slew_beat), per_beat[min(slew_beat, beats - 1)]
 
 
 def with_live(p, rng, slew_beat=None, moves=(), **options):
@@ -369,7 +364,7 @@ def pass_lines(p):
 DEROTATION_CLASSES = (
     "clamp up", "clamp down", "follow up", "follow down", "derotation slip forward",
     "derotation slip back", "loop slip forward with derotation", "loop slip back with derotation",
-    "whole UI rotation", "counter wrap", "ignored before slew", "slot before slew", "slew at 0",
+    "whole UI rotation", "counter wrap", "ignored before slew", "slew at 0",
     "slew at slot 0", "slew at slot 1", "slew at slot 2", "slew at slot 3", "slew at slot 4",
     "last word target", "held with record", "span with derotation", "abort with derotation",
 )
@@ -414,8 +409,6 @@ def classes_of(p, beats, plan):
         found.add("counter wrap")
     if any(abs(im.signed_live(v - p.slew_live)) > im.DEROT_SLEW for v in live[:slew]):
         found.add("ignored before slew")
-    if slew - slew % im.WORD_BEATS + im.LIVE_SLOT < slew:
-        found.add("slot before slew")
     if slew == 0:
         found.add("slew at 0")
     found.add(f"slew at slot {slew % im.WORD_BEATS}")

@@ -55,6 +55,9 @@ class ItpModelTest(unittest.TestCase):
         record = im.word_record(list(range(100, 112)))
         self.assertEqual(record, [102] * 5 + [107] * 5 + [111, 111])
         self.assertEqual(im.word_record([7, 8, 9, 10, 11, 12, 13, 14]), [9] * 5 + [14] * 3)
+        self.assertEqual(im.word_record(list(range(10)), 8), [2] * 5 + [8] * 5)
+        self.assertEqual(im.word_record(list(range(10)), 7), [2] * 5 + [7] * 5)
+        self.assertEqual(im.word_record(list(range(10)), 3), [3] * 5 + [7] * 5)
 
     def test_targets(self):
         live = [0xFFF0, 0xFFF0, 0x0010, 0x8000, 0x0000, 0xFFFF]
@@ -118,9 +121,7 @@ class ItpModelTest(unittest.TestCase):
             x[first:last + 1] = value
             segments.append((first, last, settle, False))
 
-        # The word of the slew beat keeps its slot-2 beat, which is still
-        # slewing here, so the grid holds from the next word on.
-        hold(slew, 79, 0, im.WORD_BEATS - slew % im.WORD_BEATS)
+        hold(slew, 79, 0, 0)
         hold(80, 139, 70, 5)
         x[140:180] = 70 - 200 * np.arange(1, 41) / 40.0  # a ramp through more than a UI
         hold(180, 239, -130, 2)
@@ -146,7 +147,7 @@ class ItpModelTest(unittest.TestCase):
         table_error = max(grid_error(flat, m) for m in range(4, len(flat) - 4))
         self.assertLess(table_error, 4.0)
 
-        live = im.word_record([(origin + int(v)) % (1 << 16) for v in steps])
+        live = im.word_record([(origin + int(v)) % (1 << 16) for v in steps], slew)
         trace = {}
         out = im.run_pass(capture(steps), phases, True, 0, (0,) * 4, (0,) * 4, 0, live=live,
                           slew_beat=slew, slew_live=(origin + int(steps[slew])) % (1 << 16),

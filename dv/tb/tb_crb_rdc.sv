@@ -1330,8 +1330,9 @@ module tb_crb_rdc;
 
   // LIVE RECORD MONITOR
   // Each raw beat offered to the interpolator carries the live phase kept by
-  // its buffer word, the value of the word's slot-2 beat or of the capture's
-  // last beat when the word holds fewer than three. Its difference from the
+  // its buffer word: the value of the word's slot-2 beat, of the capture's
+  // last beat when the word holds fewer than three, or of the slew beat when
+  // that lies in slot 3 or 4 of the word. Its difference from the
   // recorded slew live phase must equal the difference of the head model's
   // steps between those two beats. The captured sector is found in the head
   // model's record by its codes, and a pass whose codes fit several places
@@ -1395,9 +1396,11 @@ module tb_crb_rdc;
   end
 
   // Beat whose live phase word k keeps, or -1 while the pass has not shown it
-  function automatic int live_kept_beat(input int k, input int count, input bit complete);
+  function automatic int live_kept_beat(input int k, input int count, input bit complete,
+                                        input int slew);
     int slot;
     slot = k - k % LIVE_WORD_BEATS + LIVE_SLOT;
+    if (slew > slot && slew < k - k % LIVE_WORD_BEATS + LIVE_WORD_BEATS) slot = slew;
     if (slot < count) return slot;
     return complete ? count - 1 : -1;
   endfunction
@@ -1442,10 +1445,10 @@ module tb_crb_rdc;
     slew = int'(live_pass_slew_beat);
     first = -1;
     foreach (live_offer_beat[i]) begin
-      if (first < 0 && live_kept_beat(live_offer_beat[i], count, live_complete) >= 0) first = i;
+      if (first < 0 && live_kept_beat(live_offer_beat[i], count, live_complete, slew) >= 0) first = i;
     end
     if (slew < count) reference = slew;
-    else if (first >= 0) reference = live_kept_beat(live_offer_beat[first], count, live_complete);
+    else if (first >= 0) reference = live_kept_beat(live_offer_beat[first], count, live_complete, slew);
     else reference = -1;
 
     agree = 1'b1;
@@ -1453,7 +1456,7 @@ module tb_crb_rdc;
       foreach (live_offer_beat[i]) begin
         int beat;
         longint difference;
-        beat = live_kept_beat(live_offer_beat[i], count, live_complete);
+        beat = live_kept_beat(live_offer_beat[i], count, live_complete, slew);
         difference = -1;
         if (beat >= 0 && reference >= 0) begin
           difference = (u_head.gated_steps[places[p]+beat] - u_head.gated_steps[places[p]+reference])
