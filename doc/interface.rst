@@ -926,6 +926,8 @@ The replay buffer keeps the raw ADC codes of one live sector so that it can be
 run again with the alternate settings. It holds 5,120 beats, five beats to
 each word of a single-port RAM. A capture records the beats as they enter the
 front end, starting with the first beat of the sector as captured beat 0.
+With every word it also records the live sampling phase, so that a retimed
+pass can take the live loop's moves back out (see Live phase record).
 Its state and the rules for the commands follow.
 
 .. list-table::
@@ -1031,11 +1033,9 @@ Replay passes
   held, 1 retimed, 2 retimed if the captured sector lost lock or never
   locked and held otherwise. ``SECT_STATUS.RETIMED`` of the pass says which
   mode ran.
-- The capture records its slew beat, the captured beat that entered the
-  front end 4 clocks (the external interpolator and ADC delay) after the
-  timing unit reported the end of its zero-phase-start slew, and the defect
-  spans that the fault detectors recorded for the sector. Both are given to
-  the pass.
+- The capture records its slew beat and live phases (see Live phase
+  record) and the defect spans that the fault detectors recorded for the
+  sector. All are given to the pass.
 - The pass ends when the interpolator's last beat enters the front end. The
   minimum gap then holds before the next sector.
 - A pass is complete, and its request is done, once its last data beat or
@@ -1054,6 +1054,70 @@ Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial
 pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
 ``dec_abort``.
+
+Live phase record
+~~~~~~~~~~~~~~~~~
+
+The buffer takes the phase word from timing recovery and keeps, for the
+captured sector, the phase at which its beats were sampled. The record is
+given to the replay interpolator with the raw beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port (``crb_frc``)
+     - Dir
+     - Width
+     - Description
+   * - ``tr_phase_word``
+     - in
+     - 7
+     - The word on ``phase_word``, 1/128 UI per step.
+   * - ``frc_slew_beat``
+     - out
+     - 13
+     - Slew beat *b* of the held sector.
+   * - ``frc_slew_live``
+     - out
+     - 16
+     - Live phase ``v[b]`` of the slew beat.
+   * - ``frc_raw_live``
+     - out
+     - 16
+     - Live phase kept by the word of the raw beat, valid with
+       ``frc_raw_valid``.
+
+A live phase counter *u* (16 bits, 1/128 UI per step) unwraps the word. In
+every clock it adds the difference of the word from the clock before, taken
+modulo 128 and read as a signed 7-bit number. The word moves by at most 16
+steps per clock, so *u* follows it exactly, and *u* is 0 in reset. Only
+differences of *u* carry meaning.
+
+A word that is on ``phase_word`` in clock *c* is applied by the external
+interpolator to the beat sampled from ``adc_data`` at the fourth rising edge
+after the edge that set the word. That beat enters the front end in clock
+*c* + 5. The live phase ``v[k]`` of captured beat *k* is therefore the value
+*u* had for the word of clock *t* - 5, where *t* is the clock in which the
+beat entered the front end.
+
+- Each buffer word keeps one live phase in its bits [255:240], above the
+  five beats. It is ``v`` of the beat in slot 2 (captured beat 5 *w* + 2 in
+  word *w*), or of the word's last beat when the capture ends before slot 2.
+  When the slew beat lies in slot 3 or 4 of a word, that word keeps ``v`` of
+  the slew beat instead, because its slot 2 beat may have been sampled
+  during the live slew.
+- The slew beat *b* is the captured beat that entered the front end 5
+  clocks after ``tr_slew_done``, the first beat sampled with the word at
+  the end of the zero-phase-start slew. ``frc_slew_live`` is ``v[b]``
+  exactly, with the whole live move in it. When no captured beat met that
+  rule, *b* is 0 and ``frc_slew_live`` is ``v[0]``.
+- ``frc_raw_live`` carries the value kept by the word of the raw beat on
+  ``frc_raw_beat``, so it is the same for the five beats of one word.
+
+``frc_slew_beat`` and ``frc_slew_live`` are set when a capture completes and
+do not change during a pass. Both are 0 after reset until the first capture
+completes.
 
 Replay interpolator
 -------------------

@@ -29,6 +29,7 @@ module crb_frc (
     tr_lock,
     tr_lol,
     tr_slew_done,
+    tr_phase_word,
     sync_done,
     sync_miss,
     sync_replay,
@@ -71,10 +72,12 @@ module crb_frc (
     frc_span_count,
     frc_rpl_retimed,
     frc_slew_beat,
+    frc_slew_live,
     frc_raw_valid,
     frc_raw_data,
     frc_raw_beat,
     frc_raw_last,
+    frc_raw_live,
     frc_pass_start,
     frc_pass_retimed,
     frc_pass_abort,
@@ -121,6 +124,7 @@ module crb_frc (
   input wire tr_lock;
   input wire tr_lol;
   input wire tr_slew_done;
+  input wire [CRB_PHASE_W-1:0] tr_phase_word;
   input wire sync_done;
   input wire sync_miss;
   input wire sync_replay;
@@ -163,10 +167,12 @@ module crb_frc (
   output wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
   output reg frc_rpl_retimed;
   output wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  output wire [CRB_LIVE_PHASE_W-1:0] frc_slew_live;
   output wire frc_raw_valid;
   output wire [CRB_ADC_BUS_W-1:0] frc_raw_data;
   output wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
   output wire frc_raw_last;
+  output wire [CRB_LIVE_PHASE_W-1:0] frc_raw_live;
   output wire frc_pass_start;
   output wire frc_pass_retimed;
   output wire frc_pass_abort;
@@ -191,6 +197,7 @@ module crb_frc (
   wire capt_first;
   wire [CRB_RAM_ADDR_W-1:0] capt_start_addr;
   wire capt_kill;
+  wire capt_slew;
   wire capt_open_word;
   wire [CRB_RAM_ADDR_W-1:0] capt_open_addr;
   wire capt_we;
@@ -285,6 +292,32 @@ module crb_frc (
       .frc_gap_met(frc_gap_met)
   );
 
+  // LIVE PHASE
+  // The word is unwrapped from its step in each clock, which never exceeds
+  // 16, and delayed so that the count in a clock belongs to the word that
+  // sampled the beat then on frc_sb.
+  localparam LIVE_LINE_W = CRB_LIVE_PHASE_DELAY * CRB_PHASE_W;
+
+  reg [LIVE_LINE_W-1:0] live_word_line;  // newest word in the low bits
+  reg [CRB_LIVE_PHASE_W-1:0] live_phase_q;
+
+  wire [CRB_PHASE_W-1:0] live_word_new = live_word_line[LIVE_LINE_W-CRB_PHASE_W-1-:CRB_PHASE_W];
+  wire [CRB_PHASE_W-1:0] live_word_old = live_word_line[LIVE_LINE_W-1-:CRB_PHASE_W];
+  wire [CRB_PHASE_W-1:0] live_step = live_word_new - live_word_old;
+  wire [CRB_LIVE_PHASE_W-1:0] live_step_ext = {
+    {(CRB_LIVE_PHASE_W - CRB_PHASE_W) {live_step[CRB_PHASE_W-1]}}, live_step
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_word_line <= {LIVE_LINE_W{1'b0}};
+      live_phase_q   <= {CRB_LIVE_PHASE_W{1'b0}};
+    end else begin
+      live_word_line <= {live_word_line[LIVE_LINE_W-CRB_PHASE_W-1:0], tr_phase_word};
+      live_phase_q   <= live_phase_q + live_step_ext;
+    end
+  end
+
   // BUFFER CONTROLLER
   // The live beat on frc_sb is the one captured.
   wire seq_beat = frc_sb[CRB_SB_VALID] && !frc_sb[CRB_SB_REPLAY];
@@ -292,7 +325,8 @@ module crb_frc (
   crb_frc_buf #(
       .BUF_WORDS(CRB_RAM_WORDS),
       .ADDR_W(CRB_RAM_ADDR_W),
-      .IDX_W(CRB_BEAT_IDX_W)
+      .IDX_W(CRB_BEAT_IDX_W),
+      .LIVE_W(CRB_LIVE_PHASE_W)
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -310,6 +344,7 @@ module crb_frc (
       .seq_first(frc_sb[CRB_SB_SOS]),
       .seq_last(frc_sb[CRB_SB_EOS]),
       .seq_tag(frc_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
+      .seq_live(live_phase_q),
       .seq_drained(frc_drained),
       .seq_gap_met(frc_gap_met),
       .sync_done(sync_done),
@@ -338,6 +373,7 @@ module crb_frc (
       .capt_first(capt_first),
       .capt_start_addr(capt_start_addr),
       .capt_kill(capt_kill),
+      .capt_slew(capt_slew),
       .read_start(read_start),
       .read_stop(read_stop),
       .read_start_addr(read_start_addr),
@@ -361,6 +397,7 @@ module crb_frc (
       .frc_replay_done(frc_replay_done),
       .frc_sect_retimed(frc_sect_retimed),
       .frc_slew_beat(frc_slew_beat),
+      .frc_slew_live(frc_slew_live),
       .frc_span_first(frc_span_first),
       .frc_span_last(frc_span_last),
       .frc_span_valid(frc_span_valid),
@@ -373,7 +410,8 @@ module crb_frc (
   crb_frc_buf_capt #(
       .BEAT_W(CRB_ADC_BUS_W),
       .WORD_W(CRB_RAM_DATA_W),
-      .ADDR_W(CRB_RAM_ADDR_W)
+      .ADDR_W(CRB_RAM_ADDR_W),
+      .LIVE_W(CRB_LIVE_PHASE_W)
   ) u_capt (
       .clk(clk),
       .rst_n(rst_n),
@@ -381,6 +419,8 @@ module crb_frc (
       .capt_first(capt_first),
       .capt_last(frc_sb[CRB_SB_EOS]),
       .capt_data(frc_adc_data),
+      .capt_live(live_phase_q),
+      .capt_slew(capt_slew),
       .capt_start_addr(capt_start_addr),
       .capt_kill(capt_kill),
       .capt_open_word(capt_open_word),
@@ -395,7 +435,8 @@ module crb_frc (
       .BEAT_W(CRB_ADC_BUS_W),
       .WORD_W(CRB_RAM_DATA_W),
       .ADDR_W(CRB_RAM_ADDR_W),
-      .IDX_W (CRB_BEAT_IDX_W)
+      .IDX_W (CRB_BEAT_IDX_W),
+      .LIVE_W(CRB_LIVE_PHASE_W)
   ) u_read (
       .clk(clk),
       .rst_n(rst_n),
@@ -410,7 +451,8 @@ module crb_frc (
       .frc_raw_valid(frc_raw_valid),
       .frc_raw_data(frc_raw_data),
       .frc_raw_beat(frc_raw_beat),
-      .frc_raw_last(frc_raw_last)
+      .frc_raw_last(frc_raw_last),
+      .frc_raw_live(frc_raw_live)
   );
 
   // RAM PORT

@@ -2,7 +2,8 @@
 module crb_frc_buf #(
     parameter BUF_WORDS = 1024,
     parameter ADDR_W = 10,
-    parameter IDX_W = 13
+    parameter IDX_W = 13,
+    parameter LIVE_W = 16
 ) (
     clk,
     rst_n,
@@ -20,6 +21,7 @@ module crb_frc_buf #(
     seq_first,
     seq_last,
     seq_tag,
+    seq_live,
     seq_drained,
     seq_gap_met,
     sync_done,
@@ -48,6 +50,7 @@ module crb_frc_buf #(
     capt_first,
     capt_start_addr,
     capt_kill,
+    capt_slew,
     read_start,
     read_stop,
     read_start_addr,
@@ -71,6 +74,7 @@ module crb_frc_buf #(
     frc_replay_done,
     frc_sect_retimed,
     frc_slew_beat,
+    frc_slew_live,
     frc_span_first,
     frc_span_last,
     frc_span_valid,
@@ -86,7 +90,7 @@ module crb_frc_buf #(
   localparam [IDX_W-1:0] IDX_ONE = 1;
   localparam [ADDR_W-1:0] ADDR_ONE = 1;
   localparam SPAN_BUS_W = CRB_SPANS * CRB_BEAT_IDX_W;
-  localparam SLEW_DELAY = CRB_INTERP_DELAY;
+  localparam SLEW_DELAY = CRB_LIVE_PHASE_DELAY;
 
   input wire clk;
   input wire rst_n;
@@ -104,6 +108,7 @@ module crb_frc_buf #(
   input wire seq_first;
   input wire seq_last;
   input wire [CRB_TAG_W-1:0] seq_tag;
+  input wire [LIVE_W-1:0] seq_live;  // live phase of the beat
   input wire seq_drained;
   input wire seq_gap_met;
   input wire sync_done;
@@ -132,6 +137,7 @@ module crb_frc_buf #(
   output wire capt_first;
   output wire [ADDR_W-1:0] capt_start_addr;
   output wire capt_kill;
+  output wire capt_slew;
   output wire read_start;
   output wire read_stop;
   output wire [ADDR_W-1:0] read_start_addr;
@@ -155,6 +161,7 @@ module crb_frc_buf #(
   output wire frc_replay_done;
   output wire frc_sect_retimed;
   output wire [IDX_W-1:0] frc_slew_beat;
+  output wire [LIVE_W-1:0] frc_slew_live;
   output wire [SPAN_BUS_W-1:0] frc_span_first;
   output wire [SPAN_BUS_W-1:0] frc_span_last;
   output wire [CRB_SPANS-1:0] frc_span_valid;
@@ -172,6 +179,7 @@ module crb_frc_buf #(
   reg cap_lol;  // loss of lock seen during the capture
   reg cap_slew_seen;
   reg [IDX_W-1:0] cap_slew;
+  reg [LIVE_W-1:0] cap_slew_live;
   reg [ADDR_W-1:0] cap_next;  // first word of the next capture
 
   // HELD SECTOR
@@ -183,6 +191,7 @@ module crb_frc_buf #(
   reg [ADDR_W-1:0] held_start;
   reg [IDX_W-1:0] held_count;
   reg [IDX_W-1:0] held_slew;
+  reg [LIVE_W-1:0] held_slew_live;
   reg held_lock_lost;
   reg [SPAN_BUS_W-1:0] held_span_first;
   reg [SPAN_BUS_W-1:0] held_span_last;
@@ -250,10 +259,13 @@ module crb_frc_buf #(
   assign capt_kill = cap_stop;
 
   // SLEW BEAT
-  // The beat that left the interpolator at the slew end enters the front end
-  // a fixed delay after tr_slew_done.
+  // The first beat sampled with the word of the slew end is on frc_sb a
+  // fixed delay after tr_slew_done, the same delay as its live phase.
   wire [IDX_W-1:0] cap_slew_now = cap_start_now ? {IDX_W{1'b0}} : cap_slew;
+  wire [LIVE_W-1:0] cap_slew_live_now = cap_start_now ? seq_live : cap_slew_live;
   wire slew_hit = slew_pipe[SLEW_DELAY-1] && capt_beat && !(cap_slew_seen && !cap_start_now);
+
+  assign capt_slew = slew_hit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,6 +317,7 @@ module crb_frc_buf #(
       cap_lol <= 1'b0;
       cap_slew_seen <= 1'b0;
       cap_slew <= {IDX_W{1'b0}};
+      cap_slew_live <= {LIVE_W{1'b0}};
       cap_next <= {ADDR_W{1'b0}};
       held_valid <= 1'b0;
       held_locked <= 1'b0;
@@ -314,6 +327,7 @@ module crb_frc_buf #(
       held_start <= {ADDR_W{1'b0}};
       held_count <= {IDX_W{1'b0}};
       held_slew <= {IDX_W{1'b0}};
+      held_slew_live <= {LIVE_W{1'b0}};
       held_lock_lost <= 1'b0;
       held_span_first <= {SPAN_BUS_W{1'b0}};
       held_span_last <= {SPAN_BUS_W{1'b0}};
@@ -341,6 +355,7 @@ module crb_frc_buf #(
         cap_lol <= 1'b0;
         cap_slew_seen <= 1'b0;
         cap_slew <= {IDX_W{1'b0}};
+        cap_slew_live <= seq_live;
         buf_invalid <= 1'b0;
       end
       if (capt_beat) begin
@@ -353,6 +368,7 @@ module crb_frc_buf #(
       if (slew_hit) begin
         cap_slew_seen <= 1'b1;
         cap_slew <= cap_index;
+        cap_slew_live <= seq_live;
       end
       if (lock_cap || replay_cap) begin
         cap_lock_req <= 1'b1;
@@ -401,6 +417,7 @@ module crb_frc_buf #(
         held_start <= cap_start_now ? cap_next : cap_start;
         held_count <= cap_index + IDX_ONE;
         held_slew <= slew_hit ? cap_index : cap_slew_now;
+        held_slew_live <= slew_hit ? seq_live : cap_slew_live_now;
         held_lock_lost <= (cap_lol && !cap_start_now) || tr_lol || !tr_lock;
         held_span_first <= {SPAN_BUS_W{1'b0}};
         held_span_last <= {SPAN_BUS_W{1'b0}};
@@ -506,6 +523,7 @@ module crb_frc_buf #(
   assign frc_buf_tag = cap_active ? cap_tag : held_tag;
   assign frc_sect_retimed = sync_replay && frc_pass_retimed;
   assign frc_slew_beat = held_slew;
+  assign frc_slew_live = held_slew_live;
   assign frc_span_first = held_span_first;
   assign frc_span_last = held_span_last;
   assign frc_span_valid = held_span_valid;

@@ -2,7 +2,8 @@
 module crb_frc_buf_capt #(
     parameter BEAT_W = 48,
     parameter WORD_W = 256,
-    parameter ADDR_W = 10
+    parameter ADDR_W = 10,
+    parameter LIVE_W = 16
 ) (
     clk,
     rst_n,
@@ -10,6 +11,8 @@ module crb_frc_buf_capt #(
     capt_first,
     capt_last,
     capt_data,
+    capt_live,
+    capt_slew,
     capt_start_addr,
     capt_kill,
     capt_open_word,
@@ -25,8 +28,9 @@ module crb_frc_buf_capt #(
   localparam SLOT_W = 3;
   localparam [SLOT_W-1:0] SLOT_LAST = WORD_BEATS - 1;
   localparam [SLOT_W-1:0] SLOT_ONE = 1;
+  localparam [SLOT_W-1:0] SLOT_LIVE = CRB_LIVE_PHASE_SLOT;
   localparam [ADDR_W-1:0] ADDR_ONE = 1;
-  localparam PAD_W = WORD_W - WORD_BEATS * BEAT_W;
+  localparam PAD_W = WORD_W - WORD_BEATS * BEAT_W - LIVE_W;
 
   input wire clk;
   input wire rst_n;
@@ -34,6 +38,8 @@ module crb_frc_buf_capt #(
   input wire capt_first;
   input wire capt_last;
   input wire [BEAT_W-1:0] capt_data;
+  input wire [LIVE_W-1:0] capt_live;  // live phase of the beat
+  input wire capt_slew;  // the beat is the capture's slew beat
   input wire [ADDR_W-1:0] capt_start_addr;  // used with capt_first
   input wire capt_kill;  // drop the word being written
   output wire capt_open_word;  // this beat is the first of its word
@@ -45,6 +51,7 @@ module crb_frc_buf_capt #(
   // PACKING
   reg [SLOT_W-1:0] capt_slot;  // slot of the next beat in its word
   reg [BEAT_W-1:0] capt_pack[0:WORD_BEATS-1];
+  reg [LIVE_W-1:0] capt_live_q;
   reg [ADDR_W-1:0] capt_word_addr;  // word that the next beat goes to
   reg capt_we_q;
 
@@ -83,16 +90,35 @@ module crb_frc_buf_capt #(
     end
   end
 
+  // LIVE PHASE OF THE WORD
+  // Every slot up to the kept one overwrites the value, so a word that ends
+  // before that slot keeps its last beat's phase. A slew beat past that slot
+  // overwrites it too, because the earlier beats of its word may still lie
+  // inside the live slew.
+  always @(posedge clk) begin
+    if (capt_beat && ((capt_slot_now <= SLOT_LIVE) || capt_slew)) begin
+      capt_live_q <= capt_live;
+    end
+  end
+
   // WRITE
   assign capt_we = capt_we_q && !capt_kill;
 
   generate
     if (PAD_W > 0) begin : g_pad
       assign capt_wdata = {
-        {PAD_W{1'b0}}, capt_pack[4], capt_pack[3], capt_pack[2], capt_pack[1], capt_pack[0]
+        {PAD_W{1'b0}},
+        capt_live_q,
+        capt_pack[4],
+        capt_pack[3],
+        capt_pack[2],
+        capt_pack[1],
+        capt_pack[0]
       };
     end else begin : g_no_pad
-      assign capt_wdata = {capt_pack[4], capt_pack[3], capt_pack[2], capt_pack[1], capt_pack[0]};
+      assign capt_wdata = {
+        capt_live_q, capt_pack[4], capt_pack[3], capt_pack[2], capt_pack[1], capt_pack[0]
+      };
     end
   endgenerate
 

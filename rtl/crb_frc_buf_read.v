@@ -3,7 +3,8 @@ module crb_frc_buf_read #(
     parameter BEAT_W = 48,
     parameter WORD_W = 256,
     parameter ADDR_W = 10,
-    parameter IDX_W  = 13
+    parameter IDX_W  = 13,
+    parameter LIVE_W = 16
 ) (
     clk,
     rst_n,
@@ -18,7 +19,8 @@ module crb_frc_buf_read #(
     frc_raw_valid,
     frc_raw_data,
     frc_raw_beat,
-    frc_raw_last
+    frc_raw_last,
+    frc_raw_live
 );
 
   `include "crb_defs.vh"
@@ -48,6 +50,7 @@ module crb_frc_buf_read #(
   output wire [BEAT_W-1:0] frc_raw_data;
   output wire [IDX_W-1:0] frc_raw_beat;
   output wire frc_raw_last;
+  output wire [LIVE_W-1:0] frc_raw_live;
 
   // PASS STATE
   reg read_active;
@@ -129,5 +132,6 @@ module crb_frc_buf_read #(
   assign frc_raw_data  = read_head_word[read_slot*BEAT_W+:BEAT_W];
   assign frc_raw_beat  = read_beat;
   assign frc_raw_last  = (read_beat == read_beats - IDX_ONE);
+  assign frc_raw_live  = read_head_word[WORD_BEATS*BEAT_W+:LIVE_W];
 
 endmodule

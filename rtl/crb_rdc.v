@@ -125,6 +125,7 @@ module crb_rdc (
   wire [CRB_LANES-1:0] frc_rpl_fullscale;
   wire frc_rpl_retimed;
   wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  wire [CRB_LIVE_PHASE_W-1:0] frc_slew_live;
   wire [CRB_SB_W-1:0] frc_sb;
   wire frc_beat_fault;
   wire [CRB_FREEZE_W-1:0] frc_freeze;
@@ -152,6 +153,7 @@ module crb_rdc (
   wire [CRB_ADC_BUS_W-1:0] frc_raw_data;
   wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
   wire frc_raw_last;
+  wire [CRB_LIVE_PHASE_W-1:0] frc_raw_live;
   wire frc_pass_start;
   wire frc_pass_retimed;
   wire frc_pass_abort;
@@ -367,6 +369,7 @@ module crb_rdc (
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
       .tr_slew_done(tr_slew_done),
+      .tr_phase_word(phase_word),
       .sync_done(sync_done),
       .sync_miss(sync_miss),
       .sync_replay(sync_replay),
@@ -409,10 +412,12 @@ module crb_rdc (
       .frc_span_count(frc_span_count),
       .frc_rpl_retimed(frc_rpl_retimed),
       .frc_slew_beat(frc_slew_beat),
+      .frc_slew_live(frc_slew_live),
       .frc_raw_valid(frc_raw_valid),
       .frc_raw_data(frc_raw_data),
       .frc_raw_beat(frc_raw_beat),
       .frc_raw_last(frc_raw_last),
+      .frc_raw_live(frc_raw_live),
       .frc_pass_start(frc_pass_start),
       .frc_pass_retimed(frc_pass_retimed),
       .frc_pass_abort(frc_pass_abort),

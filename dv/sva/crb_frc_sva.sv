@@ -12,6 +12,7 @@ module crb_frc_sva (
     input logic [4:0] regs_flt_autolock,
     input logic [1:0] regs_alt_tr_mode,
     input logic tr_slew_done,
+    input logic [6:0] tr_phase_word,
     input logic sync_done,
     input logic sync_miss,
     input logic sync_replay,
@@ -47,6 +48,8 @@ module crb_frc_sva (
     input logic frc_rpl_retimed,
     input logic frc_capt_lock_lost,
     input logic [12:0] frc_slew_beat,
+    input logic [15:0] frc_slew_live,
+    input logic [15:0] frc_raw_live,
     input logic rpl_beat,
     input logic rpl_sos,
     input logic capt_beat,
@@ -138,11 +141,35 @@ module crb_frc_sva (
   c_late_no_sector :
   cover property (@(posedge clk) disable iff (!rst_n) frc_late_event && !read_gate);
 
+  // LIVE PHASE OF THE ENTERING BEAT
+  // The word is unwrapped every clock, and the beat on frc_sb was sampled
+  // by the word of five clocks before.
+  localparam int LIVE_DELAY = 5;
+
+  logic [6:0] live_word_q;
+  logic [15:0] live_line[LIVE_DELAY];
+  logic [15:0] beat_live;
+
+  assign beat_live = live_line[LIVE_DELAY-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_word_q <= '0;
+      for (int stage = 0; stage < LIVE_DELAY; stage++) live_line[stage] <= '0;
+    end else begin
+      live_word_q  <= tr_phase_word;
+      live_line[0] <= live_line[0] + 16'($signed(tr_phase_word - live_word_q));
+      for (int stage = 1; stage < LIVE_DELAY; stage++) live_line[stage] <= live_line[stage-1];
+    end
+  end
+
   // SHADOW OF THE CAPTURES
   // Every beat of the capture in progress and of the last completed one, from
-  // the live beats the buffer chose to capture.
+  // the live beats the buffer chose to capture, with their live phases.
   logic [CRB_ADC_BUS_W-1:0] cap_beats[CRB_RAM_BEATS];
   logic [CRB_ADC_BUS_W-1:0] held_beats[CRB_RAM_BEATS];
+  logic [15:0] cap_live[CRB_RAM_BEATS];
+  logic [15:0] held_live[CRB_RAM_BEATS];
   int unsigned cap_len;
   int unsigned cap_index;
   logic [CRB_TAG_W-1:0] cap_tag;
@@ -166,13 +193,17 @@ module crb_frc_sva (
       if (capt_beat) begin
         cap_len <= cap_index + 1;
         if (capt_first) cap_tag <= tag;
-        if (cap_index < CRB_RAM_BEATS) cap_beats[cap_index] <= frc_adc_data;
+        if (cap_index < CRB_RAM_BEATS) begin
+          cap_beats[cap_index] <= frc_adc_data;
+          cap_live[cap_index]  <= beat_live;
+        end
         if (eos) begin
           held_valid <= 1'b1;
           held_len <= cap_index + 1;
           held_tag <= capt_first ? tag : cap_tag;
           for (int beat = 0; beat < CRB_RAM_BEATS; beat++) begin
             held_beats[beat] <= (beat == cap_index) ? frc_adc_data : cap_beats[beat];
+            held_live[beat]  <= (beat == cap_index) ? beat_live : cap_live[beat];
           end
         end
       end
@@ -180,22 +211,25 @@ module crb_frc_sva (
   end
 
   // SLEW BEAT OF THE CAPTURE
-  // The first slew end seen by a captured beat, 4 clocks after the pulse
-  logic [3:0] slew_line;
+  // The first slew end seen by a captured beat, 5 clocks after the pulse
+  logic [LIVE_DELAY-1:0] slew_line;
   logic slew_seen;
   int unsigned slew_index;
+  int unsigned held_slew;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_line <= '0;
       slew_seen <= 1'b0;
       slew_index <= 0;
+      held_slew <= 0;
     end else begin
-      slew_line <= {slew_line[2:0], tr_slew_done};
+      if (capt_tail) held_slew <= slew_seen ? slew_index : 0;
+      slew_line <= {slew_line[LIVE_DELAY-2:0], tr_slew_done};
       if (capt_beat && capt_first) begin
-        slew_seen  <= slew_line[3];
+        slew_seen  <= slew_line[LIVE_DELAY-1];
         slew_index <= 0;
-      end else if (capt_beat && slew_line[3] && !slew_seen) begin
+      end else if (capt_beat && slew_line[LIVE_DELAY-1] && !slew_seen) begin
         slew_seen  <= 1'b1;
         slew_index <= cap_index;
       end
@@ -217,6 +251,16 @@ module crb_frc_sva (
   logic req_cap_set;
   logic req_dropped;
   logic req_cancel;
+  logic [15:0] pass_live;  // live phase of the last raw beat taken
+  int unsigned live_word_first;
+  int unsigned live_kept;  // beat whose live phase its word keeps
+
+  // Slot 2, or the last beat of a short word, or the slew beat in a later slot
+  assign live_word_first = (pass_read / CRB_RAM_BEATS_PER_WORD) * CRB_RAM_BEATS_PER_WORD;
+  assign live_kept = (held_slew > live_word_first + CRB_LIVE_PHASE_SLOT &&
+      held_slew < live_word_first + CRB_RAM_BEATS_PER_WORD) ? held_slew :
+      (live_word_first + CRB_LIVE_PHASE_SLOT < held_len) ?
+      live_word_first + CRB_LIVE_PHASE_SLOT : held_len - 1;
 
   assign raw_take = frc_raw_valid && itp_raw_ready;
   assign in_flight = verdict_wait || (valid && replay && eos);
@@ -238,6 +282,7 @@ module crb_frc_sva (
       pass_read <= 0;
       pass_all <= 1'b0;
       verdict_wait <= 1'b0;
+      pass_live <= '0;
     end else begin
       auto_q <= sync_done && !sync_replay && regs_auto_retry && held_valid &&
           (sync_tag == held_tag) && |({sync_miss, flt_kinds} & regs_flt_autolock);
@@ -252,6 +297,7 @@ module crb_frc_sva (
       end
       if (raw_take) begin
         pass_read <= pass_read + 1;
+        pass_live <= frc_raw_live;
         if (frc_raw_last) pass_all <= (pass_read + 1 == held_len);
       end
       if (frc_pass_start) pass_framed <= 1'b0;
@@ -303,6 +349,14 @@ module crb_frc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       raw_take && pass_read < CRB_RAM_BEATS |-> frc_raw_data == held_beats[pass_read]);
 
+  a_raw_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_take && pass_read < CRB_RAM_BEATS |-> frc_raw_live == held_live[live_kept]);
+
+  a_raw_live_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_take && (pass_read % CRB_RAM_BEATS_PER_WORD != 0) |-> frc_raw_live == pass_live);
+
   a_replay_beat_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid && replay |-> $past(rpl_beat) && (sos == $past(rpl_sos)));
@@ -353,6 +407,14 @@ module crb_frc_sva (
   a_slew_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       capt_tail && held_valid |-> 32'(frc_slew_beat) == (slew_seen ? slew_index : 0));
+
+  a_slew_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capt_tail && held_valid |-> frc_slew_live == held_live[slew_seen ? slew_index : 0]);
+
+  a_slew_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_open && !frc_pass_start |-> $stable(frc_slew_beat) && $stable(frc_slew_live));
 
   c_replay_done :
   cover property (@(posedge clk) disable iff (!rst_n) frc_replay_done && pass_all);

@@ -112,6 +112,7 @@ localparam CRB_BEAT_IDX_W     = 13;                      // captured beat index
 localparam CRB_LIVE_PHASE_W   = 16;                      // unwrapped live phase, 1/128 UI
 localparam CRB_LIVE_PHASE_SLOT = 2;                       // word slot whose live phase is kept
 localparam CRB_DEROT_SLEW     = 16;                      // de-rotation steps per output beat
+localparam CRB_LIVE_PHASE_DELAY = CRB_INTERP_DELAY + 1;   // phase word to the beat it sampled on frc_sb
 localparam CRB_SPANS          = 4;
 localparam CRB_SPAN_LEAD_W    = 4;
 localparam CRB_SPAN_KINDS_W   = 3;                       // saturation, asperity, dropout

@@ -4,12 +4,14 @@ module crb_frc_replay_proof #(
     parameter int ADDR_W = 1,
     parameter int IDX_W = 4,
     parameter int BEAT_W = 3,
+    parameter int LIVE_W = 2,
     parameter int FLIGHT = 3  // sectors between the front end and the framing stage
 ) (
     input logic clk,
     input logic rst_n,
     input logic read_gate,
     input logic [BEAT_W-1:0] adc_low,
+    input logic [LIVE_W-1:0] live_in,  // live phase of the beat entering the front end
     input logic capture_en,
     input logic auto_retry,
     input logic auto_release,
@@ -34,7 +36,8 @@ module crb_frc_replay_proof #(
   `include "crb_defs.vh"
   `include "crb_regmap.vh"
 
-  localparam int WORD_W = CRB_RAM_BEATS_PER_WORD * BEAT_W;
+  localparam int WORD_W = CRB_RAM_BEATS_PER_WORD * BEAT_W + LIVE_W;
+  localparam int SLEW_DELAY = 5;
   localparam int BUF_BEATS = BUF_WORDS * CRB_RAM_BEATS_PER_WORD;
   localparam int FLIGHT_W = $clog2(FLIGHT + 1);
 
@@ -118,6 +121,7 @@ module crb_frc_replay_proof #(
   logic [CRB_TAG_W-1:0] buf_tag;
   logic [CRB_BUF_ERR_W-1:0] buf_err;
   logic [IDX_W-1:0] slew_beat;
+  logic [LIVE_W-1:0] slew_live;
   logic [CRB_SPANS*CRB_BEAT_IDX_W-1:0] span_first, span_last;
   logic [CRB_SPANS-1:0] span_valid;
   logic capt_lock_lost, capt_span_overflow;
@@ -126,7 +130,8 @@ module crb_frc_replay_proof #(
   crb_frc_buf #(
       .BUF_WORDS(BUF_WORDS),
       .ADDR_W(ADDR_W),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .LIVE_W(LIVE_W)
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -144,6 +149,7 @@ module crb_frc_replay_proof #(
       .seq_first(fe_sb[CRB_SB_SOS]),
       .seq_last(fe_sb[CRB_SB_EOS]),
       .seq_tag(fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
+      .seq_live(live_in),
       .seq_drained(drained),
       .seq_gap_met(gap_met),
       .sync_done(sync_done),
@@ -195,6 +201,7 @@ module crb_frc_replay_proof #(
       .frc_replay_done(replay_done),
       .frc_sect_retimed(sect_retimed),
       .frc_slew_beat(slew_beat),
+      .frc_slew_live(slew_live),
       .frc_span_first(span_first),
       .frc_span_last(span_last),
       .frc_span_valid(span_valid),
@@ -206,7 +213,8 @@ module crb_frc_replay_proof #(
   crb_frc_buf_capt #(
       .BEAT_W(BEAT_W),
       .WORD_W(WORD_W),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .LIVE_W(LIVE_W)
   ) u_capt (
       .clk(clk),
       .rst_n(rst_n),
@@ -214,6 +222,7 @@ module crb_frc_replay_proof #(
       .capt_first(capt_first),
       .capt_last(fe_sb[CRB_SB_EOS]),
       .capt_data(fe_data[BEAT_W-1:0]),
+      .capt_live(live_in),
       .capt_start_addr(capt_start_addr),
       .capt_kill(capt_kill),
       .capt_open_word(capt_open_word),
@@ -225,6 +234,7 @@ module crb_frc_replay_proof #(
 
   logic raw_valid, raw_last, raw_ready;
   logic [BEAT_W-1:0] raw_data;
+  logic [LIVE_W-1:0] raw_live;
   logic [IDX_W-1:0] raw_beat;
   logic [WORD_W-1:0] ram_rdata;
 
@@ -232,7 +242,8 @@ module crb_frc_replay_proof #(
       .BEAT_W(BEAT_W),
       .WORD_W(WORD_W),
       .ADDR_W(ADDR_W),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .LIVE_W(LIVE_W)
   ) u_read (
       .clk(clk),
       .rst_n(rst_n),
@@ -247,7 +258,8 @@ module crb_frc_replay_proof #(
       .frc_raw_valid(raw_valid),
       .frc_raw_data(raw_data),
       .frc_raw_beat(raw_beat),
-      .frc_raw_last(raw_last)
+      .frc_raw_last(raw_last),
+      .frc_raw_live(raw_live)
   );
 
   // RAM
@@ -377,6 +389,24 @@ module crb_frc_replay_proof #(
   logic [IDX_W:0] cap_index;
   logic capt_tail;  // the clock after a capture's last beat, which writes its last word
 
+  // The tracked beat's word keeps the live phase of its slot 2 beat, of its
+  // last beat when the capture ends before that slot, or of the slew beat
+  // when that lies in slot 3 or 4.
+  localparam int SLOTS = CRB_RAM_BEATS_PER_WORD;
+
+  logic [IDX_W-1:0] track_first;
+  logic [LIVE_W-1:0] cap_word_live[SLOTS];
+  logic [LIVE_W-1:0] held_word_live[SLOTS];
+  logic [IDX_W-1:0] held_slew;  // slew beat of the held capture
+  logic [IDX_W:0] held_kept;
+  logic [LIVE_W-1:0] held_track_live;
+
+  assign track_first = (track / SLOTS) * SLOTS;
+  assign held_kept = (held_slew > track_first + 2 && held_slew < track_first + SLOTS) ?
+      (IDX_W + 1)'(held_slew - track_first) : ((IDX_W + 1)'(track_first) + 2 < held_len) ? 2 :
+      held_len - 1'b1 - (IDX_W + 1)'(track_first);
+  assign held_track_live = held_word_live[held_kept[2:0]];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) capt_tail <= 1'b0;
     else capt_tail <= capt_beat && fe_eos;
@@ -395,8 +425,15 @@ module crb_frc_replay_proof #(
       held_track_data <= '0;
       held_track_seen <= 1'b0;
       held_tag <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        cap_word_live[slot]  <= '0;
+        held_word_live[slot] <= '0;
+      end
     end else if (capt_beat) begin
       cap_len <= cap_index + 1'b1;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (cap_index == (IDX_W + 1)'(track_first) + slot) cap_word_live[slot] <= live_in;
+      end
       if (capt_first) begin
         cap_tag <= fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
         cap_track_seen <= 1'b0;
@@ -411,6 +448,10 @@ module crb_frc_replay_proof #(
         held_tag <= capt_first ? fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] : cap_tag;
         held_track_seen <= (cap_index == (IDX_W + 1)'(track)) || (cap_track_seen && !capt_first);
         held_track_data <= (cap_index == (IDX_W + 1)'(track)) ? fe_data[BEAT_W-1:0] : cap_track_data;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          held_word_live[slot] <= (cap_index == (IDX_W + 1)'(track_first) + slot) ? live_in :
+              cap_word_live[slot];
+        end
       end
     end
   end
@@ -423,6 +464,7 @@ module crb_frc_replay_proof #(
   logic pass_preempted;
   logic pass_framed;  // the pass's last data beat has left framing
   logic [IDX_W:0] pass_read;  // raw beats taken in this pass
+  logic [LIVE_W-1:0] pass_live;  // live phase of the last raw beat taken
   logic pass_all;  // the last pass took every captured beat
   logic verdict_wait;
   logic req_set, req_clear, req_cancel;
@@ -453,6 +495,7 @@ module crb_frc_replay_proof #(
       pass_preempted <= 1'b0;
       pass_framed <= 1'b0;
       pass_read <= '0;
+      pass_live <= '0;
       pass_all <= 1'b0;
       verdict_wait <= 1'b0;
     end else begin
@@ -471,6 +514,7 @@ module crb_frc_replay_proof #(
       end
       if (raw_take) begin
         pass_read <= pass_read + 1'b1;
+        pass_live <= raw_live;
         if (raw_last) pass_all <= (pass_read + 1'b1 == held_len);
       end
       if (rpl_sos) pass_started <= 1'b1;
@@ -488,9 +532,10 @@ module crb_frc_replay_proof #(
 
   // TIMING MODE AND SLEW BEAT
   logic mode_pick_q;
-  logic [3:0] slew_line;
+  logic [SLEW_DELAY-1:0] slew_line;
   logic slew_seen;
   logic [IDX_W-1:0] slew_index;
+  logic [LIVE_W-1:0] slew_index_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,16 +543,21 @@ module crb_frc_replay_proof #(
       slew_line <= '0;
       slew_seen <= 1'b0;
       slew_index <= '0;
+      slew_index_live <= '0;
+      held_slew <= '0;
     end else begin
+      if (capt_tail) held_slew <= slew_seen ? slew_index : '0;
       mode_pick_q <= (alt_tr_mode == CRB_TR_MODE_RETIMED) ||
           ((alt_tr_mode == CRB_TR_MODE_AUTO) && capt_lock_lost);
-      slew_line <= {slew_line[2:0], tr_slew_done};
+      slew_line <= {slew_line[SLEW_DELAY-2:0], tr_slew_done};
       if (capt_beat && capt_first) begin
-        slew_seen  <= slew_line[3];
+        slew_seen <= slew_line[SLEW_DELAY-1];
         slew_index <= '0;
-      end else if (capt_beat && slew_line[3] && !slew_seen) begin
-        slew_seen  <= 1'b1;
+        slew_index_live <= live_in;
+      end else if (capt_beat && slew_line[SLEW_DELAY-1] && !slew_seen) begin
+        slew_seen <= 1'b1;
         slew_index <= cap_index[IDX_W-1:0];
+        slew_index_live <= live_in;
       end
     end
   end
@@ -535,6 +585,8 @@ module crb_frc_replay_proof #(
         assert (pass_read < held_len);
         assert (raw_last == (pass_read + 1'b1 == held_len));
         assert (!(raw_beat == track && held_track_seen) || raw_data == held_track_data);
+        assert (!(raw_beat == track && held_track_seen) || raw_live == held_track_live);
+        assert ((raw_beat % CRB_RAM_BEATS_PER_WORD == 0) || raw_live == pass_live);
       end
       assert (!pass_start || (rpl_tag == held_tag));
       assert (!(fe_valid && fe_replay) || fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] == held_tag);
@@ -553,6 +605,7 @@ module crb_frc_replay_proof #(
       // The pass's timing mode and the capture's slew beat
       assert (!pass_start || (pass_retimed == mode_pick_q));
       assert (!(capt_tail && held_valid) || (slew_beat == (slew_seen ? slew_index : '0)));
+      assert (!(capt_tail && held_valid) || (slew_live == slew_index_live));
 
       // A capture starts only with capture enabled on an unlocked buffer
       assert (!capt_first || (capture_en && !tag_skip && !replaying));

@@ -1,8 +1,9 @@
 # REPLAY CONTROLLER PROOF
 # The sequencer, buffer controller, capture packer and replay reader run with
-# a two-word buffer (ten beats), 3-bit beats, a framing stage that holds up to
-# three sectors and posts them in order when it chooses, and an interpolator
-# that takes raw beats when it chooses. Task prove is a bounded proof of
+# a two-word buffer (ten beats), 3-bit beats, a 2-bit live phase for each
+# beat chosen by the environment, a framing stage that holds up to three
+# sectors and posts them in order when it chooses, and an interpolator that
+# takes raw beats when it chooses. Task prove is a bounded proof of
 # depth 30 (smtbmc with bitwuzla); task cover shows that a complete pass, a
 # pre-emption with its rerun and an overflow with a cancellation are reached.
 REPLAY_FORMAL_DIR := $(BUILD)/formal/replay
