@@ -1516,7 +1516,6 @@ module tb_crb_rdc;
     forever begin
       @(negedge clk);
       if (!rst_n) begin
-        live_open = 1'b0;
         live_close();
         continue;
       end
