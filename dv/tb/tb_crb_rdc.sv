@@ -1414,6 +1414,7 @@ module tb_crb_rdc;
     int first;
     int slew;
     int wrong;
+    int checked;
     bit agree;
 
     foreach (live_offer_beat[i]) if (!codes.exists(live_offer_beat[i])) codes[live_offer_beat[i]] = live_offer_data[i];
@@ -1474,12 +1475,14 @@ module tb_crb_rdc;
     end
 
     wrong = 0;
+    checked = 0;
     foreach (live_offer_beat[i]) begin
       longint seen;
       if (expected[i] < 0) begin
         live_beats_unchecked++;
         continue;
       end
+      checked++;
       if (slew < count) seen = longint'(LIVE_W'(live_offer_value[i] - live_pass_slew_live));
       else seen = longint'(LIVE_W'(live_offer_value[i] - live_offer_value[first]));
       live_beats_checked++;
@@ -1497,8 +1500,9 @@ module tb_crb_rdc;
     end
     live_passes_checked++;
     live_mismatches += wrong;
-    $display("[%0t] LIVE: replay pass of %0d captured beats, %s, slew beat %0d, %0d offers checked, %0d wrong",
-             $time, count, string'(live_complete ? "complete" : "cut short"), slew, live_offer_beat.size(), wrong);
+    $display("[%0t] LIVE: replay pass of %0d captured beats, %s, slew beat %0d, %0d of %0d offers checked, %0d wrong",
+             $time, count, string'(live_complete ? "complete" : "cut short"), slew, checked,
+             live_offer_beat.size(), wrong);
     if (wrong != 0) fail_command($sformatf("LIVE: %0d offered beats carry a live phase the head model did not sample", wrong));
   endtask
 
