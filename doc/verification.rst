@@ -51,9 +51,10 @@ Model
      - brute-force minimum-distance FDTS with the code constraint, reporting
        samples whose nearest point is not unique
    * - ``itp_model.py``
-     - bit-true replay interpolator: slips from the beat phases, the 8-tap
-       interpolation from the coefficient include, full-scale flags, span
-       flags, pass length, output clocks and aborts
+     - bit-true replay interpolator: the de-rotation by the recorded live
+       phase, slips from the beat phases, the 8-tap interpolation from the
+       coefficient include, full-scale flags, span flags, pass length,
+       output clocks and aborts
    * - ``fault_model.py``
      - saturation, asperity and dropout detectors of one sector from the
        front-end measures, beat flags from the erase masks, fault kinds and
@@ -62,8 +63,14 @@ Model
      - vectors of ``crb_itp`` for its unit testbench from that model: every
        table row and phase value, slips both ways (+-1,000 ppm, +2,100 ppm
        over 5,120 beats, -8,000 ppm, +12,000 ppm), held passes with random
-       phase inputs, spans with lead, aborts and the end-of-pass rule. The
-       writer fails if a row or a slip direction is missing.
+       phase inputs, spans with lead, aborts and the end-of-pass rule.
+       De-rotation cases: live steps, ramps and jumps past the slew limit
+       of both signs, a 200 ppm drift, a whole UI spread over tens of
+       beats, the slew beat at 0 and in every word slot, the 16-bit counter
+       wrapping, values before the slew beat, held passes with random
+       records, loop slips both ways on top, spans, aborts and short
+       passes. The writer fails if a row, a slip direction or a de-rotation
+       case class (judged on the model's plan of each pass) is missing.
 
 The model's own tests (``make test-model``, ``make test-fdts-model``)
 reproduce the nine Delaunay pairs of Table 1 of "Fixed Decision Delay Detector
@@ -110,7 +117,12 @@ Tests
    * - ``test-itp-model``
      - the interpolator model against the coefficient table (DC gain, unit
        impulse at phase 0), held passes equal to four times the codes, the
-       slip rule, and a slow sine at every row against its exact value
+       slip rule, a slow sine at every row against its exact value, the
+       word record, the de-rotation targets and slew limit modulo 2^16, and
+       a float check of the de-rotation: a slow wave sampled at instants
+       moved by a known live record (steps, a ramp through more than a UI,
+       a 200 ppm drift) comes back on the uniform grid of the slew beat
+       within the table's own error at a constant loop phase
 
 The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
@@ -285,6 +297,19 @@ written data, so the case is real. The testbench also watches the stream into
 the front end (``frc_sb``) and out of it (``sfe_sb``), which gives the clocks
 of every sector start and end, and checks the minimum gap between any two
 sectors in every test.
+
+A live-record monitor checks every raw beat offered to ``crb_itp`` in every
+replay pass. The head model keeps the codes and the applied phase steps of
+each beat it drives with the gate high, and the monitor finds the captured
+sector there by its codes. The difference between ``frc_raw_live`` and
+``frc_slew_live`` must then equal the head model's step difference between
+the beat that the word keeps and the slew beat, by the rule of Live phase
+record in the interface specification. A mismatch fails the test. ``XLIVE n`` in a stimulus file also
+fails unless at least *n* passes were checked with no mismatch and no pass
+was left unmatched or ambiguous. Beats of the last word of a pass that is
+cut short are not checked, because the capture's length is not known then.
+With the head model's record moved by one clock (a deliberate test bug in
+a copy of the testbench), ``retimed_lock`` fails on most offered beats.
 
 .. list-table::
    :header-rows: 1
