@@ -1058,9 +1058,10 @@ pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
 Live phase record
 ~~~~~~~~~~~~~~~~~
 
-The buffer takes the phase word from timing recovery and keeps, for the
-captured sector, the phase at which its beats were sampled. The record is
-given to the replay interpolator with the raw beats.
+The capture also records the phase at which the live loop sampled each
+beat, so that a retimed pass can take the loop's moves back out. The buffer
+takes the phase word from timing recovery and gives the record to the replay
+interpolator with the raw beats.
 
 .. list-table::
    :header-rows: 1
@@ -1088,35 +1089,36 @@ given to the replay interpolator with the raw beats.
      - Live phase kept by the word of the raw beat, valid with
        ``frc_raw_valid``.
 
-A live phase counter *u* (16 bits, 1/128 UI per step) unwraps the word. In
-every clock it adds the difference of the word from the clock before, taken
-modulo 128 and read as a signed 7-bit number. The word moves by at most 16
-steps per clock, so *u* follows it exactly, and *u* is 0 in reset. Only
-differences of *u* carry meaning.
+A live phase counter *u* (16 bits, 1/128 UI per step, modulo 2^16) unwraps
+the word. In every clock it adds the difference of the word from the clock
+before, taken modulo 128 and read as a signed 7-bit number. The word moves
+by at most 16 steps per clock, so *u* follows it without error. *u* and the
+remembered word are 0 in reset, and only differences of *u* carry meaning.
 
-A word that is on ``phase_word`` in clock *c* is applied by the external
+A word on ``phase_word`` in clock *c* is applied by the external
 interpolator to the beat sampled from ``adc_data`` at the fourth rising edge
-after the edge that set the word. That beat enters the front end in clock
-*c* + 5. The live phase ``v[k]`` of captured beat *k* is therefore the value
-*u* had for the word of clock *t* - 5, where *t* is the clock in which the
-beat entered the front end.
+after the edge that set the word, and that beat enters the front end in
+clock *c* + 5. The live phase ``v[k]`` of captured beat *k* that enters the
+front end in clock *t* is therefore the value of *u* for the word of clock
+*t* - 5.
 
-- Each buffer word keeps one live phase in its bits [255:240], above the
-  five beats. It is ``v`` of the beat in slot 2 (captured beat 5 *w* + 2 in
-  word *w*), or of the word's last beat when the capture ends before slot 2.
-  When the slew beat lies in slot 3 or 4 of a word, that word keeps ``v`` of
-  the slew beat instead, because its slot 2 beat may have been sampled
-  during the live slew.
-- The slew beat *b* is the captured beat that entered the front end 5
-  clocks after ``tr_slew_done``, the first beat sampled with the word at
-  the end of the zero-phase-start slew. ``frc_slew_live`` is ``v[b]``
-  exactly, with the whole live move in it. When no captured beat met that
-  rule, *b* is 0 and ``frc_slew_live`` is ``v[0]``.
-- ``frc_raw_live`` carries the value kept by the word of the raw beat on
-  ``frc_raw_beat``, so it is the same for the five beats of one word.
+The record holds:
 
+- The slew beat *b*, the captured beat that entered the front end 5 clocks
+  after ``tr_slew_done``. It is the first beat sampled with the word at the
+  end of the zero-phase-start slew, so ``v[b]`` contains the whole live
+  move. When no captured beat entered in that clock, *b* is 0.
+- ``frc_slew_live``, which is ``v[b]``.
+- One live phase per buffer word, in bits [255:240] above the five beats.
+  Word *w* keeps ``v`` of its slot 2 beat (captured beat 5 *w* + 2), or of
+  its last beat when the capture ends before slot 2. The word that holds
+  the slew beat in slot 3 or 4 keeps ``v[b]`` instead, because its slot 2
+  beat may have been sampled during the live slew.
+
+In a pass, ``frc_raw_live`` carries the value kept by the word of the beat
+on ``frc_raw_beat``, so it is the same for the beats of one word.
 ``frc_slew_beat`` and ``frc_slew_live`` are set when a capture completes and
-do not change during a pass. Both are 0 after reset until the first capture
+do not change during a pass. Both are 0 from reset until the first capture
 completes.
 
 Replay interpolator

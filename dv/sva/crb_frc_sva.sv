@@ -253,14 +253,14 @@ module crb_frc_sva (
   logic req_cancel;
   logic [15:0] pass_live;  // live phase of the last raw beat taken
   int unsigned live_word_first;
-  int unsigned live_kept;  // beat whose live phase its word keeps
+  logic [CRB_BEAT_IDX_W-1:0] live_kept;  // beat whose live phase its word keeps
 
   // Slot 2, or the last beat of a short word, or the slew beat in a later slot
   assign live_word_first = (pass_read / CRB_RAM_BEATS_PER_WORD) * CRB_RAM_BEATS_PER_WORD;
-  assign live_kept = (held_slew > live_word_first + CRB_LIVE_PHASE_SLOT &&
+  assign live_kept = CRB_BEAT_IDX_W'((held_slew > live_word_first + CRB_LIVE_PHASE_SLOT &&
       held_slew < live_word_first + CRB_RAM_BEATS_PER_WORD) ? held_slew :
       (live_word_first + CRB_LIVE_PHASE_SLOT < held_len) ?
-      live_word_first + CRB_LIVE_PHASE_SLOT : held_len - 1;
+      live_word_first + CRB_LIVE_PHASE_SLOT : held_len - 1);
 
   assign raw_take = frc_raw_valid && itp_raw_ready;
   assign in_flight = verdict_wait || (valid && replay && eos);

@@ -109,7 +109,7 @@ module crb_frc_replay_proof #(
   assign fe_eos    = fe_valid && fe_sb[CRB_SB_EOS];
   assign fe_replay = fe_sb[CRB_SB_REPLAY];
 
-  logic capt_open_word, capt_beat, capt_first, capt_kill, capt_we;
+  logic capt_open_word, capt_beat, capt_first, capt_kill, capt_slew, capt_we;
   logic [ADDR_W-1:0] capt_open_addr, capt_start_addr, capt_addr;
   logic [WORD_W-1:0] capt_wdata;
   logic read_start, read_stop, read_re;
@@ -178,6 +178,7 @@ module crb_frc_replay_proof #(
       .capt_first(capt_first),
       .capt_start_addr(capt_start_addr),
       .capt_kill(capt_kill),
+      .capt_slew(capt_slew),
       .read_start(read_start),
       .read_stop(read_stop),
       .read_start_addr(read_start_addr),
@@ -223,6 +224,7 @@ module crb_frc_replay_proof #(
       .capt_last(fe_sb[CRB_SB_EOS]),
       .capt_data(fe_data[BEAT_W-1:0]),
       .capt_live(live_in),
+      .capt_slew(capt_slew),
       .capt_start_addr(capt_start_addr),
       .capt_kill(capt_kill),
       .capt_open_word(capt_open_word),
