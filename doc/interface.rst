@@ -952,11 +952,14 @@ Its state and the rules for the commands follow.
        Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
-     - RELEASE (to Held)
+     - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pre-empted
+       pass that was complete (to Held)
    * - Replaying
      - a pending replay starts
      - the pass's last beat enters the front end (to Locked, or Held with
-       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked)
+       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked,
+       or Held with ``CTRL.AUTO_RELEASE`` when the pass was already
+       complete)
    * - Invalid
      - the capture overflowed
      - a new capture starts
@@ -965,7 +968,8 @@ Its state and the rules for the commands follow.
 while a capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the
 tag of the capture that is running, or else of the held sector.
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
-pass starts, including while the REPLAY waits for its capture to complete.
+pass starts, including while the REPLAY waits for its capture to complete,
+and again from the posted status of a pass that a pre-emption cut short.
 ``BUF_STATUS.LOCK_LOST``, ``SPAN_OVERFLOW`` and ``SPAN_COUNT`` describe the
 held sector and read 0 while no sector is held. ``LOCK_LOST`` is set when the
 capture completes if loss of lock was seen during it or the timing unit is
@@ -1047,8 +1051,10 @@ Replay passes
   clock (a one-beat sector when no beat had entered yet). The live sector
   starts after the minimum gap and reports a late start. If the pass was
   not yet complete, its status has ``SECT_STATUS.ABORT`` set, its request
-  stays pending and the pass runs again from captured beat 0. If it was
-  complete, only its pad reads stop and nothing stays pending.
+  becomes pending again in the clock after that status is posted, and the
+  pass runs again from captured beat 0. Until then the request is running,
+  so ``REPLAY_PENDING`` is low. If the pass was complete, only its pad reads
+  stop and nothing becomes pending.
 
 Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial

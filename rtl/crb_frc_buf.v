@@ -452,7 +452,6 @@ module crb_frc_buf #(
         pass_framed <= 1'b1;
       end
       if (pass_cut) begin
-        rpl_pend <= 1'b1;
         pass_preempted <= 1'b1;
       end
       if (pass_preempt || pass_end) begin
@@ -462,8 +461,11 @@ module crb_frc_buf #(
       if (verdict) begin
         rpl_wait <= 1'b0;
       end
-      if (verdict_done) begin
-        rpl_pend <= 1'b0;
+
+      // A pass cut short is running until its status says whether it was
+      // complete, and its request is pending again only if it was not.
+      if (verdict && sync_abort) begin
+        rpl_pend <= 1'b1;
       end
 
       // Pulses

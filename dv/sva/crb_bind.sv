@@ -48,6 +48,7 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .sync_miss(sync_miss),
     .sync_replay(sync_replay),
     .sync_tag(sync_tag),
+    .sync_abort(sync_abort),
     .flt_kinds(flt_kinds),
     .dec_last(dec_last),
     .dec_replay(dec_replay),

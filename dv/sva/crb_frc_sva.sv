@@ -17,6 +17,7 @@ module crb_frc_sva (
     input logic sync_miss,
     input logic sync_replay,
     input logic [7:0] sync_tag,
+    input logic sync_abort,
     input logic [3:0] flt_kinds,
     input logic dec_last,
     input logic dec_replay,
@@ -371,13 +372,12 @@ module crb_frc_sva (
   a_preempt_closes :
   assert property (@(posedge clk) disable iff (!rst_n) frc_preempt |-> valid && replay && eos);
 
-  a_preempt_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frc_pass_abort && !pass_framed |-> frc_replay_pending);
+  a_preempt_running :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_abort |-> !frc_replay_pending);
 
-  a_preempt_after_frame :
+  a_cut_pass_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frc_pass_abort && pass_framed |-> !frc_replay_pending);
+      sync_done && sync_replay && sync_abort |=> frc_replay_pending);
 
   // BUFFER PORT
   a_locked_not_written :

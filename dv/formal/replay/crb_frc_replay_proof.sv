@@ -473,6 +473,7 @@ module crb_frc_replay_proof #(
   logic req_cap;  // the request waits for the capture in progress
   logic cmd_accept, req_cap_set, req_dropped;
   logic in_flight;  // the pass's last beat has entered and its status is not posted
+  logic abort_posted;  // the status of a pass cut short was posted in the clock before
 
   // Command outcomes are seen in the clock of the command. An auto-retry
   // request is seen as REPLAY_PENDING rising after a live sector's status.
@@ -500,8 +501,10 @@ module crb_frc_replay_proof #(
       pass_live <= '0;
       pass_all <= 1'b0;
       verdict_wait <= 1'b0;
+      abort_posted <= 1'b0;
     end else begin
       pending_q <= replay_pending;
+      abort_posted <= sync_done && sync_replay && sync_abort;
       auto_q <= sync_done && !sync_replay && auto_retry && held_valid && (sync_tag == held_tag) &&
           |({sync_miss, flt_kinds} & flt_autolock);
       req <= ((req && !req_clear) || req_set) && !req_cancel && !req_dropped;
@@ -596,8 +599,8 @@ module crb_frc_replay_proof #(
       // A pre-empted pass that had started is closed and marked
       assert (!pass_abort || preempt);
       assert (!preempt || (fe_eos && fe_replay));
-      assert (!pass_abort || pass_framed || replay_pending);
-      assert (!(pass_abort && pass_framed) || !replay_pending);
+      assert (!pass_abort || !replay_pending);
+      assert (!abort_posted || replay_pending);
 
       // A locked sector is never overwritten, and the port serves one side
       assert (!capt_we || !tag_skip || capt_tail);
