@@ -235,7 +235,8 @@ Replay proof
 
 ``make formal-replay`` runs the sector sequencer, the buffer controller, the
 capture packer and the replay reader in SymbiYosys with a two-word buffer (ten
-beats) and 3-bit beats. The environment is free: read gate, commands with
+beats), 3-bit beats and a 2-bit live phase for each beat. The environment is
+free: the live phases, read gate, commands with
 tags near the counter, capture and retry controls, fault and sync-miss
 results, interpolator readiness, and the time at which each sector's status
 is posted (up to three sectors in flight, in order). The interpolator model
@@ -257,14 +258,22 @@ checker bound to ``crb_frc`` in every top-level test:
   capture, carries the captured data (an arbitrary tracked beat in the
   proof, every beat in simulation) and is last exactly at the captured
   length, and replay beats carry the captured tag;
-- a pre-empted pass is closed with an end beat and marked, stays pending
-  unless it was complete, and its rerun starts again from beat 0;
+- a pre-empted pass is closed with an end beat and marked, is not pending
+  until its status is posted, is pending again in the clock after an
+  aborted status, and its rerun starts again from beat 0;
 - no RAM write reaches a locked sector, capture and replay never share the
   RAM port, and a capture starts only with capture enabled on an unlocked
   buffer;
 - a pass takes the timing mode that ``ALT_TR_MODE`` and the held sector's
   lock status select when it starts, and a capture records as its slew beat
-  the first captured beat that enters 4 clocks after a slew end.
+  the first captured beat that enters 5 clocks after a slew end, with that
+  beat's live phase;
+- every raw beat carries the live phase its word keeps (slot 2, the last
+  beat of a short word, or the slew beat in slot 3 or 4), the same for the
+  beats of one word. The proof checks the word of the tracked beat with
+  live phases chosen by the environment. In simulation the checker unwraps
+  ``phase_word`` itself and checks every beat and the slew beat's phase,
+  which must not change during a pass.
 
 The cover task (depth 30) reaches a complete pass, a pre-emption, a
 pre-empted request completed by its rerun, a pre-empted pass that was
