@@ -1114,7 +1114,7 @@ The record holds:
   after ``tr_slew_done``. It is the first beat sampled with the word at the
   end of the zero-phase-start slew, so ``v[b]`` contains the whole live
   move. When no captured beat entered in that clock, *b* is 0.
-- ``frc_slew_live``, which is ``v[b]``.
+- ``frc_slew_live``, which is ``v[b]`` (``v[0]`` when *b* was not found).
 - One live phase per buffer word, in bits [255:240] above the five beats.
   Word *w* keeps ``v`` of its slot 2 beat (captured beat 5 *w* + 2), or of
   its last beat when the capture ends before slot 2. The word that holds
