@@ -17,6 +17,7 @@ module crb_frc_sva (
     input logic sync_miss,
     input logic sync_replay,
     input logic [7:0] sync_tag,
+    input logic sync_abort,
     input logic [3:0] flt_kinds,
     input logic dec_last,
     input logic dec_replay,
@@ -253,14 +254,14 @@ module crb_frc_sva (
   logic req_cancel;
   logic [15:0] pass_live;  // live phase of the last raw beat taken
   int unsigned live_word_first;
-  int unsigned live_kept;  // beat whose live phase its word keeps
+  logic [CRB_BEAT_IDX_W-1:0] live_kept;  // beat whose live phase its word keeps
 
   // Slot 2, or the last beat of a short word, or the slew beat in a later slot
   assign live_word_first = (pass_read / CRB_RAM_BEATS_PER_WORD) * CRB_RAM_BEATS_PER_WORD;
-  assign live_kept = (held_slew > live_word_first + CRB_LIVE_PHASE_SLOT &&
+  assign live_kept = CRB_BEAT_IDX_W'((held_slew > live_word_first + CRB_LIVE_PHASE_SLOT &&
       held_slew < live_word_first + CRB_RAM_BEATS_PER_WORD) ? held_slew :
       (live_word_first + CRB_LIVE_PHASE_SLOT < held_len) ?
-      live_word_first + CRB_LIVE_PHASE_SLOT : held_len - 1;
+      live_word_first + CRB_LIVE_PHASE_SLOT : held_len - 1);
 
   assign raw_take = frc_raw_valid && itp_raw_ready;
   assign in_flight = verdict_wait || (valid && replay && eos);
@@ -371,13 +372,12 @@ module crb_frc_sva (
   a_preempt_closes :
   assert property (@(posedge clk) disable iff (!rst_n) frc_preempt |-> valid && replay && eos);
 
-  a_preempt_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frc_pass_abort && !pass_framed |-> frc_replay_pending);
+  a_preempt_running :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_pass_abort |-> !frc_replay_pending);
 
-  a_preempt_after_frame :
+  a_cut_pass_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frc_pass_abort && pass_framed |-> !frc_replay_pending);
+      sync_done && sync_replay && sync_abort |=> frc_replay_pending);
 
   // BUFFER PORT
   a_locked_not_written :
