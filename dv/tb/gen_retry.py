@@ -1101,24 +1101,29 @@ def retimed_setup(stim, count, drop=0x00180010):
     return delay
 
 
+LOST_LOCK_SAT = 0x0401  # 1 full-scale code in 4-beat windows
+LOST_LOCK_LEAD = 8
+LOST_LOCK_LOL = 0xFFFF0400
+
+
 def corruption_setup(stim):
     """Settings of the lost-lock cases: a saturation span starts the retry.
 
-    Loss of lock is kept out of reach, because at its reset settings it
-    erases whole sectors of this channel. The timing mode still sees the
-    lost lock through the lock detector. About one sample in eight of the
-    defect is at full scale and none outside it, so 3 in 4-beat windows
-    raises saturation over the defect. The live pass does not freeze timing
-    on it, which is how the live loop integrates the defect and loses lock,
-    while the replay freezes every loop over the recorded span. Saturation
-    joins the auto-lock mask, and the span lead of 8 beats reaches back over
-    the detector delay.
+    About one sample in eight of the defect is at full scale and none
+    outside it, so 3 in 4-beat windows raises saturation over the defect.
+    Saturation erases but does not freeze live timing, so the live loop
+    integrates the defect and loses lock, while the replay freezes every
+    loop over the recorded span with a lead of 8 beats. The dropout and
+    asperity detectors are off, so saturation alone records spans, and loss
+    of lock keeps its reset settings.
     """
-    stim.write(FLT_LOL, 0xFFFFFFFF)
-    stim.write(FLT_SAT, 0x0403)
+    stim.write(FLT_LOL, LOST_LOCK_LOL)
+    stim.write(FLT_SAT, LOST_LOCK_SAT)
+    stim.write(FLT_DROP, 0x00FF0000)
+    stim.write(FLT_TA, 0x01F001FF)
     stim.write(FLT_MASK, 0x1E1F1F1E)
     stim.write(FLT_AUTOLOCK, 0x1F)
-    stim.write(cm.ALT_SPAN, 0xF81)
+    stim.write(cm.ALT_SPAN, 0xF01 | LOST_LOCK_LEAD << 4)
     stim.commit()
 
 
@@ -1180,7 +1185,16 @@ def dropout(first, length):
 
 
 def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
-    """A live sector with defects, its auto-retry in automatic mode, and the checks."""
+    """A live sector with defects, its auto-retry in automatic mode, and the checks.
+
+    The live pass must lose lock: BUF_STATUS.LOCK_LOST, the loss-of-lock
+    kind and erasures to the end of the sector, and at least wrong_live
+    wrong bits farther than LOST_LOCK_MARGIN from a defect. The retimed
+    replay must deliver every bit it does not erase right, and the testbench
+    bounds its erasures by the spans that the saturation rule gives for the
+    played codes, widened by the span lead and the erasure guard
+    (XSPANCHK).
+    """
     import gen_loops as gl
 
     events = [corruption(first, last - first) for first, last in defects]
@@ -1192,24 +1206,30 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     stim.next_tag = (tag + 1) % cm.TAG_MOD
     stim.note(f"{name}: {ppm:+.0f} ppm, {phase:+.2f} UI, defects {defects}")
 
-    # Live pass: lock lost, wrong bits outside the defects
+    # Live pass: lock lost, wrong bits away from the defects
     stim.add("XWCLR")
     expect_written(stim, data, tag, False, allowed)
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
     stim.add(f"XWCHK ffff ffff {wrong_live:x}")
+    stim.add(f"XTAIL {sector_bits.mark_end:x} 0 ffff 0")
 
-    # Retimed replay: written bits wherever not erased, erasures at the defects
+    # Retimed replay
     # The auto-retry starts a few dozen clocks after the capture, so its beats
-    # are queued before the buffer status is polled. A poll that waits would
-    # otherwise leave the replay's beats with nothing to meet them.
+    # are queued before the status polls. A poll that waits would otherwise
+    # leave the replay's beats with nothing to meet them.
     stim.add("XWCLR")
-    expect_written(stim, data, tag, True, allowed)
+    expect_written(stim, data, tag, True)
+    kinds = 0xF << 16
+    stim.poll(top.SECT_STATUS, tag | 1 << 16 | SECT_LOL, 0xFF | cm.SECT_REPLAY | kinds)
     stim.poll(top.BUF_STATUS, cm.BUF_LOCK_LOST | (tag << 8), cm.BUF_LOCK_LOST | BUF_TAG_MASK)
     stim.add("WXW 12000", 12000)
-    stim.add("XWCHK 0 0 0")
+    stim.add("XWCHK 0 ffff 0")
+    guard = stim.active.alt_erase_guard
+    stim.add(f"XSPANCHK {sector_bits.mark_end:x} {LOST_LOCK_SAT & 0xFFFF:x} {LOST_LOCK_LEAD:x} "
+             f"{guard:x}")
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND,
-              0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND | cm.SECT_ABORT)
+              0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND | cm.SECT_ABORT | SECT_LOL)
     stim.wait(200)
     return sector_bits
 
@@ -1413,6 +1433,63 @@ def test_retimed_lock(stim, rng):
         command(stim, RELEASE, tag)
 
 
+HELD_LOCK_COUNT = 8
+HELD_LOCK = HELD_LOCK_COUNT << 16 | 0x800
+
+
+def test_held_acquisition_limit(stim, rng):
+    """Lock and loss of lock of held replays, timed by the held schedule.
+
+    An acquisition error is at most 0.5 UI, 2,048 in the lock detector's
+    units, so with a lock threshold of 2,048 the lock comes with the eighth
+    used error whatever the samples. A held pass runs the live schedule with
+    a move of 0: S is c0 + 13, acquisition errors are used from beat 20, and
+    the eighth (beat 27) is formed in clock c0 + 34. A live sector slews for
+    up to four clocks, so its eighth error is formed by clock c0 + 37. The
+    acquisition limit of beat 46 leaves every such sector locked in time, so
+    neither pass may lose lock. A pass on the retimed schedule would start
+    acquiring only after the recorded slew beat (beat 20 or later) plus its
+    own zero-phase start, about beat 39, and miss the limit.
+    """
+    import gen_loops as gl
+
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.write(cm.TR_LOCK, HELD_LOCK)
+    stim.write(FLT_LOL, 46 << 16 | 0xFFFF)
+    # Far apart alternate gains, which a held pass must not use
+    stim.write(cm.ALT_TR_GAIN_ACQ, 0x0101)
+    stim.write(cm.ALT_TR_GAIN_TRK, 0x0101)
+    stim.commit()
+    stim.write(top.CTRL, CAPTURE_EN)
+    passes = 0
+    for phase in (-0.5, 0.25, 0.5):
+        channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
+        data, sector_bits = closed_sector(stim, rng, f"held_limit_{phase:+.2f}", channel)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        stim.note(f"capture at {phase:+.2f} UI, held replay under an acquisition limit of beat 46")
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, False, CLEAN)
+        play_closed(stim, sector_bits, delay)
+        stim.add("WXW 8000", 8000)
+        stim.add("XWCHK 0 0 0")
+        status_mask = 0xFF | cm.SECT_REPLAY | top.SECT_LOCKED | SECT_LOL | SECT_FAULT
+        stim.poll(top.SECT_STATUS, tag | top.SECT_LOCKED, status_mask)
+        stim.read(top.BUF_STATUS, tag << 8, cm.BUF_LOCK_LOST | BUF_TAG_MASK)
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, True, CLEAN)
+        command(stim, REPLAY, tag)
+        stim.add("WXW 12000", 12000)
+        stim.add("XWCHK 0 0 0")
+        stim.add("XHELD")
+        stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | top.SECT_LOCKED,
+                  status_mask | SECT_RETIMED)
+        passes += 1
+        stim.read(top.CNT_REPLAY, passes)
+        command(stim, RELEASE, tag)
+
+
 def test_fault_dropout_loops(stim, rng):
     import gen_loops as gl
 
@@ -1481,6 +1558,7 @@ RETRY_TESTS = {
     "retimed_auto_mode": test_retimed_auto_mode,
     "retimed_preempt": test_retimed_preempt,
     "retimed_reset": test_retimed_reset,
+    "held_acquisition_limit": test_held_acquisition_limit,
 }
 
 

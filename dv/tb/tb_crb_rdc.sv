@@ -948,6 +948,7 @@ module tb_crb_rdc;
   int unsigned retry_erased_outside;
   int unsigned retry_erased;
   int unsigned retry_wrong_outside;
+  logic [15:0] retry_written_log[$];  // wrong and erased lanes of each XW beat
 
   initial begin
     retry_wrong_outside = 0;
@@ -972,6 +973,7 @@ module tb_crb_rdc;
         retry_erased_outside += $countones(dec_erasure & ~entry[19:12]);
         retry_erased += $countones(dec_erasure);
         retry_wrong_outside += $countones(wrong & ~entry[19:12]);
+        retry_written_log.push_back({wrong, dec_erasure});
         u_scoreboard.push(dec_nrz, dec_erasure, {1'b0, entry[11:8]}, entry[7:0]);
       end
       if (!rst_n) retry_written.delete();
@@ -1142,6 +1144,154 @@ module tb_crb_rdc;
       end
     end
 
+  // Recorded spans of a live sector
+  // In the sectors judged this way only saturation can raise a span, so the
+  // spans follow from the played codes by the saturation rule: windows of
+  // W beats from beat 0, the fault active on a beat once its window holds C
+  // full-scale codes up to that beat or the window before it ended with C.
+  int retry_span_first[$];
+  int retry_span_last[$];
+  int retry_span_total;
+
+  function automatic void retry_model_spans(crb_head_pkg::head_sector sector, int count,
+                                            int window);
+    int in_window;
+    int previous;
+    bit active;
+    bit was_active;
+    retry_span_first.delete();
+    retry_span_last.delete();
+    retry_span_total = 0;
+    if (window == 0) window = 1;
+    in_window = 0;
+    previous = 0;
+    was_active = 1'b0;
+    foreach (sector.played[k]) begin
+      if (k % window == 0) begin
+        previous  = in_window;
+        in_window = 0;
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        int code;
+        code = int'($signed(sector.played[k][lane*6+:6]));
+        if (code == -32 || code == 31) in_window++;
+      end
+      active = count != 0 && (in_window >= count || previous >= count);
+      if (active && !was_active) begin
+        retry_span_total++;
+        if (retry_span_total <= 4) begin
+          retry_span_first.push_back(k);
+          retry_span_last.push_back(k);
+        end
+      end
+      if (active && retry_span_total <= 4) retry_span_last[retry_span_last.size()-1] = k;
+      was_active = active;
+    end
+  endfunction
+
+  // Written-symbol instant of a captured sample position, from the head
+  // model's record of the live sampling phase
+  function automatic real retry_instant(crb_head_pkg::head_sector sector, int position);
+    int index;
+    index = position;
+    if (index < 0) index = 0;
+    if (index >= int'(sector.phase_error.size())) index = int'(sector.phase_error.size()) - 1;
+    return real'(position) + sector.phase_error[index];
+  endfunction
+
+  // Erasures of a replay pass against the recorded spans
+  // A replayed beat m is flagged when its captured-beat reach meets span
+  // [f, l] with lead L, so its base sample b[m] lies in
+  // [8(f - L) - 7, 8l + 7] and its lanes read captured positions up to
+  // b[m] + 7 plus a fraction. The guard adds G beats either side, and each
+  // beat of a pass consumes at most nine captured samples, so an erased bit
+  // was taken from captured positions 8(f - L) - 7 - 9G to 8l + 15 + 9G.
+  // The live phase record turns a position into the written instant, a bit
+  // is decided from the sample eq_delay symbols after it, and one symbol
+  // each way covers the rounding of the settled phase to a symbol.
+  task automatic retry_check_spans(input int mark_end, input int count, input int window,
+                                   input int lead, input int guard);
+    crb_head_pkg::head_sector sector;
+    logic [31:0] data;
+    logic error;
+    int low[$];
+    int high[$];
+    int outside;
+    int erased;
+    int first_erased;
+    int last_erased;
+    int recorded;
+    if (u_head.sectors.size() == 0 || retry_written_log.size() == 0) begin
+      fail_command("span check with no modelled sector or no logged beats");
+      return;
+    end
+    sector = u_head.sectors[u_head.sectors.size()-1];
+    retry_model_spans(sector, count, window);
+    recorded = retry_span_total > 4 ? 4 : retry_span_total;
+    u_apb.read(12'h01C, data, error);
+    if (error || int'(data[20:18]) != recorded || data[17] !== (retry_span_total > 4)) begin
+      fail_command($sformatf(
+                   "BUF_STATUS 0x%08h, the saturation rule gives %0d spans (%0d recorded)",
+                   data, retry_span_total, recorded));
+    end
+    foreach (retry_span_first[i]) begin
+      int lower;
+      int upper;
+      lower = 8 * (retry_span_first[i] - lead) - 7 - 9 * guard;
+      upper = 8 * retry_span_last[i] + 15 + 9 * guard;
+      low.push_back($rtoi($floor(retry_instant(sector, lower))) - sector.eq_delay - 1);
+      high.push_back($rtoi($ceil(retry_instant(sector, upper))) - sector.eq_delay + 1);
+      $display("[%0t] SPAN %s: captured beats %0d to %0d, erasures allowed on symbols %0d to %0d",
+               $time, sector.name, retry_span_first[i], retry_span_last[i], low[i], high[i]);
+    end
+    outside = 0;
+    erased = 0;
+    first_erased = -1;
+    last_erased = -1;
+    foreach (retry_written_log[k]) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        if (retry_written_log[k][lane]) begin
+          int symbol;
+          bit covered;
+          symbol = mark_end + 1 + 8 * k + lane;
+          covered = 1'b0;
+          foreach (low[i]) if (symbol >= low[i] && symbol <= high[i]) covered = 1'b1;
+          if (!covered) outside++;
+          erased++;
+          if (first_erased < 0) first_erased = symbol;
+          last_erased = symbol;
+        end
+      end
+    end
+    $display("[%0t] SPAN %s: %0d spans by the saturation rule, %0d erased bits on symbols %0d to %0d, %0d outside the spans with lead and guard",
+             $time, sector.name, retry_span_total, erased, first_erased, last_erased, outside);
+    if (outside != 0) fail_command($sformatf("%0d erased bits outside the recorded spans", outside));
+  endtask
+
+  // Erasures to the end of a sector
+  // The run of erased bits that ends with the sector's last bit starts at
+  // symbol P. P must lie in [earliest, latest], and with only set no bit
+  // before the run may be erased.
+  task automatic retry_check_tail(input int mark_end, input int earliest, input int latest,
+                                  input bit only);
+    int start;
+    int ahead;
+    int bits;
+    bits  = 8 * retry_written_log.size();
+    start = bits;
+    while (start > 0 && retry_written_log[(start-1)/8][(start-1)%8]) start--;
+    ahead = 0;
+    for (int n = 0; n < start; n++) if (retry_written_log[n/8][n%8]) ahead++;
+    $display("[%0t] TAIL: erased from symbol %0d to the end (%0d bits), %0d erased bits ahead, %0d wrong bits not erased",
+             $time, mark_end + 1 + start, bits - start, ahead, retry_wrong_clear);
+    if (bits == 0 || start == bits) fail_command("the sector does not end with erased bits");
+    else if (mark_end + 1 + start < earliest || mark_end + 1 + start > latest)
+      fail_command($sformatf("erasures to the end start at symbol %0d, outside %0d to %0d",
+                             mark_end + 1 + start, earliest, latest));
+    else if (only && ahead != 0)
+      fail_command($sformatf("%0d bits erased ahead of the erasures to the end", ahead));
+  endtask
+
   // Wait until the queued beats are sampled in clock target
   task automatic retry_place(input longint unsigned target);
     if (target <= cycle + 1) begin
@@ -1178,6 +1328,7 @@ module tb_crb_rdc;
         retry_wrong_erased = 0;
         retry_erased_outside = 0;
         retry_erased = 0;
+        retry_written_log.delete();
       end
       // XWCHK clear outside wrong: at most clear unerased wrong bits, at most
       // outside erasures outside the allowed lanes, at least wrong wrong bits
@@ -1193,6 +1344,11 @@ module tb_crb_rdc;
           fail_command($sformatf("written-data counts outside %0d, %0d, %0d", a, b, c));
         end
       end
+      // XSPANCHK mark_end sat lead guard: erasures of the pass just checked
+      // against the spans of the latest modelled sector (sat is FLT_SAT[15:0])
+      "XSPANCHK": retry_check_spans(int'(a), int'(b[7:0]), int'(b[15:8]), int'(c), int'(d));
+      // XTAIL mark_end earliest latest only: erasures to the end of the sector
+      "XTAIL": retry_check_tail(int'(a), int'(b), int'(c), d[0]);
       // WXW t: until every XW beat has been seen. Beats that never came are
       // dropped, so that they are not counted against a later sector.
       "WXW": begin
