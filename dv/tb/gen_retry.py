@@ -1433,6 +1433,92 @@ def test_retimed_lock(stim, rng):
         command(stim, RELEASE, tag)
 
 
+LOL_RAMP = 4.0  # UI over 400 symbols, far beyond the loop's frequency range
+LOL_READS = (320, 440)  # beats at which the loop readbacks are taken
+
+
+def lock_lost_sector(stim, rng, delay, name, channel, mask, frozen, ramp_first):
+    """A live sector whose timing loop loses lock at a phase ramp.
+
+    The loss of lock holds to the end of the sector, so every bit from the
+    first flagged beat less the guard is erased and none before it. The
+    erased run cannot start before the ramp less the guard, and it must
+    start early enough that the first readback is taken after the flagged
+    beats have left the front end. Between the two readbacks every frozen
+    loop must hold, and timing, which the mask leaves running, must move.
+    Without the freeze some LMS coefficients move there. The gain and
+    baseline readbacks of this channel hold even without it, so their
+    freeze is checked but not shown to be needed.
+    """
+    import gen_loops as gl
+
+    data, sector_bits = closed_sector(stim, rng, name, channel)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    guard = stim.active.erase_guard
+    earliest = ramp_first - cm.LANES * (guard + 1) - delay
+    latest = cm.LANES * (LOL_READS[0] - 4 - guard - 1) - delay
+    readbacks = [top.RB_GAIN, top.RB_BASELINE] + [top.RB_COEF0 + 4 * k for k in range(10)]
+    stim.write(FLT_MASK, mask)
+    stim.commit()
+    stim.note(f"{name}: FLT_MASK 0x{mask:08x}, phase ramp of {LOL_RAMP} UI from symbol "
+              f"{ramp_first}")
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, False, CLEAN)
+    stim.add(f"I {LEAD:x}", LEAD)
+    gl.emit_sector(stim, sector_bits, delay)
+    stim.add("I 28", 40)
+    stim.add(f"WB {LOL_READS[0]:x} 4000", 0)
+    for addr in readbacks + [top.RB_FREQ]:
+        stim.add(f"RS {addr:03x}", 4)
+    stim.add(f"WB {LOL_READS[1]:x} 4000", 0)
+    if frozen:
+        for addr in readbacks:
+            stim.add(f"RSAME {addr:03x}", 4)
+    else:
+        stim.add(f"XRDIFFANY {top.RB_COEF0:03x} a", 40)
+    stim.add(f"RDIFF {top.RB_FREQ:03x}", 4)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCHK ffff ffff 0")
+    stim.add(f"XTAIL {sector_bits.mark_end:x} {earliest:x} {latest:x} 1")
+    stim.poll(top.SECT_STATUS, tag | SECT_LOL | SECT_FAULT | top.SECT_SYNC_FOUND,
+              0xFF | (0xF << 16) | SECT_FAULT | top.SECT_SYNC_FOUND | cm.SECT_REPLAY)
+
+
+def test_fault_lock_lost(stim, rng):
+    """Erasures and freeze from a loss of lock declared in mid-sector."""
+    import gen_loops as gl
+
+    setup(stim, RETIMED_BYTES, ctrl=0)
+    delay = gl.program_loops(top_space, stim, timing=True, lms=True, agc=True, blw=True,
+                             data_bytes=RETIMED_BYTES)
+    stim.write(FLT_LOL, 0x00800400)
+    stim.commit()
+    ramp_first = gl.LOCK_PREAMBLE + 32 + 1000
+    seed = int(rng.integers(1, 1 << 30))
+    ramp = [(gl.EVENT_PHASE, ramp_first, ramp_first + 400, LOL_RAMP, 0.0)]
+
+    # The same sector twice: loss of lock erasing only, then with its
+    # reset mask, which also freezes the LMS, gain and baseline loops.
+    for mask, frozen in ((0x101F1F1F, False), (0x1E1F1F1F, True)):
+        channel = gl.Channel(phase=0.25, ppm=100.0, seed=seed, events=ramp)
+        lock_lost_sector(stim, rng, delay, f"lock_lost_{mask >> 24:02x}", channel, mask, frozen,
+                         ramp_first)
+
+    stim.note("the next sector starts clean")
+    channel = gl.Channel(phase=-0.25, ppm=-100.0, seed=int(rng.integers(1, 1 << 30)))
+    data, sector_bits = closed_sector(stim, rng, "after_lock_lost", channel)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, False, CLEAN)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCHK 0 0 0")
+    stim.poll(top.SECT_STATUS, tag | top.SECT_SYNC_FOUND, 0xFF | (0xF << 16) | SECT_FAULT
+              | top.SECT_SYNC_FOUND)
+
+
 HELD_LOCK_COUNT = 8
 HELD_LOCK = HELD_LOCK_COUNT << 16 | 0x800
 
@@ -1559,6 +1645,7 @@ RETRY_TESTS = {
     "retimed_preempt": test_retimed_preempt,
     "retimed_reset": test_retimed_reset,
     "held_acquisition_limit": test_held_acquisition_limit,
+    "fault_lock_lost": test_fault_lock_lost,
 }
 
 

@@ -14,7 +14,7 @@ RETRY_TESTS := replay_stale_tag replay_lock_capture replay_pass replay_busy_rele
 	replay_lock_after_next replay_gate_at_start replay_reset replay_held_exact replay_tag_skip \
 	regmap_timing fault_saturation fault_dropout fault_asperity fault_ta_sync fault_recovery fault_dropout_loops \
 	retimed_lost_lock retimed_lock retimed_ppm retimed_six_defects retimed_auto_mode retimed_preempt \
-	retimed_reset held_acquisition_limit
+	retimed_reset held_acquisition_limit fault_lock_lost
 TOP_TESTS += $(RETRY_TESTS)
 
 # Their known failures are listed with the others in top.mk.

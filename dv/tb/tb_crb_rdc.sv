@@ -1349,6 +1349,22 @@ module tb_crb_rdc;
       "XSPANCHK": retry_check_spans(int'(a), int'(b[7:0]), int'(b[15:8]), int'(c), int'(d));
       // XTAIL mark_end earliest latest only: erasures to the end of the sector
       "XTAIL": retry_check_tail(int'(a), int'(b), int'(c), d[0]);
+      // XRDIFFANY addr n: at least one of n registers from addr moved from
+      // its snapshot
+      "XRDIFFANY": begin
+        logic [31:0] data;
+        logic error;
+        int moved;
+        moved = 0;
+        for (int k = 0; k < int'(b); k++) begin
+          int addr;
+          addr = int'(a) + 4 * k;
+          u_apb.read(addr[11:0], data, error);
+          if (!error && snapshot.exists(addr) && data !== snapshot[addr]) moved++;
+        end
+        $display("[%0t] %0d of %0d registers from 0x%03h moved", $time, moved, b, a[11:0]);
+        if (moved == 0) fail_command($sformatf("no register from 0x%03h moved", a[11:0]));
+      end
       // WXW t: until every XW beat has been seen. Beats that never came are
       // dropped, so that they are not counted against a later sector.
       "WXW": begin
