@@ -926,6 +926,8 @@ The replay buffer keeps the raw ADC codes of one live sector so that it can be
 run again with the alternate settings. It holds 5,120 beats, five beats to
 each word of a single-port RAM. A capture records the beats as they enter the
 front end, starting with the first beat of the sector as captured beat 0.
+With every word it also records the live sampling phase, so that a retimed
+pass can take the live loop's moves back out (see Live phase record).
 Its state and the rules for the commands follow.
 
 .. list-table::
@@ -1031,11 +1033,9 @@ Replay passes
   held, 1 retimed, 2 retimed if the captured sector lost lock or never
   locked and held otherwise. ``SECT_STATUS.RETIMED`` of the pass says which
   mode ran.
-- The capture records its slew beat, the captured beat that entered the
-  front end 4 clocks (the external interpolator and ADC delay) after the
-  timing unit reported the end of its zero-phase-start slew, and the defect
-  spans that the fault detectors recorded for the sector. Both are given to
-  the pass.
+- The capture records its slew beat and live phases (see Live phase
+  record) and the defect spans that the fault detectors recorded for the
+  sector. All are given to the pass.
 - The pass ends when the interpolator's last beat enters the front end. The
   minimum gap then holds before the next sector.
 - A pass is complete, and its request is done, once its last data beat or
@@ -1055,6 +1055,70 @@ captured beats in order, or in a reported cancellation, and every partial
 pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
 ``dec_abort``.
 
+Live phase record
+~~~~~~~~~~~~~~~~~
+
+The buffer takes the phase word from timing recovery and keeps, for the
+captured sector, the phase at which its beats were sampled. The record is
+given to the replay interpolator with the raw beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port (``crb_frc``)
+     - Dir
+     - Width
+     - Description
+   * - ``tr_phase_word``
+     - in
+     - 7
+     - The word on ``phase_word``, 1/128 UI per step.
+   * - ``frc_slew_beat``
+     - out
+     - 13
+     - Slew beat *b* of the held sector.
+   * - ``frc_slew_live``
+     - out
+     - 16
+     - Live phase ``v[b]`` of the slew beat.
+   * - ``frc_raw_live``
+     - out
+     - 16
+     - Live phase kept by the word of the raw beat, valid with
+       ``frc_raw_valid``.
+
+A live phase counter *u* (16 bits, 1/128 UI per step) unwraps the word. In
+every clock it adds the difference of the word from the clock before, taken
+modulo 128 and read as a signed 7-bit number. The word moves by at most 16
+steps per clock, so *u* follows it exactly, and *u* is 0 in reset. Only
+differences of *u* carry meaning.
+
+A word that is on ``phase_word`` in clock *c* is applied by the external
+interpolator to the beat sampled from ``adc_data`` at the fourth rising edge
+after the edge that set the word. That beat enters the front end in clock
+*c* + 5. The live phase ``v[k]`` of captured beat *k* is therefore the value
+*u* had for the word of clock *t* - 5, where *t* is the clock in which the
+beat entered the front end.
+
+- Each buffer word keeps one live phase in its bits [255:240], above the
+  five beats. It is ``v`` of the beat in slot 2 (captured beat 5 *w* + 2 in
+  word *w*), or of the word's last beat when the capture ends before slot 2.
+  When the slew beat lies in slot 3 or 4 of a word, that word keeps ``v`` of
+  the slew beat instead, because its slot 2 beat may have been sampled
+  during the live slew.
+- The slew beat *b* is the captured beat that entered the front end 5
+  clocks after ``tr_slew_done``, the first beat sampled with the word at
+  the end of the zero-phase-start slew. ``frc_slew_live`` is ``v[b]``
+  exactly, with the whole live move in it. When no captured beat met that
+  rule, *b* is 0 and ``frc_slew_live`` is ``v[0]``.
+- ``frc_raw_live`` carries the value kept by the word of the raw beat on
+  ``frc_raw_beat``, so it is the same for the five beats of one word.
+
+``frc_slew_beat`` and ``frc_slew_live`` are set when a capture completes and
+do not change during a pass. Both are 0 after reset until the first capture
+completes.
+
 Replay interpolator
 -------------------
 
@@ -1066,6 +1130,13 @@ the interpolator sits at phase 0 and reproduces the captured codes exactly.
 In a retimed pass the timing loop steers its phase (``tr_itp_phase``), and
 each output beat consumes seven, eight or nine raw samples as the phase
 wraps. Live samples do not pass through it.
+
+A retimed pass also takes out the moves that the live loop made to
+``phase_word`` after the slew beat of the captured sector. The replay buffer
+gives the live phase recorded with each raw beat, and the interpolator
+subtracts a slew-limited copy of it from the loop's phase (de-rotation). The
+live zero-phase-start move, which is complete at the slew beat, stays in the
+samples, so the retimed loop measures and removes it itself.
 
 Interpolator ports
 ~~~~~~~~~~~~~~~~~~
@@ -1094,6 +1165,10 @@ Interpolator ports
      - in
      - 1
      - The beat is the last captured beat.
+   * - ``frc_raw_live``
+     - in
+     - 16
+     - Recorded live phase of the beat, unwrapped, 1/128 UI per step.
    * - ``itp_raw_ready``
      - out
      - 1
@@ -1124,10 +1199,18 @@ Interpolator ports
      - in
      - 12
      - Active ``ALT_SPAN`` (enable in bit 0, lead in bits [7:4]).
+   * - ``frc_slew_beat``
+     - in
+     - 13
+     - Recorded slew beat of the captured sector.
+   * - ``frc_slew_live``
+     - in
+     - 16
+     - Recorded live phase of the slew beat.
    * - ``tr_itp_phase``
      - in
      - 7
-     - Interpolator phase, 1/128 UI per step, modulo 1 UI.
+     - Phase from the timing loop, 1/128 UI per step, modulo 1 UI.
    * - ``itp_valid``, ``itp_sos``, ``itp_eos``
      - out
      - 1 each
@@ -1146,8 +1229,9 @@ Interpolator ports
      - 1
      - The beat lies inside a recorded span, lead included.
 
-Every output is registered. The span inputs, ``regs_alt_span`` and
-``frc_pass_retimed`` must not change during a pass.
+Every output is registered. The span inputs, ``regs_alt_span``,
+``frc_pass_retimed``, ``frc_slew_beat`` and ``frc_slew_live`` must not change
+during a pass.
 
 Sample indexing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1157,10 +1241,16 @@ numbered ``r[n]`` for 0 <= *n* < 8 *N*, where ``r[8k + l]`` is lane *l* of
 captured beat *k*. A sample outside that range reads as 0.
 
 The output beats of a pass are numbered *m* = 0, 1, ... Beat *m* has a phase
-``phi[m]`` (7 bits). In a retimed pass ``phi[m]`` is the value of
-``tr_itp_phase`` in the clock three clocks before the clock in which beat *m*
-is on ``itp_data``. In a held pass ``phi[m]`` is 0 for every beat. One phase
-applies to all eight lanes of a beat. A larger phase samples later.
+``phi[m]`` (7 bits). In a retimed pass
+
+- ``phi[m] = (h[m] - a[m]) mod 128``,
+
+where ``h[m]`` is the value of ``tr_itp_phase`` in the clock three clocks
+before the clock in which beat *m* is on ``itp_data`` and ``a[m]`` is the
+de-rotation of the beat (see De-rotation). In a held pass ``phi[m]`` is 0 for
+every beat, and ``frc_raw_live``, ``frc_slew_beat`` and ``frc_slew_live`` are
+ignored. One phase applies to all eight lanes of a beat. A larger phase
+samples later.
 
 The slip of a beat tells whether the phase wrapped since the previous beat.
 ``s[0]`` = 0, and for *m* >= 1, with
@@ -1170,10 +1260,40 @@ The slip of a beat tells whether the phase wrapped since the previous beat.
 - ``s[m]`` = -1 when ``phi[m-1] + delta < 0`` (wrapped back),
 - ``s[m]`` = 0 otherwise.
 
-``tr_itp_phase`` must move by less than 32 steps per clock, so that
-``delta`` is the true move and a beat slips at most once. The base sample
-of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is the sum of ``s[0]``
-to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples after beat *m* - 1.
+``tr_itp_phase`` must move by less than 32 steps per clock. Because
+``a[m]`` moves by at most 16 steps per beat, ``phi`` then moves by less than
+48 steps per beat, so ``delta`` is the true move and a beat slips at most
+once. The base sample of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is
+the sum of ``s[0]`` to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples
+after beat *m* - 1.
+
+De-rotation
+~~~~~~~~~~~
+
+All de-rotation values are 16-bit two's complement in steps of 1/128 UI and
+wrap modulo 2^16. With ``v[k]`` the value of ``frc_raw_live`` offered with
+captured beat *k*, the target of captured beat *k* is
+
+- ``e[k] = v[k] - frc_slew_live`` for *k* >= ``frc_slew_beat``,
+- ``e[k] = 0`` for *k* < ``frc_slew_beat``.
+
+Output beat *m* follows the target of the captured beat *q* that holds raw
+sample ``b[m-2] + 8``, which was read two beats earlier:
+
+- ``t[m] = e[q]`` with ``q = (b[m-2] >> 3) + 1`` for *m* >= 2, and
+  ``t[m] = 0`` for *m* = 0 and 1,
+- ``a[m] = a[m-1] + clamp(t[m] - a[m-1], -CRB_DEROT_SLEW, +CRB_DEROT_SLEW)``
+  with ``a[-1] = 0`` and ``CRB_DEROT_SLEW`` = 16, where the difference
+  ``t[m] - a[m-1]`` is taken modulo 2^16 and read as signed before the clamp.
+
+``a[m]`` is formed in the clock before the one in which ``h[m]`` is taken
+(clock *t* + *m* in the terms of Handshake and timing), from raw beats
+already taken, and no input of that clock changes it. ``a[m]`` restarts from
+0 at every ``frc_pass_start``.
+
+A larger ``phase_word`` samples later at the ADC and a larger ``phi`` reads
+later in the raw stream, so a live move of +*x* steps after the slew beat
+raises ``e`` by *x* and is taken out by reading *x* steps earlier.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -1237,7 +1357,8 @@ Let *K* be 2 for a held pass and 16 for a retimed one. If the *K*-th raw
 beat of the pass, or the last raw beat if that comes first, is taken in
 clock *t*, beat 0 is on ``itp_data`` in clock *t* + 4 and beat *m* in clock
 *t* + 4 + *m*. The phase of beat *m* is therefore ``tr_itp_phase`` in clock
-*t* + 1 + *m*. The phase in earlier clocks has no effect.
+*t* + 1 + *m*, and its de-rotation is formed in clock *t* + *m*. The phase in
+earlier clocks has no effect.
 
 From the first raw beat of a pass to its last, the replay buffer must offer
 a beat (``frc_raw_valid`` high) in every clock in which ``itp_raw_ready``
