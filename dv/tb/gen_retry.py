@@ -1103,10 +1103,10 @@ def retimed_setup(stim, count, drop=0x00180010):
 
 LOST_LOCK_SAT = 0x0401  # 1 full-scale code in 4-beat windows
 LOST_LOCK_LEAD = 8
-LOST_LOCK_LOL = 0xFFFF0400
+LOST_LOCK_LOL = 0x00800400  # reset value
 
 
-def corruption_setup(stim):
+def corruption_setup(stim, lol=LOST_LOCK_LOL):
     """Settings of the lost-lock cases: a saturation span starts the retry.
 
     About one sample in eight of the defect is at full scale and none
@@ -1115,9 +1115,10 @@ def corruption_setup(stim):
     integrates the defect and loses lock, while the replay freezes every
     loop over the recorded span with a lead of 8 beats. The dropout and
     asperity detectors are off, so saturation alone records spans, and loss
-    of lock keeps its reset settings.
+    of lock keeps its reset settings unless lol puts it out of reach.
     """
-    stim.write(FLT_LOL, LOST_LOCK_LOL)
+    stim.lost_lock_lol = lol
+    stim.write(FLT_LOL, lol)
     stim.write(FLT_SAT, LOST_LOCK_SAT)
     stim.write(FLT_DROP, 0x00FF0000)
     stim.write(FLT_TA, 0x01F001FF)
@@ -1187,9 +1188,10 @@ def dropout(first, length):
 def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     """A live sector with defects, its auto-retry in automatic mode, and the checks.
 
-    The live pass must lose lock: BUF_STATUS.LOCK_LOST, the loss-of-lock
-    kind and erasures to the end of the sector, and at least wrong_live
-    wrong bits farther than LOST_LOCK_MARGIN from a defect. The retimed
+    The live pass must lose lock: BUF_STATUS.LOCK_LOST, with loss of lock
+    in reach also the loss-of-lock kind and erasures to the end of the
+    sector, and at least wrong_live wrong bits farther than
+    LOST_LOCK_MARGIN from a defect. The retimed
     replay must deliver every bit it does not erase right, and the testbench
     bounds its erasures by the spans that the saturation rule gives for the
     played codes, widened by the span lead and the erasure guard
@@ -1212,7 +1214,9 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
     stim.add(f"XWCHK ffff ffff {wrong_live:x}")
-    stim.add(f"XTAIL {sector_bits.mark_end:x} 0 ffff 0")
+    declared = stim.lost_lock_lol != 0xFFFFFFFF
+    if declared:
+        stim.add(f"XTAIL {sector_bits.mark_end:x} 0 ffff 0")
 
     # Retimed replay
     # The auto-retry starts a few dozen clocks after the capture, so its beats
@@ -1221,7 +1225,8 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     stim.add("XWCLR")
     expect_written(stim, data, tag, True)
     kinds = 0xF << 16
-    stim.poll(top.SECT_STATUS, tag | 1 << 16 | SECT_LOL, 0xFF | cm.SECT_REPLAY | kinds)
+    stim.poll(top.SECT_STATUS, tag | 1 << 16 | (SECT_LOL if declared else 0),
+              0xFF | cm.SECT_REPLAY | kinds)
     stim.poll(top.BUF_STATUS, cm.BUF_LOCK_LOST | (tag << 8), cm.BUF_LOCK_LOST | BUF_TAG_MASK)
     stim.add("WXW 12000", 12000)
     stim.add("XWCHK 0 ffff 0")
@@ -1248,7 +1253,9 @@ def test_retimed_lost_lock(stim, rng):
 
 def test_retimed_ppm(stim, rng):
     delay = retimed_setup(stim, RETIMED_BYTES)
-    corruption_setup(stim)
+    # Beyond the live loop's range the live pass never locks, which starts
+    # the retimed retry, and loss of lock stays out of reach.
+    corruption_setup(stim, lol=0xFFFFFFFF)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
     first = 512 + 32 + 2600
     for ppm in (1000.0, -1000.0):

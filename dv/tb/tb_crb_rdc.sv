@@ -1221,6 +1221,8 @@ module tb_crb_rdc;
     int erased;
     int first_erased;
     int last_erased;
+    int first_wrong;
+    int last_wrong;
     int recorded;
     if (u_head.sectors.size() == 0 || retry_written_log.size() == 0) begin
       fail_command("span check with no modelled sector or no logged beats");
@@ -1249,8 +1251,14 @@ module tb_crb_rdc;
     erased = 0;
     first_erased = -1;
     last_erased = -1;
+    first_wrong = -1;
+    last_wrong = -1;
     foreach (retry_written_log[k]) begin
       for (int lane = 0; lane < 8; lane++) begin
+        if (retry_written_log[k][8+lane] && !retry_written_log[k][lane]) begin
+          if (first_wrong < 0) first_wrong = mark_end + 1 + 8 * k + lane;
+          last_wrong = mark_end + 1 + 8 * k + lane;
+        end
         if (retry_written_log[k][lane]) begin
           int symbol;
           bit covered;
@@ -1264,8 +1272,9 @@ module tb_crb_rdc;
         end
       end
     end
-    $display("[%0t] SPAN %s: %0d spans by the saturation rule, %0d erased bits on symbols %0d to %0d, %0d outside the spans with lead and guard",
-             $time, sector.name, retry_span_total, erased, first_erased, last_erased, outside);
+    $display("[%0t] SPAN %s: %0d spans by the saturation rule, %0d erased bits on symbols %0d to %0d, %0d outside the spans with lead and guard, unerased wrong bits on symbols %0d to %0d",
+             $time, sector.name, retry_span_total, erased, first_erased, last_erased, outside,
+             first_wrong, last_wrong);
     if (outside != 0) fail_command($sformatf("%0d erased bits outside the recorded spans", outside));
   endtask
 
