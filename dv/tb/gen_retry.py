@@ -647,6 +647,7 @@ def test_replay_held_exact(stim, rng):
     wait_replays(stim)
     stim.add("XHELD")
     check_all(stim)
+    stim.add("XLIVE 1")
 
 
 def test_replay_tag_skip(stim, rng):
@@ -1249,6 +1250,7 @@ def test_retimed_lost_lock(stim, rng):
             phase = 0.5 if seed % 2 == 0 else -0.5
             lost_lock_case(stim, rng, delay, f"lost_lock_{position}_s{seed}", 200.0, phase,
                            [(first, first + 800)])
+    stim.add("XLIVE f")
 
 
 def test_retimed_ppm(stim, rng):
@@ -1261,6 +1263,7 @@ def test_retimed_ppm(stim, rng):
     for ppm in (1000.0, -1000.0):
         lost_lock_case(stim, rng, delay, f"ppm_{int(ppm)}", ppm, 0.25, [(first, first + 400)],
                        wrong_live=0)
+    stim.add("XLIVE 2")
 
 
 def test_retimed_six_defects(stim, rng):
@@ -1302,6 +1305,7 @@ def test_retimed_six_defects(stim, rng):
     stim.add("XWCHK ffff 0 0")
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED,
               0xFF | cm.SECT_REPLAY | SECT_RETIMED)
+    stim.add("XLIVE 1")
 
 
 def test_retimed_auto_mode(stim, rng):
@@ -1331,6 +1335,7 @@ def test_retimed_auto_mode(stim, rng):
     corruption_setup(stim)
     first = 512 + 32 + 1400
     lost_lock_case(stim, rng, delay, "auto_lost_lock", 200.0, 0.5, [(first, first + 800)])
+    stim.add("XLIVE 2")
 
 
 def test_retimed_preempt(stim, rng):
@@ -1375,6 +1380,7 @@ def test_retimed_preempt(stim, rng):
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED,
               0xFF | cm.SECT_REPLAY | SECT_RETIMED | cm.SECT_ABORT)
     stim.read(top.CNT_REPLAY, 1)
+    stim.add("XLIVE 2")
 
 
 def test_retimed_reset(stim, rng):
@@ -1403,6 +1409,7 @@ def test_retimed_reset(stim, rng):
     stim.read(top.CNT_REPLAY, 0)
     stim.wait(6000)
     stim.add("XSTARTS 1")
+    stim.add("XLIVE 0")
 
 
 def test_retimed_lock(stim, rng):
@@ -1438,6 +1445,7 @@ def test_retimed_lock(stim, rng):
         stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_LOCKED,
                   0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_LOCKED)
         command(stim, RELEASE, tag)
+    stim.add("XLIVE 5")
 
 
 LOL_RAMP = 4.0  # UI over 400 symbols, far beyond the loop's frequency range
@@ -1581,6 +1589,7 @@ def test_held_acquisition_limit(stim, rng):
         passes += 1
         stim.read(top.CNT_REPLAY, passes)
         command(stim, RELEASE, tag)
+    stim.add("XLIVE 3")
 
 
 def test_fault_dropout_loops(stim, rng):

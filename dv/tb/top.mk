@@ -16,10 +16,12 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-#  retimed_lost_lock, retimed_ppm, retimed_auto_mode: the live pass slips a
-#  whole symbol inside the defect span, which a retimed replay cannot undo,
-#  and the +-1,000 ppm replays leave wrong bits (README, known issues).
-TOP_KNOWN_FAIL := retimed_lost_lock retimed_ppm retimed_auto_mode
+#  retimed_lost_lock: 7 of the 15 retimed replays declare loss of lock (at
+#  the acquisition limit of beat 128, or after the coast over an early span)
+#  and erase the sector to its end, outside the recorded spans.
+#  retimed_ppm: the -1,000 ppm replay leaves unerased wrong bits just after
+#  the start of the data (README, known issues).
+TOP_KNOWN_FAIL := retimed_lost_lock retimed_ppm
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
