@@ -1241,6 +1241,15 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
 
 
 def test_retimed_lost_lock(stim, rng):
+    """Sectors at +200 ppm from +-0.5 UI that lose lock at a mid-sector defect.
+
+    Five seeds at each of three defect positions, the last ending 300
+    symbols before the end of the data. Saturation flags the defect, but
+    its live response leaves timing running, so the flag never protects the
+    live loop. One retimed auto-retry in automatic mode must deliver every
+    bit it does not erase right and erase only within the recorded spans
+    with lead and guard.
+    """
     delay = retimed_setup(stim, RETIMED_BYTES)
     corruption_setup(stim)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
