@@ -1557,9 +1557,9 @@ def test_held_acquisition_limit(stim, rng):
     the eighth (beat 27) is formed in clock c0 + 34. A live sector slews for
     up to four clocks, so its eighth error is formed by clock c0 + 37. The
     acquisition limit of beat 46 leaves every such sector locked in time, so
-    neither pass may lose lock. A pass on the retimed schedule would start
-    acquiring only after the recorded slew beat (beat 20 or later) plus its
-    own zero-phase start, about beat 39, and miss the limit.
+    neither pass may lose lock. A pass on the retimed schedule measures
+    beats b + 1 and b + 2 after the recorded slew beat b (20 or later), so
+    it would start acquiring at beat 39 at the earliest and miss the limit.
     """
     import gen_loops as gl
 
