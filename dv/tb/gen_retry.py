@@ -1111,8 +1111,9 @@ def corruption_setup(stim, lol=LOST_LOCK_LOL):
     """Settings of the lost-lock cases: a saturation span starts the retry.
 
     About one sample in eight of the defect is at full scale and none
-    outside it, so 3 in 4-beat windows raises saturation over the defect.
-    Saturation erases but does not freeze live timing, so the live loop
+    outside it. One full-scale code in a 4-beat window raises saturation,
+    so each defect records one span, where 3 codes left gaps and up to six
+    spans. Saturation erases but does not freeze live timing, so the live loop
     integrates the defect and loses lock, while the replay freezes every
     loop over the recorded span with a lead of 8 beats. The dropout and
     asperity detectors are off, so saturation alone records spans, and loss
@@ -1192,11 +1193,10 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     The live pass must lose lock: BUF_STATUS.LOCK_LOST, with loss of lock
     in reach also the loss-of-lock kind and erasures to the end of the
     sector, and at least wrong_live wrong bits farther than
-    LOST_LOCK_MARGIN from a defect. The retimed
-    replay must deliver every bit it does not erase right, and the testbench
-    bounds its erasures by the spans that the saturation rule gives for the
-    played codes, widened by the span lead and the erasure guard
-    (XSPANCHK).
+    LOST_LOCK_MARGIN from a defect. The retimed replay must deliver every
+    bit it does not erase right, and the testbench bounds its erasures by
+    the spans that the saturation rule gives for the played codes, widened
+    by the span lead and the erasure guard (XSPANCHK).
     """
     import gen_loops as gl
 
@@ -1522,7 +1522,7 @@ def test_fault_lock_lost(stim, rng):
     seed = int(rng.integers(1, 1 << 30))
     ramp = [(gl.EVENT_PHASE, ramp_first, ramp_first + 400, LOL_RAMP, 0.0)]
 
-    # The same sector twice: loss of lock erasing only, then with its
+    # The same channel twice: loss of lock erasing only, then with its
     # reset mask, which also freezes the LMS, gain and baseline loops.
     for mask, frozen in ((0x101F1F1F, False), (0x1E1F1F1F, True)):
         channel = gl.Channel(phase=0.25, ppm=100.0, seed=seed, events=ramp)
@@ -1567,7 +1567,7 @@ def test_held_acquisition_limit(stim, rng):
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
     stim.write(cm.TR_LOCK, HELD_LOCK)
     stim.write(FLT_LOL, 46 << 16 | 0xFFFF)
-    # Far apart alternate gains, which a held pass must not use
+    # Alternate gains far from the live ones, which a held pass must not use
     stim.write(cm.ALT_TR_GAIN_ACQ, 0x0101)
     stim.write(cm.ALT_TR_GAIN_TRK, 0x0101)
     stim.commit()
