@@ -647,6 +647,7 @@ def test_replay_held_exact(stim, rng):
     wait_replays(stim)
     stim.add("XHELD")
     check_all(stim)
+    stim.add("XLIVE 1")
 
 
 def test_replay_tag_skip(stim, rng):
@@ -1101,24 +1102,31 @@ def retimed_setup(stim, count, drop=0x00180010):
     return delay
 
 
-def corruption_setup(stim):
+LOST_LOCK_SAT = 0x0401  # 1 full-scale code in 4-beat windows
+LOST_LOCK_LEAD = 8
+LOST_LOCK_LOL = 0x00800400  # reset value
+
+
+def corruption_setup(stim, lol=LOST_LOCK_LOL):
     """Settings of the lost-lock cases: a saturation span starts the retry.
 
-    Loss of lock is kept out of reach, because at its reset settings it
-    erases whole sectors of this channel. The timing mode still sees the
-    lost lock through the lock detector. About one sample in eight of the
-    defect is at full scale and none outside it, so 3 in 4-beat windows
-    raises saturation over the defect. The live pass does not freeze timing
-    on it, which is how the live loop integrates the defect and loses lock,
-    while the replay freezes every loop over the recorded span. Saturation
-    joins the auto-lock mask, and the span lead of 8 beats reaches back over
-    the detector delay.
+    About one sample in eight of the defect is at full scale and none
+    outside it. One full-scale code in a 4-beat window raises saturation,
+    so each defect records one span, where 3 codes left gaps and up to six
+    spans. Saturation erases but does not freeze live timing, so the live loop
+    integrates the defect and loses lock, while the replay freezes every
+    loop over the recorded span with a lead of 8 beats. The dropout and
+    asperity detectors are off, so saturation alone records spans, and loss
+    of lock keeps its reset settings unless lol puts it out of reach.
     """
-    stim.write(FLT_LOL, 0xFFFFFFFF)
-    stim.write(FLT_SAT, 0x0403)
+    stim.lost_lock_lol = lol
+    stim.write(FLT_LOL, lol)
+    stim.write(FLT_SAT, LOST_LOCK_SAT)
+    stim.write(FLT_DROP, 0x00FF0000)
+    stim.write(FLT_TA, 0x01F001FF)
     stim.write(FLT_MASK, 0x1E1F1F1E)
     stim.write(FLT_AUTOLOCK, 0x1F)
-    stim.write(cm.ALT_SPAN, 0xF81)
+    stim.write(cm.ALT_SPAN, 0xF01 | LOST_LOCK_LEAD << 4)
     stim.commit()
 
 
@@ -1180,7 +1188,16 @@ def dropout(first, length):
 
 
 def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
-    """A live sector with defects, its auto-retry in automatic mode, and the checks."""
+    """A live sector with defects, its auto-retry in automatic mode, and the checks.
+
+    The live pass must lose lock: BUF_STATUS.LOCK_LOST, with loss of lock
+    in reach also the loss-of-lock kind and erasures to the end of the
+    sector, and at least wrong_live wrong bits farther than
+    LOST_LOCK_MARGIN from a defect. The retimed replay must deliver every
+    bit it does not erase right, and the testbench bounds its erasures by
+    the spans that the saturation rule gives for the played codes, widened
+    by the span lead and the erasure guard (XSPANCHK).
+    """
     import gen_loops as gl
 
     events = [corruption(first, last - first) for first, last in defects]
@@ -1192,29 +1209,47 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
     stim.next_tag = (tag + 1) % cm.TAG_MOD
     stim.note(f"{name}: {ppm:+.0f} ppm, {phase:+.2f} UI, defects {defects}")
 
-    # Live pass: lock lost, wrong bits outside the defects
+    # Live pass: lock lost, wrong bits away from the defects
     stim.add("XWCLR")
     expect_written(stim, data, tag, False, allowed)
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
     stim.add(f"XWCHK ffff ffff {wrong_live:x}")
+    declared = stim.lost_lock_lol != 0xFFFFFFFF
+    if declared:
+        stim.add(f"XTAIL {sector_bits.mark_end:x} 0 ffff 0")
 
-    # Retimed replay: written bits wherever not erased, erasures at the defects
+    # Retimed replay
     # The auto-retry starts a few dozen clocks after the capture, so its beats
-    # are queued before the buffer status is polled. A poll that waits would
-    # otherwise leave the replay's beats with nothing to meet them.
+    # are queued before the status polls. A poll that waits would otherwise
+    # leave the replay's beats with nothing to meet them.
     stim.add("XWCLR")
-    expect_written(stim, data, tag, True, allowed)
+    expect_written(stim, data, tag, True)
+    kinds = 0xF << 16
+    stim.poll(top.SECT_STATUS, tag | 1 << 16 | (SECT_LOL if declared else 0),
+              0xFF | cm.SECT_REPLAY | kinds)
     stim.poll(top.BUF_STATUS, cm.BUF_LOCK_LOST | (tag << 8), cm.BUF_LOCK_LOST | BUF_TAG_MASK)
     stim.add("WXW 12000", 12000)
-    stim.add("XWCHK 0 0 0")
+    stim.add("XWCHK 0 ffff 0")
+    guard = stim.active.alt_erase_guard
+    stim.add(f"XSPANCHK {sector_bits.mark_end:x} {LOST_LOCK_SAT & 0xFFFF:x} {LOST_LOCK_LEAD:x} "
+             f"{guard:x}")
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND,
-              0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND | cm.SECT_ABORT)
+              0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_SYNC_FOUND | cm.SECT_ABORT | SECT_LOL)
     stim.wait(200)
     return sector_bits
 
 
 def test_retimed_lost_lock(stim, rng):
+    """Sectors at +200 ppm from +-0.5 UI that lose lock at a mid-sector defect.
+
+    Five seeds at each of three defect positions, the last ending 300
+    symbols before the end of the data. Saturation flags the defect, but
+    its live response leaves timing running, so the flag never protects the
+    live loop. One retimed auto-retry in automatic mode must deliver every
+    bit it does not erase right and erase only within the recorded spans
+    with lead and guard.
+    """
     delay = retimed_setup(stim, RETIMED_BYTES)
     corruption_setup(stim)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
@@ -1224,16 +1259,20 @@ def test_retimed_lost_lock(stim, rng):
             phase = 0.5 if seed % 2 == 0 else -0.5
             lost_lock_case(stim, rng, delay, f"lost_lock_{position}_s{seed}", 200.0, phase,
                            [(first, first + 800)])
+    stim.add("XLIVE f")
 
 
 def test_retimed_ppm(stim, rng):
     delay = retimed_setup(stim, RETIMED_BYTES)
-    corruption_setup(stim)
+    # Beyond the live loop's range the live pass never locks, which starts
+    # the retimed retry, and loss of lock stays out of reach.
+    corruption_setup(stim, lol=0xFFFFFFFF)
     stim.write(top.CTRL, CAPTURE_EN | AUTO_RETRY | 0x4)
     first = 512 + 32 + 2600
     for ppm in (1000.0, -1000.0):
         lost_lock_case(stim, rng, delay, f"ppm_{int(ppm)}", ppm, 0.25, [(first, first + 400)],
                        wrong_live=0)
+    stim.add("XLIVE 2")
 
 
 def test_retimed_six_defects(stim, rng):
@@ -1275,6 +1314,7 @@ def test_retimed_six_defects(stim, rng):
     stim.add("XWCHK ffff 0 0")
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED,
               0xFF | cm.SECT_REPLAY | SECT_RETIMED)
+    stim.add("XLIVE 1")
 
 
 def test_retimed_auto_mode(stim, rng):
@@ -1304,6 +1344,7 @@ def test_retimed_auto_mode(stim, rng):
     corruption_setup(stim)
     first = 512 + 32 + 1400
     lost_lock_case(stim, rng, delay, "auto_lost_lock", 200.0, 0.5, [(first, first + 800)])
+    stim.add("XLIVE 2")
 
 
 def test_retimed_preempt(stim, rng):
@@ -1348,6 +1389,7 @@ def test_retimed_preempt(stim, rng):
     stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED,
               0xFF | cm.SECT_REPLAY | SECT_RETIMED | cm.SECT_ABORT)
     stim.read(top.CNT_REPLAY, 1)
+    stim.add("XLIVE 2")
 
 
 def test_retimed_reset(stim, rng):
@@ -1376,6 +1418,7 @@ def test_retimed_reset(stim, rng):
     stim.read(top.CNT_REPLAY, 0)
     stim.wait(6000)
     stim.add("XSTARTS 1")
+    stim.add("XLIVE 0")
 
 
 def test_retimed_lock(stim, rng):
@@ -1411,6 +1454,151 @@ def test_retimed_lock(stim, rng):
         stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_LOCKED,
                   0xFF | cm.SECT_REPLAY | SECT_RETIMED | top.SECT_LOCKED)
         command(stim, RELEASE, tag)
+    stim.add("XLIVE 5")
+
+
+LOL_RAMP = 4.0  # UI over 400 symbols, far beyond the loop's frequency range
+LOL_READS = (320, 440)  # beats at which the loop readbacks are taken
+
+
+def lock_lost_sector(stim, rng, delay, name, channel, mask, frozen, ramp_first):
+    """A live sector whose timing loop loses lock at a phase ramp.
+
+    The loss of lock holds to the end of the sector, so every bit from the
+    first flagged beat less the guard is erased and none before it. The
+    erased run cannot start before the ramp less the guard, and it must
+    start early enough that the first readback is taken after the flagged
+    beats have left the front end. Between the two readbacks every frozen
+    loop must hold, and timing, which the mask leaves running, must move.
+    Without the freeze some LMS coefficients move there. The gain and
+    baseline readbacks of this channel hold even without it, so their
+    freeze is checked but not shown to be needed.
+    """
+    import gen_loops as gl
+
+    data, sector_bits = closed_sector(stim, rng, name, channel)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    guard = stim.active.erase_guard
+    earliest = ramp_first - cm.LANES * (guard + 1) - delay
+    latest = cm.LANES * (LOL_READS[0] - 4 - guard - 1) - delay
+    readbacks = [top.RB_GAIN, top.RB_BASELINE] + [top.RB_COEF0 + 4 * k for k in range(10)]
+    stim.write(FLT_MASK, mask)
+    stim.commit()
+    stim.note(f"{name}: FLT_MASK 0x{mask:08x}, phase ramp of {LOL_RAMP} UI from symbol "
+              f"{ramp_first}")
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, False, CLEAN)
+    stim.add(f"I {LEAD:x}", LEAD)
+    gl.emit_sector(stim, sector_bits, delay)
+    stim.add("I 28", 40)
+    stim.add(f"WB {LOL_READS[0]:x} 4000", 0)
+    for addr in readbacks + [top.RB_FREQ]:
+        stim.add(f"RS {addr:03x}", 4)
+    stim.add(f"WB {LOL_READS[1]:x} 4000", 0)
+    if frozen:
+        for addr in readbacks:
+            stim.add(f"RSAME {addr:03x}", 4)
+    else:
+        stim.add(f"XRDIFFANY {top.RB_COEF0:03x} a", 40)
+    stim.add(f"RDIFF {top.RB_FREQ:03x}", 4)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCHK ffff ffff 0")
+    stim.add(f"XTAIL {sector_bits.mark_end:x} {earliest:x} {latest:x} 1")
+    stim.poll(top.SECT_STATUS, tag | SECT_LOL | SECT_FAULT | top.SECT_SYNC_FOUND,
+              0xFF | (0xF << 16) | SECT_FAULT | top.SECT_SYNC_FOUND | cm.SECT_REPLAY)
+
+
+def test_fault_lock_lost(stim, rng):
+    """Erasures and freeze from a loss of lock declared in mid-sector."""
+    import gen_loops as gl
+
+    setup(stim, RETIMED_BYTES, ctrl=0)
+    delay = gl.program_loops(top_space, stim, timing=True, lms=True, agc=True, blw=True,
+                             data_bytes=RETIMED_BYTES)
+    stim.write(FLT_LOL, 0x00800400)
+    stim.commit()
+    ramp_first = gl.LOCK_PREAMBLE + 32 + 1000
+    seed = int(rng.integers(1, 1 << 30))
+    ramp = [(gl.EVENT_PHASE, ramp_first, ramp_first + 400, LOL_RAMP, 0.0)]
+
+    # The same channel twice: loss of lock erasing only, then with its
+    # reset mask, which also freezes the LMS, gain and baseline loops.
+    for mask, frozen in ((0x101F1F1F, False), (0x1E1F1F1F, True)):
+        channel = gl.Channel(phase=0.25, ppm=100.0, seed=seed, events=ramp)
+        lock_lost_sector(stim, rng, delay, f"lock_lost_{mask >> 24:02x}", channel, mask, frozen,
+                         ramp_first)
+
+    stim.note("the next sector starts clean")
+    channel = gl.Channel(phase=-0.25, ppm=-100.0, seed=int(rng.integers(1, 1 << 30)))
+    data, sector_bits = closed_sector(stim, rng, "after_lock_lost", channel)
+    tag = stim.next_tag
+    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, False, CLEAN)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCHK 0 0 0")
+    stim.poll(top.SECT_STATUS, tag | top.SECT_SYNC_FOUND, 0xFF | (0xF << 16) | SECT_FAULT
+              | top.SECT_SYNC_FOUND)
+
+
+HELD_LOCK_COUNT = 8
+HELD_LOCK = HELD_LOCK_COUNT << 16 | 0x800
+
+
+def test_held_acquisition_limit(stim, rng):
+    """Lock and loss of lock of held replays, timed by the held schedule.
+
+    An acquisition error is at most 0.5 UI, 2,048 in the lock detector's
+    units, so with a lock threshold of 2,048 the lock comes with the eighth
+    used error whatever the samples. A held pass runs the live schedule with
+    a move of 0: S is c0 + 13, acquisition errors are used from beat 20, and
+    the eighth (beat 27) is formed in clock c0 + 34. A live sector slews for
+    up to four clocks, so its eighth error is formed by clock c0 + 37. The
+    acquisition limit of beat 46 leaves every such sector locked in time, so
+    neither pass may lose lock. A pass on the retimed schedule measures
+    beats b + 1 and b + 2 after the recorded slew beat b (20 or later), so
+    it would start acquiring at beat 39 at the earliest and miss the limit.
+    """
+    import gen_loops as gl
+
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.write(cm.TR_LOCK, HELD_LOCK)
+    stim.write(FLT_LOL, 46 << 16 | 0xFFFF)
+    # Alternate gains far from the live ones, which a held pass must not use
+    stim.write(cm.ALT_TR_GAIN_ACQ, 0x0101)
+    stim.write(cm.ALT_TR_GAIN_TRK, 0x0101)
+    stim.commit()
+    stim.write(top.CTRL, CAPTURE_EN)
+    passes = 0
+    for phase in (-0.5, 0.25, 0.5):
+        channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
+        data, sector_bits = closed_sector(stim, rng, f"held_limit_{phase:+.2f}", channel)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        stim.note(f"capture at {phase:+.2f} UI, held replay under an acquisition limit of beat 46")
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, False, CLEAN)
+        play_closed(stim, sector_bits, delay)
+        stim.add("WXW 8000", 8000)
+        stim.add("XWCHK 0 0 0")
+        status_mask = 0xFF | cm.SECT_REPLAY | top.SECT_LOCKED | SECT_LOL | SECT_FAULT
+        stim.poll(top.SECT_STATUS, tag | top.SECT_LOCKED, status_mask)
+        stim.read(top.BUF_STATUS, tag << 8, cm.BUF_LOCK_LOST | BUF_TAG_MASK)
+        stim.add("XWCLR")
+        expect_written(stim, data, tag, True, CLEAN)
+        command(stim, REPLAY, tag)
+        stim.add("WXW 12000", 12000)
+        stim.add("XWCHK 0 0 0")
+        stim.add("XHELD")
+        stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | top.SECT_LOCKED,
+                  status_mask | SECT_RETIMED)
+        passes += 1
+        stim.read(top.CNT_REPLAY, passes)
+        command(stim, RELEASE, tag)
+    stim.add("XLIVE 3")
 
 
 def test_fault_dropout_loops(stim, rng):
@@ -1481,6 +1669,8 @@ RETRY_TESTS = {
     "retimed_auto_mode": test_retimed_auto_mode,
     "retimed_preempt": test_retimed_preempt,
     "retimed_reset": test_retimed_reset,
+    "held_acquisition_limit": test_held_acquisition_limit,
+    "fault_lock_lost": test_fault_lock_lost,
 }
 
 
