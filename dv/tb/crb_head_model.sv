@@ -148,6 +148,8 @@ module crb_head_model (
   // only be of a sector captured after it.
   logic [47:0] gated_codes[$];
   longint gated_steps[$];
+  longint gated_clock[$];  // clock whose falling edge drove the beat
+  longint clocks;  // rising edges so far
 
   initial begin
     adc_data = '0;
@@ -158,6 +160,7 @@ module crb_head_model (
     applied_phase = '0;
     applied_steps = 0;
     phase_moves = 0;
+    clocks = 0;
     building = null;
     for (int k = 0; k < INTERP_DELAY - 1; k++) word_delay[k] = '0;
   end
@@ -165,6 +168,7 @@ module crb_head_model (
   always @(posedge clk) begin
     for (int k = INTERP_DELAY - 2; k > 0; k--) word_delay[k] <= word_delay[k-1];
     word_delay[0] <= phase_word;
+    clocks <= clocks + 1;
   end
 
   initial
@@ -196,11 +200,13 @@ module crb_head_model (
           adc_data <= codes;
           gated_codes.push_back(codes);
           gated_steps.push_back(applied_steps);
+          gated_clock.push_back(clocks);
         end else begin
           adc_data <= beat.codes;
           if (beat.gate) begin
             gated_codes.push_back(beat.codes);
             gated_steps.push_back(applied_steps);
+            gated_clock.push_back(clocks);
           end
         end
         driven <= driven + 1;

@@ -1517,12 +1517,16 @@ module tb_crb_rdc;
   // recorded slew live phase must equal the difference of the head model's
   // steps between those two beats. The captured sector is found in the head
   // model's record by its codes, and a pass whose codes fit several places
-  // with different steps is counted as ambiguous, not checked.
+  // with different steps is counted as ambiguous, not checked. The slew beat
+  // must be the captured beat that the head model sampled with the word of
+  // the latest tr_slew_done clock that maps into the capture, which is the
+  // beat it drove three clocks later.
   localparam int LIVE_W = 16;
   localparam int LIVE_BEAT_W = 13;
   localparam int LIVE_WORD_BEATS = 5;
   localparam int LIVE_SLOT = 2;
   localparam int LIVE_CANDIDATES = 4;  // places compared before giving up on a pass
+  localparam int LIVE_WORD_TO_DRIVE = 3;  // clocks from a word on the port to the beat it samples
 
   logic live_pass_start;
   logic live_pass_abort;
@@ -1544,6 +1548,9 @@ module tb_crb_rdc;
   assign live_raw_live = dut.frc_raw_live;
   assign live_slew_beat = dut.frc_slew_beat;
   assign live_slew_live = dut.frc_slew_live;
+  logic live_slew_done;
+  assign live_slew_done = dut.tr_slew_done;
+  longint live_slew_clocks[$];
 
   logic live_open;
   logic live_complete;  // the last captured beat was taken
@@ -1561,6 +1568,8 @@ module tb_crb_rdc;
   int unsigned live_unmatched;
   int unsigned live_ambiguous;
   int unsigned live_slew_moves;
+  int unsigned live_slew_checked;
+  int unsigned live_slew_wrong;
 
   initial begin
     live_open = 1'b0;
@@ -1574,7 +1583,35 @@ module tb_crb_rdc;
     live_unmatched = 0;
     live_ambiguous = 0;
     live_slew_moves = 0;
+    live_slew_checked = 0;
+    live_slew_wrong = 0;
   end
+
+  // Gated beat of the head record driven in a clock, or -1
+  function automatic int live_beat_of_clock(input longint clock);
+    int low;
+    int high;
+    low = 0;
+    high = int'(u_head.gated_clock.size()) - 1;
+    while (low <= high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (u_head.gated_clock[middle] == clock) return middle;
+      if (u_head.gated_clock[middle] < clock) low = middle + 1;
+      else high = middle - 1;
+    end
+    return -1;
+  endfunction
+
+  // Slew beat of the capture at place g, -1 when the offered beats do not show it
+  function automatic int live_expected_slew(input int g, input int count, input bit complete);
+    for (int i = int'(live_slew_clocks.size()) - 1; i >= 0; i--) begin
+      int beat;
+      beat = live_beat_of_clock(live_slew_clocks[i] + longint'(LIVE_WORD_TO_DRIVE));
+      if (beat >= g && beat < g + count) return beat - g;
+    end
+    return complete ? 0 : -1;
+  endfunction
 
   // Beat whose live phase word k keeps, or -1 while the pass has not shown it
   function automatic int live_kept_beat(input int k, input int count, input bit complete,
@@ -1620,6 +1657,20 @@ module tb_crb_rdc;
       live_unmatched++;
       fail_command($sformatf("LIVE: the %0d beats of a replay pass are nowhere in the head model's record", count));
       return;
+    end
+
+    // Slew beat against the head model's clock of the slew word
+    begin
+      int expected_slew;
+      expected_slew = live_expected_slew(places[0], count, live_complete);
+      if (expected_slew >= 0) begin
+        live_slew_checked++;
+        if (expected_slew != int'(live_pass_slew_beat)) begin
+          live_slew_wrong++;
+          fail_command($sformatf("LIVE: recorded slew beat %0d, the head model sampled beat %0d with the slew word",
+                                 live_pass_slew_beat, expected_slew));
+        end
+      end
     end
 
     // Differences are taken from the slew beat when it lies among the offered
@@ -1704,6 +1755,7 @@ module tb_crb_rdc;
         live_close();
         continue;
       end
+      if (live_slew_done) live_slew_clocks.push_back(u_head.clocks);
       if (live_pass_start) begin
         live_close();
         live_open = 1'b1;
@@ -1738,11 +1790,11 @@ module tb_crb_rdc;
     case (op)
       // XLIVE n: at least n replay passes had their live record checked, and none was wrong
       "XLIVE": begin
-        $display("[%0t] LIVE RECORD: %0d passes, %0d checked, %0d offers checked, %0d not decided, %0d wrong, %0d unmatched, %0d ambiguous",
+        $display("[%0t] LIVE RECORD: %0d passes, %0d checked, %0d offers checked, %0d not decided, %0d wrong, %0d unmatched, %0d ambiguous, %0d slew beats checked, %0d wrong",
                  $time, live_passes, live_passes_checked, live_beats_checked, live_beats_unchecked,
-                 live_mismatches, live_unmatched, live_ambiguous);
-        if (live_passes_checked < int'(a) || live_mismatches != 0 || live_unmatched != 0
-            || live_ambiguous != 0 || live_slew_moves != 0) begin
+                 live_mismatches, live_unmatched, live_ambiguous, live_slew_checked, live_slew_wrong);
+        if (live_passes_checked < int'(a) || live_slew_checked < int'(a) || live_mismatches != 0
+            || live_unmatched != 0 || live_ambiguous != 0 || live_slew_moves != 0 || live_slew_wrong != 0) begin
           fail_command($sformatf("live record: %0d passes checked of %0d expected, %0d wrong", live_passes_checked, a,
                                  live_mismatches));
         end
