@@ -313,12 +313,16 @@ each beat it drives with the gate high, and the monitor finds the captured
 sector there by its codes. The difference between ``frc_raw_live`` and
 ``frc_slew_live`` must then equal the head model's step difference between
 the beat that the word keeps and the slew beat, by the rule of Live phase
-record in the interface specification. A mismatch fails the test. ``XLIVE n`` in a stimulus file also
-fails unless at least *n* passes were checked with no mismatch and no pass
-was left unmatched or ambiguous. Beats of the last word of a pass that is
+record in the interface specification. The recorded slew beat must be the
+beat that the head model sampled with the word of the latest
+``tr_slew_done`` clock that falls in the capture. A mismatch fails the
+test. ``XLIVE n`` in a stimulus file also
+fails unless at least *n* passes and slew beats were checked with no
+mismatch and no pass was left unmatched or ambiguous. Beats of the last word of a pass that is
 cut short are not checked, because the capture's length is not known then.
-With the head model's record moved by one clock (a deliberate test bug in
-a copy of the testbench), ``retimed_lock`` fails on most offered beats.
+With the head model's record moved by one clock, or the slew word mapped
+one clock early (deliberate test bugs in a copy of the testbench),
+``retimed_lock`` fails on most offered beats or on all five slew beats.
 
 .. list-table::
    :header-rows: 1
