@@ -295,7 +295,8 @@ def derotation_cases(rng):
         p = Pass(band_codes(rng, 700), ramp(int(rng.integers(0, 128)), ppm_rate(ppm), extra(700)),
                  True)
         slew = int(rng.integers(10, 25))
-        moves = drift_moves(slew, 700, live_ppm) + [(slew + 200, slew + 230, 128 if ppm > 0 else -128)]
+        slip = 128 if ppm > 0 else -128
+        moves = drift_moves(slew, 700, live_ppm) + [(slew + 200, slew + 230, slip)]
         itp_slip.append(with_live(p, rng, slew, moves))
     out["derot_itp_slip"] = itp_slip
 
