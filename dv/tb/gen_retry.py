@@ -1544,15 +1544,15 @@ def test_fault_lock_lost(stim, rng):
 
 
 HELD_LOCK_COUNT = 8
-HELD_LOCK = HELD_LOCK_COUNT << 16 | 0x800
+HELD_LOCK = HELD_LOCK_COUNT << 16 | 0xFFFF
 
 
 def test_held_acquisition_limit(stim, rng):
     """Lock and loss of lock of held replays, timed by the held schedule.
 
-    An acquisition error is at most 0.5 UI, 2,048 in the lock detector's
-    units, so with a lock threshold of 2,048 the lock comes with the eighth
-    used error whatever the samples. A held pass runs the live schedule with
+    The lock threshold is 65,535, the largest value the lock detector's
+    average can take, so the lock comes with the eighth used error whatever
+    the samples and never drops. A held pass runs the live schedule with
     a move of 0: S is c0 + 13, acquisition errors are used from beat 20, and
     the eighth (beat 27) is formed in clock c0 + 34. A live sector slews for
     up to four clocks, so its eighth error is formed by clock c0 + 37. The
