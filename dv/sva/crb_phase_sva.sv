@@ -9,27 +9,15 @@ module crb_phase_sva (
   localparam int HALF = 64;
 
   // RESET RELEASE
-  logic [1:0] release_sync;
+  logic armed;
   logic block_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_sync <= 2'b00;
-    end else begin
-      release_sync <= {release_sync[0], 1'b1};
-    end
-  end
-
-  // Flops under an asynchronous reset held from time zero only take their
-  // reset value at the first clock edge in simulation, so every check starts
-  // after it.
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
-  assign block_ready = armed && release_sync[1];
+  crb_ready_sva u_ready (
+      .clk(clk),
+      .rst_n(rst_n),
+      .armed(armed),
+      .block_ready(block_ready)
+  );
 
   // SHORTER-WAY STEP
   logic [6:0] past_word;
