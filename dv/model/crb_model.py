@@ -31,19 +31,106 @@ SB_LATE = 13
 SB_W = 14
 
 
+# REGISTER RESET VALUES
+# Name, offset and reset value of every mapped register, from the register
+# map, in the order the register tests read them. The tentative detector
+# tables are not listed, because their reset image is the table generator's.
+RESET_TABLE = (
+    ("ID", 0x000, 0x43524231),
+    ("CTRL", 0x004, 0x1),
+    ("COMMIT", 0x008, 0x0),
+    ("STATUS", 0x00C, 0x2),
+    ("IRQ_STATUS", 0x010, 0x0),
+    ("IRQ_ENABLE", 0x014, 0x0),
+    ("BUF_CMD", 0x018, 0x0),
+    ("BUF_STATUS", 0x01C, 0x0),
+    ("BUF_ERR", 0x020, 0x0),
+    ("SECT_STATUS", 0x024, 0x0),
+    ("SECT_SYNC_POS", 0x028, 0x0),
+    ("SECT_BYTES", 0x02C, 0x0),
+    ("CNT_SECTORS", 0x030, 0x0),
+    ("CNT_SYNC_MISS", 0x034, 0x0),
+    ("CNT_SHORT", 0x038, 0x0),
+    ("CNT_LATE_START", 0x03C, 0x0),
+    ("CNT_FAULT", 0x040, 0x0),
+    ("CNT_REPLAY", 0x044, 0x0),
+    ("CNT_CMD_ERR", 0x048, 0x0),
+    ("RB_GAIN", 0x060, 0x100),
+    ("RB_FREQ", 0x064, 0x0),
+    ("RB_PHASE", 0x068, 0x0),
+    ("RB_BASELINE", 0x06C, 0x0),
+) + tuple((f"RB_COEF{k}", 0x080 + 4 * k, 0x0) for k in range(10)) + (
+    ("FE_GAIN", 0x100, 0x100),
+    ("FE_OFFSET", 0x104, 0x0),
+    ("FE_AGC", 0x108, 0x8),
+    ("FE_BLW", 0x10C, 0x8),
+) + tuple((f"EQ_COEF{k}", 0x140 + 4 * k, 102 if k == 3 else 0) for k in range(10)) + (
+    ("EQ_TARGET", 0x168, 0x00FD0D20),
+    ("EQ_LMS", 0x16C, 0x8),
+    ("EQ_ADAPT_MASK", 0x170, 0x3FF),
+    ("TR_CTRL", 0x180, 0x0),
+    ("TR_PHASE", 0x184, 0x0),
+    ("TR_FREQ", 0x188, 0x0),
+    ("TR_GAIN_ACQ", 0x18C, 0x0C04),
+    ("TR_GAIN_TRK", 0x190, 0x0D07),
+    ("TR_SWITCH", 0x194, 0x180),
+    ("TR_ZPS_TARGET", 0x198, 0x0),
+    ("VIT_MASK", 0x1C0, 0xFFFF),
+    ("VIT_CTRL", 0x1C4, 0x4),
+    ("SYNC_PATTERN", 0x1D0, 0xDDE14975),
+    ("SYNC_CTRL", 0x1D4, 0x220),
+    ("SYNC_WIN_START", 0x1D8, 0x0),
+    ("SYNC_WIN_LEN", 0x1DC, 0x800),
+    ("SECTOR_BYTES", 0x1E0, 0x1000),
+    ("ERASE_GUARD", 0x1E4, 0x2),
+    ("FLT_SAT", 0x200, 0x1008),
+    ("FLT_TA", 0x204, 0x00300040),
+    ("FLT_DROP", 0x208, 0x00100008),
+    ("FLT_LOL", 0x20C, 0x00800400),
+    ("FLT_MASK", 0x210, 0x1E1F1F1F),
+    ("FLT_HOLDOFF", 0x214, 0x8),
+    ("FLT_AUTOLOCK", 0x218, 0x1E),
+    ("FLT_TA_COMP", 0x21C, 0x1),
+    ("ALT_FE_GAIN", 0x280, 0x100),
+    ("ALT_FE_OFFSET", 0x284, 0x0),
+    ("ALT_FE_AGC", 0x288, 0x8),
+    ("ALT_FE_BLW", 0x28C, 0x8),
+    ("ALT_FLT_TA", 0x290, 0x00300040),
+    ("ALT_FLT_TA_COMP", 0x294, 0x1),
+    ("ALT_EQ_LMS", 0x298, 0x8),
+    ("ALT_EQ_ADAPT_MASK", 0x29C, 0x3FF),
+    ("ALT_SYNC_TOL", 0x2A0, 0x2),
+    ("ALT_ERASE_GUARD", 0x2A4, 0x2),
+    ("TR_LOCK", 0x19C, 0x00100200),
+    ("ALT_TR_MODE", 0x2A8, 0x2),
+    ("ALT_TR_GAIN_ACQ", 0x2AC, 0x0C04),
+    ("ALT_TR_GAIN_TRK", 0x2B0, 0x0D07),
+    ("ALT_SPAN", 0x2B4, 0xF21),
+)
+RESET_VALUES = tuple((addr, value) for _, addr, value in RESET_TABLE)
+_RESET_BY_NAME = {name: value for name, _, value in RESET_TABLE}
+
+
+def reset_value(name):
+    return _RESET_BY_NAME[name]
+
+
 # REGISTERS FOR REPLAY TIMING AND SPANS
-# Offset, reset value and the bits that hold a value, from the register map.
+# Offset, reset value and the bits that hold a value.
 TR_LOCK = 0x19C
 ALT_TR_MODE = 0x2A8
 ALT_TR_GAIN_ACQ = 0x2AC
 ALT_TR_GAIN_TRK = 0x2B0
 ALT_SPAN = 0x2B4
-TIMING_REGISTERS = (
-    (TR_LOCK, 0x100200, 0xFFFFFF),
-    (ALT_TR_MODE, 0x2, 0x3),
-    (ALT_TR_GAIN_ACQ, 0x0C04, 0x1F1F),
-    (ALT_TR_GAIN_TRK, 0x0D07, 0x1F1F),
-    (ALT_SPAN, 0xF21, 0xFF1),
+TIMING_REGISTERS = tuple(
+    (addr, reset_value(name), bits)
+    for name, addr, bits in (
+        ("TR_LOCK", TR_LOCK, 0xFFFFFF),
+        ("ALT_TR_MODE", ALT_TR_MODE, 0x3),
+        ("ALT_TR_GAIN_ACQ", ALT_TR_GAIN_ACQ, 0x1F1F),
+        ("ALT_TR_GAIN_TRK", ALT_TR_GAIN_TRK, 0x1F1F),
+        ("ALT_SPAN", ALT_SPAN, 0xFF1),
+    )
 )
 SPANS = 4
 TR_MODE_HELD = 0
@@ -66,30 +153,6 @@ class ModelError(ValueError):
     pass
 
 
-@dataclass
-class Settings:
-    """Active register values of the main path, at their reset values."""
-
-    fe_gain: int = 0x100
-    fe_offset: int = 0
-    alt_fe_gain: int = 0x100
-    alt_fe_offset: int = 0
-    eq_coef: tuple = (0, 0, 0, 102, 0, 0, 0, 0, 0, 0)
-    target: tuple = (32, 13, -3, 0)
-    vit_mask: int = 0xFFFF
-    vit_bm_shift: int = 4
-    erase_guard: int = 2
-    alt_erase_guard: int = 2
-    sync_pattern: int = 0xDDE14975
-    sync_len: int = 32
-    sync_tol: int = 2
-    alt_sync_tol: int = 2
-    sync_win_start: int = 0
-    sync_win_len: int = 0x800
-    sector_bytes: int = 0x1000
-    alt_tr_mode: int = TR_MODE_AUTO
-
-
 # FIELD HELPERS
 def signed(value, width):
     value = int(value) & ((1 << width) - 1)
@@ -110,6 +173,30 @@ def taps4(target):
     if not 1 <= len(taps) <= 4:
         raise ModelError("a target has one to four taps")
     return tuple(taps + [0] * (4 - len(taps)))
+
+
+@dataclass
+class Settings:
+    """Active register values of the main path, at their reset values."""
+
+    fe_gain: int = reset_value("FE_GAIN") & 0x3FF
+    fe_offset: int = reset_value("FE_OFFSET") & 0x3FF
+    alt_fe_gain: int = reset_value("ALT_FE_GAIN") & 0x3FF
+    alt_fe_offset: int = reset_value("ALT_FE_OFFSET") & 0x3FF
+    eq_coef: tuple = tuple(reset_value(f"EQ_COEF{k}") & 0x3FF for k in range(10))
+    target: tuple = target_from_word(reset_value("EQ_TARGET"))
+    vit_mask: int = reset_value("VIT_MASK") & 0xFFFF
+    vit_bm_shift: int = reset_value("VIT_CTRL") & 0x7
+    erase_guard: int = reset_value("ERASE_GUARD") & 0xF
+    alt_erase_guard: int = reset_value("ALT_ERASE_GUARD") & 0xF
+    sync_pattern: int = reset_value("SYNC_PATTERN")
+    sync_len: int = reset_value("SYNC_CTRL") & 0x3F
+    sync_tol: int = (reset_value("SYNC_CTRL") >> 8) & 0x7
+    alt_sync_tol: int = reset_value("ALT_SYNC_TOL") & 0x7
+    sync_win_start: int = reset_value("SYNC_WIN_START") & 0xFFFF
+    sync_win_len: int = reset_value("SYNC_WIN_LEN") & 0xFFFF
+    sector_bytes: int = reset_value("SECTOR_BYTES") & 0x1FFF
+    alt_tr_mode: int = reset_value("ALT_TR_MODE") & 0x3
 
 
 def sat8(value):

@@ -587,7 +587,7 @@ def test_replay_reset(stim, rng):
     stim.wait(80)
     buffer_is(stim, CAPTURING)
     stim.reset(3)
-    stim.read(top.ID, 0x43524231)
+    stim.read(top.ID, cm.reset_value("ID"))
     stim.read(top.BUF_STATUS, 0)
     stim.read(top.BUF_ERR, 0)
     stim.read(top.STATUS, 0x2, 0xFF1F)
@@ -1370,7 +1370,7 @@ def test_retimed_reset(stim, rng):
     stim.add("WRPL 6000", 600)
     stim.wait(100)
     stim.reset(3)
-    stim.read(top.ID, 0x43524231)
+    stim.read(top.ID, cm.reset_value("ID"))
     stim.read(top.BUF_STATUS, 0)
     stim.read(top.STATUS, 0x2, 0xFF1F)
     stim.read(top.CNT_REPLAY, 0)
@@ -1491,5 +1491,4 @@ def register(space):
         setattr(top, name, value)
     space["TESTS"].update(RETRY_TESTS)
     mapped = [addr for addr, _, _ in cm.TIMING_REGISTERS]
-    space["RESET_VALUES"].extend((addr, reset) for addr, reset, _ in cm.TIMING_REGISTERS)
     space["UNMAPPED"][:] = [addr for addr in space["UNMAPPED"] if addr not in mapped]

@@ -59,76 +59,6 @@ FLT_LOL = 0x20C
 FLT_MASK = 0x210
 ALT_FLT_TA = 0x290
 
-# Reset values of the control, status and datapath registers, from the
-# register map. The FDTS tables come from the model's table generator.
-RESET_VALUES = [
-    (ID, 0x43524231),
-    (CTRL, 0x1),
-    (COMMIT, 0x0),
-    (STATUS, 0x2),
-    (IRQ_STATUS, 0x0),
-    (IRQ_ENABLE, 0x0),
-    (BUF_CMD, 0x0),
-    (BUF_STATUS, 0x0),
-    (BUF_ERR, 0x0),
-    (SECT_STATUS, 0x0),
-    (SECT_SYNC_POS, 0x0),
-    (SECT_BYTES, 0x0),
-    (CNT_SECTORS, 0x0),
-    (CNT_SYNC_MISS, 0x0),
-    (CNT_SHORT, 0x0),
-    (CNT_LATE_START, 0x0),
-    (CNT_FAULT, 0x0),
-    (CNT_REPLAY, 0x0),
-    (CNT_CMD_ERR, 0x0),
-    (RB_GAIN, 0x100),
-    (RB_FREQ, 0x0),
-    (RB_PHASE, 0x0),
-    (RB_BASELINE, 0x0),
-] + [(RB_COEF0 + 4 * k, 0x0) for k in range(10)] + [
-    (0x100, 0x100),
-    (0x104, 0x0),
-    (0x108, 0x8),
-    (0x10C, 0x8),
-] + [(EQ_COEF0 + 4 * k, 102 if k == 3 else 0) for k in range(10)] + [
-    (0x168, 0x00FD0D20),
-    (0x16C, 0x8),
-    (0x170, 0x3FF),
-    (0x180, 0x0),
-    (0x184, 0x0),
-    (0x188, 0x0),
-    (0x18C, 0x0C04),
-    (0x190, 0x0D07),
-    (0x194, 0x180),
-    (0x198, 0x0),
-    (0x1C0, 0xFFFF),
-    (0x1C4, 0x4),
-    (0x1D0, 0xDDE14975),
-    (0x1D4, 0x220),
-    (0x1D8, 0x0),
-    (0x1DC, 0x800),
-    (0x1E0, 0x1000),
-    (0x1E4, 0x2),
-    (0x200, 0x1008),
-    (0x204, 0x00300040),
-    (0x208, 0x00100008),
-    (0x20C, 0x00800400),
-    (0x210, 0x1E1F1F1F),
-    (0x214, 0x8),
-    (0x218, 0x1E),
-    (0x21C, 0x1),
-    (0x280, 0x100),
-    (0x284, 0x0),
-    (0x288, 0x8),
-    (0x28C, 0x8),
-    (0x290, 0x00300040),
-    (0x294, 0x1),
-    (0x298, 0x8),
-    (0x29C, 0x3FF),
-    (0x2A0, 0x2),
-    (0x2A4, 0x2),
-]
-
 # Register fields of the main path, as model settings.
 SETTING_FIELDS = {
     0x100: lambda s, v: setattr(s, "fe_gain", v & 0x3FF),
@@ -798,7 +728,7 @@ def test_commit_with_gate_rise(stim, rng):
 
 
 def reset_map(stim, fdts_image):
-    for addr, value in RESET_VALUES:
+    for addr, value in cm.RESET_VALUES:
         stim.read(addr, value)
     for addr, value in fdts_image:
         stim.read(addr, value)
@@ -816,7 +746,7 @@ def test_reset_mid_sector(stim, rng, fdts_image):
     stim.add("PW 28")
     stim.reset(3)
     stim.note("first cycle after the release")
-    stim.read(ID, 0x43524231)
+    stim.read(ID, cm.reset_value("ID"))
     stim.note("every register at its reset value")
     reset_map(stim, fdts_image)
     stim.reset(2)
@@ -834,7 +764,7 @@ def test_apb_first_cycle(stim, rng):
     stim.write(CTRL, 0x5)
     stim.read(CTRL, 0x5)
     stim.reset(2)
-    stim.read(CTRL, 0x1)
+    stim.read(CTRL, cm.reset_value("CTRL"))
     stim.reset(2)
     stim.write(SYNC_PATTERN, 0x12345678)
     stim.read(SYNC_PATTERN, 0x12345678)
@@ -857,7 +787,7 @@ def test_pslverr(stim, rng, fdts_image):
     stim.note("mapped registers answer without pslverr and kept their values")
     reset_map(stim, fdts_image)
     stim.write(ID, 0)
-    stim.read(ID, 0x43524231)
+    stim.read(ID, cm.reset_value("ID"))
 
     stim.note("byte strobes")
     stim.write(FE_GAIN, 0xABCD, 0x1)
