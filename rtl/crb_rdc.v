@@ -328,6 +328,7 @@ module crb_rdc (
       .sync_tag(sync_tag),
       .sync_pos(sync_pos),
       .sync_bytes(sync_bytes),
+      .sfe_sb(sfe_sb),
       .tr_lock(tr_lock),
       .tr_freq(tr_freq),
       .tr_phase(tr_phase),

@@ -5,6 +5,7 @@ rtl/asap7/crb_ram_bank.v
 rtl/crb_regs.v
 rtl/crb_regs_ctrl.v
 rtl/crb_regs_fdts.v
+rtl/crb_regs_lock.v
 rtl/crb_regs_set.v
 rtl/crb_frc.v
 rtl/crb_frc_fault.v

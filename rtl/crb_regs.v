@@ -99,6 +99,7 @@ module crb_regs (
     sync_tag,
     sync_pos,
     sync_bytes,
+    sfe_sb,
     tr_lock,
     tr_freq,
     tr_phase,
@@ -223,6 +224,7 @@ module crb_regs (
   input wire [CRB_TAG_W-1:0] sync_tag;
   input wire [CRB_SYNC_WIN_W-1:0] sync_pos;
   input wire [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
+  input wire [CRB_SB_W-1:0] sfe_sb;
 
   // LIVE READBACK
   input wire tr_lock;
@@ -311,6 +313,18 @@ module crb_regs (
   wire [CRB_APB_DATA_W-1:0] regs_wr_word = (regs_rdata & regs_wr_keep) | regs_wr_bits;
   wire regs_commit_apply;
 
+  // SECTOR LOCK STATE
+  wire regs_sect_locked;
+
+  crb_regs_lock u_lock (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sfe_sb(sfe_sb),
+      .tr_lock(tr_lock),
+      .sync_done(sync_done),
+      .regs_sect_locked(regs_sect_locked)
+  );
+
   // CONTROL AND STATUS
   crb_regs_ctrl u_ctrl (
       .clk                   (clk),
@@ -359,7 +373,7 @@ module crb_regs (
       .sync_tag              (sync_tag),
       .sync_pos              (sync_pos),
       .sync_bytes            (sync_bytes),
-      .tr_lock               (tr_lock),
+      .regs_sect_locked      (regs_sect_locked),
       .tr_freq               (tr_freq),
       .tr_phase              (tr_phase),
       .sfe_gain              (sfe_gain),

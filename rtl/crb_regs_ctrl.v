@@ -46,7 +46,7 @@ module crb_regs_ctrl (
     sync_tag,
     sync_pos,
     sync_bytes,
-    tr_lock,
+    regs_sect_locked,
     tr_freq,
     tr_phase,
     sfe_gain,
@@ -142,7 +142,7 @@ module crb_regs_ctrl (
   input wire [CRB_TAG_W-1:0] sync_tag;
   input wire [CRB_SYNC_WIN_W-1:0] sync_pos;
   input wire [CRB_SECTOR_BYTES_W-1:0] sync_bytes;
-  input wire tr_lock;
+  input wire regs_sect_locked;
   input wire [CRB_FREQ_W-1:0] tr_freq;
   input wire [CRB_PHASE_ACC_W-1:0] tr_phase;
   input wire [CRB_FE_GAIN_W-1:0] sfe_gain;
@@ -271,7 +271,7 @@ module crb_regs_ctrl (
       regs_sect_status[SECT_LATE] <= sync_late;
       regs_sect_status[SECT_REPLAY] <= sync_replay;
       regs_sect_status[SECT_FAULT] <= sync_fault;
-      regs_sect_status[SECT_LOCKED] <= tr_lock;
+      regs_sect_status[SECT_LOCKED] <= regs_sect_locked;
       regs_sect_status[SECT_ABORT] <= sync_abort;
       regs_sect_status[SECT_KINDS_LSB+:CRB_FAULT_KINDS_W] <= frc_fault_kinds;
       regs_sect_status[SECT_SPAN_OVERFLOW] <= frc_span_overflow;

@@ -872,6 +872,56 @@ def test_tags(stim, rng):
     stim.check_irq()
 
 
+# Timing lock takes 16 consecutive detector errors, and the first is taken
+# from beat 20 of a sector at the earliest, so a sector of 32 beats never
+# locks. An acquisition error is at most 0.5 UI, so with a lock threshold of
+# 1 UI a sector locks with its 16th error and stays locked while it tracks.
+LOCK_GAP_BURST = 32 * cm.LANES  # preamble symbols, no mark
+LOCK_GAP_BYTES = 256
+LOCK_GAP_TR_LOCK = 0x00101000
+FLT_AUTOLOCK = 0x218
+
+
+def test_lock_status_gap(stim, rng):
+    # Auto-lock would keep the missed sector in the replay buffer.
+    stim.write(FLT_AUTOLOCK, 0)
+    stim.write(cm.TR_LOCK, LOCK_GAP_TR_LOCK)
+    delay = gen_loops.program_loops(globals(), stim, data_bytes=LOCK_GAP_BYTES)
+    for burst_first in (True, False):
+        burst_channel = gen_loops.Channel(phase=0.25, seed=int(rng.integers(1, 1 << 30)))
+        bits = np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), LOCK_GAP_BURST)
+        burst = gen_loops.LoopSector("burst", np.zeros(0, dtype=np.uint8), bits, -1,
+                                     LOCK_GAP_BURST, burst_channel)
+        channel = gen_loops.Channel(phase=-0.375, ppm=150.0, seed=int(rng.integers(1, 1 << 30)))
+        sector = gen_loops.loop_sector(rng, "locking", random_data(rng, LOCK_GAP_BYTES), channel,
+                                       check_lock=True)
+        pair = [burst, sector] if burst_first else [sector, burst]
+        first_tag = stim.next_tag
+        statuses = []
+        for index, part in enumerate(pair):
+            tag = (first_tag + index) % cm.TAG_MOD
+            if part is burst:
+                statuses.append(tag | SECT_SYNC_MISS)
+                stim.counts["miss"] += 1
+                stim.irq |= IRQ_SYNC_MISS
+            else:
+                statuses.append(tag | SECT_SYNC_FOUND | SECT_LOCKED)
+        stim.note("a sector that never locks " + ("before" if burst_first else "after")
+                  + " one that locks, at the minimum gap")
+        gen_loops.play(stim, pair, delay, gap=7)
+
+        stim.note("status of the first sector while the second is in flight")
+        flags = SECT_SYNC_FOUND | SECT_SYNC_MISS
+        stim.poll(SECT_STATUS, statuses[0], 0xFF | flags, 4000)
+        status_mask = 0xFF | flags | SECT_SHORT | SECT_LOCKED | cm.SECT_REPLAY | cm.SECT_ABORT
+        stim.read(SECT_STATUS, statuses[0], status_mask)
+        gen_loops.wait_loop_sectors(stim)
+        stim.read(SECT_STATUS, statuses[1], status_mask)
+        stim.read(CNT_SECTORS, stim.counts["sectors"])
+        stim.read(CNT_SYNC_MISS, stim.counts["miss"])
+        stim.read(CNT_FAULT, 0)
+        stim.check_irq()
+
 TESTS = {
     "random_sectors": test_random_sectors,
     "back_to_back": test_back_to_back,
@@ -891,6 +941,7 @@ TESTS = {
     "saturation_fault": test_saturation_fault,
     "fdts_clean": test_fdts_clean,
     "tags": test_tags,
+    "lock_status_gap": test_lock_status_gap,
 }
 NEEDS_FDTS_IMAGE = ("reset_mid_sector", "pslverr")
 import gen_retry  # noqa: E402

@@ -11,6 +11,7 @@ TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss sho
 TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detuned loop_gain \
 	loop_gain_channel loop_baseline loop_baseline_offset loop_freeze loop_back_to_back \
 	loop_full_sector
+TOP_TESTS += lock_status_gap
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not finished. Each stays in the
