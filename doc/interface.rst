@@ -631,7 +631,8 @@ and compares the integer part of *M*.
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
 
-``SECT_STATUS.LOCKED`` reports ``tr_lock`` at the end of the sector.
+``SECT_STATUS.LOCKED`` reports the sector's own ``tr_lock``, taken as the
+register map states.
 
 Replay passes
 ~~~~~~~~~~~~~
@@ -1338,8 +1339,10 @@ Control and status
      - 0
      - Last completed sector: [7:0] ``TAG``, [8] ``SYNC_FOUND``,
        [9] ``SYNC_MISS``, [10] ``SHORT``, [11] ``LATE``, [12] ``REPLAY``,
-       [13] ``FAULT`` (any beat flagged), [14] ``LOCKED`` (timing lock at the
-       end), [15] ``ABORT`` (a pre-empted replay pass), [19:16] fault kinds
+       [13] ``FAULT`` (any beat flagged), [14] ``LOCKED`` (the sector's own
+       ``tr_lock``, taken in the clock after its last beat is at the
+       front-end output, so a sector that follows does not change it),
+       [15] ``ABORT`` (a pre-empted replay pass), [19:16] fault kinds
        (saturation, thermal asperity, dropout, loss of lock),
        [20] ``SPAN_OVERFLOW`` (more than four defect spans, the fifth and
        later not recorded), [21] ``RETIMED`` (a replay pass that ran in

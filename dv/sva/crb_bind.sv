@@ -266,6 +266,18 @@ bind crb_regs crb_regs_sva #(
 
 `undef CRB_REGS_ACTIVE_SET
 
+// SECTOR LOCK STATE
+bind crb_regs_lock crb_regs_lock_sva #(
+    .DEPTH(QUEUE_DEPTH)
+) u_crb_regs_lock_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_lock_take_q(regs_lock_take_q),
+    .sync_done(sync_done),
+    .tr_lock(tr_lock),
+    .regs_sect_locked(regs_sect_locked)
+);
+
 // RESET SYNCHRONIZER
 bind crb_rdc crb_reset_sva u_crb_reset_sva (
     .clk(clk),
