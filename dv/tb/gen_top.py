@@ -875,7 +875,8 @@ def test_tags(stim, rng):
 # Timing lock takes 16 consecutive detector errors, and the first is taken
 # from beat 20 of a sector at the earliest, so a sector of 32 beats never
 # locks. An acquisition error is at most 0.5 UI, so with a lock threshold of
-# 1 UI a sector locks with its 16th error and stays locked while it tracks.
+# 1 UI a sector locks with its 16th error, and a loop that meets the lock
+# rule stays well below that threshold while it tracks.
 LOCK_GAP_BURST = 32 * cm.LANES  # preamble symbols, no mark
 LOCK_GAP_BYTES = 256
 LOCK_GAP_TR_LOCK = 0x00101000
@@ -921,6 +922,7 @@ def test_lock_status_gap(stim, rng):
         stim.read(CNT_SYNC_MISS, stim.counts["miss"])
         stim.read(CNT_FAULT, 0)
         stim.check_irq()
+
 
 TESTS = {
     "random_sectors": test_random_sectors,
