@@ -222,11 +222,12 @@ offset.
        ``SECT_STATUS.LOCKED`` set
    * - ``lock_status_gap``
      - a 32-beat preamble burst, too short to lock, and a 256-byte sector at
-       the minimum gap, in both orders, with the lock threshold at 1 UI so
-       that the long sector locks with its 16th detector error:
-       ``SECT_STATUS.LOCKED`` is clear for the burst and set for the long
-       sector, and the first sector's status is read while the second is
-       still in flight
+       the minimum gap, in both orders, then the long sector followed by a
+       one-beat sector, with the lock threshold at 1 UI so that the long
+       sector locks with its 16th detector error: ``SECT_STATUS.LOCKED`` is
+       clear for the short sectors and set for the long one. Where the
+       second sector is the burst or the long one, the first sector's status
+       is read while the second is still in flight.
 
 The three measures of the specification run with the timing loop off and the
 word held at 0. There the Python copy of the head model gives the exact

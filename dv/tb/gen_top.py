@@ -884,38 +884,41 @@ FLT_AUTOLOCK = 0x218
 
 
 def test_lock_status_gap(stim, rng):
-    # Auto-lock would keep the missed sector in the replay buffer.
+    # Auto-lock would keep the missed sectors in the replay buffer.
     stim.write(FLT_AUTOLOCK, 0)
     stim.write(cm.TR_LOCK, LOCK_GAP_TR_LOCK)
     delay = gen_loops.program_loops(globals(), stim, data_bytes=LOCK_GAP_BYTES)
-    for burst_first in (True, False):
-        burst_channel = gen_loops.Channel(phase=0.25, seed=int(rng.integers(1, 1 << 30)))
-        bits = np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), LOCK_GAP_BURST)
-        burst = gen_loops.LoopSector("burst", np.zeros(0, dtype=np.uint8), bits, -1,
-                                     LOCK_GAP_BURST, burst_channel)
-        channel = gen_loops.Channel(phase=-0.375, ppm=150.0, seed=int(rng.integers(1, 1 << 30)))
-        sector = gen_loops.loop_sector(rng, "locking", random_data(rng, LOCK_GAP_BYTES), channel,
-                                       check_lock=True)
-        pair = [burst, sector] if burst_first else [sector, burst]
-        first_tag = stim.next_tag
+    flags = SECT_SYNC_FOUND | SECT_SYNC_MISS
+    status_mask = 0xFF | flags | SECT_SHORT | SECT_LOCKED | cm.SECT_REPLAY | cm.SECT_ABORT
+    # A one-beat sector posts its status a few clocks after the sector
+    # before it, too soon for an APB read in between, so only its own status
+    # is read.
+    for order in (("burst", "locking"), ("locking", "burst"), ("locking", "beat")):
+        pair = []
         statuses = []
-        for index, part in enumerate(pair):
-            tag = (first_tag + index) % cm.TAG_MOD
-            if part is burst:
+        for index, kind in enumerate(order):
+            tag = (stim.next_tag + index) % cm.TAG_MOD
+            seed = int(rng.integers(1, 1 << 30))
+            if kind == "locking":
+                channel = gen_loops.Channel(phase=-0.375, ppm=150.0, seed=seed)
+                pair.append(gen_loops.loop_sector(rng, kind, random_data(rng, LOCK_GAP_BYTES),
+                                                  channel, check_lock=True))
+                statuses.append(tag | SECT_SYNC_FOUND | SECT_LOCKED)
+            else:
+                symbols = LOCK_GAP_BURST if kind == "burst" else cm.LANES
+                bits = np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), symbols)
+                pair.append(gen_loops.LoopSector(kind, np.zeros(0, dtype=np.uint8), bits, -1,
+                                                 symbols, gen_loops.Channel(phase=0.25, seed=seed)))
                 statuses.append(tag | SECT_SYNC_MISS)
                 stim.counts["miss"] += 1
                 stim.irq |= IRQ_SYNC_MISS
-            else:
-                statuses.append(tag | SECT_SYNC_FOUND | SECT_LOCKED)
-        stim.note("a sector that never locks " + ("before" if burst_first else "after")
-                  + " one that locks, at the minimum gap")
+        stim.note(f"{order[0]} sector then {order[1]} sector at the minimum gap")
         gen_loops.play(stim, pair, delay, gap=7)
 
-        stim.note("status of the first sector while the second is in flight")
-        flags = SECT_SYNC_FOUND | SECT_SYNC_MISS
-        stim.poll(SECT_STATUS, statuses[0], 0xFF | flags, 4000)
-        status_mask = 0xFF | flags | SECT_SHORT | SECT_LOCKED | cm.SECT_REPLAY | cm.SECT_ABORT
-        stim.read(SECT_STATUS, statuses[0], status_mask)
+        if order[1] != "beat":
+            stim.note("status of the first sector while the second is in flight")
+            stim.poll(SECT_STATUS, statuses[0], 0xFF | flags, 4000)
+            stim.read(SECT_STATUS, statuses[0], status_mask)
         gen_loops.wait_loop_sectors(stim)
         stim.read(SECT_STATUS, statuses[1], status_mask)
         stim.read(CNT_SECTORS, stim.counts["sectors"])
