@@ -721,11 +721,11 @@ def test_regmap_timing(stim, rng):
     stim.read(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
     stim.note("byte strobes")
     stim.write(cm.TR_LOCK, 0x00ABCDEF, 0x4)
-    stim.read(cm.TR_LOCK, 0x00AB0200)
+    stim.read(cm.TR_LOCK, (cm.reset_value("TR_LOCK") & ~0xFF0000) | 0xAB0000)
     stim.write(cm.ALT_SPAN, 0x00000A51, 0x1)
-    stim.read(cm.ALT_SPAN, 0x00000F51)
-    stim.write(cm.TR_LOCK, 0x100200)
-    stim.write(cm.ALT_SPAN, 0xF21)
+    stim.read(cm.ALT_SPAN, (cm.reset_value("ALT_SPAN") & ~0xFF) | 0x51)
+    stim.write(cm.TR_LOCK, cm.reset_value("TR_LOCK"))
+    stim.write(cm.ALT_SPAN, cm.reset_value("ALT_SPAN"))
     stim.note("the shadow values reach the active copy with COMMIT")
     stim.commit()
     for addr, reset, _ in cm.TIMING_REGISTERS:
@@ -758,7 +758,7 @@ def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=0x01FF, ta=0x01F001FF, alt_ta=
     setup(stim, count, ctrl)
     stim.faults = fm.FaultSettings(sat, ta, alt_ta, drop, mask)
     stim.fault_count = 0
-    stim.alt_span = 0xF21
+    stim.alt_span = cm.reset_value("ALT_SPAN")
     stim.live_spans = []
     # The model has no asperity mode of the baseline estimate, so it is off.
     for addr, value in ((FLT_SAT, sat), (FLT_TA, ta), (ALT_FLT_TA, alt_ta), (FLT_DROP, drop),
