@@ -223,7 +223,7 @@ offset.
    * - ``lock_status_gap``
      - a 32-beat preamble burst, too short to lock, and a 256-byte sector at
        the minimum gap, in both orders, then the long sector followed by a
-       one-beat sector, with the lock threshold at 1 UI so that the long
+       one-beat sector, with the lock threshold at 0xFFFF so that the long
        sector locks with its 16th detector error: ``SECT_STATUS.LOCKED`` is
        clear for the short sectors and set for the long one. Where the
        second sector is the burst or the long one, the first sector's status

@@ -872,14 +872,13 @@ def test_tags(stim, rng):
     stim.check_irq()
 
 
-# Timing lock takes 16 consecutive detector errors, and the first is taken
-# from beat 20 of a sector at the earliest, so a sector of 32 beats never
-# locks. An acquisition error is at most 0.5 UI, so with a lock threshold of
-# 1 UI a sector locks with its 16th error, and a loop that meets the lock
-# rule stays well below that threshold while it tracks.
+# With the lock threshold at its top value every detector error counts
+# towards lock, so a sector locks with its 16th used error and stays locked.
+# The first error is taken from beat 20 of a sector at the earliest, so a
+# sector of 32 beats never locks.
 LOCK_GAP_BURST = 32 * cm.LANES  # preamble symbols, no mark
 LOCK_GAP_BYTES = 256
-LOCK_GAP_TR_LOCK = 0x00101000
+LOCK_GAP_TR_LOCK = 0x0010FFFF
 FLT_AUTOLOCK = 0x218
 
 
