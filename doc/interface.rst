@@ -613,9 +613,13 @@ Lock and loss of lock
 
 Each used detector error (in a held pass, each error the schedule would use)
 gives a magnitude ``min(65535, |e| >> 11)`` in 2^-12 UI. The lock detector
-keeps its average *M* with four fraction bits, from 0 at the sector start,
-as ``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits,
-and compares the integer part of *M*.
+keeps its average *M* with four fraction bits as
+``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits, and
+compares the integer part of *M*. *M* starts from 65535 in clock *c0* + 1
+of every sector (and while ``LOOP_EN`` is 0), so lock and the first
+loss-of-lock rule need errors that have brought *M* down. Started from 0,
+*M* would read low for several beats while a loop that is still pulling in
+makes large errors.
 
 - ``tr_lock`` is high once *M* has been at or below ``TR_LOCK[15:0]`` for
   ``TR_LOCK[23:16]`` consecutive errors, and drops with the first error that
@@ -626,12 +630,20 @@ and compares the integer part of *M*.
   ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or below
   ``TR_LOCK[15:0]``, so the settling after the change from acquisition to
   tracking is not taken for a loss. Once declared, loss of lock holds until
-  the next sector starts.
+  the next sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is
+  never judged by the second rule.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
 
 ``SECT_STATUS.LOCKED`` reports ``tr_lock`` at the end of the sector.
+
+The reset values of ``TR_LOCK`` and ``FLT_LOL`` are set for the
+{24, 24, -24, -24} target on a Lorentzian channel, where the tracking
+detector's slope, and with it *M*, is about 2.5 times that of the reset
+target. The threshold rule declares a slip that holds *M* above
+``FLT_LOL[15:0]``, but it can miss a quick one-symbol slip whose *M* peaks
+lower. Another target needs its own values.
 
 Replay passes
 ~~~~~~~~~~~~~
@@ -693,11 +705,11 @@ Registers
      - [6:0] target preamble phase in steps, as defined above. Also the
        acquisition detector's target.
    * - ``TR_LOCK``
-     - 0x00100200
+     - 0x00200400
      - [15:0] lock threshold on *M* in 2^-12 UI, [23:16] count of
        consecutive errors.
    * - ``FLT_LOL``
-     - 0x00800400
+     - 0x01000600
      - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
        index by which the sector must be locked.
    * - ``ALT_TR_GAIN_ACQ``
@@ -1493,7 +1505,7 @@ replay pass uses.
      - [6:0] target preamble phase for zero-phase start.
    * - 0x19C
      - ``TR_LOCK``
-     - 0x00100200
+     - 0x00200400
      - [15:0] lock threshold, [23:16] lock count in detector errors, used by
        the lock detector as the timing recovery section states.
    * - 0x1C0
@@ -1545,7 +1557,7 @@ replay pass uses.
        acts as 1).
    * - 0x20C
      - ``FLT_LOL``
-     - 0x00800400
+     - 0x01000600
      - [15:0] error threshold, [31:16] acquisition limit in beats.
    * - 0x210
      - ``FLT_MASK``

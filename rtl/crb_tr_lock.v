@@ -37,6 +37,11 @@ module crb_tr_lock (
 
   // ERROR AVERAGE
   // A first-order average over about sixteen samples, with four fraction bits.
+  // It restarts from the largest magnitude, so lock and the loss-of-lock
+  // threshold are armed only once the errors have brought it down. From zero
+  // it would stay low for a while on the large errors of a loop that is
+  // still pulling in.
+  localparam [AVG_W-1:0] AVG_START = {1'b0, {CRB_TR_MAG_W{1'b1}}, {AVG_FRAC{1'b0}}};
   reg [AVG_W-1:0] lock_avg_q;
   wire [AVG_W-1:0] lock_mag_ext = {1'b0, lock_mag, {AVG_FRAC{1'b0}}};
   wire [AVG_W-1:0] lock_diff = lock_mag_ext - lock_avg_q;
@@ -45,9 +50,9 @@ module crb_tr_lock (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_avg_q <= {AVG_W{1'b0}};
+      lock_avg_q <= AVG_START;
     end else if (lock_start) begin
-      lock_avg_q <= {AVG_W{1'b0}};
+      lock_avg_q <= AVG_START;
     end else if (lock_sample) begin
       lock_avg_q <= lock_avg_next;
     end
