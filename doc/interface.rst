@@ -627,9 +627,11 @@ makes large errors.
 - Loss of lock is declared when a tracking error leaves *M* above
   ``FLT_LOL[15:0]``, or when the beat with index ``FLT_LOL[31:16]`` is at the
   front-end output and ``tr_lock`` is low. The first rule is armed only once
-  ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or below
-  ``TR_LOCK[15:0]``, so the settling after the change from acquisition to
-  tracking is not taken for a loss. Once declared, loss of lock holds until
+  2 x ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or
+  below ``TR_LOCK[15:0] >> 1``, so neither the settling after the change
+  from acquisition to tracking nor a dip while the loop still pulls in a
+  frequency offset is taken for a locked loop. A loop whose *M* never gets
+  that low is not armed and is judged by the second rule alone. Once declared, loss of lock holds until
   the next sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is
   never judged by the second rule.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
@@ -709,7 +711,7 @@ Registers
      - [15:0] lock threshold on *M* in 2^-12 UI, [23:16] count of
        consecutive errors.
    * - ``FLT_LOL``
-     - 0x01000600
+     - 0x01000400
      - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
        index by which the sector must be locked.
    * - ``ALT_TR_GAIN_ACQ``
@@ -1557,7 +1559,7 @@ replay pass uses.
        acts as 1).
    * - 0x20C
      - ``FLT_LOL``
-     - 0x01000600
+     - 0x01000400
      - [15:0] error threshold, [31:16] acquisition limit in beats.
    * - 0x210
      - ``FLT_MASK``

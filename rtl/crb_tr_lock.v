@@ -79,25 +79,31 @@ module crb_tr_lock (
 
   // LOSS OF LOCK
   // Raised once per sector and held until the next sector starts. The error
-  // threshold is armed only after the lock count has been met by tracking
-  // errors alone, so the settling that follows the change of detector does
-  // not count as a loss. A sector that never locks is caught by the
-  // acquisition limit.
-  reg [CRB_TR_LOCK_COUNT_W-1:0] lol_count_q;
+  // threshold is armed only once tracking errors alone have kept the average
+  // at or below half the lock threshold for twice the lock count. A loop that
+  // pulls in a large frequency offset dips below the lock threshold for a
+  // while before it settles, and must not arm on that dip. A sector that
+  // never locks is caught by the acquisition limit.
+  localparam ARM_COUNT_W = CRB_TR_LOCK_COUNT_W + 1;
+  localparam ARM_COUNT_MAX = (1 << ARM_COUNT_W) - 1;
+
+  reg [ARM_COUNT_W-1:0] lol_count_q;
   reg lol_armed_q;
-  wire [CRB_TR_LOCK_COUNT_W-1:0] lol_count_next = !lock_good ? {CRB_TR_LOCK_COUNT_W{1'b0}} :
-      (lol_count_q == COUNT_MAX[CRB_TR_LOCK_COUNT_W-1:0]) ? lol_count_q : lol_count_q + 1'b1;
+  wire lol_arm_good = (lock_mean <= {1'b0, lock_threshold[CRB_TR_MAG_W-1:1]});
+  wire [ARM_COUNT_W-1:0] lol_count_min = {lock_count_min, 1'b0};
+  wire [ARM_COUNT_W-1:0] lol_count_next = !lol_arm_good ? {ARM_COUNT_W{1'b0}} :
+      (lol_count_q == ARM_COUNT_MAX[ARM_COUNT_W-1:0]) ? lol_count_q : lol_count_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lol_count_q <= {CRB_TR_LOCK_COUNT_W{1'b0}};
+      lol_count_q <= {ARM_COUNT_W{1'b0}};
       lol_armed_q <= 1'b0;
     end else if (lock_start) begin
-      lol_count_q <= {CRB_TR_LOCK_COUNT_W{1'b0}};
+      lol_count_q <= {ARM_COUNT_W{1'b0}};
       lol_armed_q <= 1'b0;
     end else if (lock_sample && lock_tracking) begin
       lol_count_q <= lol_count_next;
-      if (lock_good && lol_count_next >= lock_count_min) begin
+      if (lol_arm_good && lol_count_next >= lol_count_min) begin
         lol_armed_q <= 1'b1;
       end
     end
