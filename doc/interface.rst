@@ -613,9 +613,13 @@ Lock and loss of lock
 
 Each used detector error (in a held pass, each error the schedule would use)
 gives a magnitude ``min(65535, |e| >> 11)`` in 2^-12 UI. The lock detector
-keeps its average *M* with four fraction bits, from 0 at the sector start,
-as ``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits,
-and compares the integer part of *M*.
+keeps its average *M* with four fraction bits as
+``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits, and
+compares the integer part of *M*. *M* starts from 65535 in clock *c0* + 1
+of every sector (and while ``LOOP_EN`` is 0), so lock and the first
+loss-of-lock rule need errors that have brought *M* down. Started from 0,
+*M* would read low for several beats while a loop that is still pulling in
+makes large errors.
 
 - ``tr_lock`` is high once *M* has been at or below ``TR_LOCK[15:0]`` for
   ``TR_LOCK[23:16]`` consecutive errors, and drops with the first error that
@@ -623,16 +627,26 @@ and compares the integer part of *M*.
 - Loss of lock is declared when a tracking error leaves *M* above
   ``FLT_LOL[15:0]``, or when the beat with index ``FLT_LOL[31:16]`` is at the
   front-end output and ``tr_lock`` is low. The first rule is armed only once
-  ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or below
-  ``TR_LOCK[15:0]``, so the settling after the change from acquisition to
-  tracking is not taken for a loss. Once declared, loss of lock holds until
-  the next sector starts.
+  2 x ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or
+  below ``TR_LOCK[15:0] >> 1``, so neither the settling after the change
+  from acquisition to tracking nor a dip while the loop still pulls in a
+  frequency offset is taken for a locked loop. A loop whose *M* never gets
+  that low is not armed and is judged by the second rule alone. Once declared, loss of lock holds until
+  the next sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is
+  never judged by the second rule.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
 
 ``SECT_STATUS.LOCKED`` reports the sector's own ``tr_lock``, taken as the
 register map states.
+
+The reset values of ``TR_LOCK`` and ``FLT_LOL`` are set for the
+{24, 24, -24, -24} target on a Lorentzian channel, where the tracking
+detector's slope, and with it *M*, is about 2.5 times that of the reset
+target. The threshold rule declares a slip that holds *M* above
+``FLT_LOL[15:0]``, but it can miss a quick one-symbol slip whose *M* peaks
+lower. Another target needs its own values.
 
 Replay passes
 ~~~~~~~~~~~~~
@@ -694,11 +708,11 @@ Registers
      - [6:0] target preamble phase in steps, as defined above. Also the
        acquisition detector's target.
    * - ``TR_LOCK``
-     - 0x00100200
+     - 0x00200400
      - [15:0] lock threshold on *M* in 2^-12 UI, [23:16] count of
        consecutive errors.
    * - ``FLT_LOL``
-     - 0x00800400
+     - 0x01000400
      - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
        index by which the sector must be locked.
    * - ``ALT_TR_GAIN_ACQ``
@@ -927,6 +941,8 @@ The replay buffer keeps the raw ADC codes of one live sector so that it can be
 run again with the alternate settings. It holds 5,120 beats, five beats to
 each word of a single-port RAM. A capture records the beats as they enter the
 front end, starting with the first beat of the sector as captured beat 0.
+With every word it also records the live sampling phase, so that a retimed
+pass can take the live loop's moves back out (see Live phase record).
 Its state and the rules for the commands follow.
 
 .. list-table::
@@ -951,11 +967,14 @@ Its state and the rules for the commands follow.
        Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
-     - RELEASE (to Held)
+     - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pre-empted
+       pass that was complete (to Held)
    * - Replaying
      - a pending replay starts
      - the pass's last beat enters the front end (to Locked, or Held with
-       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked)
+       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked,
+       or Held with ``CTRL.AUTO_RELEASE`` when the pass was already
+       complete)
    * - Invalid
      - the capture overflowed
      - a new capture starts
@@ -964,7 +983,8 @@ Its state and the rules for the commands follow.
 while a capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the
 tag of the capture that is running, or else of the held sector.
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
-pass starts, including while the REPLAY waits for its capture to complete.
+pass starts, including while the REPLAY waits for its capture to complete,
+and again from the posted status of a pass that a pre-emption cut short.
 ``BUF_STATUS.LOCK_LOST``, ``SPAN_OVERFLOW`` and ``SPAN_COUNT`` describe the
 held sector and read 0 while no sector is held. ``LOCK_LOST`` is set when the
 capture completes if loss of lock was seen during it or the timing unit is
@@ -1032,11 +1052,9 @@ Replay passes
   held, 1 retimed, 2 retimed if the captured sector lost lock or never
   locked and held otherwise. ``SECT_STATUS.RETIMED`` of the pass says which
   mode ran.
-- The capture records its slew beat, the captured beat that entered the
-  front end 4 clocks (the external interpolator and ADC delay) after the
-  timing unit reported the end of its zero-phase-start slew, and the defect
-  spans that the fault detectors recorded for the sector. Both are given to
-  the pass.
+- The capture records its slew beat and live phases (see Live phase
+  record) and the defect spans that the fault detectors recorded for the
+  sector. All are given to the pass.
 - The pass ends when the interpolator's last beat enters the front end. The
   minimum gap then holds before the next sector.
 - A pass is complete, and its request is done, once its last data beat or
@@ -1048,13 +1066,81 @@ Replay passes
   clock (a one-beat sector when no beat had entered yet). The live sector
   starts after the minimum gap and reports a late start. If the pass was
   not yet complete, its status has ``SECT_STATUS.ABORT`` set, its request
-  stays pending and the pass runs again from captured beat 0. If it was
-  complete, only its pad reads stop and nothing stays pending.
+  becomes pending again in the clock after that status is posted, and the
+  pass runs again from captured beat 0. Until then the request is running,
+  so ``REPLAY_PENDING`` is low. If the pass was complete, only its pad reads
+  stop and nothing becomes pending.
 
 Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial
 pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
 ``dec_abort``.
+
+Live phase record
+~~~~~~~~~~~~~~~~~
+
+The capture also records the phase at which the live loop sampled each
+beat, so that a retimed pass can take the loop's moves back out. The buffer
+takes the phase word from timing recovery and gives the record to the replay
+interpolator with the raw beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port (``crb_frc``)
+     - Dir
+     - Width
+     - Description
+   * - ``tr_phase_word``
+     - in
+     - 7
+     - The word on ``phase_word``, 1/128 UI per step.
+   * - ``frc_slew_beat``
+     - out
+     - 13
+     - Slew beat *b* of the held sector.
+   * - ``frc_slew_live``
+     - out
+     - 16
+     - Live phase ``v[b]`` of the slew beat.
+   * - ``frc_raw_live``
+     - out
+     - 16
+     - Live phase kept by the word of the raw beat, valid with
+       ``frc_raw_valid``.
+
+A live phase counter *u* (16 bits, 1/128 UI per step, modulo 2^16) unwraps
+the word. In every clock it adds the difference of the word from the clock
+before, taken modulo 128 and read as a signed 7-bit number. The word moves
+by at most 16 steps per clock, so *u* follows it without error. *u* and the
+remembered word are 0 in reset, and only differences of *u* carry meaning.
+
+A word on ``phase_word`` in clock *c* is applied by the external
+interpolator to the beat sampled from ``adc_data`` at the fourth rising edge
+after the edge that set the word, and that beat enters the front end in
+clock *c* + 5. The live phase ``v[k]`` of captured beat *k* that enters the
+front end in clock *t* is therefore the value of *u* for the word of clock
+*t* - 5.
+
+The record holds:
+
+- The slew beat *b*, the captured beat that entered the front end 5 clocks
+  after ``tr_slew_done``. It is the first beat sampled with the word at the
+  end of the zero-phase-start slew, so ``v[b]`` contains the whole live
+  move. When no captured beat entered in that clock, *b* is 0.
+- ``frc_slew_live``, which is ``v[b]`` (``v[0]`` when *b* was not found).
+- One live phase per buffer word, in bits [255:240] above the five beats.
+  Word *w* keeps ``v`` of its slot 2 beat (captured beat 5 *w* + 2), or of
+  its last beat when the capture ends before slot 2. The word that holds
+  the slew beat in slot 3 or 4 keeps ``v[b]`` instead, because its slot 2
+  beat may have been sampled during the live slew.
+
+In a pass, ``frc_raw_live`` carries the value kept by the word of the beat
+on ``frc_raw_beat``, so it is the same for the beats of one word.
+``frc_slew_beat`` and ``frc_slew_live`` are set when a capture completes and
+do not change during a pass. Both are 0 from reset until the first capture
+completes.
 
 Replay interpolator
 -------------------
@@ -1067,6 +1153,13 @@ the interpolator sits at phase 0 and reproduces the captured codes exactly.
 In a retimed pass the timing loop steers its phase (``tr_itp_phase``), and
 each output beat consumes seven, eight or nine raw samples as the phase
 wraps. Live samples do not pass through it.
+
+A retimed pass also takes out the moves that the live loop made to
+``phase_word`` after the slew beat of the captured sector. The replay buffer
+gives the live phase recorded with each raw beat, and the interpolator
+subtracts a slew-limited copy of it from the loop's phase (de-rotation). The
+live zero-phase-start move, which is complete at the slew beat, stays in the
+samples, so the retimed loop measures and removes it itself.
 
 Interpolator ports
 ~~~~~~~~~~~~~~~~~~
@@ -1095,6 +1188,10 @@ Interpolator ports
      - in
      - 1
      - The beat is the last captured beat.
+   * - ``frc_raw_live``
+     - in
+     - 16
+     - Recorded live phase of the beat, unwrapped, 1/128 UI per step.
    * - ``itp_raw_ready``
      - out
      - 1
@@ -1125,10 +1222,18 @@ Interpolator ports
      - in
      - 12
      - Active ``ALT_SPAN`` (enable in bit 0, lead in bits [7:4]).
+   * - ``frc_slew_beat``
+     - in
+     - 13
+     - Recorded slew beat of the captured sector.
+   * - ``frc_slew_live``
+     - in
+     - 16
+     - Recorded live phase of the slew beat.
    * - ``tr_itp_phase``
      - in
      - 7
-     - Interpolator phase, 1/128 UI per step, modulo 1 UI.
+     - Phase from the timing loop, 1/128 UI per step, modulo 1 UI.
    * - ``itp_valid``, ``itp_sos``, ``itp_eos``
      - out
      - 1 each
@@ -1147,8 +1252,9 @@ Interpolator ports
      - 1
      - The beat lies inside a recorded span, lead included.
 
-Every output is registered. The span inputs, ``regs_alt_span`` and
-``frc_pass_retimed`` must not change during a pass.
+Every output is registered. The span inputs, ``regs_alt_span``,
+``frc_pass_retimed``, ``frc_slew_beat`` and ``frc_slew_live`` must not change
+during a pass.
 
 Sample indexing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1158,10 +1264,16 @@ numbered ``r[n]`` for 0 <= *n* < 8 *N*, where ``r[8k + l]`` is lane *l* of
 captured beat *k*. A sample outside that range reads as 0.
 
 The output beats of a pass are numbered *m* = 0, 1, ... Beat *m* has a phase
-``phi[m]`` (7 bits). In a retimed pass ``phi[m]`` is the value of
-``tr_itp_phase`` in the clock three clocks before the clock in which beat *m*
-is on ``itp_data``. In a held pass ``phi[m]`` is 0 for every beat. One phase
-applies to all eight lanes of a beat. A larger phase samples later.
+``phi[m]`` (7 bits). In a retimed pass
+
+- ``phi[m] = (h[m] - a[m]) mod 128``,
+
+where ``h[m]`` is the value of ``tr_itp_phase`` in the clock three clocks
+before the clock in which beat *m* is on ``itp_data`` and ``a[m]`` is the
+de-rotation of the beat (see De-rotation). In a held pass ``phi[m]`` is 0 for
+every beat, and ``frc_raw_live``, ``frc_slew_beat`` and ``frc_slew_live`` are
+ignored. One phase applies to all eight lanes of a beat. A larger phase
+samples later.
 
 The slip of a beat tells whether the phase wrapped since the previous beat.
 ``s[0]`` = 0, and for *m* >= 1, with
@@ -1171,10 +1283,40 @@ The slip of a beat tells whether the phase wrapped since the previous beat.
 - ``s[m]`` = -1 when ``phi[m-1] + delta < 0`` (wrapped back),
 - ``s[m]`` = 0 otherwise.
 
-``tr_itp_phase`` must move by less than 32 steps per clock, so that
-``delta`` is the true move and a beat slips at most once. The base sample
-of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is the sum of ``s[0]``
-to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples after beat *m* - 1.
+``tr_itp_phase`` must move by less than 32 steps per clock. Because
+``a[m]`` moves by at most 16 steps per beat, ``phi`` then moves by less than
+48 steps per beat, so ``delta`` is the true move and a beat slips at most
+once. The base sample of beat *m* is ``b[m] = 8m + D[m]``, where ``D[m]`` is
+the sum of ``s[0]`` to ``s[m]``. Beat *m* therefore starts 7, 8 or 9 samples
+after beat *m* - 1.
+
+De-rotation
+~~~~~~~~~~~
+
+All de-rotation values are 16-bit two's complement in steps of 1/128 UI and
+wrap modulo 2^16. With ``v[k]`` the value of ``frc_raw_live`` offered with
+captured beat *k*, the target of captured beat *k* is
+
+- ``e[k] = v[k] - frc_slew_live`` for *k* >= ``frc_slew_beat``,
+- ``e[k] = 0`` for *k* < ``frc_slew_beat``.
+
+Output beat *m* follows the target of the captured beat *q* that holds raw
+sample ``b[m-2] + 8``, which was read two beats earlier:
+
+- ``t[m] = e[q]`` with ``q = (b[m-2] >> 3) + 1`` for *m* >= 2, and
+  ``t[m] = 0`` for *m* = 0 and 1,
+- ``a[m] = a[m-1] + clamp(t[m] - a[m-1], -CRB_DEROT_SLEW, +CRB_DEROT_SLEW)``
+  with ``a[-1] = 0`` and ``CRB_DEROT_SLEW`` = 16, where the difference
+  ``t[m] - a[m-1]`` is taken modulo 2^16 and read as signed before the clamp.
+
+``a[m]`` is formed in the clock before the one in which ``h[m]`` is taken
+(clock *t* + *m* in the terms of Handshake and timing), from raw beats
+already taken, and no input of that clock changes it. ``a[m]`` restarts from
+0 at every ``frc_pass_start``.
+
+A larger ``phase_word`` samples later at the ADC and a larger ``phi`` reads
+later in the raw stream, so a live move of +*x* steps after the slew beat
+raises ``e`` by *x* and is taken out by reading *x* steps earlier.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -1238,7 +1380,8 @@ Let *K* be 2 for a held pass and 16 for a retimed one. If the *K*-th raw
 beat of the pass, or the last raw beat if that comes first, is taken in
 clock *t*, beat 0 is on ``itp_data`` in clock *t* + 4 and beat *m* in clock
 *t* + 4 + *m*. The phase of beat *m* is therefore ``tr_itp_phase`` in clock
-*t* + 1 + *m*. The phase in earlier clocks has no effect.
+*t* + 1 + *m*, and its de-rotation is formed in clock *t* + *m*. The phase in
+earlier clocks has no effect.
 
 From the first raw beat of a pass to its last, the replay buffer must offer
 a beat (``frc_raw_valid`` high) in every clock in which ``itp_raw_ready``
@@ -1496,7 +1639,7 @@ replay pass uses.
      - [6:0] target preamble phase for zero-phase start.
    * - 0x19C
      - ``TR_LOCK``
-     - 0x00100200
+     - 0x00200400
      - [15:0] lock threshold, [23:16] lock count in detector errors, used by
        the lock detector as the timing recovery section states.
    * - 0x1C0
@@ -1548,7 +1691,7 @@ replay pass uses.
        acts as 1).
    * - 0x20C
      - ``FLT_LOL``
-     - 0x00800400
+     - 0x01000400
      - [15:0] error threshold, [31:16] acquisition limit in beats.
    * - 0x210
      - ``FLT_MASK``
