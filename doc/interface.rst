@@ -613,9 +613,13 @@ Lock and loss of lock
 
 Each used detector error (in a held pass, each error the schedule would use)
 gives a magnitude ``min(65535, |e| >> 11)`` in 2^-12 UI. The lock detector
-keeps its average *M* with four fraction bits, from 0 at the sector start,
-as ``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits,
-and compares the integer part of *M*.
+keeps its average *M* with four fraction bits as
+``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits, and
+compares the integer part of *M*. *M* starts from 65535 in clock *c0* + 1
+of every sector (and while ``LOOP_EN`` is 0), so lock and the first
+loss-of-lock rule need errors that have brought *M* down. Started from 0,
+*M* would read low for several beats while a loop that is still pulling in
+makes large errors.
 
 - ``tr_lock`` is high once *M* has been at or below ``TR_LOCK[15:0]`` for
   ``TR_LOCK[23:16]`` consecutive errors, and drops with the first error that
@@ -623,15 +627,26 @@ and compares the integer part of *M*.
 - Loss of lock is declared when a tracking error leaves *M* above
   ``FLT_LOL[15:0]``, or when the beat with index ``FLT_LOL[31:16]`` is at the
   front-end output and ``tr_lock`` is low. The first rule is armed only once
-  ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or below
-  ``TR_LOCK[15:0]``, so the settling after the change from acquisition to
-  tracking is not taken for a loss. Once declared, loss of lock holds until
-  the next sector starts.
+  2 x ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or
+  below ``TR_LOCK[15:0] >> 1``, so neither the settling after the change
+  from acquisition to tracking nor a dip while the loop still pulls in a
+  frequency offset is taken for a locked loop. A loop whose *M* never gets
+  that low is not armed and is judged by the second rule alone. Once declared, loss of lock holds until
+  the next sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is
+  never judged by the second rule.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
 
-``SECT_STATUS.LOCKED`` reports ``tr_lock`` at the end of the sector.
+``SECT_STATUS.LOCKED`` reports the sector's own ``tr_lock``, taken as the
+register map states.
+
+The reset values of ``TR_LOCK`` and ``FLT_LOL`` are set for the
+{24, 24, -24, -24} target on a Lorentzian channel, where the tracking
+detector's slope, and with it *M*, is about 2.5 times that of the reset
+target. The threshold rule declares a slip that holds *M* above
+``FLT_LOL[15:0]``, but it can miss a quick one-symbol slip whose *M* peaks
+lower. Another target needs its own values.
 
 Replay passes
 ~~~~~~~~~~~~~
@@ -693,11 +708,11 @@ Registers
      - [6:0] target preamble phase in steps, as defined above. Also the
        acquisition detector's target.
    * - ``TR_LOCK``
-     - 0x00100200
+     - 0x00200400
      - [15:0] lock threshold on *M* in 2^-12 UI, [23:16] count of
        consecutive errors.
    * - ``FLT_LOL``
-     - 0x00800400
+     - 0x01000400
      - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
        index by which the sector must be locked.
    * - ``ALT_TR_GAIN_ACQ``
@@ -952,11 +967,14 @@ Its state and the rules for the commands follow.
        Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
-     - RELEASE (to Held)
+     - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pre-empted
+       pass that was complete (to Held)
    * - Replaying
      - a pending replay starts
      - the pass's last beat enters the front end (to Locked, or Held with
-       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked)
+       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked,
+       or Held with ``CTRL.AUTO_RELEASE`` when the pass was already
+       complete)
    * - Invalid
      - the capture overflowed
      - a new capture starts
@@ -965,7 +983,8 @@ Its state and the rules for the commands follow.
 while a capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the
 tag of the capture that is running, or else of the held sector.
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
-pass starts, including while the REPLAY waits for its capture to complete.
+pass starts, including while the REPLAY waits for its capture to complete,
+and again from the posted status of a pass that a pre-emption cut short.
 ``BUF_STATUS.LOCK_LOST``, ``SPAN_OVERFLOW`` and ``SPAN_COUNT`` describe the
 held sector and read 0 while no sector is held. ``LOCK_LOST`` is set when the
 capture completes if loss of lock was seen during it or the timing unit is
@@ -1047,8 +1066,10 @@ Replay passes
   clock (a one-beat sector when no beat had entered yet). The live sector
   starts after the minimum gap and reports a late start. If the pass was
   not yet complete, its status has ``SECT_STATUS.ABORT`` set, its request
-  stays pending and the pass runs again from captured beat 0. If it was
-  complete, only its pad reads stop and nothing stays pending.
+  becomes pending again in the clock after that status is posted, and the
+  pass runs again from captured beat 0. Until then the request is running,
+  so ``REPLAY_PENDING`` is low. If the pass was complete, only its pad reads
+  stop and nothing becomes pending.
 
 Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial
@@ -1108,7 +1129,7 @@ The record holds:
   after ``tr_slew_done``. It is the first beat sampled with the word at the
   end of the zero-phase-start slew, so ``v[b]`` contains the whole live
   move. When no captured beat entered in that clock, *b* is 0.
-- ``frc_slew_live``, which is ``v[b]``.
+- ``frc_slew_live``, which is ``v[b]`` (``v[0]`` when *b* was not found).
 - One live phase per buffer word, in bits [255:240] above the five beats.
   Word *w* keeps ``v`` of its slot 2 beat (captured beat 5 *w* + 2), or of
   its last beat when the capture ends before slot 2. The word that holds
@@ -1461,8 +1482,10 @@ Control and status
      - 0
      - Last completed sector: [7:0] ``TAG``, [8] ``SYNC_FOUND``,
        [9] ``SYNC_MISS``, [10] ``SHORT``, [11] ``LATE``, [12] ``REPLAY``,
-       [13] ``FAULT`` (any beat flagged), [14] ``LOCKED`` (timing lock at the
-       end), [15] ``ABORT`` (a pre-empted replay pass), [19:16] fault kinds
+       [13] ``FAULT`` (any beat flagged), [14] ``LOCKED`` (the sector's own
+       ``tr_lock``, taken in the clock after its last beat is at the
+       front-end output, so a sector that follows does not change it),
+       [15] ``ABORT`` (a pre-empted replay pass), [19:16] fault kinds
        (saturation, thermal asperity, dropout, loss of lock),
        [20] ``SPAN_OVERFLOW`` (more than four defect spans, the fifth and
        later not recorded), [21] ``RETIMED`` (a replay pass that ran in
@@ -1616,7 +1639,7 @@ replay pass uses.
      - [6:0] target preamble phase for zero-phase start.
    * - 0x19C
      - ``TR_LOCK``
-     - 0x00100200
+     - 0x00200400
      - [15:0] lock threshold, [23:16] lock count in detector errors, used by
        the lock detector as the timing recovery section states.
    * - 0x1C0
@@ -1668,7 +1691,7 @@ replay pass uses.
        acts as 1).
    * - 0x20C
      - ``FLT_LOL``
-     - 0x00800400
+     - 0x01000400
      - [15:0] error threshold, [31:16] acquisition limit in beats.
    * - 0x210
      - ``FLT_MASK``

@@ -48,6 +48,7 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .sync_miss(sync_miss),
     .sync_replay(sync_replay),
     .sync_tag(sync_tag),
+    .sync_abort(sync_abort),
     .flt_kinds(flt_kinds),
     .dec_last(dec_last),
     .dec_replay(dec_replay),
@@ -268,6 +269,18 @@ bind crb_regs crb_regs_sva #(
 );
 
 `undef CRB_REGS_ACTIVE_SET
+
+// SECTOR LOCK STATE
+bind crb_regs_lock crb_regs_lock_sva #(
+    .DEPTH(QUEUE_DEPTH)
+) u_crb_regs_lock_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_lock_take_q(regs_lock_take_q),
+    .sync_done(sync_done),
+    .tr_lock(tr_lock),
+    .regs_sect_locked(regs_sect_locked)
+);
 
 // RESET SYNCHRONIZER
 bind crb_rdc crb_reset_sva u_crb_reset_sva (

@@ -587,7 +587,7 @@ def test_replay_reset(stim, rng):
     stim.wait(80)
     buffer_is(stim, CAPTURING)
     stim.reset(3)
-    stim.read(top.ID, 0x43524231)
+    stim.read(top.ID, cm.reset_value("ID"))
     stim.read(top.BUF_STATUS, 0)
     stim.read(top.BUF_ERR, 0)
     stim.read(top.STATUS, 0x2, 0xFF1F)
@@ -722,11 +722,11 @@ def test_regmap_timing(stim, rng):
     stim.read(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
     stim.note("byte strobes")
     stim.write(cm.TR_LOCK, 0x00ABCDEF, 0x4)
-    stim.read(cm.TR_LOCK, 0x00AB0200)
+    stim.read(cm.TR_LOCK, (cm.reset_value("TR_LOCK") & ~0xFF0000) | 0xAB0000)
     stim.write(cm.ALT_SPAN, 0x00000A51, 0x1)
-    stim.read(cm.ALT_SPAN, 0x00000F51)
-    stim.write(cm.TR_LOCK, 0x100200)
-    stim.write(cm.ALT_SPAN, 0xF21)
+    stim.read(cm.ALT_SPAN, (cm.reset_value("ALT_SPAN") & ~0xFF) | 0x51)
+    stim.write(cm.TR_LOCK, cm.reset_value("TR_LOCK"))
+    stim.write(cm.ALT_SPAN, cm.reset_value("ALT_SPAN"))
     stim.note("the shadow values reach the active copy with COMMIT")
     stim.commit()
     for addr, reset, _ in cm.TIMING_REGISTERS:
@@ -759,7 +759,7 @@ def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=0x01FF, ta=0x01F001FF, alt_ta=
     setup(stim, count, ctrl)
     stim.faults = fm.FaultSettings(sat, ta, alt_ta, drop, mask)
     stim.fault_count = 0
-    stim.alt_span = 0xF21
+    stim.alt_span = cm.reset_value("ALT_SPAN")
     stim.live_spans = []
     # The model has no asperity mode of the baseline estimate, so it is off.
     for addr, value in ((FLT_SAT, sat), (FLT_TA, ta), (ALT_FLT_TA, alt_ta), (FLT_DROP, drop),
@@ -1412,7 +1412,7 @@ def test_retimed_reset(stim, rng):
     stim.add("WRPL 6000", 600)
     stim.wait(100)
     stim.reset(3)
-    stim.read(top.ID, 0x43524231)
+    stim.read(top.ID, cm.reset_value("ID"))
     stim.read(top.BUF_STATUS, 0)
     stim.read(top.STATUS, 0x2, 0xFF1F)
     stim.read(top.CNT_REPLAY, 0)
@@ -1681,5 +1681,4 @@ def register(space):
         setattr(top, name, value)
     space["TESTS"].update(RETRY_TESTS)
     mapped = [addr for addr, _, _ in cm.TIMING_REGISTERS]
-    space["RESET_VALUES"].extend((addr, reset) for addr, reset, _ in cm.TIMING_REGISTERS)
     space["UNMAPPED"][:] = [addr for addr in space["UNMAPPED"] if addr not in mapped]
