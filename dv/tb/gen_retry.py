@@ -1094,7 +1094,7 @@ def retimed_setup(stim, count, drop=0x00180010):
     setup(stim, count, ctrl=CAPTURE_EN | AUTO_RETRY)
     delay = gl.program_loops(top_space, stim, timing=True, data_bytes=count)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
-    stim.write(FLT_LOL, 0x00800400)
+    stim.write(FLT_LOL, cm.reset_value("FLT_LOL"))
     stim.write(FLT_DROP, drop)
     stim.write(FLT_AUTOLOCK, 0x1E)
     stim.write(cm.ALT_SPAN, 0xF21)
@@ -1104,10 +1104,7 @@ def retimed_setup(stim, count, drop=0x00180010):
 
 LOST_LOCK_SAT = 0x0401  # 1 full-scale code in 4-beat windows
 LOST_LOCK_LEAD = 8
-LOST_LOCK_LOL = 0x00800400  # reset value
-
-
-def corruption_setup(stim, lol=LOST_LOCK_LOL):
+def corruption_setup(stim, lol=None):
     """Settings of the lost-lock cases: a saturation span starts the retry.
 
     About one sample in eight of the defect is at full scale and none
@@ -1119,6 +1116,8 @@ def corruption_setup(stim, lol=LOST_LOCK_LOL):
     asperity detectors are off, so saturation alone records spans, and loss
     of lock keeps its reset settings unless lol puts it out of reach.
     """
+    if lol is None:
+        lol = cm.reset_value("FLT_LOL")
     stim.lost_lock_lol = lol
     stim.write(FLT_LOL, lol)
     stim.write(FLT_SAT, LOST_LOCK_SAT)
@@ -1516,7 +1515,7 @@ def test_fault_lock_lost(stim, rng):
     setup(stim, RETIMED_BYTES, ctrl=0)
     delay = gl.program_loops(top_space, stim, timing=True, lms=True, agc=True, blw=True,
                              data_bytes=RETIMED_BYTES)
-    stim.write(FLT_LOL, 0x00800400)
+    stim.write(FLT_LOL, cm.reset_value("FLT_LOL"))
     stim.commit()
     ramp_first = gl.LOCK_PREAMBLE + 32 + 1000
     seed = int(rng.integers(1, 1 << 30))
