@@ -411,21 +411,27 @@ because the model has no loops.
        no wrong or erased bit. Loss of lock is kept out of reach.
    * - ``retimed_lost_lock``
      - 200 ppm from +-0.5 UI, an 800-symbol defect that inverts and clips
-       the signal at three positions (one near the end), five seeds. The
-       live pass flags it as saturation without freezing timing. Checks: the
-       live pass has wrong bits further than 96 symbols from the defect and
-       ``LOCK_LOST``, the automatic auto-retry runs retimed, no unerased bit
-       of the replay is wrong and every erasure lies within 96 symbols of
-       the defect (span lead 8 beats, guard 2). Loss of lock is kept out of
-       reach.
+       the signal at three positions (the last ending 300 symbols before the
+       end of the data), five seeds. The live pass flags it as saturation
+       without freezing timing, and loss of lock has its reset settings.
+       Checks: the live pass has ``LOCK_LOST``, the loss-of-lock kind,
+       erasures to the end of the sector and wrong bits further than 96
+       symbols from the defect; the automatic auto-retry runs retimed, no
+       unerased bit of the replay is wrong, and every erasure lies within
+       the recorded spans with lead and guard. The testbench derives the
+       spans from the played codes by the saturation rule (checked against
+       ``SPAN_COUNT`` and ``SPAN_OVERFLOW``), widens each by the span lead,
+       the guard and nine captured samples per replayed beat, and maps the
+       captured positions to written symbols through the head model's phase
+       record, with one symbol each way for rounding.
    * - ``retimed_lock``
      - retimed passes of clean captures at -0.5 to +0.5 UI, loss of lock
        out of reach: preamble decisions right from symbol 256, every data bit
        right and none erased, ``RETIMED`` and ``LOCKED``
    * - ``retimed_ppm``
      - +1,000 and -1,000 ppm with a 400-symbol defect near the end, as
-       ``retimed_lost_lock`` but without requiring the live pass to lose
-       lock
+       ``retimed_lost_lock`` with loss of lock out of reach, so the live
+       pass only has to report ``LOCK_LOST``
    * - ``retimed_six_defects``
      - six dropouts, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
        spans, erasures of the live and the retimed pass only within 48
@@ -441,6 +447,20 @@ because the model has no loops.
    * - ``retimed_reset``
      - ``rst_n`` in a retimed pass, an APB read in the first clock, no pass
        after the reset
+   * - ``held_acquisition_limit``
+     - held replays of clean captures with a lock threshold of 65,535, so
+       that the lock comes with the eighth used error, and an acquisition
+       limit of beat 46: by the held schedule (acquisition from beat 20)
+       neither the live nor the held pass may lose lock, and the held pass
+       is bit-exact with ``LOCKED`` set. A pass on the retimed schedule
+       would acquire from beat 39 at the earliest and miss the limit.
+   * - ``fault_lock_lost``
+     - closed loops, a 4 UI phase ramp over 400 symbols from data symbol
+       1,000, loss of lock at its reset settings: the erased bits run from
+       the declaration less the guard to the end of the sector with none
+       before, then a clean sector. With the reset mask the LMS, gain and
+       baseline readbacks hold between beats 320 and 440 and the frequency
+       moves; with a mask that only erases some LMS coefficients move there.
 
 The replay tests with the loops off set ``ALT_TR_MODE`` to held. The clock checks have limits that follow from watching the ports and
 the front-end stream:
@@ -469,8 +489,7 @@ These cases have no test yet, although their features are built:
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
-  ends;
-- faults: loss of lock in mid-sector with its erasures.
+  ends.
 
 Mutants
 -------
