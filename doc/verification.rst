@@ -479,8 +479,9 @@ the front-end stream:
 - In the closed-loop tests an asperity ends at a sample index, which can
   differ from the written symbol by the settled phase, so decoder bits are
   judged from 2 symbols after the 64.
-- The freeze of the loops is seen only through its effect on the decisions
-  and the phase. No test reads a loop state during a freeze.
+- Apart from ``fault_lock_lost``, which reads the loop readbacks during a
+  loss-of-lock freeze, these tests see the freeze of the loops only through
+  its effect on the decisions and the phase.
 
 Open test plan
 --------------
