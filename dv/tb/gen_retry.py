@@ -39,6 +39,7 @@ ALT_SYNC_TOL = 0x2A0
 FLT_AUTOLOCK = 0x218
 CAPTURE_EN = 0x1
 AUTO_RETRY = 0x2
+AUTO_RELEASE = 0x4
 LEAD = 10  # idle clocks ahead of a segment
 BUFFER_BEATS = 5120
 
@@ -452,6 +453,16 @@ def test_replay_preempt(stim, rng):
     # of its preamble beats are dropped. Its data do not depend on how many.
     live_late(stim, sector(stim, rng, 400, preamble=128), 6, emit_lead=False)
 
+    # Until its aborted status is posted the cut pass is running, not
+    # pending, and a CANCEL does not withdraw its rerun. The last two reads
+    # show that the window was met: the buffer has left Replaying and the
+    # aborted status is not posted yet.
+    stim.wait(8)
+    stim.read(top.STATUS, 0, STATUS_PENDING)
+    buffer_is(stim, LOCKED, a.tag)
+    command(stim, CANCEL, a.tag)
+    stim.read(top.SECT_STATUS, 0, cm.SECT_ABORT)
+
     # The cut pass posts a status of its own, counted in CNT_SECTORS.
     stim.counts["sectors"] += 1
     stim.poll(top.SECT_STATUS, a.tag | cm.SECT_REPLAY | cm.SECT_ABORT,
@@ -484,6 +495,28 @@ def test_replay_preempt_pad(stim, rng):
     stim.wait(2000)
     stim.add("XSTARTS 1")
     buffer_is(stim, LOCKED, a.tag)
+    check_all(stim, position=False)
+
+    # Capture is off for the late sector, so the buffer keeps the replayed
+    # sector and its state shows the release.
+    stim.note("with AUTO_RELEASE a pass that was complete releases the buffer at the cut")
+    command(stim, RELEASE, a.tag)
+    second = sector(stim, rng, 200, pad=cm.LANES * 240)
+    [(b, b_codes)] = live(stim, second)
+    stim.wait_sectors()
+    check_all(stim)
+    buffer_is(stim, HELD, b.tag)
+    stim.write(top.CTRL, AUTO_RELEASE)
+    replay_pass(stim, b_codes, b.tag, second.data)
+    command(stim, REPLAY, b.tag)
+    stim.add("WRPLLAST 4000", 200)
+    stim.wait(4)
+    live_late(stim, sector(stim, rng, 200, preamble=128), 6, emit_lead=False)
+    stim.read(top.STATUS, 0, STATUS_PENDING)
+    wait_replays(stim)
+    stim.wait(2000)
+    stim.add("XSTARTS 2")
+    buffer_is(stim, HELD, b.tag)
     check_all(stim, position=False)
 
 
@@ -1417,7 +1450,7 @@ def test_retimed_reset(stim, rng):
     stim.read(top.CNT_REPLAY, 0)
     stim.wait(6000)
     stim.add("XSTARTS 1")
-    stim.add("XLIVE 0")
+    stim.add("XLIVE 1")
 
 
 def test_retimed_lock(stim, rng):
