@@ -336,11 +336,13 @@ sectors in every test.
    * - ``replay_preempt``
      - a live gate during a replay after its first decoder beat: the pass
        ends with ``dec_last`` and ``dec_abort``, ``SECT_STATUS.ABORT``, the
-       request stays pending, the live sector runs late, the rerun delivers
-       the whole sector once, two passes enter the front end
+       request is not pending and a CANCEL has no effect until that status
+       is posted and is pending after it, the live sector runs late, the
+       rerun delivers the whole sector once, two passes enter the front end
    * - ``replay_preempt_pad``
      - a live gate after the replay's last decoder beat, during its pad:
-       no abort, nothing pending, no second pass
+       no abort, nothing pending, no second pass; with ``AUTO_RELEASE`` the
+       buffer is Held after such a cut
    * - ``replay_commit_drained``
      - a REPLAY and a COMMIT waiting for the same drained clock: the commit
        first, the pass with the new sector length
