@@ -232,6 +232,14 @@ offset.
        with phase, frequency, gain, offset and high-pass errors together:
        lock rule, every bit against the written data and
        ``SECT_STATUS.LOCKED`` set
+   * - ``lock_status_gap``
+     - a 32-beat preamble burst, too short to lock, and a 256-byte sector at
+       the minimum gap, in both orders, then the long sector followed by a
+       one-beat sector, with the lock threshold at 0xFFFF so that the long
+       sector locks with its 16th detector error: ``SECT_STATUS.LOCKED`` is
+       clear for the short sectors and set for the long one. Where the
+       second sector is the burst or the long one, the first sector's status
+       is read while the second is still in flight.
 
 The three measures of the specification run with the timing loop off and the
 word held at 0. There the Python copy of the head model gives the exact
@@ -357,11 +365,13 @@ one clock early (deliberate test bugs in a copy of the testbench),
    * - ``replay_preempt``
      - a live gate during a replay after its first decoder beat: the pass
        ends with ``dec_last`` and ``dec_abort``, ``SECT_STATUS.ABORT``, the
-       request stays pending, the live sector runs late, the rerun delivers
-       the whole sector once, two passes enter the front end
+       request is not pending and a CANCEL has no effect until that status
+       is posted and is pending after it, the live sector runs late, the
+       rerun delivers the whole sector once, two passes enter the front end
    * - ``replay_preempt_pad``
      - a live gate after the replay's last decoder beat, during its pad:
-       no abort, nothing pending, no second pass
+       no abort, nothing pending, no second pass; with ``AUTO_RELEASE`` the
+       buffer is Held after such a cut
    * - ``replay_commit_drained``
      - a REPLAY and a COMMIT waiting for the same drained clock: the commit
        first, the pass with the new sector length
@@ -432,21 +442,27 @@ because the model has no loops.
        no wrong or erased bit. Loss of lock is kept out of reach.
    * - ``retimed_lost_lock``
      - 200 ppm from +-0.5 UI, an 800-symbol defect that inverts and clips
-       the signal at three positions (one near the end), five seeds. The
-       live pass flags it as saturation without freezing timing. Checks: the
-       live pass has wrong bits further than 96 symbols from the defect and
-       ``LOCK_LOST``, the automatic auto-retry runs retimed, no unerased bit
-       of the replay is wrong and every erasure lies within 96 symbols of
-       the defect (span lead 8 beats, guard 2). Loss of lock is kept out of
-       reach.
+       the signal at three positions (the last ending 300 symbols before the
+       end of the data), five seeds. The live pass flags it as saturation
+       without freezing timing, and loss of lock has its reset settings.
+       Checks: the live pass has ``LOCK_LOST``, the loss-of-lock kind,
+       erasures to the end of the sector and wrong bits further than 96
+       symbols from the defect; the automatic auto-retry runs retimed, no
+       unerased bit of the replay is wrong, and every erasure lies within
+       the recorded spans with lead and guard. The testbench derives the
+       spans from the played codes by the saturation rule (checked against
+       ``SPAN_COUNT`` and ``SPAN_OVERFLOW``), widens each by the span lead,
+       the guard and nine captured samples per replayed beat, and maps the
+       captured positions to written symbols through the head model's phase
+       record, with one symbol each way for rounding.
    * - ``retimed_lock``
      - retimed passes of clean captures at -0.5 to +0.5 UI, loss of lock
        out of reach: preamble decisions right from symbol 256, every data bit
        right and none erased, ``RETIMED`` and ``LOCKED``
    * - ``retimed_ppm``
      - +1,000 and -1,000 ppm with a 400-symbol defect near the end, as
-       ``retimed_lost_lock`` but without requiring the live pass to lose
-       lock
+       ``retimed_lost_lock`` with loss of lock out of reach, so the live
+       pass only has to report ``LOCK_LOST``
    * - ``retimed_six_defects``
      - six dropouts, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
        spans, erasures of the live and the retimed pass only within 48
@@ -462,6 +478,20 @@ because the model has no loops.
    * - ``retimed_reset``
      - ``rst_n`` in a retimed pass, an APB read in the first clock, no pass
        after the reset
+   * - ``held_acquisition_limit``
+     - held replays of clean captures with a lock threshold of 65,535, so
+       that the lock comes with the eighth used error, and an acquisition
+       limit of beat 46: by the held schedule (acquisition from beat 20)
+       neither the live nor the held pass may lose lock, and the held pass
+       is bit-exact with ``LOCKED`` set. A pass on the retimed schedule
+       would acquire from beat 39 at the earliest and miss the limit.
+   * - ``fault_lock_lost``
+     - closed loops, a 4 UI phase ramp over 400 symbols from data symbol
+       1,000, loss of lock at its reset settings: the erased bits run from
+       the declaration less the guard to the end of the sector with none
+       before, then a clean sector. With the reset mask the LMS, gain and
+       baseline readbacks hold between beats 320 and 440 and the frequency
+       moves; with a mask that only erases some LMS coefficients move there.
 
 The replay tests with the loops off set ``ALT_TR_MODE`` to held. The clock checks have limits that follow from watching the ports and
 the front-end stream:
@@ -480,8 +510,9 @@ the front-end stream:
 - In the closed-loop tests an asperity ends at a sample index, which can
   differ from the written symbol by the settled phase, so decoder bits are
   judged from 2 symbols after the 64.
-- The freeze of the loops is seen only through its effect on the decisions
-  and the phase. No test reads a loop state during a freeze.
+- Apart from ``fault_lock_lost``, which reads the loop readbacks during a
+  loss-of-lock freeze, these tests see the freeze of the loops only through
+  its effect on the decisions and the phase.
 
 Open test plan
 --------------
@@ -490,8 +521,7 @@ These cases have no test yet, although their features are built:
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
-  ends;
-- faults: loss of lock in mid-sector with its erasures.
+  ends.
 
 Mutants
 -------

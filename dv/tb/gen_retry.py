@@ -39,6 +39,7 @@ ALT_SYNC_TOL = 0x2A0
 FLT_AUTOLOCK = 0x218
 CAPTURE_EN = 0x1
 AUTO_RETRY = 0x2
+AUTO_RELEASE = 0x4
 LEAD = 10  # idle clocks ahead of a segment
 BUFFER_BEATS = 5120
 
@@ -452,6 +453,16 @@ def test_replay_preempt(stim, rng):
     # of its preamble beats are dropped. Its data do not depend on how many.
     live_late(stim, sector(stim, rng, 400, preamble=128), 6, emit_lead=False)
 
+    # Until its aborted status is posted the cut pass is running, not
+    # pending, and a CANCEL does not withdraw its rerun. The last two reads
+    # show that the window was met: the buffer has left Replaying and the
+    # aborted status is not posted yet.
+    stim.wait(8)
+    stim.read(top.STATUS, 0, STATUS_PENDING)
+    buffer_is(stim, LOCKED, a.tag)
+    command(stim, CANCEL, a.tag)
+    stim.read(top.SECT_STATUS, 0, cm.SECT_ABORT)
+
     # The cut pass posts a status of its own, counted in CNT_SECTORS.
     stim.counts["sectors"] += 1
     stim.poll(top.SECT_STATUS, a.tag | cm.SECT_REPLAY | cm.SECT_ABORT,
@@ -484,6 +495,28 @@ def test_replay_preempt_pad(stim, rng):
     stim.wait(2000)
     stim.add("XSTARTS 1")
     buffer_is(stim, LOCKED, a.tag)
+    check_all(stim, position=False)
+
+    # Capture is off for the late sector, so the buffer keeps the replayed
+    # sector and its state shows the release.
+    stim.note("with AUTO_RELEASE a pass that was complete releases the buffer at the cut")
+    command(stim, RELEASE, a.tag)
+    second = sector(stim, rng, 200, pad=cm.LANES * 240)
+    [(b, b_codes)] = live(stim, second)
+    stim.wait_sectors()
+    check_all(stim)
+    buffer_is(stim, HELD, b.tag)
+    stim.write(top.CTRL, AUTO_RELEASE)
+    replay_pass(stim, b_codes, b.tag, second.data)
+    command(stim, REPLAY, b.tag)
+    stim.add("WRPLLAST 4000", 200)
+    stim.wait(4)
+    live_late(stim, sector(stim, rng, 200, preamble=128), 6, emit_lead=False)
+    stim.read(top.STATUS, 0, STATUS_PENDING)
+    wait_replays(stim)
+    stim.wait(2000)
+    stim.add("XSTARTS 2")
+    buffer_is(stim, HELD, b.tag)
     check_all(stim, position=False)
 
 
@@ -587,7 +620,7 @@ def test_replay_reset(stim, rng):
     stim.wait(80)
     buffer_is(stim, CAPTURING)
     stim.reset(3)
-    stim.read(top.ID, 0x43524231)
+    stim.read(top.ID, cm.reset_value("ID"))
     stim.read(top.BUF_STATUS, 0)
     stim.read(top.BUF_ERR, 0)
     stim.read(top.STATUS, 0x2, 0xFF1F)
@@ -722,11 +755,11 @@ def test_regmap_timing(stim, rng):
     stim.read(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
     stim.note("byte strobes")
     stim.write(cm.TR_LOCK, 0x00ABCDEF, 0x4)
-    stim.read(cm.TR_LOCK, 0x00AB0200)
+    stim.read(cm.TR_LOCK, (cm.reset_value("TR_LOCK") & ~0xFF0000) | 0xAB0000)
     stim.write(cm.ALT_SPAN, 0x00000A51, 0x1)
-    stim.read(cm.ALT_SPAN, 0x00000F51)
-    stim.write(cm.TR_LOCK, 0x100200)
-    stim.write(cm.ALT_SPAN, 0xF21)
+    stim.read(cm.ALT_SPAN, (cm.reset_value("ALT_SPAN") & ~0xFF) | 0x51)
+    stim.write(cm.TR_LOCK, cm.reset_value("TR_LOCK"))
+    stim.write(cm.ALT_SPAN, cm.reset_value("ALT_SPAN"))
     stim.note("the shadow values reach the active copy with COMMIT")
     stim.commit()
     for addr, reset, _ in cm.TIMING_REGISTERS:
@@ -759,7 +792,7 @@ def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=0x01FF, ta=0x01F001FF, alt_ta=
     setup(stim, count, ctrl)
     stim.faults = fm.FaultSettings(sat, ta, alt_ta, drop, mask)
     stim.fault_count = 0
-    stim.alt_span = 0xF21
+    stim.alt_span = cm.reset_value("ALT_SPAN")
     stim.live_spans = []
     # The model has no asperity mode of the baseline estimate, so it is off.
     for addr, value in ((FLT_SAT, sat), (FLT_TA, ta), (ALT_FLT_TA, alt_ta), (FLT_DROP, drop),
@@ -1094,7 +1127,7 @@ def retimed_setup(stim, count, drop=0x00180010):
     setup(stim, count, ctrl=CAPTURE_EN | AUTO_RETRY)
     delay = gl.program_loops(top_space, stim, timing=True, data_bytes=count)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_AUTO)
-    stim.write(FLT_LOL, 0x00800400)
+    stim.write(FLT_LOL, cm.reset_value("FLT_LOL"))
     stim.write(FLT_DROP, drop)
     stim.write(FLT_AUTOLOCK, 0x1E)
     stim.write(cm.ALT_SPAN, 0xF21)
@@ -1104,10 +1137,7 @@ def retimed_setup(stim, count, drop=0x00180010):
 
 LOST_LOCK_SAT = 0x0401  # 1 full-scale code in 4-beat windows
 LOST_LOCK_LEAD = 8
-LOST_LOCK_LOL = 0x00800400  # reset value
-
-
-def corruption_setup(stim, lol=LOST_LOCK_LOL):
+def corruption_setup(stim, lol=None):
     """Settings of the lost-lock cases: a saturation span starts the retry.
 
     About one sample in eight of the defect is at full scale and none
@@ -1119,6 +1149,8 @@ def corruption_setup(stim, lol=LOST_LOCK_LOL):
     asperity detectors are off, so saturation alone records spans, and loss
     of lock keeps its reset settings unless lol puts it out of reach.
     """
+    if lol is None:
+        lol = cm.reset_value("FLT_LOL")
     stim.lost_lock_lol = lol
     stim.write(FLT_LOL, lol)
     stim.write(FLT_SAT, LOST_LOCK_SAT)
@@ -1412,13 +1444,13 @@ def test_retimed_reset(stim, rng):
     stim.add("WRPL 6000", 600)
     stim.wait(100)
     stim.reset(3)
-    stim.read(top.ID, 0x43524231)
+    stim.read(top.ID, cm.reset_value("ID"))
     stim.read(top.BUF_STATUS, 0)
     stim.read(top.STATUS, 0x2, 0xFF1F)
     stim.read(top.CNT_REPLAY, 0)
     stim.wait(6000)
     stim.add("XSTARTS 1")
-    stim.add("XLIVE 0")
+    stim.add("XLIVE 1")
 
 
 def test_retimed_lock(stim, rng):
@@ -1516,7 +1548,7 @@ def test_fault_lock_lost(stim, rng):
     setup(stim, RETIMED_BYTES, ctrl=0)
     delay = gl.program_loops(top_space, stim, timing=True, lms=True, agc=True, blw=True,
                              data_bytes=RETIMED_BYTES)
-    stim.write(FLT_LOL, 0x00800400)
+    stim.write(FLT_LOL, cm.reset_value("FLT_LOL"))
     stim.commit()
     ramp_first = gl.LOCK_PREAMBLE + 32 + 1000
     seed = int(rng.integers(1, 1 << 30))
@@ -1544,15 +1576,15 @@ def test_fault_lock_lost(stim, rng):
 
 
 HELD_LOCK_COUNT = 8
-HELD_LOCK = HELD_LOCK_COUNT << 16 | 0x800
+HELD_LOCK = HELD_LOCK_COUNT << 16 | 0xFFFF
 
 
 def test_held_acquisition_limit(stim, rng):
     """Lock and loss of lock of held replays, timed by the held schedule.
 
-    An acquisition error is at most 0.5 UI, 2,048 in the lock detector's
-    units, so with a lock threshold of 2,048 the lock comes with the eighth
-    used error whatever the samples. A held pass runs the live schedule with
+    The lock threshold is 65,535, the largest value the lock detector's
+    average can take, so the lock comes with the eighth used error whatever
+    the samples and never drops. A held pass runs the live schedule with
     a move of 0: S is c0 + 13, acquisition errors are used from beat 20, and
     the eighth (beat 27) is formed in clock c0 + 34. A live sector slews for
     up to four clocks, so its eighth error is formed by clock c0 + 37. The
@@ -1681,5 +1713,4 @@ def register(space):
         setattr(top, name, value)
     space["TESTS"].update(RETRY_TESTS)
     mapped = [addr for addr, _, _ in cm.TIMING_REGISTERS]
-    space["RESET_VALUES"].extend((addr, reset) for addr, reset, _ in cm.TIMING_REGISTERS)
     space["UNMAPPED"][:] = [addr for addr in space["UNMAPPED"] if addr not in mapped]

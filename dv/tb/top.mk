@@ -11,14 +11,15 @@ TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss sho
 TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detuned loop_gain \
 	loop_gain_channel loop_baseline loop_baseline_offset loop_freeze loop_back_to_back \
 	loop_full_sector
+TOP_TESTS += lock_status_gap
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-#  retimed_lost_lock: 7 of the 15 retimed replays declare loss of lock (at
-#  the acquisition limit of beat 128, or after the coast over an early span)
-#  and erase the sector to its end, outside the recorded spans.
+#  retimed_lost_lock: the 5 retimed replays with the defect at data symbol
+#  600 are not locked when the span freezes timing, still not at the
+#  FLT_LOL beat limit, and erase the sector to its end.
 #  retimed_ppm: the -1,000 ppm replay leaves unerased wrong bits just after
 #  the start of the data (README, known issues).
 TOP_KNOWN_FAIL := retimed_lost_lock retimed_ppm
