@@ -1603,8 +1603,11 @@ module tb_crb_rdc;
     return -1;
   endfunction
 
-  // Slew beat of the capture at place g, -1 when the offered beats do not show it
-  function automatic int live_expected_slew(input int g, input int count, input bit complete);
+  // Slew beat of the capture at place g, or -1 when a cut pass stops short of
+  // the recorded one and an earlier slew end might be taken for it
+  function automatic int live_expected_slew(input int g, input int count, input bit complete,
+                                            input int recorded);
+    if (!complete && recorded >= count) return -1;
     for (int i = int'(live_slew_clocks.size()) - 1; i >= 0; i--) begin
       int beat;
       beat = live_beat_of_clock(live_slew_clocks[i] + longint'(LIVE_WORD_TO_DRIVE));
@@ -1662,7 +1665,7 @@ module tb_crb_rdc;
     // Slew beat against the head model's clock of the slew word
     begin
       int expected_slew;
-      expected_slew = live_expected_slew(places[0], count, live_complete);
+      expected_slew = live_expected_slew(places[0], count, live_complete, int'(live_pass_slew_beat));
       if (expected_slew >= 0) begin
         live_slew_checked++;
         if (expected_slew != int'(live_pass_slew_beat)) begin
