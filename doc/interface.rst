@@ -613,13 +613,9 @@ Lock and loss of lock
 
 Each used detector error (in a held pass, each error the schedule would use)
 gives a magnitude ``min(65535, |e| >> 11)`` in 2^-12 UI. The lock detector
-keeps its average *M* with four fraction bits as
-``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits, and
-compares the integer part of *M*. *M* starts from 65535 in clock *c0* + 1
-of every sector (and while ``LOOP_EN`` is 0), so lock and the first
-loss-of-lock rule need errors that have brought *M* down. Started from 0,
-*M* would read low for several beats while a loop that is still pulling in
-makes large errors.
+keeps its average *M* with four fraction bits, from 0 at the sector start,
+as ``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits,
+and compares the integer part of *M*.
 
 - ``tr_lock`` is high once *M* has been at or below ``TR_LOCK[15:0]`` for
   ``TR_LOCK[23:16]`` consecutive errors, and drops with the first error that
@@ -631,9 +627,12 @@ makes large errors.
   below ``TR_LOCK[15:0] >> 1``, so neither the settling after the change
   from acquisition to tracking nor a dip while the loop still pulls in a
   frequency offset is taken for a locked loop. A loop whose *M* never gets
-  that low is not armed and is judged by the second rule alone. Once declared, loss of lock holds until
-  the next sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is
-  never judged by the second rule.
+  that low is not armed and is judged by the second rule alone. After a
+  timing freeze the first rule waits for 2 x ``TR_LOCK[23:16]`` tracking
+  errors before it applies again, so the resettling after a coast is not
+  taken for a loss either. Once declared, loss of lock holds until the next
+  sector starts. A sector
+  shorter than ``FLT_LOL[31:16]`` beats is never judged by the second rule.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
@@ -661,9 +660,10 @@ enters the front end until the first beat of the next live sector does.
 - Retimed pass. Zero-phase start measures beats *b* + 1 and *b* + 2 of the
   pass, where *b* is the recorded slew beat of the captured sector, and (with
   ``ZPS_EN`` set) moves a separate replay phase accumulator by the move at
-  once. *F* starts at 0
-  in clock *c0* and the limit *L* is 67,109. Acquisition and tracking follow
-  as in a live sector with the alternate gains, on the replay accumulator.
+  once. *F* starts in clock *c0* from the frequency seed of the captured
+  sector when it has one, else from 0, and the limit *L* is 67,109.
+  Acquisition and tracking follow as in a live sector with the alternate
+  gains, on the replay accumulator.
 - ``tr_itp_phase`` is the replay phase that the interpolator applies. It
   follows the integer part of the replay accumulator the shorter way at up
   to 31 steps per clock, so a zero-phase-start move takes one to three
@@ -671,6 +671,18 @@ enters the front end until the first beat of the next live sector does.
   to 31 steps, 2 up to 62, else 3). The replay accumulator is 0 outside a
   retimed pass, from the second clock after the pass's last beat is at the
   front-end output, and ``tr_itp_phase`` returns to 0 at the same rate.
+
+A live sector offers its *F* as the frequency seed once, through
+``tr_seed_take``, which is high for one clock with the seed on ``tr_freq``
+in that clock. That is the clock after the first clock of the sector in
+which the first loss-of-lock rule is armed or, if there is none, the clock
+after beat 192 of the sector is at the front-end output when *F* is at
+-33,554 or +33,554 then. A loop pinned at its limit has not locked, but
+the sign and half of the offset are still a better start than 0. Nothing
+is offered while ``LOOP_EN`` is 0 or in a replay pass. Because de-rotation
+takes the live moves out of the captured samples, the retimed stream runs
+at the disk's own frequency, which the live *F* estimates, and a retimed
+pass need not pull in the whole offset from 0.
 
 Registers
 ~~~~~~~~~

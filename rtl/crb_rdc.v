@@ -202,6 +202,9 @@ module crb_rdc (
   wire [CRB_FREQ_W-1:0] tr_freq;
   wire [CRB_PHASE_ACC_W-1:0] tr_phase;
   wire tr_slew_done;
+  wire tr_seed_take;
+  wire [CRB_FREQ_W-1:0] frc_freq_seed;
+  wire frc_freq_seed_valid;
   wire [CRB_PHASE_W-1:0] tr_itp_phase;
 
   // MAIN DETECTOR
@@ -529,6 +532,28 @@ module crb_rdc (
       .fdts_sb(fdts_sb)
   );
 
+  // FREQUENCY SEED
+  // The seed of the latest live sector, dropped when the next live sector
+  // starts. A sector held while later live sectors pass gets their seed.
+  reg [CRB_FREQ_W-1:0] frc_freq_seed_q;
+  reg frc_freq_seed_valid_q;
+  wire frc_live_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS] & ~frc_sb[CRB_SB_REPLAY];
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      frc_freq_seed_q <= {CRB_FREQ_W{1'b0}};
+      frc_freq_seed_valid_q <= 1'b0;
+    end else if (tr_seed_take) begin
+      frc_freq_seed_q <= tr_freq;
+      frc_freq_seed_valid_q <= 1'b1;
+    end else if (frc_live_sos) begin
+      frc_freq_seed_valid_q <= 1'b0;
+    end
+  end
+
+  assign frc_freq_seed = frc_freq_seed_q;
+  assign frc_freq_seed_valid = frc_freq_seed_valid_q;
+
   // TIMING RECOVERY
   crb_tr u_tr (
       .clk(clk),
@@ -554,12 +579,15 @@ module crb_rdc (
       .regs_flt_lol(regs_flt_lol),
       .frc_rpl_retimed(frc_rpl_retimed),
       .frc_slew_beat(frc_slew_beat),
+      .frc_freq_seed(frc_freq_seed),
+      .frc_freq_seed_valid(frc_freq_seed_valid),
       .phase_word(phase_word),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
       .tr_freq(tr_freq),
       .tr_phase(tr_phase),
       .tr_slew_done(tr_slew_done),
+      .tr_seed_take(tr_seed_take),
       .tr_itp_phase(tr_itp_phase)
   );
 

@@ -23,12 +23,15 @@ module crb_tr (
     regs_alt_tr_gain_trk,
     frc_rpl_retimed,
     frc_slew_beat,
+    frc_freq_seed,
+    frc_freq_seed_valid,
     phase_word,
     tr_lock,
     tr_lol,
     tr_freq,
     tr_phase,
     tr_slew_done,
+    tr_seed_take,
     tr_itp_phase
 );
 
@@ -47,6 +50,10 @@ module crb_tr (
 
   // Measurement beats of a live sector, after two settling beats.
   localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
+
+  // A live sector that has not locked by this beat offers its frequency as
+  // a seed only if the integrator sits at its limit.
+  localparam [CRB_BEAT_IDX_W-1:0] SEED_BEAT = 192;
 
   // The detector restarts on the first front-end beat sampled after the
   // slew: the external interpolator delay and three register stages from
@@ -101,12 +108,15 @@ module crb_tr (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire frc_rpl_retimed;
   input wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  input wire [CRB_FREQ_W-1:0] frc_freq_seed;
+  input wire frc_freq_seed_valid;
   output wire [CRB_PHASE_W-1:0] phase_word;
   output wire tr_lock;
   output wire tr_lol;
   output wire [CRB_FREQ_W-1:0] tr_freq;
   output wire [CRB_PHASE_ACC_W-1:0] tr_phase;
   output reg tr_slew_done;
+  output reg tr_seed_take;
   output wire [CRB_PHASE_W-1:0] tr_itp_phase;
 
   wire tr_loop_en = regs_tr_ctrl[CRB_TR_CTRL_LOOP_EN];
@@ -431,13 +441,36 @@ module crb_tr (
     end else if (!tr_loop_en) begin
       tr_freq_q <= regs_tr_freq;
     end else if (tr_sos) begin
-      tr_freq_q <= (sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2) ? {CRB_FREQ_W{1'b0}} : regs_tr_freq;
+      tr_freq_q <= !(sfe_sb[CRB_SB_REPLAY] && tr_retimed_s2) ? regs_tr_freq :
+          frc_freq_seed_valid ? frc_freq_seed : {CRB_FREQ_W{1'b0}};
     end else begin
       tr_freq_q <= tr_freq_clamped;
     end
   end
 
   assign tr_freq = tr_freq_q;
+
+  // FREQUENCY SEED
+  // A live sector offers F once, in the clock after the loss-of-lock
+  // threshold is first armed, or after SEED_BEAT with F at the live limit.
+  // The capture keeps tr_freq of that clock for a retimed pass, whose stream
+  // runs at the disk's own frequency.
+  wire tr_lock_armed;
+  reg tr_seed_done_q;
+  wire tr_freq_pinned = (tr_freq_q == FREQ_MAX) | (tr_freq_q == FREQ_MIN);
+  wire tr_seed_late = tr_beat & (tr_beat_index == SEED_BEAT) & tr_freq_pinned;
+  wire tr_seed_now = tr_live & tr_loop_en & ~tr_sos & ~tr_seed_done_q &
+      (tr_lock_armed | tr_seed_late);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_seed_done_q <= 1'b0;
+      tr_seed_take   <= 1'b0;
+    end else begin
+      tr_seed_done_q <= ~tr_sos & (tr_seed_done_q | tr_seed_now);
+      tr_seed_take   <= tr_seed_now;
+    end
+  end
 
   // LIVE PHASE ACCUMULATOR
   // A disabled loop adds TR_FREQ itself, so a new value acts in its first
@@ -515,13 +548,15 @@ module crb_tr (
       .rst_n(rst_n),
       .lock_start(tr_sos | ~tr_loop_en),
       .lock_sample(tr_err_sample),
+      .lock_coast(tr_loop_en & tr_frozen),
       .lock_tracking(tr_trk_use),
       .lock_limit(tr_lol_due),
       .lock_mag(tr_lock_mag),
       .regs_tr_lock(regs_tr_lock),
       .lock_lol_threshold(regs_flt_lol[CRB_TR_MAG_W-1:0]),
       .tr_lock(tr_lock),
-      .tr_lol(tr_lol)
+      .tr_lol(tr_lol),
+      .lock_armed(tr_lock_armed)
   );
 
 endmodule

@@ -5,12 +5,14 @@ module crb_tr_lock (
     lock_start,
     lock_sample,
     lock_tracking,
+    lock_coast,
     lock_limit,
     lock_mag,
     regs_tr_lock,
     lock_lol_threshold,
     tr_lock,
-    tr_lol
+    tr_lol,
+    lock_armed
 );
 
   `include "crb_defs.vh"
@@ -24,12 +26,14 @@ module crb_tr_lock (
   input wire lock_start;
   input wire lock_sample;
   input wire lock_tracking;
+  input wire lock_coast;
   input wire lock_limit;
   input wire [CRB_TR_MAG_W-1:0] lock_mag;
   input wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
   input wire [CRB_TR_MAG_W-1:0] lock_lol_threshold;
   output reg tr_lock;
   output reg tr_lol;
+  output wire lock_armed;
 
   wire [CRB_TR_MAG_W-1:0] lock_threshold = regs_tr_lock[CRB_TR_MAG_W-1:0];
   wire [CRB_TR_LOCK_COUNT_W-1:0] lock_count_min =
@@ -37,11 +41,6 @@ module crb_tr_lock (
 
   // ERROR AVERAGE
   // A first-order average over about sixteen samples, with four fraction bits.
-  // It restarts from the largest magnitude, so lock and the loss-of-lock
-  // threshold are armed only once the errors have brought it down. From zero
-  // it would stay low for a while on the large errors of a loop that is
-  // still pulling in.
-  localparam [AVG_W-1:0] AVG_START = {1'b0, {CRB_TR_MAG_W{1'b1}}, {AVG_FRAC{1'b0}}};
   reg [AVG_W-1:0] lock_avg_q;
   wire [AVG_W-1:0] lock_mag_ext = {1'b0, lock_mag, {AVG_FRAC{1'b0}}};
   wire [AVG_W-1:0] lock_diff = lock_mag_ext - lock_avg_q;
@@ -50,9 +49,9 @@ module crb_tr_lock (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_avg_q <= AVG_START;
+      lock_avg_q <= {AVG_W{1'b0}};
     end else if (lock_start) begin
-      lock_avg_q <= AVG_START;
+      lock_avg_q <= {AVG_W{1'b0}};
     end else if (lock_sample) begin
       lock_avg_q <= lock_avg_next;
     end
@@ -109,7 +108,36 @@ module crb_tr_lock (
     end
   end
 
-  wire lol_error = lock_sample & lock_tracking & lol_armed_q & (lock_mean > lock_lol_threshold);
+  assign lock_armed = lol_armed_q;
+
+  // SETTLING AFTER A COAST
+  // The loop resettles after the timing freeze, so the error threshold waits
+  // for the same number of tracking errors as the arming before it applies
+  // again. A loop that does not resettle is still declared after that.
+  reg lol_coast_q;
+  reg [ARM_COUNT_W-1:0] lol_settle_q;
+  wire [ARM_COUNT_W-1:0] lol_settle_next = lol_settle_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lol_coast_q  <= 1'b0;
+      lol_settle_q <= {ARM_COUNT_W{1'b0}};
+    end else if (lock_start) begin
+      lol_coast_q  <= 1'b0;
+      lol_settle_q <= {ARM_COUNT_W{1'b0}};
+    end else if (lock_coast) begin
+      lol_coast_q  <= 1'b1;
+      lol_settle_q <= {ARM_COUNT_W{1'b0}};
+    end else if (lol_coast_q && lock_sample && lock_tracking) begin
+      lol_settle_q <= lol_settle_next;
+      if (lol_settle_next >= lol_count_min) begin
+        lol_coast_q <= 1'b0;
+      end
+    end
+  end
+
+  wire lol_error = lock_sample & lock_tracking & lol_armed_q & ~lol_coast_q &
+      (lock_mean > lock_lol_threshold);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin

@@ -217,6 +217,7 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_lock(tr_lock),
     .tr_lol(tr_lol),
     .tr_slew_done(tr_slew_done),
+    .tr_seed_take(tr_seed_take),
     .tr_loop_en(tr_loop_en),
     .tr_live_hold(tr_live_hold),
     .tr_sos(tr_sos),

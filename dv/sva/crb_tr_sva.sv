@@ -8,6 +8,7 @@ module crb_tr_sva (
     tr_lock,
     tr_lol,
     tr_slew_done,
+    tr_seed_take,
     tr_loop_en,
     tr_live_hold,
     tr_sos,
@@ -31,6 +32,7 @@ module crb_tr_sva (
   input logic tr_lock;
   input logic tr_lol;
   input logic tr_slew_done;
+  input logic tr_seed_take;
   input logic tr_loop_en;
   input logic tr_live_hold;
   input logic tr_sos;
@@ -118,6 +120,30 @@ module crb_tr_sva (
 
   a_slew_done_live :
   assert property (@(posedge clk) disable iff (!rst_n) tr_slew_done |-> !tr_replay_q);
+
+  // FREQUENCY SEED
+  // At most one take per live sector, from a sector whose loop is enabled.
+  logic seed_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_taken_q <= 1'b0;
+    end else if (tr_sos) begin
+      seed_taken_q <= 1'b0;
+    end else if (tr_seed_take) begin
+      seed_taken_q <= 1'b1;
+    end
+  end
+
+  a_seed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_seed_take |-> !seed_taken_q);
+
+  a_seed_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_seed_take |-> settled_q && $past(!tr_replay_q && tr_loop_en && !tr_sos));
+
+  c_seed :
+  cover property (@(posedge clk) disable iff (!rst_n) tr_seed_take);
 
   c_slew_done :
   cover property (@(posedge clk) disable iff (!rst_n) tr_slew_done);
