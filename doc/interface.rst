@@ -627,11 +627,12 @@ and compares the integer part of *M*.
   below ``TR_LOCK[15:0] >> 1``, so neither the settling after the change
   from acquisition to tracking nor a dip while the loop still pulls in a
   frequency offset is taken for a locked loop. A loop whose *M* never gets
-  that low is not armed and is judged by the second rule alone. After a
-  timing freeze the first rule waits for 2 x ``TR_LOCK[23:16]`` tracking
-  errors before it applies again, so the resettling after a coast is not
-  taken for a loss either. Once declared, loss of lock holds until the next
-  sector starts. A sector
+  that low is not armed and is judged by the second rule alone. A timing
+  freeze disarms the first rule, and it is armed again by the same rule, so
+  the resettling after a coast is not taken for a loss either. A loop that
+  comes out of a coast without resettling is therefore not declared by the
+  first rule. Once declared, loss of lock holds until the next sector
+  starts. A sector
   shorter than ``FLT_LOL[31:16]`` beats is never judged by the second rule.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while

@@ -81,7 +81,8 @@ module crb_tr_lock (
   // threshold is armed only once tracking errors alone have kept the average
   // at or below half the lock threshold for twice the lock count. A loop that
   // pulls in a large frequency offset dips below the lock threshold for a
-  // while before it settles, and must not arm on that dip. A sector that
+  // while before it settles, and must not arm on that dip. A timing freeze
+  // disarms it, because the loop resettles after the coast. A sector that
   // never locks is caught by the acquisition limit.
   localparam ARM_COUNT_W = CRB_TR_LOCK_COUNT_W + 1;
   localparam ARM_COUNT_MAX = (1 << ARM_COUNT_W) - 1;
@@ -97,7 +98,7 @@ module crb_tr_lock (
     if (!rst_n) begin
       lol_count_q <= {ARM_COUNT_W{1'b0}};
       lol_armed_q <= 1'b0;
-    end else if (lock_start) begin
+    end else if (lock_start || lock_coast) begin
       lol_count_q <= {ARM_COUNT_W{1'b0}};
       lol_armed_q <= 1'b0;
     end else if (lock_sample && lock_tracking) begin
@@ -110,34 +111,7 @@ module crb_tr_lock (
 
   assign lock_armed = lol_armed_q;
 
-  // SETTLING AFTER A COAST
-  // The loop resettles after the timing freeze, so the error threshold waits
-  // for the same number of tracking errors as the arming before it applies
-  // again. A loop that does not resettle is still declared after that.
-  reg lol_coast_q;
-  reg [ARM_COUNT_W-1:0] lol_settle_q;
-  wire [ARM_COUNT_W-1:0] lol_settle_next = lol_settle_q + 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lol_coast_q  <= 1'b0;
-      lol_settle_q <= {ARM_COUNT_W{1'b0}};
-    end else if (lock_start) begin
-      lol_coast_q  <= 1'b0;
-      lol_settle_q <= {ARM_COUNT_W{1'b0}};
-    end else if (lock_coast) begin
-      lol_coast_q  <= 1'b1;
-      lol_settle_q <= {ARM_COUNT_W{1'b0}};
-    end else if (lol_coast_q && lock_sample && lock_tracking) begin
-      lol_settle_q <= lol_settle_next;
-      if (lol_settle_next >= lol_count_min) begin
-        lol_coast_q <= 1'b0;
-      end
-    end
-  end
-
-  wire lol_error = lock_sample & lock_tracking & lol_armed_q & ~lol_coast_q &
-      (lock_mean > lock_lol_threshold);
+  wire lol_error = lock_sample & lock_tracking & lol_armed_q & (lock_mean > lock_lol_threshold);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin
