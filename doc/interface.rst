@@ -1154,6 +1154,51 @@ on ``frc_raw_beat``, so it is the same for the beats of one word.
 do not change during a pass. Both are 0 from reset until the first capture
 completes.
 
+Frequency seed
+~~~~~~~~~~~~~~
+
+Timing recovery offers the live loop's frequency once in a live sector, and
+the capture keeps it for a retimed pass of that sector, which starts its
+integrator from it (see Timing recovery).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port (``crb_frc``)
+     - Dir
+     - Width
+     - Description
+   * - ``tr_seed_take``
+     - in
+     - 1
+     - The frequency on ``tr_freq`` is offered as a seed in this clock.
+   * - ``tr_freq``
+     - in
+     - 20
+     - Frequency *F* of the timing loop.
+   * - ``frc_freq_seed``
+     - out
+     - 20
+     - Seed kept by the held sector.
+   * - ``frc_freq_seed_valid``
+     - out
+     - 1
+     - The held sector has a seed.
+
+Timing recovery sees a sector a few clocks after it enters the front end
+and can offer its seed after the sector's last beat. A take in a clock in
+which ``tr_seed_take`` is high therefore belongs to the latest live sector
+if that sector's first beat entered the front end at least 8 clocks
+earlier, and to the live sector before it otherwise. The seed of a
+captured sector is ``tr_freq`` of the last take that belongs to it, taken
+while its capture runs or, after the capture has completed, while the
+sector is held. ``frc_freq_seed_valid`` is set when the held sector has a
+seed. Both outputs are 0 from reset until the first capture completes, and
+they change only when a capture completes or a late take of the held sector
+comes. They do not change during a pass, because takes come only in live
+sectors and a pass starts only once its sector has drained.
+
 Replay interpolator
 -------------------
 

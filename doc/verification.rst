@@ -243,8 +243,9 @@ Replay proof
 
 ``make formal-replay`` runs the sector sequencer, the buffer controller, the
 capture packer and the replay reader in SymbiYosys with a two-word buffer (ten
-beats), 3-bit beats and a 2-bit live phase for each beat. The environment is
-free: the live phases, read gate, commands with
+beats), 3-bit beats, a 2-bit live phase for each beat and a 2-bit frequency.
+The environment is free: the live phases, the frequency and its takes, read
+gate, commands with
 tags near the counter, capture and retry controls, fault and sync-miss
 results, interpolator readiness, and the time at which each sector's status
 is posted (up to three sectors in flight, in order). The interpolator model
@@ -281,12 +282,18 @@ checker bound to ``crb_frc`` in every top-level test:
   beats of one word. The proof checks the word of the tracked beat with
   live phases chosen by the environment. In simulation the checker unwraps
   ``phase_word`` itself and checks every beat and the slew beat's phase,
-  which must not change during a pass.
+  which must not change during a pass;
+- a pass gets as its frequency seed the last take that belongs to its
+  sector by the age rule of the specification, valid only when there was
+  one, and the seed does not change during a pass. The proof's environment
+  gives no take while the block is drained or within 8 clocks of a replay
+  beat, as timing recovery takes only inside a live sector.
 
 The cover task (depth 30) reaches a complete pass, a pre-emption, a
 pre-empted request completed by its rerun, a pre-empted pass that was
-already complete, an overflow with a cancelled command and a discarded
-capture with a cancelled command. The proof is bounded and does not show
+already complete, an overflow with a cancelled command, a discarded
+capture with a cancelled command, a capture that kept a frequency seed and
+a raw beat of a word that keeps its slew beat's live phase. The proof is bounded and does not show
 that a request ends, only that it never ends twice and never silently. It
 also takes the interpolator as ending after the last raw beat, which a
 retimed pass need not do.

@@ -30,6 +30,8 @@ module crb_frc (
     tr_lol,
     tr_slew_done,
     tr_phase_word,
+    tr_seed_take,
+    tr_freq,
     sync_done,
     sync_miss,
     sync_replay,
@@ -73,6 +75,8 @@ module crb_frc (
     frc_rpl_retimed,
     frc_slew_beat,
     frc_slew_live,
+    frc_freq_seed,
+    frc_freq_seed_valid,
     frc_raw_valid,
     frc_raw_data,
     frc_raw_beat,
@@ -125,6 +129,8 @@ module crb_frc (
   input wire tr_lol;
   input wire tr_slew_done;
   input wire [CRB_PHASE_W-1:0] tr_phase_word;
+  input wire tr_seed_take;
+  input wire [CRB_FREQ_W-1:0] tr_freq;
   input wire sync_done;
   input wire sync_miss;
   input wire sync_replay;
@@ -168,6 +174,8 @@ module crb_frc (
   output reg frc_rpl_retimed;
   output wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
   output wire [CRB_LIVE_PHASE_W-1:0] frc_slew_live;
+  output wire [CRB_FREQ_W-1:0] frc_freq_seed;
+  output wire frc_freq_seed_valid;
   output wire frc_raw_valid;
   output wire [CRB_ADC_BUS_W-1:0] frc_raw_data;
   output wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
@@ -326,7 +334,8 @@ module crb_frc (
       .BUF_WORDS(CRB_RAM_WORDS),
       .ADDR_W(CRB_RAM_ADDR_W),
       .IDX_W(CRB_BEAT_IDX_W),
-      .LIVE_W(CRB_LIVE_PHASE_W)
+      .LIVE_W(CRB_LIVE_PHASE_W),
+      .FREQ_W(CRB_FREQ_W)
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -363,6 +372,8 @@ module crb_frc (
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
       .tr_slew_done(tr_slew_done),
+      .tr_seed_take(tr_seed_take),
+      .tr_freq(tr_freq),
       .itp_valid(itp_valid),
       .itp_sos(itp_sos),
       .itp_eos(itp_eos),
@@ -398,6 +409,8 @@ module crb_frc (
       .frc_sect_retimed(frc_sect_retimed),
       .frc_slew_beat(frc_slew_beat),
       .frc_slew_live(frc_slew_live),
+      .frc_freq_seed(frc_freq_seed),
+      .frc_freq_seed_valid(frc_freq_seed_valid),
       .frc_span_first(frc_span_first),
       .frc_span_last(frc_span_last),
       .frc_span_valid(frc_span_valid),

@@ -3,7 +3,8 @@ module crb_frc_buf #(
     parameter BUF_WORDS = 1024,
     parameter ADDR_W = 10,
     parameter IDX_W = 13,
-    parameter LIVE_W = 16
+    parameter LIVE_W = 16,
+    parameter FREQ_W = 20
 ) (
     clk,
     rst_n,
@@ -40,6 +41,8 @@ module crb_frc_buf #(
     tr_lock,
     tr_lol,
     tr_slew_done,
+    tr_seed_take,
+    tr_freq,
     itp_valid,
     itp_sos,
     itp_eos,
@@ -75,6 +78,8 @@ module crb_frc_buf #(
     frc_sect_retimed,
     frc_slew_beat,
     frc_slew_live,
+    frc_freq_seed,
+    frc_freq_seed_valid,
     frc_span_first,
     frc_span_last,
     frc_span_valid,
@@ -91,6 +96,9 @@ module crb_frc_buf #(
   localparam [ADDR_W-1:0] ADDR_ONE = 1;
   localparam SPAN_BUS_W = CRB_SPANS * CRB_BEAT_IDX_W;
   localparam SLEW_DELAY = CRB_LIVE_PHASE_DELAY;
+  localparam SEED_AGE_W = 4;
+  localparam [SEED_AGE_W-1:0] SEED_AGE = 8;
+  localparam [SEED_AGE_W-1:0] SEED_AGE_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -127,6 +135,8 @@ module crb_frc_buf #(
   input wire tr_lock;
   input wire tr_lol;
   input wire tr_slew_done;
+  input wire tr_seed_take;  // the live integrator is taken as the seed now
+  input wire [FREQ_W-1:0] tr_freq;
   input wire itp_valid;
   input wire itp_sos;
   input wire itp_eos;
@@ -162,6 +172,8 @@ module crb_frc_buf #(
   output wire frc_sect_retimed;
   output wire [IDX_W-1:0] frc_slew_beat;
   output wire [LIVE_W-1:0] frc_slew_live;
+  output wire [FREQ_W-1:0] frc_freq_seed;
+  output wire frc_freq_seed_valid;
   output wire [SPAN_BUS_W-1:0] frc_span_first;
   output wire [SPAN_BUS_W-1:0] frc_span_last;
   output wire [CRB_SPANS-1:0] frc_span_valid;
@@ -180,6 +192,8 @@ module crb_frc_buf #(
   reg cap_slew_seen;
   reg [IDX_W-1:0] cap_slew;
   reg [LIVE_W-1:0] cap_slew_live;
+  reg [FREQ_W-1:0] cap_seed;
+  reg cap_seed_valid;
   reg [ADDR_W-1:0] cap_next;  // first word of the next capture
 
   // HELD SECTOR
@@ -192,6 +206,8 @@ module crb_frc_buf #(
   reg [IDX_W-1:0] held_count;
   reg [IDX_W-1:0] held_slew;
   reg [LIVE_W-1:0] held_slew_live;
+  reg [FREQ_W-1:0] held_seed;
+  reg held_seed_valid;
   reg held_lock_lost;
   reg [SPAN_BUS_W-1:0] held_span_first;
   reg [SPAN_BUS_W-1:0] held_span_last;
@@ -267,6 +283,42 @@ module crb_frc_buf #(
 
   assign capt_slew = slew_hit;
 
+  // FREQUENCY SEED
+  // Timing recovery sees a sector a few clocks after it enters here and can
+  // offer its seed after its last beat. A take therefore belongs to the
+  // latest live sector once that has run for SEED_AGE clocks, and to the
+  // live sector before it until then.
+  reg [SEED_AGE_W-1:0] seed_age;  // clocks since the latest live sector started
+  reg seed_latest_cap;  // the latest live sector is captured and not discarded
+  reg seed_earlier_cap;  // the live sector before it is the held capture
+
+  wire [SEED_AGE_W-1:0] seed_age_now = live_first ? {SEED_AGE_W{1'b0}} : seed_age;
+  wire seed_to_latest = (seed_age_now == SEED_AGE);
+  wire seed_earlier_now = live_first ? seed_latest_cap : seed_earlier_cap;
+  wire seed_hit = tr_seed_take && seed_to_latest && cap_active;
+  wire seed_late = tr_seed_take && held_valid &&
+      (seed_to_latest ? seed_latest_cap && !cap_active : seed_earlier_now);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_age <= SEED_AGE;
+      seed_latest_cap <= 1'b0;
+      seed_earlier_cap <= 1'b0;
+    end else begin
+      seed_age <= seed_to_latest ? SEED_AGE : seed_age_now + SEED_AGE_ONE;
+      if (live_first) begin
+        seed_latest_cap  <= cap_start_now;
+        seed_earlier_cap <= seed_latest_cap;
+      end
+      if (cap_stop) begin
+        seed_latest_cap <= 1'b0;
+      end
+      if (cap_end) begin
+        seed_earlier_cap <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_pipe <= {SLEW_DELAY{1'b0}};
@@ -318,6 +370,8 @@ module crb_frc_buf #(
       cap_slew_seen <= 1'b0;
       cap_slew <= {IDX_W{1'b0}};
       cap_slew_live <= {LIVE_W{1'b0}};
+      cap_seed <= {FREQ_W{1'b0}};
+      cap_seed_valid <= 1'b0;
       cap_next <= {ADDR_W{1'b0}};
       held_valid <= 1'b0;
       held_locked <= 1'b0;
@@ -328,6 +382,8 @@ module crb_frc_buf #(
       held_count <= {IDX_W{1'b0}};
       held_slew <= {IDX_W{1'b0}};
       held_slew_live <= {LIVE_W{1'b0}};
+      held_seed <= {FREQ_W{1'b0}};
+      held_seed_valid <= 1'b0;
       held_lock_lost <= 1'b0;
       held_span_first <= {SPAN_BUS_W{1'b0}};
       held_span_last <= {SPAN_BUS_W{1'b0}};
@@ -356,6 +412,8 @@ module crb_frc_buf #(
         cap_slew_seen <= 1'b0;
         cap_slew <= {IDX_W{1'b0}};
         cap_slew_live <= seq_live;
+        cap_seed <= {FREQ_W{1'b0}};
+        cap_seed_valid <= 1'b0;
         buf_invalid <= 1'b0;
       end
       if (capt_beat) begin
@@ -369,6 +427,10 @@ module crb_frc_buf #(
         cap_slew_seen <= 1'b1;
         cap_slew <= cap_index;
         cap_slew_live <= seq_live;
+      end
+      if (seed_hit) begin
+        cap_seed <= tr_freq;
+        cap_seed_valid <= 1'b1;
       end
       if (lock_cap || replay_cap) begin
         cap_lock_req <= 1'b1;
@@ -409,6 +471,11 @@ module crb_frc_buf #(
         held_lock_lost <= held_lock_lost || flt_lock_lost;
         held_span_overflow <= flt_span_overflow;
       end
+      // A late take for the held capture yields to a newer capture ending now
+      if (seed_late) begin
+        held_seed <= tr_freq;
+        held_seed_valid <= 1'b1;
+      end
       if (cap_end) begin
         held_valid <= 1'b1;
         held_locked <= cap_lock_req || lock_cap || replay_cap;
@@ -418,6 +485,8 @@ module crb_frc_buf #(
         held_count <= cap_index + IDX_ONE;
         held_slew <= slew_hit ? cap_index : cap_slew_now;
         held_slew_live <= slew_hit ? seq_live : cap_slew_live_now;
+        held_seed <= seed_hit ? tr_freq : cap_start_now ? {FREQ_W{1'b0}} : cap_seed;
+        held_seed_valid <= seed_hit || (cap_seed_valid && !cap_start_now);
         held_lock_lost <= (cap_lol && !cap_start_now) || tr_lol || !tr_lock;
         held_span_first <= {SPAN_BUS_W{1'b0}};
         held_span_last <= {SPAN_BUS_W{1'b0}};
@@ -526,6 +595,8 @@ module crb_frc_buf #(
   assign frc_sect_retimed = sync_replay && frc_pass_retimed;
   assign frc_slew_beat = held_slew;
   assign frc_slew_live = held_slew_live;
+  assign frc_freq_seed = held_seed;
+  assign frc_freq_seed_valid = held_seed_valid;
   assign frc_span_first = held_span_first;
   assign frc_span_last = held_span_last;
   assign frc_span_valid = held_span_valid;

@@ -374,6 +374,8 @@ module crb_rdc (
       .tr_lol(tr_lol),
       .tr_slew_done(tr_slew_done),
       .tr_phase_word(phase_word),
+      .tr_seed_take(tr_seed_take),
+      .tr_freq(tr_freq),
       .sync_done(sync_done),
       .sync_miss(sync_miss),
       .sync_replay(sync_replay),
@@ -417,6 +419,8 @@ module crb_rdc (
       .frc_rpl_retimed(frc_rpl_retimed),
       .frc_slew_beat(frc_slew_beat),
       .frc_slew_live(frc_slew_live),
+      .frc_freq_seed(frc_freq_seed),
+      .frc_freq_seed_valid(frc_freq_seed_valid),
       .frc_raw_valid(frc_raw_valid),
       .frc_raw_data(frc_raw_data),
       .frc_raw_beat(frc_raw_beat),
@@ -531,28 +535,6 @@ module crb_rdc (
       .fdts_eq(fdts_eq),
       .fdts_sb(fdts_sb)
   );
-
-  // FREQUENCY SEED
-  // The seed of the latest live sector, dropped when the next live sector
-  // starts. A sector held while later live sectors pass gets their seed.
-  reg [CRB_FREQ_W-1:0] frc_freq_seed_q;
-  reg frc_freq_seed_valid_q;
-  wire frc_live_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS] & ~frc_sb[CRB_SB_REPLAY];
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      frc_freq_seed_q <= {CRB_FREQ_W{1'b0}};
-      frc_freq_seed_valid_q <= 1'b0;
-    end else if (tr_seed_take) begin
-      frc_freq_seed_q <= tr_freq;
-      frc_freq_seed_valid_q <= 1'b1;
-    end else if (frc_live_sos) begin
-      frc_freq_seed_valid_q <= 1'b0;
-    end
-  end
-
-  assign frc_freq_seed = frc_freq_seed_q;
-  assign frc_freq_seed_valid = frc_freq_seed_valid_q;
 
   // TIMING RECOVERY
   crb_tr u_tr (

@@ -44,6 +44,8 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .regs_alt_tr_mode(regs_alt_tr_mode),
     .tr_slew_done(tr_slew_done),
     .tr_phase_word(tr_phase_word),
+    .tr_seed_take(tr_seed_take),
+    .tr_freq(tr_freq),
     .sync_done(sync_done),
     .sync_miss(sync_miss),
     .sync_replay(sync_replay),
@@ -82,10 +84,13 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .frc_slew_beat(frc_slew_beat),
     .frc_slew_live(frc_slew_live),
     .frc_raw_live(frc_raw_live),
+    .frc_freq_seed(frc_freq_seed),
+    .frc_freq_seed_valid(frc_freq_seed_valid),
     .rpl_beat(rpl_beat),
     .rpl_sos(rpl_sos),
     .capt_beat(capt_beat),
     .capt_first(capt_first),
+    .capt_kill(capt_kill),
     .capt_we(capt_we),
     .read_re(read_re)
 );

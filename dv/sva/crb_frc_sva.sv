@@ -13,6 +13,8 @@ module crb_frc_sva (
     input logic [1:0] regs_alt_tr_mode,
     input logic tr_slew_done,
     input logic [6:0] tr_phase_word,
+    input logic tr_seed_take,
+    input logic [19:0] tr_freq,
     input logic sync_done,
     input logic sync_miss,
     input logic sync_replay,
@@ -51,10 +53,13 @@ module crb_frc_sva (
     input logic [12:0] frc_slew_beat,
     input logic [15:0] frc_slew_live,
     input logic [15:0] frc_raw_live,
+    input logic [19:0] frc_freq_seed,
+    input logic frc_freq_seed_valid,
     input logic rpl_beat,
     input logic rpl_sos,
     input logic capt_beat,
     input logic capt_first,
+    input logic capt_kill,
     input logic capt_we,
     input logic read_re
 );
@@ -237,6 +242,75 @@ module crb_frc_sva (
     end
   end
 
+  // FREQUENCY SEED OF THE CAPTURE
+  // Live sectors are numbered as they start. A take belongs to the latest
+  // one once it has run for 8 clocks and to the one before it until then.
+  // A capture keeps its sector's last take up to its completion, and a later
+  // take of its sector still reaches it while it is held.
+  int unsigned live_id;
+  int unsigned live_id_now;
+  int unsigned live_age;
+  int unsigned live_age_now;
+  int unsigned seed_owner;
+  logic cap_running;
+  int unsigned run_id;
+  int unsigned run_id_now;
+  int unsigned done_id;
+  logic done_any;
+  logic [19:0] run_seed;
+  logic run_seed_valid;
+  logic [19:0] done_seed;
+  logic done_seed_valid;
+  logic take_run;
+  logic take_done;
+
+  assign live_id_now = (live && sos) ? live_id + 1 : live_id;
+  assign live_age_now = (live && sos) ? 0 : live_age;
+  assign seed_owner = (live_age_now >= 8) ? live_id_now : live_id_now - 1;
+  assign run_id_now = (capt_beat && capt_first) ? live_id_now : run_id;
+  assign take_run = tr_seed_take && cap_running && seed_owner == run_id;
+  assign take_done = tr_seed_take && done_any && seed_owner == done_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_id <= 0;
+      live_age <= 8;
+      cap_running <= 1'b0;
+      run_id <= 0;
+      done_id <= 0;
+      done_any <= 1'b0;
+      run_seed <= '0;
+      run_seed_valid <= 1'b0;
+      done_seed <= '0;
+      done_seed_valid <= 1'b0;
+    end else begin
+      live_id  <= live_id_now;
+      live_age <= (live_age_now >= 8) ? 8 : live_age_now + 1;
+      if (capt_beat && capt_first) begin
+        cap_running <= !eos;
+        run_id <= live_id_now;
+        run_seed <= '0;
+        run_seed_valid <= 1'b0;
+      end else if ((capt_beat && eos) || capt_kill) begin
+        cap_running <= 1'b0;
+      end
+      if (take_run) begin
+        run_seed <= tr_freq;
+        run_seed_valid <= 1'b1;
+      end
+      if (take_done) begin
+        done_seed <= tr_freq;
+        done_seed_valid <= 1'b1;
+      end
+      if (capt_beat && eos) begin
+        done_any <= 1'b1;
+        done_id <= run_id_now;
+        done_seed <= take_run ? tr_freq : capt_first ? '0 : run_seed;
+        done_seed_valid <= take_run || (run_seed_valid && !capt_first);
+      end
+    end
+  end
+
   // SHADOW OF THE REQUEST AND THE PASS
   logic req;  // an accepted REPLAY or auto-retry has not ended
   logic req_cap;  // the request waits for the capture in progress
@@ -415,6 +489,14 @@ module crb_frc_sva (
   a_slew_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_open && !frc_pass_start |-> $stable(frc_slew_beat) && $stable(frc_slew_live));
+
+  a_freq_seed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frc_pass_start |-> frc_freq_seed == done_seed && frc_freq_seed_valid == done_seed_valid);
+
+  a_freq_seed_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_open && !frc_pass_start |-> $stable(frc_freq_seed) && $stable(frc_freq_seed_valid));
 
   c_replay_done :
   cover property (@(posedge clk) disable iff (!rst_n) frc_replay_done && pass_all);

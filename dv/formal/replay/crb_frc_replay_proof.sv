@@ -5,6 +5,7 @@ module crb_frc_replay_proof #(
     parameter int IDX_W = 4,
     parameter int BEAT_W = 3,
     parameter int LIVE_W = 2,
+    parameter int FREQ_W = 2,
     parameter int FLIGHT = 3  // sectors between the front end and the framing stage
 ) (
     input logic clk,
@@ -28,6 +29,8 @@ module crb_frc_replay_proof #(
     input logic tr_lock,
     input logic tr_lol,
     input logic tr_slew_done,
+    input logic tr_seed_take,
+    input logic [FREQ_W-1:0] tr_freq,
     input logic itp_ready,
     input logic itp_end,
     input logic [IDX_W-1:0] track
@@ -122,6 +125,8 @@ module crb_frc_replay_proof #(
   logic [CRB_BUF_ERR_W-1:0] buf_err;
   logic [IDX_W-1:0] slew_beat;
   logic [LIVE_W-1:0] slew_live;
+  logic [FREQ_W-1:0] freq_seed;
+  logic freq_seed_valid;
   logic [CRB_SPANS*CRB_BEAT_IDX_W-1:0] span_first, span_last;
   logic [CRB_SPANS-1:0] span_valid;
   logic capt_lock_lost, capt_span_overflow;
@@ -131,7 +136,8 @@ module crb_frc_replay_proof #(
       .BUF_WORDS(BUF_WORDS),
       .ADDR_W(ADDR_W),
       .IDX_W(IDX_W),
-      .LIVE_W(LIVE_W)
+      .LIVE_W(LIVE_W),
+      .FREQ_W(FREQ_W)
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -168,6 +174,8 @@ module crb_frc_replay_proof #(
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
       .tr_slew_done(tr_slew_done),
+      .tr_seed_take(tr_seed_take),
+      .tr_freq(tr_freq),
       .itp_valid(itp_valid),
       .itp_sos(itp_sos),
       .itp_eos(itp_eos),
@@ -203,6 +211,8 @@ module crb_frc_replay_proof #(
       .frc_sect_retimed(sect_retimed),
       .frc_slew_beat(slew_beat),
       .frc_slew_live(slew_live),
+      .frc_freq_seed(freq_seed),
+      .frc_freq_seed_valid(freq_seed_valid),
       .frc_span_first(span_first),
       .frc_span_last(span_last),
       .frc_span_valid(span_valid),
@@ -567,6 +577,91 @@ module crb_frc_replay_proof #(
     end
   end
 
+  // FREQUENCY SEED
+  // Live sectors are numbered as they start. A take belongs to the latest
+  // one once it has run for 8 clocks and to the one before it until then.
+  // The seed of a capture is its sector's last take up to its completion,
+  // and a later take of its sector still reaches it while it is held.
+  // Timing recovery takes only inside a live sector, so the environment
+  // gives no take while drained or within 8 clocks of a replay beat.
+  localparam int SEED_AGE = 8;
+
+  logic [3:0] replay_age, replay_age_now;
+
+  assign replay_age_now = (fe_valid && fe_replay) ? '0 : replay_age;
+
+  always_comb begin
+    assume (!tr_seed_take || (!drained && replay_age_now >= SEED_AGE));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) replay_age <= 4'(SEED_AGE);
+    else replay_age <= (replay_age_now >= SEED_AGE) ? 4'(SEED_AGE) : replay_age_now + 4'd1;
+  end
+
+  logic live_start;
+  logic [2:0] live_id, live_id_now, seed_owner;
+  logic [3:0] live_age, live_age_now;
+  logic cap_running;
+  logic [2:0] run_id, run_id_now, done_id;
+  logic [FREQ_W-1:0] run_seed, done_seed;
+  logic run_seed_valid, done_seed_valid, done_any;
+  logic take_run, take_done;
+  logic [FREQ_W-1:0] freq_seed_q;
+  logic freq_seed_valid_q;
+
+  assign live_start = fe_valid && !fe_replay && fe_sos;
+  assign live_id_now = live_start ? live_id + 3'd1 : live_id;
+  assign live_age_now = live_start ? '0 : live_age;
+  assign seed_owner = (live_age_now >= SEED_AGE) ? live_id_now : live_id_now - 3'd1;
+  assign run_id_now = (capt_beat && capt_first) ? live_id_now : run_id;
+  assign take_run = tr_seed_take && cap_running && (seed_owner == run_id);
+  assign take_done = tr_seed_take && done_any && (seed_owner == done_id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_id <= '0;
+      live_age <= 4'(SEED_AGE);
+      cap_running <= 1'b0;
+      run_id <= '0;
+      done_id <= '0;
+      run_seed <= '0;
+      run_seed_valid <= 1'b0;
+      done_seed <= '0;
+      done_seed_valid <= 1'b0;
+      done_any <= 1'b0;
+      freq_seed_q <= '0;
+      freq_seed_valid_q <= 1'b0;
+    end else begin
+      live_id <= live_id_now;
+      live_age <= (live_age_now >= SEED_AGE) ? 4'(SEED_AGE) : live_age_now + 4'd1;
+      freq_seed_q <= freq_seed;
+      freq_seed_valid_q <= freq_seed_valid;
+      if (capt_beat && capt_first) begin
+        cap_running <= !fe_eos;
+        run_id <= live_id_now;
+        run_seed <= '0;
+        run_seed_valid <= 1'b0;
+      end else if ((capt_beat && fe_eos) || capt_kill) begin
+        cap_running <= 1'b0;
+      end
+      if (take_run) begin
+        run_seed <= tr_freq;
+        run_seed_valid <= 1'b1;
+      end
+      if (take_done) begin
+        done_seed <= tr_freq;
+        done_seed_valid <= 1'b1;
+      end
+      if (capt_beat && fe_eos) begin
+        done_any <= 1'b1;
+        done_id <= run_id_now;
+        done_seed <= take_run ? tr_freq : capt_first ? '0 : run_seed;
+        done_seed_valid <= take_run || (run_seed_valid && !capt_first);
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n && !init) begin
@@ -611,6 +706,9 @@ module crb_frc_replay_proof #(
       assert (!pass_start || (pass_retimed == mode_pick_q));
       assert (!(capt_tail && held_valid) || (slew_beat == (slew_seen ? slew_index : '0)));
       assert (!(capt_tail && held_valid) || (slew_live == slew_index_live));
+      assert (!pass_start || (freq_seed == done_seed && freq_seed_valid == done_seed_valid));
+      assert (!pass_open || pass_start ||
+              (freq_seed == freq_seed_q && freq_seed_valid == freq_seed_valid_q));
 
       // A capture starts only with capture enabled on an unlocked buffer
       assert (!capt_first || (capture_en && !tag_skip && !replaying));
@@ -634,6 +732,9 @@ module crb_frc_replay_proof #(
       cover (buf_err[CRB_BUF_ERR_OVERFLOW] && buf_err[CRB_BUF_ERR_CANCELLED]);
       cover (buf_err[CRB_BUF_ERR_CANCELLED] && !buf_err[CRB_BUF_ERR_OVERFLOW]);
       cover (replay_done && pass_preempted && !rerun);
+      cover (capt_tail && held_valid && freq_seed_valid);
+      cover (raw_take && held_slew > track_first + 2 && held_slew < track_first + SLOTS &&
+             raw_beat == track && held_track_seen);
     end
   end
 

@@ -1,11 +1,13 @@
 # REPLAY CONTROLLER PROOF
 # The sequencer, buffer controller, capture packer and replay reader run with
 # a two-word buffer (ten beats), 3-bit beats, a 2-bit live phase for each
-# beat chosen by the environment, a framing stage that holds up to three
-# sectors and posts them in order when it chooses, and an interpolator that
-# takes raw beats when it chooses. Task prove is a bounded proof of
-# depth 30 (smtbmc with bitwuzla); task cover shows that a complete pass, a
-# pre-emption with its rerun and an overflow with a cancellation are reached.
+# beat and a 2-bit frequency seed chosen by the environment, a framing stage
+# that holds up to three sectors and posts them in order when it chooses,
+# and an interpolator that takes raw beats when it chooses. Task prove is a
+# bounded proof of depth 30 (smtbmc with bitwuzla); task cover shows that a
+# complete pass, a pre-emption with its rerun, an overflow with a
+# cancellation, a kept frequency seed and a raw beat of a word that keeps
+# its slew beat's live phase are reached.
 REPLAY_FORMAL_DIR := $(BUILD)/formal/replay
 REPLAY_FORMAL_SBY := dv/formal/replay/crb_frc_replay.sby
 REPLAY_FORMAL_SOURCES := $(REPLAY_FORMAL_SBY) dv/formal/replay/crb_frc_replay_proof.sv \
