@@ -16,13 +16,9 @@ TOP_SEED := 20261220
 
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
-# test that passes fails the run, so the list cannot go stale.
-#  retimed_lost_lock: the 5 retimed replays with the defect at data symbol
-#  600 are not locked when the span freezes timing, still not at the
-#  FLT_LOL beat limit, and erase the sector to its end.
-#  retimed_ppm: the -1,000 ppm replay leaves unerased wrong bits just after
-#  the start of the data (README, known issues).
-TOP_KNOWN_FAIL := retimed_lost_lock retimed_ppm
+# test that passes fails the run, so the list cannot go stale. None is
+# listed now.
+TOP_KNOWN_FAIL :=
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
