@@ -202,6 +202,9 @@ module crb_rdc (
   wire [CRB_FREQ_W-1:0] tr_freq;
   wire [CRB_PHASE_ACC_W-1:0] tr_phase;
   wire tr_slew_done;
+  wire tr_seed_take;
+  wire [CRB_FREQ_W-1:0] frc_freq_seed;
+  wire frc_freq_seed_valid;
   wire [CRB_PHASE_W-1:0] tr_itp_phase;
 
   // MAIN DETECTOR
@@ -371,6 +374,8 @@ module crb_rdc (
       .tr_lol(tr_lol),
       .tr_slew_done(tr_slew_done),
       .tr_phase_word(phase_word),
+      .tr_seed_take(tr_seed_take),
+      .tr_freq(tr_freq),
       .sync_done(sync_done),
       .sync_miss(sync_miss),
       .sync_replay(sync_replay),
@@ -414,6 +419,8 @@ module crb_rdc (
       .frc_rpl_retimed(frc_rpl_retimed),
       .frc_slew_beat(frc_slew_beat),
       .frc_slew_live(frc_slew_live),
+      .frc_freq_seed(frc_freq_seed),
+      .frc_freq_seed_valid(frc_freq_seed_valid),
       .frc_raw_valid(frc_raw_valid),
       .frc_raw_data(frc_raw_data),
       .frc_raw_beat(frc_raw_beat),
@@ -554,12 +561,15 @@ module crb_rdc (
       .regs_flt_lol(regs_flt_lol),
       .frc_rpl_retimed(frc_rpl_retimed),
       .frc_slew_beat(frc_slew_beat),
+      .frc_freq_seed(frc_freq_seed),
+      .frc_freq_seed_valid(frc_freq_seed_valid),
       .phase_word(phase_word),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
       .tr_freq(tr_freq),
       .tr_phase(tr_phase),
       .tr_slew_done(tr_slew_done),
+      .tr_seed_take(tr_seed_take),
       .tr_itp_phase(tr_itp_phase)
   );
 
