@@ -51,8 +51,8 @@ module crb_tr (
   // Measurement beats of a live sector, after two settling beats.
   localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
 
-  // A live sector that has not locked by this beat offers its frequency as
-  // a seed only if the integrator sits at its limit.
+  // A live sector whose loss-of-lock threshold has not armed by this beat
+  // offers its frequency as a seed only if the integrator sits at its limit.
   localparam [CRB_BEAT_IDX_W-1:0] SEED_BEAT = 192;
 
   // The detector restarts on the first front-end beat sampled after the
