@@ -10,7 +10,7 @@ module crb_regs_lock (
 
   `include "crb_defs.vh"
 
-  localparam QUEUE_W = 4;  // up to 11 one-beat sectors lie between the front end and sync_done
+  localparam QUEUE_W = 4;  // one-beat sectors at the minimum gap keep about ten in flight
   localparam QUEUE_DEPTH = 1 << QUEUE_W;
   localparam [QUEUE_W-1:0] QUEUE_ONE = 1;
 
