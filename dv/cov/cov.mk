@@ -18,7 +18,11 @@ COV_UNITS := itp vit fdts
 # lines, branches and covers. A listed measure that is met fails the run,
 # so the list cannot go stale. Each entry is also a line of the README's
 # known issues.
-COV_KNOWN_UNMET :=
+#  covers: seven cover properties are never hit by a passing test (one-beat
+#  sectors at the decoder and the stream boundaries, four full slew steps
+#  down in a row, a commit during or held off by an apply, a sync abort
+#  before any output, a loss of lock).
+COV_KNOWN_UNMET := covers
 
 COV_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SIM_LIST))
 COV_SVA := $(wildcard dv/sva/*.sv)
@@ -71,6 +75,7 @@ cov-itp: $(COV_ITP_SIM) $(BUILD)/unit/itp/all.list
 	$(COV_ITP_SIM) +verilator+rand+reset+2 +verilator+seed+17 +cases=$(BUILD)/unit/itp/all.list \
 	  +verilator+coverage+file+$(COV_DIR)/itp/dat/itp.dat > $(COV_DIR)/itp/test.log 2>&1
 	grep -q '^itp unit: PASS' $(COV_DIR)/itp/test.log
+	test -s $(COV_DIR)/itp/dat/itp.dat
 
 # VITERBI UNIT
 # vit_tests.py starts the testbench once per case, so a wrapper gives each
@@ -91,6 +96,7 @@ cov-vit: $(COV_VIT_SIM)
 	python3 dv/unit/vit/vit_tests.py --sim $(COV_DIR)/vit/sim.sh --out $(COV_DIR)/vit/cases \
 	  > $(COV_DIR)/vit/test.log 2>&1 || { tail -30 $(COV_DIR)/vit/test.log; exit 1; }
 	grep -q '^test-vit: PASS' $(COV_DIR)/vit/test.log
+	test "$$(ls $(COV_DIR)/vit/dat/*.dat | wc -l)" -eq "$$(grep -c '^PASS' $(COV_DIR)/vit/test.log)"
 
 # TENTATIVE DETECTOR UNIT
 COV_FDTS_SIM := $(COV_DIR)/fdts/obj/Vcrb_fdts_tb
@@ -110,12 +116,12 @@ cov-fdts: $(COV_FDTS_SIM) $(BUILD)/unit/fdts/cases.list
 	$(COV_FDTS_SIM) +verilator+rand+reset+2 +verilator+seed+11 +cases=$(BUILD)/unit/fdts/cases.list \
 	  +verilator+coverage+file+$(COV_DIR)/fdts/dat/fdts.dat > $(COV_DIR)/fdts/test.log 2>&1
 	grep -q '^fdts unit: PASS' $(COV_DIR)/fdts/test.log
+	test -s $(COV_DIR)/fdts/dat/fdts.dat
 
 # MERGE AND REPORT
-# The unit runs are made one after the other by this make, so -j 2 on the
-# command line gives two of them at a time.
 coverage: cov-top $(addprefix cov-,$(COV_UNITS))
 	@test -n "$$(ls $(COV_DIR)/top/dat/*.dat 2>/dev/null)" || { echo "coverage: no top-level counters"; exit 1; }
+	@echo "coverage: counters of $$(ls $(COV_DIR)/top/dat/*.dat | wc -l) top-level tests and the units: $(or $(COV_UNITS),none)"
 	verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_DIR)/top/dat/*.dat) \
 	  $(foreach unit,$(COV_UNITS),$(wildcard $(COV_DIR)/$(unit)/dat/*.dat))
 	$(COV_REPORT) filter --files $(SIM_LIST) --exclusions dv/cov/exclusions.txt \

@@ -289,9 +289,11 @@ def report(args):
 
     with open(args.out, "w") as handle:
         handle.write("\n".join(out) + "\n")
+    sources_text = {}
     with open(args.uncovered, "w") as handle:
         for name, line, kind in sorted(uncovered):
-            handle.write("%s:%d %s\n" % (name, line, kind))
+            text = sources_text.setdefault(name, open(name).read().splitlines())
+            handle.write("%s:%d %-9s %s\n" % (name, line, kind, text[line - 1].strip()))
     print("\n".join(out))
     return ok
 
