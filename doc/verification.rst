@@ -445,6 +445,112 @@ the front-end stream:
 - The freeze of the loops is seen only through its effect on the decisions
   and the phase. No test reads a loop state during a freeze.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the unit testbenches of
+``crb_itp``, ``crb_vit`` and ``crb_fdts`` once more with Verilator's line and
+user coverage (toggle coverage off), runs them with the tests and seeds of
+``make test`` and merges the counters with ``verilator_coverage``. The Viterbi
+BER sweep is not run. Only the files of ``rtl/crb_rdc.f`` are measured, and
+the cover properties of the bound checkers are the cover points. A failing
+test adds no counters. One that is not a listed known failure, a run that
+leaves no counter file, and a data or report line that cannot be parsed
+each fail the target.
+
+We count as follows:
+
+- a line is a source line to which Verilator maps a coverage point, as in
+  the lcov file of ``verilator_coverage --write-info``, and it is covered
+  when any of its points counted;
+- a branch is one arm of an ``if``, ``else if``, ``else``, ``case`` item or
+  ``?:`` as Verilator 5.052 places its points, including the implicit else
+  of an ``if`` that has none;
+- a cover point is one cover property, hit when any of its instances
+  counted. A property bound more than once (``crb_stream_sva`` on five
+  boundaries, the engine checker on every Viterbi engine) is one point.
+
+The targets are 90 % of lines, 90 % of branches and every cover point hit.
+``make coverage`` on the current tree gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 16 14 14
+
+   * - Measure
+     - Covered
+     - Total
+     - Figure
+     - Target
+     - Result
+   * - Lines
+     - 2,047
+     - 2,078
+     - 98.5 %
+     - 90 %
+     - met
+   * - Branches
+     - 949
+     - 988
+     - 96.1 %
+     - 90 %
+     - met
+   * - Cover points
+     - 24
+     - 31
+     - 77.4 %
+     - all
+     - not met
+
+The report in the build folder (``cov/report.txt``) gives the figures per
+file, ``cov/uncovered.txt`` lists every uncovered point with its source line,
+and ``cov/annotate`` holds the sources annotated by ``verilator_coverage``.
+The cover points are listed as a known unmet measure (``COV_KNOWN_UNMET`` in
+``dv/cov/cov.mk``), so they do not fail the target. These seven are never
+hit by a passing test:
+
+- ``c_lol`` (``crb_tr_sva``): no passing test loses lock;
+- ``c_one_beat_sector`` (``crb_dec_sva`` and ``crb_stream_sva``): no sector
+  of a single beat;
+- ``c_half_turn_slew_down`` (``crb_phase_sva``): no four full slew steps
+  down in a row;
+- ``cp_commit_during_apply`` and ``cp_commit_held_off`` (``crb_regs_sva``):
+  no COMMIT while an apply runs, and none pending during a replay;
+- ``c_abort_before_output`` (``crb_sync_sva``): no abort before the framing
+  stage's first output beat.
+
+One point is excluded in ``dv/cov/exclusions.txt``: the implicit else of the
+coefficient test in the write case of ``crb_regs_set``. A write reaches that
+case only when the block's own decode of the same address hit, which it does
+for the listed registers and the coefficient words alone. Each row gives the
+exact text of its line and a reason, and the run fails when a row's text is
+gone or the row matches no point.
+
+The uncovered points fall into a few groups:
+
+- twelve register write arms of ``crb_regs_set``, because no test writes
+  ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``, ``VIT_CTRL``,
+  ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``, ``ALT_FE_BLW``,
+  ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK`` or ``ALT_ERASE_GUARD``;
+- saturation at a rail that no test reaches, in the asperity baseline
+  estimate, gain and baseline accumulators of ``crb_sfe``, an LMS
+  coefficient of ``crb_eq_lms``, the saturation count and dropout run of
+  ``crb_frc_fault``, the span beat index and span floor of
+  ``crb_frc_fault_span`` and the lock magnitude of ``crb_tr``;
+- a zero saturation window or dropout time in the fault registers;
+- loss of lock, in ``crb_tr_lock`` and in the capture of ``crb_frc_buf``;
+- in ``crb_sync``, a zero ``SECTOR_BYTES`` and short sectors that end in
+  particular lanes, and in ``crb_sync_search`` the beat count limit;
+- a hold decided in the clock a capture starts (``crb_frc_buf``) and a LOCK
+  while the next tag already equals the locked one (``crb_frc_seq``).
+
+From an empty build folder the target took 12 minutes 23 seconds with two
+build jobs, on the 8-core machine of the development flow while other jobs
+shared it. The coverage build of the top-level testbench took 5 minutes 15
+seconds of that, and the stimulus, interpolator and FDTS case files, which
+``make test`` also writes into the same folder, about 3 minutes. ``make
+coverage`` is not part of ``make ci``.
+
 Open test plan
 --------------
 
