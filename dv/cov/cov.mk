@@ -1,16 +1,18 @@
 # COVERAGE
 # The top-level suite and the unit testbenches of crb_itp, crb_vit and
-# crb_fdts are built again with Verilator's line and user coverage and run
-# with the tests and seeds of make test. The counters of every run whose
-# result is as make test expects are merged, the rows of exclusions.txt are
-# taken out, and each measure is compared with its target. Toggle coverage
-# is off. Testbench and checker code is not counted (cov_off.vlt), but the
-# checkers' cover properties are.
+# crb_fdts are built again with line and user coverage (toggle off) and run
+# with the tests and seeds of make test. The counters of the passing runs are
+# merged, the rows of exclusions.txt are taken out, and each measure is
+# compared with its target. Testbench and checker code is not counted
+# (cov_off.vlt), but the checkers' cover properties are.
 .PHONY: coverage cov-top cov-itp cov-vit cov-fdts
 
 COV_DIR := $(BUILD)/cov
 COV_TARGET := 90
-COV_FLAGS := --coverage-line --coverage-user dv/cov/cov_off.vlt
+# The instrumented models are compiled at -O0, because at -Os the top-level
+# build takes longer than its faster runs save.
+COV_FLAGS := --coverage-line --coverage-user dv/cov/cov_off.vlt \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_REPORT := python3 dv/cov/cov_report.py
 COV_UNITS := itp vit fdts
 
@@ -37,26 +39,9 @@ $(COV_TOP_SIM): $(COV_BUILD_DEPS) $(COV_SVA) $(COV_TB) $(SIM_LIST) dv/tb/top.mk
 	verilator $(TOP_FLAGS) $(COV_FLAGS) --Mdir $(@D) -f $(SIM_LIST) $(TOP_SVA) $(TOP_TB) \
 	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
 
-# A known failure's counters are left out, because its checks did not pass.
-cov-top: $(COV_TOP_SIM) $(BUILD)/top/stim/stamp
-	@rm -rf $(COV_DIR)/top/dat; mkdir -p $(COV_DIR)/top/dat $(COV_DIR)/top/log; \
-	status=0; \
-	for test in $(TOP_TESTS); do \
-	  known=no; \
-	  for listed in $(TOP_KNOWN_FAIL); do [ "$$listed" = "$$test" ] && known=yes; done; \
-	  log=$(COV_DIR)/top/log/$$test.log; \
-	  if $(COV_TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$$test \
-	      +stim=$(TOP_STIM)/$$test.stim +verilator+coverage+file+$(COV_DIR)/top/$$test.dat \
-	      > $$log 2>&1 && grep -q "^TEST $$test PASS" $$log; then \
-	    if [ $$known = yes ]; then echo "  FAIL $$test passes but is listed as a known failure"; status=1; \
-	    else mv $(COV_DIR)/top/$$test.dat $(COV_DIR)/top/dat/ || status=1; echo "  PASS $$test"; fi; \
-	  elif [ $$known = yes ]; then \
-	    rm -f $(COV_DIR)/top/$$test.dat; echo "  KNOWN FAIL $$test (counters left out)"; \
-	  else \
-	    echo "  FAIL $$test (log $$log)"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+# Two tests run at a time.
+cov-top: $(COV_TOP_SIM) $(BUILD)/top/stim/stamp dv/cov/cov_top.sh
+	dv/cov/cov_top.sh $(COV_TOP_SIM) $(TOP_STIM) $(COV_DIR)/top $(TOP_SEED) 2 "$(TOP_KNOWN_FAIL)" $(TOP_TESTS)
 
 # REPLAY INTERPOLATOR UNIT
 COV_ITP_SIM := $(COV_DIR)/itp/obj/Vcrb_itp_tb

@@ -7,7 +7,7 @@ import sys
 # else, case item, either side of ?:). Every other RTL point is a block.
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 LINE_PAGES = ("v_line/", "v_branch/")
-COVER_RE = re.compile(r"^\s*cover\s+property\b")
+COVER_RE = re.compile(r"\bcover\s+property\b")
 
 
 class ReportError(Exception):
@@ -169,7 +169,7 @@ def cover_sources(folder):
             continue
         path = os.path.normpath(os.path.join(folder, name))
         for number, text in enumerate(open(path).read().splitlines(), start=1):
-            if COVER_RE.match(text):
+            if COVER_RE.search(text.split("//")[0]):
                 found.add((path, number))
     return found
 

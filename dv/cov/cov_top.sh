@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# Usage: cov_top.sh SIM STIM_DIR OUT_DIR SEED JOBS "KNOWN_FAILURES" TEST...
+set -u -o pipefail
+sim=$1
+stim=$2
+out=$3
+seed=$4
+jobs=$5
+known=$6
+shift 6
+if [ $# -eq 0 ]; then
+  echo "cov-top: no tests listed"
+  exit 1
+fi
+
+rm -rf "$out/dat" "$out/run" "$out/log"
+mkdir -p "$out/dat" "$out/run" "$out/log"
+
+# RUNS
+run_one() {
+  local test=$1
+  local log=$out/log/$test.log
+  if "$sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+test=$test" "+stim=$stim/$test.stim" \
+      "+verilator+coverage+file+$out/run/$test.dat" >"$log" 2>&1 &&
+      grep -q "^TEST $test PASS" "$log"; then
+    echo "$test PASS"
+  else
+    echo "$test FAIL"
+  fi
+}
+export -f run_one
+export sim stim out seed
+printf '%s\n' "$@" | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"' >"$out/results" || exit 1
+
+# RESULTS
+# A failing test ends in $fatal and writes no counters. A known failure
+# that passes fails the run, as in test-top.
+status=0
+for test in "$@"; do
+  result=$(sed -n "s/^$test \(PASS\|FAIL\)$/\1/p" "$out/results")
+  listed=no
+  for name in $known; do [ "$name" = "$test" ] && listed=yes; done
+  case $result/$listed in
+    PASS/no)
+      if mv "$out/run/$test.dat" "$out/dat/"; then echo "  PASS $test"; else status=1; fi ;;
+    PASS/yes)
+      echo "  FAIL $test passes but is listed as a known failure"; status=1 ;;
+    FAIL/yes)
+      rm -f "$out/run/$test.dat"; echo "  KNOWN FAIL $test (no counters)" ;;
+    *)
+      echo "  FAIL $test (log $out/log/$test.log)"; status=1 ;;
+  esac
+done
+exit $status
