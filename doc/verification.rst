@@ -544,12 +544,15 @@ The uncovered points fall into a few groups:
 - a hold decided in the clock a capture starts (``crb_frc_buf``) and a LOCK
   while the next tag already equals the locked one (``crb_frc_seq``).
 
-From an empty build folder the target took 12 minutes 23 seconds with two
-build jobs, on the 8-core machine of the development flow while other jobs
-shared it. The coverage build of the top-level testbench took 5 minutes 15
-seconds of that, and the stimulus, interpolator and FDTS case files, which
-``make test`` also writes into the same folder, about 3 minutes. ``make
-coverage`` is not part of ``make ci``.
+From an empty build folder ``make coverage`` took 9 minutes 33 seconds on
+the 8-core machine of the development flow while other jobs shared it. The
+models are compiled at -O0 with two build jobs, and two top-level tests run
+at a time. About 3 minutes 35 seconds of it went into the stimulus,
+interpolator and FDTS case files, which ``make test`` also writes into the
+same folder. The Viterbi and FDTS testbenches add no covered point on the
+current tree, and ``make coverage COV_UNITS=itp`` took 3 minutes 8 seconds in
+a folder where those files were already written, with the same figures.
+``make coverage`` is not part of ``make ci``.
 
 Open test plan
 --------------
