@@ -119,8 +119,10 @@ def filter_points(args):
             if point["page"].startswith("v_user/"):
                 covers.append(point)
                 continue
-            if name not in sources or not point["page"].startswith(LINE_PAGES):
+            if not point["page"].startswith(LINE_PAGES):
                 continue
+            if name not in sources:
+                raise ReportError("%s: point in %s, which is not in %s" % (dat, name, args.files))
             point["key"] = source_key(point["key"])
             hit = [exclusion for exclusion in exclusions
                    if exclusion["file"] == name and exclusion["at"] == int(point["l"])
