@@ -248,6 +248,8 @@ def report(args):
             name, row["lines_hit"], row["lines"], percent(row["lines_hit"], row["lines"]),
             row["branches_hit"], row["branches"], percent(row["branches_hit"], row["branches"]),
             row["excluded"]))
+    if not total["lines"] or not total["branches"] or not cover_rows:
+        raise ReportError("no lines, branches or cover points to measure")
     line_figure = percent(total["lines_hit"], total["lines"])
     branch_figure = percent(total["branches_hit"], total["branches"])
     out.append("%-32s %7d/%-7d %7.1f%% %7d/%-7d %7.1f%% %5d" % (
