@@ -454,9 +454,9 @@ user coverage (toggle coverage off), runs them with the tests and seeds of
 ``make test`` and merges the counters with ``verilator_coverage``. The Viterbi
 BER sweep is not run. Only the files of ``rtl/crb_rdc.f`` are measured, and
 the cover properties of the bound checkers are the cover points. A failing
-test adds no counters. One that is not a listed known failure, a run that
-leaves no counter file, and a data or report line that cannot be parsed
-each fail the target.
+test ends without writing counters. One that is not listed as a known
+failure fails the target, as do a run that leaves no counter file and a data
+or report line that cannot be parsed.
 
 We count as follows:
 
