@@ -507,4 +507,10 @@ module crb_frc_sva (
   c_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) frc_buf_err[CRB_BUF_ERR_OVERFLOW]);
 
+  c_seeded_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) frc_pass_start && frc_freq_seed_valid);
+
+  c_late_seed :
+  cover property (@(posedge clk) disable iff (!rst_n) take_done && !(capt_beat && eos));
+
 endmodule
