@@ -301,8 +301,15 @@ word every five clocks, starting at the word after the previous capture and
 wrapping, so the held sector survives until the new capture completes or
 reaches its first word. The capture also keeps:
 
-- the slew beat, the first captured beat that enters the front end 4 clocks
-  (``CRB_INTERP_DELAY``) after ``tr_slew_done``,
+- the slew beat, the first captured beat sampled with the word of the slew
+  end, which enters the front end 5 clocks after ``tr_slew_done``,
+- the live phase of each word, a 16-bit unwrapped count of the phase word
+  that sampled its slot-2 beat (the slew beat's own phase in the word that
+  holds it), written in the 16 bits above the five beats, and the live
+  phase of the slew beat,
+- the live loop's frequency as a seed, offered once by timing recovery
+  after its first lock (or at beat 192 when the loop is pinned at its
+  limit),
 - the defect spans, which ``crb_frc_fault_span`` hands over in the clock
   after the sector's last beat, with their count and overflow,
 - whether the sector lost lock or never locked.
@@ -333,9 +340,15 @@ buffer. Its headroom covers a net forward slip of 90 samples, about 2,200 ppm
 over the longest sector. A retimed pass ends when the next beat would reach
 past the capture, so at zero slip it has one beat fewer than its capture.
 
-In a retimed pass timing recovery runs the same detectors and filter on the
-replayed beats with the alternate gains, but adds to a separate replay
-accumulator that starts at 0 with the frequency at 0, and the live phase word
+In a retimed pass ``crb_itp`` first takes the live loop's moves back out.
+Each raw beat carries the live phase of its word, and from the slew beat on
+the interpolator subtracts the live phase's change since the slew beat from
+the loop's phase, following it at up to 16 steps per beat. The samples then
+carry the disk's own timing after the live zero-phase start, whatever the
+live loop did later, including a slip inside a defect. Timing recovery runs
+the same detectors and filter on the replayed beats with the alternate
+gains, but adds to a separate replay accumulator that starts at 0 with the
+frequency at the captured seed (0 without one), and the live phase word
 holds. Zero-phase start measures beats *b* + 1 and *b* + 2, where *b* is the
 recorded slew beat, because the captured samples already carry the live
 move. ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
@@ -388,9 +401,6 @@ The logic that must close in one clock is:
      - at most one access every five clocks in both, the retimed excess
        coming from the prefilled raw buffer
 
-The ``make synth`` results in the README predate the timing detectors, the
-fault detectors, the replay buffer controller and ``crb_itp`` (its unit table
-has no ``crb_itp`` and 728 cells for ``crb_frc``). We have no synthesis
-result for the present RTL, so neither status covers the design as built. The
-known issues of the README list the targets that the replay path still
-misses.
+The latest ``make synth`` run in the README was made before the live phase
+record, the de-rotation, the frequency seed and the per-sector lock latch
+were added, so its figures do not cover them.

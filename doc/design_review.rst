@@ -144,8 +144,7 @@ Second review
        retimed pass the timing loop steers the replay interpolator
        (``crb_itp``) while the phase word holds. The review of that change is
        below (cases 16 to 20).
-     - ``make test-top`` (``retimed_lost_lock``, see case 17), a known
-       failure.
+     - ``make test-top`` (``retimed_lost_lock``, see cases 17 and 21).
    * - 12
      - A read gate rises after the replay's last data beat has reached the
        decoder while pad beats are still being read. The pass was returned to
@@ -221,8 +220,9 @@ had only the requirements and the changed plan.
      - Spans record only thermal asperity, dropout and saturation. Loss of
        lock is sector status and selects the automatic timing mode.
      - ``make test-top`` (``retimed_lost_lock``: five seeds at three defect
-       positions, one near the end, erasures only within 48 symbols of the
-       defects), a known failure.
+       positions, one near the end, every live pass losing lock, the
+       replay's erasures only within the recorded spans with lead and
+       guard).
    * - 18
      - Six short defects spread over a sector. A fifth span merged into the
        fourth grew it to thousands of beats, and the replay erased and froze
@@ -241,8 +241,9 @@ had only the requirements and the changed plan.
        its capture.
      - ``make test-itp`` (spans with lead at slipping phases) and
        ``make test-top`` (``retimed_ppm``: +1,000 and -1,000 ppm with a
-       defect near the end, the data and ``dec_last`` of the pass), a known
-       failure. The freeze start itself is not observed at the ports.
+       defect near the end, the data and ``dec_last`` of the pass, erasures
+       within the recorded span with lead and guard). The freeze start
+       itself is not observed at the ports.
    * - 20
      - An auto-retry starts about 85 clocks after its sector, too soon for
        firmware to choose a timing mode, so a fixed mode either wasted the
@@ -251,4 +252,57 @@ had only the requirements and the changed plan.
      - Medium
      - ``ALT_TR_MODE`` selects held, retimed or automatic, where automatic
        is retimed if the captured sector lost lock or never locked.
-     - ``make test-top`` (``retimed_auto_mode``), a known failure.
+     - ``make test-top`` (``retimed_auto_mode``).
+
+Findings from the retiming tests
+--------------------------------
+
+The retimed tests and a reading of the record rule raised three more cases
+after the change was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - A defect that the live detectors flag late drives the live loop more
+       than half a UI off inside the recorded span. The retimed pass
+       freezes over the span and coasts, so after it the captured samples
+       sit at the live loop's excursion, and the pass settles one symbol off
+       with hundreds of unerased wrong bits. Any live wandering after the
+       defect must also be followed by the retimed loop.
+     - High (the sector the feature exists for is lost)
+     - The capture records the live phase of every word (the unwrapped
+       phase word that sampled it), and a retimed pass takes every live move
+       after the slew beat back out of the interpolator phase, slewed at
+       16 steps per beat. The retimed loop then sees the disk's own timing.
+     - ``make test-top`` (``retimed_lost_lock``, 15 sectors, and the live
+       record monitor of every replay test, which checks the record against
+       the head model's own phase record). ``make test-itp`` (de-rotation
+       vectors) and ``make test-itp-model`` (a wave sampled at moved
+       instants comes back on the uniform grid).
+   * - 22
+     - The slew beat lies in slot 3 or 4 of its buffer word, whose kept
+       phase belongs to slot 2, still inside the live slew. The retimed
+       zero-phase start then measured beats rotated by up to 32 steps.
+     - Medium
+     - The word holding the slew beat keeps the slew beat's own phase when
+       the slew beat lies past slot 2, and the slew beat is the first beat
+       sampled with the word of the slew end.
+     - ``make test-itp`` (the slew beat at 0 and in every slot), the live
+       record monitor (slew beat and kept phases), ``make formal-replay``.
+   * - 23
+     - With the live moves taken out, a retimed pass starting its frequency
+       at 0 reached 1,000 ppm only about beat 160 and left wrong bits at
+       the start of the data. At 200 ppm the replays of sectors with a defect
+       at data symbol 600 declared loss of lock after it.
+     - Medium
+     - A live sector offers its loop frequency as a seed, the capture keeps
+       it, and a retimed pass starts its integrator from it.
+     - ``make test-top`` (``retimed_ppm``, ``retimed_lost_lock`` with the
+       defect at data symbol 600).

@@ -106,12 +106,13 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.075 UI, latest first correct symbol 177 | `make test-top-lock_target` |
 | Recovery after a thermal asperity (the specification's asperity model, 48 and 64 codes, at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6 recovered, worst phase excursion 0.060 UI, no tentative error | `make test-top-fault_recovery` |
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
-| Lost-lock sector recovered by one retimed replay | replay bits equal the written bits outside erasures, erasures within the recorded spans | not met, see the known issues | `make test-top-retimed_lost_lock` |
+| Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
+| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 830 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow and a discarded capture | `make formal-replay` |
-| Replay interpolator against its model | bit-exact | 0 errors over 47,415 beats (every phase, slips both ways, spans, aborts) | `make test-itp` |
+| Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
 | Mutants, 39 rows over every unit (20 in control logic) | every mutant killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with reasons in `dv/mutants/waivers.tsv` (M004, M035), 1 survived (M040 of `crb_tr`), in 12 min 44 s with every unit listed | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
@@ -150,61 +151,62 @@ killed, 2 proved equivalent and 2 waived.
 
 Features and targets that are not met:
 
-- The lost-lock recovery target is missed, and `retimed_lost_lock`,
-  `retimed_ppm` and `retimed_auto_mode` fail (listed as known failures in
-  `dv/tb/top.mk`). The only defect found that makes the live pass lose lock
-  (an 800-symbol inverting, clipping stretch that saturation flags while
-  live timing is left running, `FLT_MASK` 0x1E1F1F1E) makes the live loop
-  slip by exactly one symbol inside the recorded span. The retimed replay
-  coasts over the span as specified and then settles on the same slipped
-  symbol, so it leaves hundreds of unerased wrong bits, while every erasure
-  stays within 96 symbols of the defect. A replay cannot undo a slip of the
-  live loop inside the span, so the case needs a defect that throws the live
-  loop off in good signal. Freezing live timing on saturation or a
-  200-symbol defect left the live passes locked.
-- In `retimed_ppm` the replay at +1,000 ppm leaves 14 unerased wrong bits at
-  the start of its data. Its zero-phase move comes at about beat 35, so it
-  gets about five beats of acquisition before the shared switch point
-  (`TR_SWITCH`, beat 48) while the capture still drifts by about 500 ppm.
-  A retimed pass would need its own switch point. The -1,000 ppm replay
-  leaves 43 unerased wrong bits after its defect, most likely by the same
-  slip as above (not traced).
-- `make coverage` and `make pnr` do not exist yet, so no layout has been run.
-- Mutant M040 of `crb_tr` survives every test. It runs a held replay pass
-  on the retimed schedule inside timing recovery (zero-phase start after the
-  recorded slew beat, the alternate gains and limits) while the replay phase
-  stays at 0 and the phase word holds, so only the lock detector's view of a
-  held pass can differ, and `held_lock` does not see it. The `crb_tr` share
-  (M039 to M042) is therefore left out of `dv/mutants/units.txt` and does
-  not run in CI.
+- `make pnr` does not exist, so no layout has been run, and the synthesized
+  netlist has not been simulated.
+- The coverage target is met for lines and branches but not for the cover
+  points of the test plan (`make coverage`, see the figures above). The
+  unhit cover properties are listed in `dv/cov/cov.mk` and the verification
+  notes.
 
 Open points and weaknesses:
 
-- `SECT_STATUS.LOCKED` is sampled from timing recovery when the sector's
-  status is posted. A sector that follows at the minimum gap starts before
-  that, so LOCKED can report the next sector's lock state.
-- After a pre-emption the specification says the pass is running, not
-  pending, until its status is posted, but the RTL sets `REPLAY_PENDING` at
-  the pre-emption. No test reads the bit in that window.
-- With `AUTO_RELEASE` set, a pre-empted pass that had already completed
-  releases the buffer to Held, which the buffer state table does not say.
+- The live passes of `retimed_lost_lock` are flagged by saturation, whose
+  live freeze mask (`FLT_MASK` 0x1E1F1F1E) leaves timing running, so the
+  flag never protects the live loop. A flag that comes late while the live
+  timing freeze is on cannot make this case. The freeze also drops the
+  detector errors still in flight (about 14 beats), so only a flag later
+  than that reaches the live loop, and then the span lead (at most 15
+  beats) cannot reach back to the defect's onset in the replay. Only
+  dropout and asperity spans move their first beat back.
+- The live phase record keeps one value per buffer word (five beats), and
+  the de-rotation applies the value of the beat read about one beat ahead
+  of the output, slewed at 16 steps per beat. A fast live move can
+  therefore leave a transient of a few tens of steps for the retimed loop
+  to absorb. The record's 5-clock alignment assumes the external
+  interpolator and ADC apply a word 4 clocks after it is set
+  (`CRB_LIVE_PHASE_DELAY`). A short last word is never a de-rotation target
+  of a complete pass.
+- A live sector offers its frequency seed when its loss-of-lock threshold
+  rule first arms, or at beat 192 when its loop is pinned at the live
+  limit. A sector that does neither before a defect gives no seed, and its
+  retimed pass starts from 0. At +-1,000 ppm the seed is only the live
+  limit, so the retimed phase stays 0.13 to 0.27 UI off until about beat
+  160 (data are clean there), and the -1,000 ppm pass does not meet the
+  decision half of the lock rule by symbol 256. The seed's ownership window
+  of 8 clocks after a live sector's first beat relies on timing recovery
+  never offering a seed in the first clocks of its own sector.
+- The loss-of-lock threshold rule arms only after twice the lock count of
+  tracking errors at half the lock threshold, and a timing freeze disarms
+  it. A loop that comes out of a coast without settling again, or a quick
+  slip whose error average peaks below the threshold, is not declared by
+  it. The never-locked check at beat 256 does not judge a sector shorter
+  than that.
 - The replay proof is bounded (depth 30) and starts from reset only. It uses
-  a 10-beat buffer with 3-bit beats and its own RAM model, ties off the
-  fault unit's span and lock records, and assumes the interpolator ends a
-  pass after the last raw beat, which a retimed pass need not do. It shows
-  that a request never ends twice or silently, not that it ever ends.
+  a 10-beat buffer with 3-bit beats and 2-bit live phases and its own RAM
+  model, ties off the fault unit's span and lock records, and assumes the
+  interpolator ends a pass after the last raw beat, which a retimed pass
+  need not do. Its seed checks assume that timing recovery offers no seed
+  while drained or within 8 clocks of a replay beat. It shows that a
+  request never ends twice or silently, not that it ever ends.
 - The lock margin of the live loop is about 0.025 UI. The first acquisition
   correction reaches the samples after symbol 256, so the lock target rests
   on the zero-phase-start accuracy and the drift since its measurement. The
   reset gains were tuned on the loop tests' {24, 24, -24, -24} channel, and
   the tracking detector's slope depends on the target, so another target
   needs its own tracking gains. `TR_SWITCH` must not exceed the preamble.
-- With `FLT_LOL` and `TR_LOCK` at their reset values loss of lock can be
-  declared on clean closed-loop sectors of the loop tests' channel, so the
-  retimed and closed-loop fault tests keep loss of lock out of reach. With
-  the timing loop disabled, timing recovery never reports lock, so every
-  captured sector counts as never locked and the automatic mode always
-  retimes.
+  With the timing loop disabled, timing recovery never reports lock, so
+  every captured sector counts as never locked and the automatic mode
+  always retimes.
 - The loss-of-lock kind of a sector counts a declaration up to 16 clocks
   after the sector's last beat has left the front end, or until the next
   sector starts there. A later declaration is lost from its status.
@@ -251,5 +253,14 @@ Open points and weaknesses:
   from the same description.
 - Lock of a replay pass is judged by its preamble decisions only, because
   the testbench does not know the sampling instant of a replayed sample. No
-  test checks erasures from a loss of lock in mid-sector, or reads a loop
-  state during a freeze other than through the readback registers.
+  test reads a loop state during a freeze other than through the readback
+  registers, and in `fault_lock_lost` the gain and baseline readbacks of its
+  channel do not move even without the freeze, so only the LMS part of the
+  loss-of-lock freeze is shown to be needed there.
+- The span bound of the lost-lock cases assumes that only saturation raises
+  spans (dropout and asperity detectors off, which the live status
+  confirms) and maps captured positions to written symbols through the head
+  model's phase record and its equalizer delay, with one symbol each way
+  for rounding.
+- `crb_frc_buf.v` is close to the split limit of the house rules (about
+  600 lines with its ports).
