@@ -15,6 +15,7 @@ COV_FLAGS := --coverage-line --coverage-user dv/cov/cov_off.vlt \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_REPORT := python3 dv/cov/cov_report.py
 COV_UNITS := itp vit fdts
+COV_JOBS ?= 2
 
 # Measures allowed to miss their target without failing the run, from
 # lines, branches and covers. A listed measure that is met fails the run,
@@ -39,9 +40,10 @@ $(COV_TOP_SIM): $(COV_BUILD_DEPS) $(COV_SVA) $(COV_TB) $(SIM_LIST) dv/tb/top.mk
 	verilator $(TOP_FLAGS) $(COV_FLAGS) --Mdir $(@D) -f $(SIM_LIST) $(TOP_SVA) $(TOP_TB) \
 	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
 
-# Two tests run at a time.
+# COV_JOBS top-level tests run at a time.
 cov-top: $(COV_TOP_SIM) $(BUILD)/top/stim/stamp dv/cov/cov_top.sh
-	dv/cov/cov_top.sh $(COV_TOP_SIM) $(TOP_STIM) $(COV_DIR)/top $(TOP_SEED) 2 "$(TOP_KNOWN_FAIL)" $(TOP_TESTS)
+	dv/cov/cov_top.sh $(COV_TOP_SIM) $(TOP_STIM) $(COV_DIR)/top $(TOP_SEED) $(COV_JOBS) "$(TOP_KNOWN_FAIL)" \
+	  $(TOP_TESTS)
 
 # REPLAY INTERPOLATOR UNIT
 COV_ITP_SIM := $(COV_DIR)/itp/obj/Vcrb_itp_tb
