@@ -560,21 +560,21 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,047
-     - 2,078
-     - 98.5 %
+     - 2,142
+     - 2,173
+     - 98.6 %
      - 90 %
      - met
    * - Branches
-     - 949
-     - 988
-     - 96.1 %
+     - 1,005
+     - 1,043
+     - 96.4 %
      - 90 %
      - met
    * - Cover points
-     - 24
-     - 31
-     - 77.4 %
+     - 30
+     - 36
+     - 83.3 %
      - all
      - not met
 
@@ -582,12 +582,13 @@ The report in the build folder (``cov/report.txt``) gives the figures per
 file, ``cov/uncovered.txt`` lists every uncovered point with its source line,
 and ``cov/annotate`` holds the sources annotated by ``verilator_coverage``.
 The cover points are listed as a known unmet measure (``COV_KNOWN_UNMET`` in
-``dv/cov/cov.mk``), so they do not fail the target. These seven are never
-hit by a passing test:
+``dv/cov/cov.mk``), so they do not fail the target. These six are never
+hit:
 
-- ``c_lol`` (``crb_tr_sva``): no passing test loses lock;
-- ``c_one_beat_sector`` (``crb_dec_sva`` and ``crb_stream_sva``): no sector
-  of a single beat;
+- ``c_one_beat_sector`` (``crb_dec_sva``): no decoder sector of a single
+  beat;
+- ``c_late_seed`` (``crb_frc_sva``): no frequency seed taken after its
+  capture ended;
 - ``c_half_turn_slew_down`` (``crb_phase_sva``): no four full slew steps
   down in a row;
 - ``cp_commit_during_apply`` and ``cp_commit_held_off`` (``crb_regs_sva``):
@@ -614,20 +615,20 @@ The uncovered points fall into a few groups:
   ``crb_frc_fault``, the span beat index and span floor of
   ``crb_frc_fault_span`` and the lock magnitude of ``crb_tr``;
 - a zero saturation window or dropout time in the fault registers;
-- loss of lock, in ``crb_tr_lock`` and in the capture of ``crb_frc_buf``;
 - in ``crb_sync``, a zero ``SECTOR_BYTES`` and short sectors that end in
   particular lanes, and in ``crb_sync_search`` the beat count limit;
-- a hold decided in the clock a capture starts (``crb_frc_buf``) and a LOCK
-  while the next tag already equals the locked one (``crb_frc_seq``).
+- in ``crb_frc_buf``, a capture that ends in the clock its slew beat or
+  frequency seed is taken, and a late seed take, and in ``crb_frc_seq`` a
+  LOCK while the next tag already equals the locked one.
 
-From an empty build folder ``make coverage`` took 9 minutes 33 seconds on
+From an empty build folder ``make coverage`` took 9 minutes 53 seconds on
 the 8-core machine of the development flow while other jobs shared it. The
 models are compiled at -O0 with two build jobs, and two top-level tests run
-at a time. About 3 minutes 35 seconds of it went into the stimulus,
+at a time (``COV_JOBS``). About 4 minutes of it went into the stimulus,
 interpolator and FDTS case files, which ``make test`` also writes into the
 same folder. The Viterbi and FDTS testbenches add no covered point on the
-current tree, and ``make coverage COV_UNITS=itp`` took 3 minutes 8 seconds in
-a folder where those files were already written, with the same figures.
+current tree, and ``make coverage COV_UNITS=itp`` took 3 minutes 43 seconds
+in a folder where those files were already written, with the same figures.
 ``make coverage`` is not part of ``make ci``.
 
 Open test plan

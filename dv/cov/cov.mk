@@ -21,10 +21,9 @@ COV_JOBS ?= 2
 # lines, branches and covers. A listed measure that is met fails the run,
 # so the list cannot go stale. Each entry is also a line of the README's
 # known issues.
-#  covers: seven cover properties are never hit by a passing test (one-beat
-#  sectors at the decoder and the stream boundaries, four full slew steps
-#  down in a row, a commit during or held off by an apply, a sync abort
-#  before any output, a loss of lock).
+#  covers: six cover properties are never hit (a one-beat sector at the
+#  decoder, a late frequency seed take, four full slew steps down in a row,
+#  a commit during or held off by an apply, a sync abort before any output).
 COV_KNOWN_UNMET := covers
 
 COV_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SIM_LIST))
