@@ -56,7 +56,7 @@ endef
 
 # CI
 ci:
-	@$(call run_all,ci,lint test elab formal mutants)
+	@$(call run_all,ci,lint test coverage elab formal mutants)
 
 # RAM MACRO STUB
 # The ASAP7 macro has no model, so lint and elab of the synthesis list read

@@ -113,9 +113,10 @@ sequencer latency counts from the register that samples the ADC bus.
      - 3, or 4 when the data does not start on lane 0
    * - Registers
      - ``crb_regs``, ``crb_regs_ctrl``, ``crb_regs_set``,
-       ``crb_regs_fdts``
+       ``crb_regs_fdts``, ``crb_regs_lock``
      - APB4 slave, shadow and active settings and tables, commit, status,
-       counters, interrupts.
+       counters, interrupts. Each sector's lock state is queued from its
+       last beat until its status is posted.
      - reads take one wait state
 
 ``crb_reset_sync`` releases the reset through two flops. The include files

@@ -629,7 +629,8 @@ interpolator and FDTS case files, which ``make test`` also writes into the
 same folder. The Viterbi and FDTS testbenches add no covered point on the
 current tree, and ``make coverage COV_UNITS=itp`` took 3 minutes 43 seconds
 in a folder where those files were already written, with the same figures.
-``make coverage`` is not part of ``make ci``.
+``make ci`` runs ``make coverage`` after ``make test``, in the same build
+folder and with four top-level tests at a time.
 
 Open test plan
 --------------

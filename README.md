@@ -69,7 +69,8 @@ make ci
 ```
 
 which runs `make lint` (Verilator and slang on both file lists), `make test`
-(model, unit and top-level tests with the measured targets), `make elab`
+(model, unit and top-level tests with the measured targets), `make coverage`
+(line, branch and cover-point coverage of those tests), `make elab`
 (Yosys reads the whole design and rejects latches, combinational loops and
 undriven or multiply driven nets), `make formal` (SymbiYosys proofs) and
 `make mutants` (the listed units' planted faults, each on a copy). `make
@@ -113,7 +114,8 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow and a discarded capture | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Mutants, 39 rows over every unit (20 in control logic) | every mutant killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with reasons in `dv/mutants/waivers.tsv` (M004, M035), 1 survived (M040 of `crb_tr`), in 12 min 44 s with every unit listed | `make mutants` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 98.6 % (2,142 of 2,173), branches 96.4 % (1,005 of 1,043), cover points 30 of 36 (not met, the six are listed in the verification notes) | `make coverage` |
+| Mutants, 39 rows over every unit (20 in control logic) | every mutant killed or proved equivalent, at most two waived | 35 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with reasons in `dv/mutants/waivers.tsv` (M004, M035), none survived, in 16 min 6 s with six jobs on a shared machine | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -154,9 +156,13 @@ Features and targets that are not met:
 - `make pnr` does not exist, so no layout has been run, and the synthesized
   netlist has not been simulated.
 - The coverage target is met for lines and branches but not for the cover
-  points of the test plan (`make coverage`, see the figures above). The
-  unhit cover properties are listed in `dv/cov/cov.mk` and the verification
-  notes.
+  points of the test plan: six of the 36 cover properties are never hit
+  (`make coverage`, listed as a known unmet measure by `COV_KNOWN_UNMET` in
+  `dv/cov/cov.mk` and named in the verification notes). No test writes
+  `TR_GAIN_ACQ`, `TR_GAIN_TRK`, `TR_SWITCH`, `VIT_MASK`, `VIT_CTRL`,
+  `SYNC_WIN_START`, `ERASE_GUARD` or the alternate loop and guard
+  registers over APB, so those settings only ever run at their reset
+  values.
 
 Open points and weaknesses:
 
@@ -262,5 +268,15 @@ Open points and weaknesses:
   confirms) and maps captured positions to written symbols through the head
   model's phase record and its equalizer delay, with one symbol each way
   for rounding.
+- `SECT_STATUS.LOCKED` is taken one clock after the sector's last beat,
+  while `BUF_STATUS.LOCK_LOST` waits for the loop's judgement of the last
+  beats, so a sector that loses lock in its last few detector errors can
+  report both. The 16-entry lock queue rests on one measurement (75 clocks
+  from a last beat to its status, about ten one-beat sectors in flight),
+  and its overflow is checked only in simulation.
+- The live record monitor of the top-level testbench does not check a pass
+  whose codes fit several places of the head model's record with different
+  steps (it counts it as ambiguous, which fails the test), the last word of
+  a pass cut short, or the slew beat of a pass cut before it.
 - `crb_frc_buf.v` is close to the split limit of the house rules (about
   600 lines with its ports).
