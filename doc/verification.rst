@@ -656,8 +656,7 @@ half in control logic and half in the datapath, round robin over the units
 it is given, and picks each line's fault from a fixed list of operators. A
 later draw only appends rows. A row leaves the table only when its mutant
 does not build or its line is gone. ``dv/mutants/units.txt`` lists the units
-whose rows run in CI. Every unit but ``crb_tr`` is listed, for the reason
-given below.
+whose rows run in CI. Every unit is listed.
 
 We classify a row as follows:
 
@@ -687,9 +686,9 @@ Results
 ~~~~~~~
 
 The table holds 39 rows, 20 of them in control logic. ``make mutants`` on
-the current tree gave these results. It took 12 minutes 44 seconds on the
-8-core machine of the development flow, which other jobs shared during the
-run.
+the current tree gave these results. It took 16 minutes 6 seconds with six
+jobs on the 8-core machine of the development flow, which a synthesis run
+and other jobs shared during the run.
 
 .. list-table::
    :header-rows: 1
@@ -726,10 +725,10 @@ run.
    * - ``crb_tr``
      - 4
      - 2
-     - 3
+     - 4
      - 0
      - 0
-     - 1
+     - 0
    * - ``crb_vit``
      - 4
      - 2
@@ -775,10 +774,10 @@ run.
    * - Total
      - 39
      - 20
-     - 34
+     - 35
      - 2
      - 2
-     - 1
+     - 0
 
 The rows that are not killed:
 
@@ -793,20 +792,18 @@ The rows that are not killed:
   waived as equivalent in operation. ``tr_slew_done`` pulses once per live
   sector and a capture takes a beat in every clock of its sector, so the
   mutant marks the first captured beat, then takes the slew beat when the
-  pulse comes, and holds the same slew beat at the end of every capture.
+  pulse comes, and holds the same slew beat and slew-beat live phase at the
+  end of every capture. Its extra mark falls in slot 0 of the first word,
+  whose kept live phase slots 1 and 2 overwrite.
   It cannot be proved with ``eqy``, which compares the unit with its inputs
   unconstrained.
 - M040 (``crb_tr``, ``&`` to ``|`` in the retimed flag taken at the start of
-  a sector) survives. The mutant runs the retimed
-  schedule inside ``crb_tr`` for a held replay pass: zero-phase start
-  measures after the recorded slew beat, the slew count and the alternate
-  gains and limits are chosen. The replay accumulator still stays at 0 and
-  the phase word holds, so the difference can only reach the ports through
-  the lock detector's view of the held pass. ``held_lock`` (held replays of
-  two clean captures with the timing loop closed, checking data and
-  ``SECT_STATUS.LOCKED``) passes with and without the mutant. No test
-  catches it yet, so ``crb_tr`` is left out of ``dv/mutants/units.txt`` and
-  its share (M039 to M042) does not run in ``make mutants``.
+  a sector) runs the retimed schedule inside ``crb_tr`` for a held replay
+  pass while the replayed data stay bit-exact. ``held_acquisition_limit``
+  kills it: with the lock threshold at its top value the lock comes with
+  the eighth used error, and by the held schedule neither pass may miss the
+  acquisition limit at beat 46, while the retimed schedule acquires from
+  beat 39 at the earliest and declares loss of lock.
 
 M014 (first flop of the reset synchronizer reset to 1) leaves reset one
 clock early, which no test saw. The bound checker ``crb_reset_sva`` now
@@ -814,8 +811,7 @@ asserts that reset is asserted at once and released at the second rising
 edge after ``rst_n`` rises, as the clock and reset section of the interface
 specification gives, and it kills M014. A second new checker,
 ``crb_held_pass_sva``, asserts that ``tr_itp_phase`` is 0 on every beat of a
-held pass. It does not catch M040, because the mutant keeps the replay
-accumulator at 0.
+held pass.
 
 Seven rows were removed, because their lines are gone from the files they
 name: M001 (``crb_eq.v``, the line moved to ``crb_eq_lms.v``), M006
