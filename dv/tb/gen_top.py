@@ -57,6 +57,7 @@ FLT_TA = 0x204
 FLT_DROP = 0x208
 FLT_LOL = 0x20C
 FLT_MASK = 0x210
+ALT_FE_GAIN = 0x280
 ALT_FLT_TA = 0x290
 
 # Register fields of the main path, as model settings.
@@ -926,6 +927,219 @@ def test_lock_status_gap(stim, rng):
         stim.check_irq()
 
 
+# Writable bits of the datapath settings that only this test writes.
+SETTINGS_BITS = (
+    ("TR_GAIN_ACQ", 0x1F1F),
+    ("TR_GAIN_TRK", 0x1F1F),
+    ("TR_SWITCH", 0x7FF),
+    ("VIT_MASK", 0xFFFF),
+    ("VIT_CTRL", 0x7),
+    ("SYNC_WIN_START", 0xFFFF),
+    ("ERASE_GUARD", 0xF),
+    ("ALT_FE_AGC", 0x11F),
+    ("ALT_FE_BLW", 0x11F),
+    ("ALT_EQ_LMS", 0x3F),
+    ("ALT_EQ_ADAPT_MASK", 0x3FF),
+    ("ALT_ERASE_GUARD", 0xF),
+)
+
+
+def register_offset(name):
+    return next(addr for entry, addr, _ in cm.RESET_TABLE if entry == name)
+
+
+def merge_bytes(old, value, strb):
+    lanes = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+    return (old & ~lanes) | (value & lanes)
+
+
+def test_regmap_settings(stim, rng):
+    stim.quiet_faults()
+
+    stim.note("reset values, writable bits and byte strobes")
+    for name, bits in SETTINGS_BITS:
+        addr = register_offset(name)
+        reset = cm.reset_value(name)
+        stim.read(addr, reset)
+        stim.write(addr, ALL)
+        stim.read(addr, bits)
+        stim.write(addr, 0)
+        stim.read(addr, 0)
+        held = 0
+        for strb, value in ((0x1, 0xA5A5A5A5), (0x2, 0x5A5A5A5A), (0x4, ALL), (0x8, ALL),
+                            (0x5, 0x3C3C3C3C), (0xA, 0xC3C3C3C3), (0x0, ALL)):
+            stim.write(addr, value, strb)
+            held = merge_bytes(held, value, strb) & bits
+            stim.read(addr, held)
+        stim.write(addr, reset)
+        stim.read(addr, reset)
+
+    stim.note("shadow values read back before and after COMMIT")
+    values = {name: int(rng.integers(0, 1 << 32)) & bits for name, bits in SETTINGS_BITS}
+    for name, value in values.items():
+        stim.write(register_offset(name), value)
+    stim.read(COMMIT, 0)
+    for name, value in values.items():
+        stim.read(register_offset(name), value)
+    stim.write(COMMIT, 1)
+    stim.poll(COMMIT, 0, 1)
+    for name, value in values.items():
+        stim.read(register_offset(name), value)
+    for name, _ in SETTINGS_BITS:
+        stim.write(register_offset(name), cm.reset_value(name))
+    stim.commit()
+
+    stim.note("a window start written during a sector acts only after COMMIT")
+    set_bytes(stim, 80)
+    data = random_data(rng, 80)
+    sector = make_sector(rng, data)
+    stim.segment([sector])
+    stim.wait(40)
+    late_start = sector.mark_end + EQ_DELAY + 8
+    stim.write(register_offset("SYNC_WIN_START"), late_start)
+    stim.write(COMMIT, 1)
+    stim.read(COMMIT, 1)
+    stim.read(register_offset("SYNC_WIN_START"), late_start)
+    stim.wait_sectors()
+    stim.poll(COMMIT, 0, 1)
+    stim.check_status()
+    stim.check_irq()
+    stim.active = dataclasses.replace(stim.shadow)
+    results, _ = stim.segment([make_sector(rng, data, check_data=False)])
+    if not results[0].frame.miss:
+        raise cm.ModelError("regmap_settings: the model finds the mark before the window")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+    stim.note("detector settings through a noisy sector")
+    stim.write(register_offset("SYNC_WIN_START"), cm.reset_value("SYNC_WIN_START"))
+    stim.write(register_offset("VIT_CTRL"), 0x2)
+    stim.write(register_offset("ERASE_GUARD"), 0x5)
+    stim.commit()
+    one_sector(stim, make_sector(rng, random_data(rng, 80), snr_db=10.0, check_data=False))
+    stim.write(register_offset("VIT_MASK"), 0x7BDE)
+    stim.commit()
+    one_sector(stim, make_sector(rng, random_data(rng, 80), snr_db=12.0, check_data=False))
+
+
+def test_one_byte_sector(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 1)
+    stim.note("a one-byte sector is a single decoder beat")
+    for snr_db in (None, 20.0):
+        one_sector(stim, make_sector(rng, random_data(rng, 1), snr_db=snr_db))
+    stim.note("two in a row")
+    stim.segment([make_sector(rng, random_data(rng, 1)), ("low", 12), make_sector(rng, random_data(rng, 1))])
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
+
+def test_commit_on_drain(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 150)
+    stim.note("measure the first drained clock after a 150-byte sector")
+    stim.segment([make_sector(rng, random_data(rng, 150))])
+    stim.wait(40)
+    stim.write(COMMIT, 1)
+    stim.add("WQ", 0)
+    stim.add("WDRAIN 2000", 400)
+    stim.wait_sectors()
+    stim.read(COMMIT, 0)
+    stim.check_status()
+    stim.check_irq()
+
+    # The second COMMIT is moved across the clock of the copy, so one of
+    # the writes falls into it.
+    for offset, count in ((3, 120), (2, 150), (1, 120), (0, 150)):
+        stim.note(f"a second COMMIT {offset} clocks before the first drained clock")
+        stim.segment([make_sector(rng, random_data(rng, 150))])
+        stim.wait(40)
+        stim.write(SECTOR_BYTES, count)
+        stim.write(COMMIT, 1)
+        stim.read(COMMIT, 1)
+        stim.add("WQ", 0)
+        stim.add(f"WOFF {offset:x}", 400)
+        stim.write(COMMIT, 1)
+        stim.wait_sectors()
+        stim.read(COMMIT, 0)
+        stim.read(SECTOR_BYTES, count)
+        stim.check_status()
+        stim.check_irq()
+        stim.active = dataclasses.replace(stim.shadow)
+        stim.note("the next sector has the committed length")
+        one_sector(stim, make_sector(rng, random_data(rng, 150), check_data=False))
+        stim.write(SECTOR_BYTES, 150)
+        stim.commit()
+
+
+def test_commit_during_replay(stim, rng):
+    retry = gen_retry
+    retry.setup(stim, 300)
+    stim.note("COMMIT written while a replay pass runs")
+    first = retry.sector(stim, rng, 300)
+    [(captured, codes)] = retry.live(stim, first)
+    stim.wait_sectors()
+    retry.check_all(stim)
+    retry.buffer_is(stim, retry.HELD, captured.tag)
+    retry.replay_pass(stim, codes, captured.tag, first.data)
+    retry.command(stim, retry.REPLAY, captured.tag)
+    stim.add("WRPL 4000", 200)
+    stim.write(SECTOR_BYTES, 200)
+    stim.write(ALT_FE_GAIN, 0x0E0)
+    stim.write(COMMIT, 1)
+    pending = 0x1 | retry.STATUS_REPLAYING
+    stim.read(STATUS, pending, pending)
+    stim.wait(100)
+    stim.read(STATUS, pending, pending)
+    retry.wait_replays(stim)
+    stim.poll(COMMIT, 0, 1)
+    stim.active = dataclasses.replace(stim.shadow)
+    retry.buffer_is(stim, retry.LOCKED, captured.tag)
+    retry.check_all(stim)
+
+    stim.note("the next pass and the next live sector use the committed values")
+    retry.replay_pass(stim, codes, captured.tag, first.data[:200])
+    retry.command(stim, retry.REPLAY, captured.tag)
+    retry.wait_replays(stim)
+    retry.check_all(stim)
+    retry.command(stim, retry.RELEASE, captured.tag)
+    second = retry.sector(stim, rng, 300)
+    [(result, _)] = retry.live(stim, second)
+    retry.check_frame(result.frame, second.data[:200], "live sector")
+    stim.wait_sectors()
+    retry.check_all(stim)
+
+
+def test_replay_abort_early(stim, rng):
+    retry = gen_retry
+    retry.setup(stim, 300)
+    stim.note("a replay pre-empted before the framing stage gives its first beat")
+    first = retry.sector(stim, rng, 300, preamble=800)
+    [(captured, codes)] = retry.live(stim, first)
+    stim.wait_sectors()
+    retry.check_all(stim)
+    retry.command(stim, retry.REPLAY, captured.tag)
+    stim.poll(STATUS, retry.STATUS_REPLAYING, retry.STATUS_REPLAYING, 400)
+    stim.wait(40)
+    stim.read(SECT_STATUS, stim.last_status[0], ALL & ~SECT_LOCKED)
+    retry.live_late(stim, retry.sector(stim, rng, 300, preamble=128), 6, emit_lead=False)
+
+    # The cut pass posts a status of its own with ABORT set and no sync miss.
+    stim.counts["sectors"] += 1
+    abort_mask = 0xFF | cm.SECT_REPLAY | cm.SECT_ABORT | SECT_SYNC_MISS | SECT_SYNC_FOUND
+    stim.poll(SECT_STATUS, captured.tag | cm.SECT_REPLAY | cm.SECT_ABORT, abort_mask, 400)
+    retry.buffer_is(stim, retry.LOCKED, captured.tag, pending=True)
+    stim.wait_sectors()
+
+    stim.note("the rerun delivers the whole sector once")
+    retry.replay_pass(stim, codes, captured.tag, first.data)
+    retry.wait_replays(stim)
+    retry.buffer_is(stim, retry.LOCKED, captured.tag)
+    retry.check_all(stim, position=False)
+
+
 TESTS = {
     "random_sectors": test_random_sectors,
     "back_to_back": test_back_to_back,
@@ -946,6 +1160,11 @@ TESTS = {
     "fdts_clean": test_fdts_clean,
     "tags": test_tags,
     "lock_status_gap": test_lock_status_gap,
+    "regmap_settings": test_regmap_settings,
+    "one_byte_sector": test_one_byte_sector,
+    "commit_on_drain": test_commit_on_drain,
+    "commit_during_replay": test_commit_during_replay,
+    "replay_abort_early": test_replay_abort_early,
 }
 NEEDS_FDTS_IMAGE = ("reset_mid_sector", "pslverr")
 import gen_retry  # noqa: E402
