@@ -46,8 +46,11 @@ FE_GAIN = 0x100
 FE_OFFSET = 0x104
 EQ_COEF0 = 0x140
 EQ_TARGET = 0x168
+TR_CTRL = 0x180
 TR_PHASE = 0x184
 TR_FREQ = 0x188
+TR_ZPS_TARGET = 0x198
+TR_ZPS_EN = 1 << 1
 SYNC_PATTERN = 0x1D0
 SYNC_CTRL = 0x1D4
 SYNC_WIN_LEN = 0x1DC
@@ -1140,6 +1143,56 @@ def test_replay_abort_early(stim, rng):
     retry.check_all(stim, position=False)
 
 
+def preamble_step(codes):
+    """Preamble phase of beats 2 and 3 in steps, rounded half up, as zero-phase start measures it."""
+    samples = np.asarray(codes[2:4], dtype=float).reshape(-1)
+    n = np.arange(len(samples))
+    i_sum = np.sum(samples * np.cos(np.pi * n / 2))
+    q_sum = -np.sum(samples * np.sin(np.pi * n / 2))
+    phase = (np.arctan2(q_sum, i_sum) / (2 * np.pi)) % 1.0
+    return int(np.floor(phase * 128 + 0.5)) % 128, float(np.hypot(i_sum, q_sum))
+
+
+def test_zps_half_turn_down(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 100)
+    sector = make_sector(rng, random_data(rng, 100))
+    step, magnitude = preamble_step(sector.codes)
+    if magnitude < 32:
+        raise cm.ModelError("zps_half_turn_down: preamble vector too small for the angle bound")
+
+    # The loop is open with F at -2 steps per clock, so the target keeps
+    # falling while the word slews, and a move of -57 steps then takes four
+    # full steps down. The reference run moves by about 0 and starts 57
+    # steps lower, so both end on the same accumulator whatever step the
+    # angle rounds to, because both measure the same samples.
+    move = -57
+    freq = -2 << 16
+    start = 0x30
+    runs = (
+        ("a move of -57 steps with four full slew steps down", start, (step + move) % 128, "RS"),
+        ("reference run with no move from 57 steps lower", (start + move) % 128, step, "RSAME"),
+    )
+    for text, phase, target, check in runs:
+        stim.note(text)
+        stim.write(TR_CTRL, TR_ZPS_EN)
+        stim.write(TR_FREQ, freq & 0xFFFFF)
+        stim.write(TR_PHASE, phase)
+        stim.write(TR_ZPS_TARGET, target)
+        stim.commit()
+        stim.segment([sector])
+        stim.wait(40)
+        stim.write(TR_FREQ, 0)
+        stim.write(COMMIT, 1)
+        stim.read(COMMIT, 1)
+        stim.wait_sectors()
+        stim.poll(COMMIT, 0, 1)
+        stim.check_status()
+        stim.check_irq()
+        stim.read(RB_FREQ, 0)
+        stim.add(f"{check} {RB_PHASE:03x}")
+
+
 TESTS = {
     "random_sectors": test_random_sectors,
     "back_to_back": test_back_to_back,
@@ -1165,6 +1218,7 @@ TESTS = {
     "commit_on_drain": test_commit_on_drain,
     "commit_during_replay": test_commit_during_replay,
     "replay_abort_early": test_replay_abort_early,
+    "zps_half_turn_down": test_zps_half_turn_down,
 }
 NEEDS_FDTS_IMAGE = ("reset_mid_sector", "pslverr")
 import gen_retry  # noqa: E402
