@@ -50,6 +50,9 @@ TR_CTRL = 0x180
 TR_PHASE = 0x184
 TR_FREQ = 0x188
 TR_ZPS_TARGET = 0x198
+TR_GAIN_ACQ = 0x18C
+TR_SWITCH = 0x194
+TR_LOOP_EN = 1 << 0
 TR_ZPS_EN = 1 << 1
 SYNC_PATTERN = 0x1D0
 SYNC_CTRL = 0x1D4
@@ -1144,12 +1147,12 @@ def test_replay_abort_early(stim, rng):
 
 
 def preamble_step(codes):
-    """Preamble phase of beats 2 and 3 in steps, rounded half up, as zero-phase start measures it."""
     samples = np.asarray(codes[2:4], dtype=float).reshape(-1)
     n = np.arange(len(samples))
     i_sum = np.sum(samples * np.cos(np.pi * n / 2))
     q_sum = -np.sum(samples * np.sin(np.pi * n / 2))
-    phase = (np.arctan2(q_sum, i_sum) / (2 * np.pi)) % 1.0
+    # The angle is a fraction of the 4 UI preamble period.
+    phase = (4 * np.arctan2(q_sum, i_sum) / (2 * np.pi)) % 1.0
     return int(np.floor(phase * 128 + 0.5)) % 128, float(np.hypot(i_sum, q_sum))
 
 
@@ -1193,6 +1196,59 @@ def test_zps_half_turn_down(stim, rng):
         stim.add(f"{check} {RB_PHASE:03x}")
 
 
+def test_late_seed(stim, rng):
+    retry = gen_retry
+    beats = 193
+    limit = 33554
+    retry.setup(stim, 100)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    stim.write(cm.ALT_TR_GAIN_ACQ, 0x1F10)
+    stim.write(TR_CTRL, TR_LOOP_EN)
+    stim.write(TR_GAIN_ACQ, 0x1F10)
+    stim.write(TR_SWITCH, 0x7FF)
+    stim.write(retry.FLT_AUTOLOCK, 0)
+
+    # Every beat carries the same 2T preamble, and the target sits a quarter
+    # UI above its phase, so every acquisition error is positive and an
+    # integral shift of 31 adds nothing to F. The loop then stays pinned
+    # where TR_FREQ puts it, and no tracking error arms the lock rule.
+    codes = np.tile(np.array([14, 30, -14, -30, 14, 30, -14, -30], dtype=np.int64), (beats, 1))
+    samples = codes[0].astype(float)
+    n = np.arange(cm.LANES)
+    theta = np.arctan2(-np.sum(samples * np.sin(np.pi * n / 2)), np.sum(samples * np.cos(np.pi * n / 2)))
+    theta = int(round((4 * theta / (2 * np.pi)) % 1.0 * 1024))
+    stim.write(TR_ZPS_TARGET, ((theta + 256) // 8) % 128)
+    preamble = Sector(np.zeros(0, dtype=np.uint8), np.zeros(0, dtype=np.uint8), codes, -1, False)
+
+    # With F pinned at the limit the seed is offered in the clock after the
+    # last beat (192) is at the front-end output, after the capture ended.
+    # A retimed pass starts F from it. Without a seed it starts from 0.
+    cases = (
+        ("F pinned at +33,554: a late seed take", limit, (limit - 1024, limit)),
+        ("F at 0: no seed", 0, (-1024, 0)),
+    )
+    for text, freq, (low, high) in cases:
+        stim.note(text)
+        stim.write(TR_FREQ, freq)
+        stim.commit()
+        [(captured, captured_codes)] = retry.live(stim, preamble)
+        if not captured.frame.miss:
+            raise cm.ModelError("late_seed: the model finds a mark in the preamble")
+        stim.wait_sectors()
+        retry.check_all(stim)
+        stim.add(f"RRANGES {RB_FREQ:03x} {freq:x} {freq:x} fffff")
+        retry.buffer_is(stim, retry.HELD, captured.tag)
+        retry.replay_pass(stim, captured_codes, captured.tag)
+        status, frame = stim.last_status
+        stim.last_status = (status | cm.SECT_RETIMED, frame)
+        retry.command(stim, retry.REPLAY, captured.tag)
+        retry.wait_replays(stim)
+        stim.add(f"RRANGES {RB_FREQ:03x} {low & 0xFFFFF:x} {high & 0xFFFFF:x} fffff")
+        retry.buffer_is(stim, retry.LOCKED, captured.tag)
+        retry.command(stim, retry.RELEASE, captured.tag)
+        retry.check_all(stim)
+
+
 TESTS = {
     "random_sectors": test_random_sectors,
     "back_to_back": test_back_to_back,
@@ -1219,6 +1275,7 @@ TESTS = {
     "commit_during_replay": test_commit_during_replay,
     "replay_abort_early": test_replay_abort_early,
     "zps_half_turn_down": test_zps_half_turn_down,
+    "late_seed": test_late_seed,
 }
 NEEDS_FDTS_IMAGE = ("reset_mid_sector", "pslverr")
 import gen_retry  # noqa: E402

@@ -13,7 +13,7 @@ TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detun
 	loop_full_sector
 TOP_TESTS += lock_status_gap
 TOP_TESTS += regmap_settings one_byte_sector commit_on_drain commit_during_replay replay_abort_early \
-	zps_half_turn_down
+	zps_half_turn_down late_seed
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not finished. Each stays in the
