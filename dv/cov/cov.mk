@@ -20,11 +20,8 @@ COV_JOBS ?= 2
 # Measures allowed to miss their target without failing the run, from
 # lines, branches and covers. A listed measure that is met fails the run,
 # so the list cannot go stale. Each entry is also a line of the README's
-# known issues.
-#  covers: six cover properties are never hit (a one-beat sector at the
-#  decoder, a late frequency seed take, four full slew steps down in a row,
-#  a commit during or held off by an apply, a sync abort before any output).
-COV_KNOWN_UNMET := covers
+# known issues. None is listed now.
+COV_KNOWN_UNMET :=
 
 COV_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SIM_LIST))
 COV_SVA := $(wildcard dv/sva/*.sv)

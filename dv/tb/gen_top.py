@@ -1041,6 +1041,14 @@ def test_one_byte_sector(stim, rng):
     stim.check_status()
     stim.check_irq()
 
+    stim.note("a read gate of one beat is a sector of one beat with no mark")
+    results, _ = stim.segment([("high", make_sector(rng, random_data(rng, 1)).codes[:1])])
+    if len(results) != 1 or not results[0].frame.miss:
+        raise cm.ModelError("one_byte_sector: the model does not miss the mark of a one-beat gate")
+    stim.wait_sectors()
+    stim.check_status()
+    stim.check_irq()
+
 
 def test_commit_on_drain(stim, rng):
     stim.quiet_faults()
