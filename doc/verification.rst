@@ -138,8 +138,60 @@ checks that long runs of full-scale codes set the saturation kind of the
 sector status. ``stale_tag`` checks that buffer commands with a tag that is
 neither held nor capturing are rejected.
 
-Loop tests
-----------
+The tests below take the register map and the sequencing corners that the
+tests above leave out. Their expected register values come from the model's
+reset table and the register map, and their decoder beats and statuses from
+the model, as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``regmap_settings``
+     - ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
+       ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``,
+       ``ALT_FE_BLW``, ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK`` and
+       ``ALT_ERASE_GUARD``: reset value, writable bits, each byte strobe
+       alone and in pairs, a zero strobe, and read-back of the shadow copy
+       before and after COMMIT. A ``SYNC_WIN_START`` past the mark, written
+       with a COMMIT while a sector is in flight, reads back at once, leaves
+       that sector found and makes the next one miss. Two noisy sectors with
+       a changed ``VIT_CTRL`` and ``VIT_MASK`` match the model beat by beat.
+   * - ``one_byte_sector``
+     - ``SECTOR_BYTES`` = 1: each sector is one decoder beat with first and
+       last set, alone and two at a short gap, then a read gate of a single
+       beat, which misses its mark
+   * - ``commit_on_drain``
+     - a second COMMIT written 3, 2, 1 and 0 clocks before the first drained
+       clock, so that one write falls into the clock of the copy:
+       ``COMMIT_PENDING`` ends clear, the new ``SECTOR_BYTES`` reads back and
+       the next sector has the committed length
+   * - ``commit_during_replay``
+     - a COMMIT written while a held replay pass delivers: ``STATUS`` shows
+       ``COMMIT_PENDING`` and ``REPLAYING`` together, 100 clocks apart, the
+       pass keeps its old length, and the next pass and live sector use the
+       committed ``SECTOR_BYTES`` and ``ALT_FE_GAIN``
+   * - ``replay_abort_early``
+     - a live gate while a replay pass of an 800-symbol preamble has not yet
+       delivered a beat: the pass posts a status with ``ABORT`` and
+       ``REPLAY`` set and ``SYNC_MISS`` clear, with no decoder beat, the
+       request stays pending, and the rerun delivers the whole sector
+   * - ``zps_half_turn_down``
+     - a zero-phase-start move of -57 steps with ``TR_FREQ`` at -2 steps per
+       clock, so that the word slews down by four full steps in a row, and a
+       reference run that starts 57 steps lower with a target giving no
+       move: ``RB_PHASE`` after the sector is the same in both runs. The
+       frequency is set to 0 by a COMMIT taken on the first drained clock,
+       so both runs stop the accumulator at the same clock.
+   * - ``late_seed``
+     - the loop open to errors (integral shift 31, every acquisition error
+       positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat
+       preamble sector, so that the seed is offered after beat 192, once the
+       capture has ended: a retimed pass leaves ``RB_FREQ`` within 1,024 of
+       the seed, and the same case from ``TR_FREQ`` = 0, with no seed,
+       leaves it within 1,024 below 0
 
 The loop tests play sectors through a closed-loop head model
 (``crb_head_model.sv``) instead of fixed codes. It sums the Lorentzian
