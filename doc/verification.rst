@@ -612,41 +612,29 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,142
+     - 2,158
      - 2,173
-     - 98.6 %
+     - 99.3 %
      - 90 %
      - met
    * - Branches
-     - 1,005
+     - 1,019
      - 1,043
-     - 96.4 %
+     - 97.7 %
      - 90 %
      - met
    * - Cover points
-     - 30
      - 36
-     - 83.3 %
+     - 36
+     - 100 %
      - all
-     - not met
+     - met
 
 The report in the build folder (``cov/report.txt``) gives the figures per
 file, ``cov/uncovered.txt`` lists every uncovered point with its source line,
 and ``cov/annotate`` holds the sources annotated by ``verilator_coverage``.
-The cover points are listed as a known unmet measure (``COV_KNOWN_UNMET`` in
-``dv/cov/cov.mk``), so they do not fail the target. These six are never
-hit:
-
-- ``c_one_beat_sector`` (``crb_dec_sva``): no decoder sector of a single
-  beat;
-- ``c_late_seed`` (``crb_frc_sva``): no frequency seed taken after its
-  capture ended;
-- ``c_half_turn_slew_down`` (``crb_phase_sva``): no four full slew steps
-  down in a row;
-- ``cp_commit_during_apply`` and ``cp_commit_held_off`` (``crb_regs_sva``):
-  no COMMIT while an apply runs, and none pending during a replay;
-- ``c_abort_before_output`` (``crb_sync_sva``): no abort before the framing
-  stage's first output beat.
+Every cover point is hit, and no measure is listed as a known unmet one
+(``COV_KNOWN_UNMET`` in ``dv/cov/cov.mk`` is empty).
 
 One point is excluded in ``dv/cov/exclusions.txt``: the implicit else of the
 coefficient test in the write case of ``crb_regs_set``. A write reaches that
@@ -657,10 +645,6 @@ gone or the row matches no point.
 
 The uncovered points fall into a few groups:
 
-- twelve register write arms of ``crb_regs_set``, because no test writes
-  ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``, ``VIT_CTRL``,
-  ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``, ``ALT_FE_BLW``,
-  ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK`` or ``ALT_ERASE_GUARD``;
 - saturation at a rail that no test reaches, in the asperity baseline
   estimate, gain and baseline accumulators of ``crb_sfe``, an LMS
   coefficient of ``crb_eq_lms``, the saturation count and dropout run of
@@ -670,8 +654,8 @@ The uncovered points fall into a few groups:
 - in ``crb_sync``, a zero ``SECTOR_BYTES`` and short sectors that end in
   particular lanes, and in ``crb_sync_search`` the beat count limit;
 - in ``crb_frc_buf``, a capture that ends in the clock its slew beat or
-  frequency seed is taken, and a late seed take, and in ``crb_frc_seq`` a
-  LOCK while the next tag already equals the locked one.
+  frequency seed is taken, and in ``crb_frc_seq`` a LOCK while the next tag
+  already equals the locked one.
 
 From an empty build folder ``make coverage`` took 9 minutes 53 seconds on
 the 8-core machine of the development flow while other jobs shared it. The
