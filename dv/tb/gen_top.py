@@ -933,7 +933,7 @@ def test_lock_status_gap(stim, rng):
         stim.check_irq()
 
 
-# Writable bits of the datapath settings that only this test writes.
+# Writable bits of the remaining settings
 SETTINGS_BITS = (
     ("TR_GAIN_ACQ", 0x1F1F),
     ("TR_GAIN_TRK", 0x1F1F),
