@@ -138,8 +138,60 @@ checks that long runs of full-scale codes set the saturation kind of the
 sector status. ``stale_tag`` checks that buffer commands with a tag that is
 neither held nor capturing are rejected.
 
-Loop tests
-----------
+The tests below take the register map and the sequencing corners that the
+tests above leave out. Their expected register values come from the model's
+reset table and the register map, and their decoder beats and statuses from
+the model, as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``regmap_settings``
+     - ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
+       ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``,
+       ``ALT_FE_BLW``, ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK`` and
+       ``ALT_ERASE_GUARD``: reset value, writable bits, each byte strobe
+       alone and in pairs, a zero strobe, and read-back of the shadow copy
+       before and after COMMIT. A ``SYNC_WIN_START`` past the mark, written
+       with a COMMIT while a sector is in flight, reads back at once, leaves
+       that sector found and makes the next one miss. Two noisy sectors with
+       a changed ``VIT_CTRL`` and ``VIT_MASK`` match the model beat by beat.
+   * - ``one_byte_sector``
+     - ``SECTOR_BYTES`` = 1: each sector is one decoder beat with first and
+       last set, alone and two at a short gap, then a read gate of a single
+       beat, which misses its mark
+   * - ``commit_on_drain``
+     - a second COMMIT written 3, 2, 1 and 0 clocks before the first drained
+       clock, so that one write falls into the clock of the copy:
+       ``COMMIT_PENDING`` ends clear, the new ``SECTOR_BYTES`` reads back and
+       the next sector has the committed length
+   * - ``commit_during_replay``
+     - a COMMIT written while a held replay pass delivers: ``STATUS`` shows
+       ``COMMIT_PENDING`` and ``REPLAYING`` together, 100 clocks apart, the
+       pass keeps its old length, and the next pass and live sector use the
+       committed ``SECTOR_BYTES`` and ``ALT_FE_GAIN``
+   * - ``replay_abort_early``
+     - a live gate while a replay pass of an 800-symbol preamble has not yet
+       delivered a beat: the pass posts a status with ``ABORT`` and
+       ``REPLAY`` set and ``SYNC_MISS`` clear, with no decoder beat, the
+       request stays pending, and the rerun delivers the whole sector
+   * - ``zps_half_turn_down``
+     - a zero-phase-start move of -57 steps with ``TR_FREQ`` at -2 steps per
+       clock, so that the word slews down by four full steps in a row, and a
+       reference run that starts 57 steps lower with a target giving no
+       move: ``RB_PHASE`` after the sector is the same in both runs. The
+       frequency is set to 0 by a COMMIT taken on the first drained clock,
+       so both runs stop the accumulator at the same clock.
+   * - ``late_seed``
+     - the loop open to errors (integral shift 31, every acquisition error
+       positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat
+       preamble sector, so that the seed is offered after beat 192, once the
+       capture has ended: a retimed pass leaves ``RB_FREQ`` within 1,024 of
+       the seed, and the same case from ``TR_FREQ`` = 0, with no seed,
+       leaves it within 1,024 below 0
 
 The loop tests play sectors through a closed-loop head model
 (``crb_head_model.sv``) instead of fixed codes. It sums the Lorentzian
@@ -560,41 +612,29 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,142
+     - 2,158
      - 2,173
-     - 98.6 %
+     - 99.3 %
      - 90 %
      - met
    * - Branches
-     - 1,005
+     - 1,019
      - 1,043
-     - 96.4 %
+     - 97.7 %
      - 90 %
      - met
    * - Cover points
-     - 30
      - 36
-     - 83.3 %
+     - 36
+     - 100 %
      - all
-     - not met
+     - met
 
 The report in the build folder (``cov/report.txt``) gives the figures per
 file, ``cov/uncovered.txt`` lists every uncovered point with its source line,
 and ``cov/annotate`` holds the sources annotated by ``verilator_coverage``.
-The cover points are listed as a known unmet measure (``COV_KNOWN_UNMET`` in
-``dv/cov/cov.mk``), so they do not fail the target. These six are never
-hit:
-
-- ``c_one_beat_sector`` (``crb_dec_sva``): no decoder sector of a single
-  beat;
-- ``c_late_seed`` (``crb_frc_sva``): no frequency seed taken after its
-  capture ended;
-- ``c_half_turn_slew_down`` (``crb_phase_sva``): no four full slew steps
-  down in a row;
-- ``cp_commit_during_apply`` and ``cp_commit_held_off`` (``crb_regs_sva``):
-  no COMMIT while an apply runs, and none pending during a replay;
-- ``c_abort_before_output`` (``crb_sync_sva``): no abort before the framing
-  stage's first output beat.
+Every cover point is hit, and no measure is listed as a known unmet one
+(``COV_KNOWN_UNMET`` in ``dv/cov/cov.mk`` is empty).
 
 One point is excluded in ``dv/cov/exclusions.txt``: the implicit else of the
 coefficient test in the write case of ``crb_regs_set``. A write reaches that
@@ -605,10 +645,6 @@ gone or the row matches no point.
 
 The uncovered points fall into a few groups:
 
-- twelve register write arms of ``crb_regs_set``, because no test writes
-  ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``, ``VIT_CTRL``,
-  ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``, ``ALT_FE_BLW``,
-  ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK`` or ``ALT_ERASE_GUARD``;
 - saturation at a rail that no test reaches, in the asperity baseline
   estimate, gain and baseline accumulators of ``crb_sfe``, an LMS
   coefficient of ``crb_eq_lms``, the saturation count and dropout run of
@@ -618,8 +654,8 @@ The uncovered points fall into a few groups:
 - in ``crb_sync``, a zero ``SECTOR_BYTES`` and short sectors that end in
   particular lanes, and in ``crb_sync_search`` the beat count limit;
 - in ``crb_frc_buf``, a capture that ends in the clock its slew beat or
-  frequency seed is taken, and a late seed take, and in ``crb_frc_seq`` a
-  LOCK while the next tag already equals the locked one.
+  frequency seed is taken, and in ``crb_frc_seq`` a LOCK while the next tag
+  already equals the locked one.
 
 From an empty build folder ``make coverage`` took 9 minutes 53 seconds on
 the 8-core machine of the development flow while other jobs shared it. The
