@@ -114,7 +114,7 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow and a discarded capture | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 98.6 % (2,142 of 2,173), branches 96.4 % (1,005 of 1,043), cover points 30 of 36 (not met, the six are listed in the verification notes) | `make coverage` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.3 % (2,158 of 2,173), branches 97.7 % (1,019 of 1,043), cover points 36 of 36 | `make coverage` |
 | Mutants, 39 rows over every unit (20 in control logic) | every mutant killed or proved equivalent, at most two waived | 35 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with reasons in `dv/mutants/waivers.tsv` (M004, M035), none survived, in 16 min 6 s with six jobs on a shared machine | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
@@ -155,14 +155,6 @@ Features and targets that are not met:
 
 - `make pnr` does not exist, so no layout has been run, and the synthesized
   netlist has not been simulated.
-- The coverage target is met for lines and branches but not for the cover
-  points of the test plan: six of the 36 cover properties are never hit
-  (`make coverage`, listed as a known unmet measure by `COV_KNOWN_UNMET` in
-  `dv/cov/cov.mk` and named in the verification notes). No test writes
-  `TR_GAIN_ACQ`, `TR_GAIN_TRK`, `TR_SWITCH`, `VIT_MASK`, `VIT_CTRL`,
-  `SYNC_WIN_START`, `ERASE_GUARD` or the alternate loop and guard
-  registers over APB, so those settings only ever run at their reset
-  values.
 
 Open points and weaknesses:
 
@@ -278,5 +270,11 @@ Open points and weaknesses:
   whose codes fit several places of the head model's record with different
   steps (it counts it as ambiguous, which fails the test), the last word of
   a pass cut short, or the slew beat of a pass cut before it.
+- `regmap_settings` checks the reset values, writable fields, strobes and
+  commit of `TR_GAIN_ACQ`, `TR_GAIN_TRK`, `TR_SWITCH`, `VIT_MASK`,
+  `VIT_CTRL`, `SYNC_WIN_START`, `ERASE_GUARD` and the alternate loop and
+  guard registers, but of their effects only those of `SYNC_WIN_START`,
+  `VIT_CTRL` and `VIT_MASK`. The loop tests run the timing gains and switch
+  point at their reset values.
 - `crb_frc_buf.v` is close to the split limit of the house rules (about
   600 lines with its ports).
