@@ -402,6 +402,6 @@ The logic that must close in one clock is:
      - at most one access every five clocks in both, the retimed excess
        coming from the prefilled raw buffer
 
-The latest ``make synth`` run in the README was made before the live phase
-record, the de-rotation, the frequency seed and the per-sector lock latch
-were added, so its figures do not cover them.
+The ``make synth`` figures in the README were taken on the RTL of this
+release, with the live phase record, the de-rotation, the frequency seed and
+the per-sector lock queue in place.

@@ -119,35 +119,35 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
-pins, before placement and with ideal wires) gave these figures. The run was
-made with every unit of this release in place. Two changes came after it and
-were not synthesized: the loss-of-lock arming in `crb_tr_lock.v` (a 28-line
-change) and the reset value of `TR_GAIN_ACQ`.
+pins, before placement and with ideal wires) gave these figures on the RTL
+of this release.
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 247,360 | 70,000 |
-| `crb_fdts` | 199,849 | 90,000 |
-| `crb_eq` | 61,524 | 20,000 |
-| `crb_regs` | 24,855 | 12,000 |
-| `crb_itp` | 22,415 | 15,000 |
-| `crb_tr` | 17,120 | |
-| `crb_sfe` | 14,247 | |
-| `crb_frc` | 8,892 | |
-| `crb_sync` | 4,064 | |
+| `crb_vit` | 247,409 | 70,000 |
+| `crb_fdts` | 208,245 | 90,000 |
+| `crb_eq` | 61,193 | 20,000 |
+| `crb_itp` | 24,849 | 15,000 |
+| `crb_regs` | 24,806 | 12,000 |
+| `crb_tr` | 16,795 | |
+| `crb_sfe` | 13,949 | |
+| `crb_frc` | 9,469 | |
+| `crb_sync` | 4,129 | |
 | `crb_ram_sp` | 1,981 and four `fakeram7_256x256` macros | |
-| Total | 602,312 | about 225,000 |
+| Total | 612,830 | about 225,000 |
 
-The worst setup slack is +1,269.6 ps at 3,125 ps with 50 ps of uncertainty,
-on a path in `crb_tr` from the CORDIC angle register to the lock counter. The
-run took 65 minutes with four jobs.
+The worst setup slack is +1,224.3 ps at 3,125 ps with 50 ps of uncertainty,
+on a path in `crb_tr` from the CORDIC angle register to the loss-of-lock
+flag. The run took 76 minutes with two jobs on a shared machine.
 
 Each BER point uses about a million bits. The SNR is the target energy over
-the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) took
-26 minutes (1,557 s) on the 8-core machine of the development flow: lint
-28 s, test 523 s, elab 30 s, formal 351 s and mutants 621 s. In it `make
-mutants` ran the 35 rows of the listed units (every unit but `crb_tr`): 31
-killed, 2 proved equivalent and 2 waived.
+the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) on a clean
+clone of this tree with an empty home folder took 40 minutes (2,389 s) on
+the 8-core machine of the development flow, which a synthesis run shared for
+its first 20 minutes: lint 33 s, test 705 s, coverage 329 s, elab 47 s,
+formal 652 s and mutants 619 s. In it `make coverage` met every measure
+(the figures above) and `make mutants` ran all 39 rows: 35 killed, 2 proved
+equivalent and 2 waived.
 
 ## Known issues
 
@@ -155,6 +155,9 @@ Features and targets that are not met:
 
 - `make pnr` does not exist, so no layout has been run, and the synthesized
   netlist has not been simulated.
+- CI takes about 40 minutes against the half hour it aims at. Its steps
+  run one after another, and the two formal proofs and the slower unit
+  tests each take several minutes.
 
 Open points and weaknesses:
 
@@ -234,7 +237,7 @@ Open points and weaknesses:
   timing loops can trade delay, because nothing pins the equalizer's delay.
   Step sizes depend on the channel. With `EQ_LMS[5]` set, the first sector
   after reset starts from all-zero coefficients.
-- Synthesized area is far over the plan's budget (602,312 cells against
+- Synthesized area is far over the plan's budget (612,830 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
