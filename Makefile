@@ -54,9 +54,44 @@ printf '\n$(1) summary\n'"$$summary"; \
 exit $$status
 endef
 
+# PARALLEL STEP RUNNER
+# As run_all, but the listed targets run at the same time, each in its own
+# make and log, and the logs are printed in list order once all have ended.
+# Only targets that build into folders of their own may be listed together.
+define run_parallel
+mkdir -p $(BUILD)/logs/$(1); \
+if [ -z "$(strip $(2))" ]; then echo "$(1): no targets listed"; exit 1; fi; \
+status=0; summary=""; pids=""; start=$$(date +%s); \
+for target in $(2); do \
+  ( timeout -k 10 $(STEP_TIMEOUT) $(MAKE) --no-print-directory $$target BUILD=$(BUILD) \
+      > $(BUILD)/logs/$(1)/$$target.log 2>&1; echo $$? > $(BUILD)/logs/$(1)/$$target.rc; \
+    date +%s > $(BUILD)/logs/$(1)/$$target.end ) & \
+  pids="$$pids $$!"; \
+done; \
+for pid in $$pids; do wait $$pid; done; \
+for target in $(2); do \
+  cat $(BUILD)/logs/$(1)/$$target.log; \
+  if [ "$$(cat $(BUILD)/logs/$(1)/$$target.rc 2>/dev/null)" = 0 ]; then \
+    result=PASS; \
+  else \
+    result=FAIL; status=1; \
+  fi; \
+  end=$$(cat $(BUILD)/logs/$(1)/$$target.end 2>/dev/null || date +%s); \
+  summary="$$summary$$(printf '%-4s %-32s %5ss' $$result $$target $$(( end - start )))\n"; \
+done; \
+printf '\n$(1) summary\n'"$$summary"; \
+exit $$status
+endef
+
 # CI
+# Coverage, elaboration and the proofs build into folders of their own, so
+# they run side by side after the tests.
 ci:
-	@$(call run_all,ci,lint test coverage elab formal mutants)
+	@$(call run_all,ci,lint test checks mutants)
+
+.PHONY: checks
+checks:
+	@$(call run_parallel,checks,coverage elab $(FORMAL_TARGETS))
 
 # RAM MACRO STUB
 # The ASAP7 macro has no model, so lint and elab of the synthesis list read

@@ -73,7 +73,8 @@ which runs `make lint` (Verilator and slang on both file lists), `make test`
 (line, branch and cover-point coverage of those tests), `make elab`
 (Yosys reads the whole design and rejects latches, combinational loops and
 undriven or multiply driven nets), `make formal` (SymbiYosys proofs) and
-`make mutants` (the listed units' planted faults, each on a copy). `make
+`make mutants` (the listed units' planted faults, each on a copy). After
+the tests, coverage, elaboration and the two proofs run side by side. `make
 synth` synthesizes and times the design on ASAP7 and needs
 OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 `make ci`. A single top-level test runs with `make test-top-<name>`.
