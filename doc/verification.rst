@@ -666,7 +666,8 @@ same folder. The Viterbi and FDTS testbenches add no covered point on the
 current tree, and ``make coverage COV_UNITS=itp`` took 3 minutes 43 seconds
 in a folder where those files were already written, with the same figures.
 ``make ci`` runs ``make coverage`` after ``make test``, in the same build
-folder and with four top-level tests at a time.
+folder, with four top-level tests at a time and side by side with
+``make elab`` and the two proofs.
 
 Open test plan
 --------------

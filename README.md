@@ -143,12 +143,12 @@ flag. The run took 76 minutes with two jobs on a shared machine.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) on a clean
-clone of this tree with an empty home folder took 40 minutes (2,389 s) on
-the 8-core machine of the development flow, which a synthesis run shared for
-its first 20 minutes: lint 33 s, test 705 s, coverage 329 s, elab 47 s,
-formal 652 s and mutants 619 s. In it `make coverage` met every measure
-(the figures above) and `make mutants` ran all 39 rows: 35 killed, 2 proved
-equivalent and 2 waived.
+clone of this tree with an empty home folder took 27 minutes (1,626 s) on
+the 8-core machine of the development flow: lint 26 s, test 624 s, then
+coverage, elab and the two proofs side by side in 301 s (coverage 282 s,
+elab 43 s, formal-fdts 282 s, formal-replay 301 s) and mutants 672 s. In it
+`make coverage` met every measure (the figures above) and `make mutants`
+ran all 39 rows: 35 killed, 2 proved equivalent and 2 waived.
 
 ## Known issues
 
@@ -156,9 +156,6 @@ Features and targets that are not met:
 
 - `make pnr` does not exist, so no layout has been run, and the synthesized
   netlist has not been simulated.
-- CI takes about 40 minutes against the half hour it aims at. Its steps
-  run one after another, and the two formal proofs and the slower unit
-  tests each take several minutes.
 
 Open points and weaknesses:
 
