@@ -478,6 +478,21 @@ def test_replay_preempt(stim, rng):
     check_all(stim)
 
 
+def cut_in_pad(stim, rng, codes, tag, data, starts, state):
+    """A replay of the held sector cut by a live gate after its last decoder beat."""
+    replay_pass(stim, codes, tag, data)
+    command(stim, REPLAY, tag)
+    stim.add("WRPLLAST 4000", 200)
+    stim.wait(4)
+    live_late(stim, sector(stim, rng, 200, preamble=128), 6, emit_lead=False)
+    stim.read(top.STATUS, 0, STATUS_PENDING)
+    wait_replays(stim)
+    stim.wait(2000)
+    stim.add(f"XSTARTS {starts}")
+    buffer_is(stim, state, tag)
+    check_all(stim, position=False)
+
+
 def test_replay_preempt_pad(stim, rng):
     setup(stim, 200)
     stim.note("a live gate after the replay's last decoder beat, during its pad")
@@ -485,17 +500,7 @@ def test_replay_preempt_pad(stim, rng):
     [(a, a_codes)] = live(stim, first)
     stim.wait_sectors()
     check_all(stim)
-    replay_pass(stim, a_codes, a.tag, first.data)
-    command(stim, REPLAY, a.tag)
-    stim.add("WRPLLAST 4000", 200)
-    stim.wait(4)
-    live_late(stim, sector(stim, rng, 200, preamble=128), 6, emit_lead=False)
-    stim.read(top.STATUS, 0, STATUS_PENDING)
-    wait_replays(stim)
-    stim.wait(2000)
-    stim.add("XSTARTS 1")
-    buffer_is(stim, LOCKED, a.tag)
-    check_all(stim, position=False)
+    cut_in_pad(stim, rng, a_codes, a.tag, first.data, 1, LOCKED)
 
     # Capture is off for the late sector, so the buffer keeps the replayed
     # sector and its state shows the release.
@@ -507,17 +512,7 @@ def test_replay_preempt_pad(stim, rng):
     check_all(stim)
     buffer_is(stim, HELD, b.tag)
     stim.write(top.CTRL, AUTO_RELEASE)
-    replay_pass(stim, b_codes, b.tag, second.data)
-    command(stim, REPLAY, b.tag)
-    stim.add("WRPLLAST 4000", 200)
-    stim.wait(4)
-    live_late(stim, sector(stim, rng, 200, preamble=128), 6, emit_lead=False)
-    stim.read(top.STATUS, 0, STATUS_PENDING)
-    wait_replays(stim)
-    stim.wait(2000)
-    stim.add("XSTARTS 2")
-    buffer_is(stim, HELD, b.tag)
-    check_all(stim, position=False)
+    cut_in_pad(stim, rng, b_codes, b.tag, second.data, 2, HELD)
 
 
 def test_replay_commit_drained(stim, rng):

@@ -681,12 +681,8 @@ def test_fe_gain_offset(stim, rng):
         one_sector(stim, make_sector(rng, random_data(rng, 200), snr_db=snr_db, check_data=False))
 
 
-def test_commit_with_gate_rise(stim, rng):
-    stim.quiet_faults()
-    set_bytes(stim, 150)
-    new_pattern = 0x3A5C96E1
-    old = dataclasses.replace(stim.active)
-
+def commit_at_drain(stim, rng):
+    """A COMMIT written during a 150-byte sector, applied at its first drained clock."""
     stim.note("measure the first drained clock after a 150-byte sector")
     stim.segment([make_sector(rng, random_data(rng, 150))])
     stim.wait(40)
@@ -697,6 +693,15 @@ def test_commit_with_gate_rise(stim, rng):
     stim.read(COMMIT, 0)
     stim.check_status()
     stim.check_irq()
+
+
+def test_commit_with_gate_rise(stim, rng):
+    stim.quiet_faults()
+    set_bytes(stim, 150)
+    new_pattern = 0x3A5C96E1
+    old = dataclasses.replace(stim.active)
+
+    commit_at_drain(stim, rng)
 
     stim.note("gate rises one clock before the first drained clock")
     stim.segment([make_sector(rng, random_data(rng, 150))])
@@ -1053,16 +1058,7 @@ def test_one_byte_sector(stim, rng):
 def test_commit_on_drain(stim, rng):
     stim.quiet_faults()
     set_bytes(stim, 150)
-    stim.note("measure the first drained clock after a 150-byte sector")
-    stim.segment([make_sector(rng, random_data(rng, 150))])
-    stim.wait(40)
-    stim.write(COMMIT, 1)
-    stim.add("WQ", 0)
-    stim.add("WDRAIN 2000", 400)
-    stim.wait_sectors()
-    stim.read(COMMIT, 0)
-    stim.check_status()
-    stim.check_irq()
+    commit_at_drain(stim, rng)
 
     # The second COMMIT is moved across the clock of the copy, so one of
     # the writes falls into it.
