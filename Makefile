@@ -22,6 +22,10 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wall --x-initial unique -
   -j 2 dv/lint/crb_rdc.vlt
 SIM_RUN_ARGS := +verilator+rand+reset+2
 
+# Parallel runs (top-level tests, coverage runs, mutants) follow the core
+# count, so the same run fits a small machine.
+JOBS ?= $(shell nproc)
+
 # Wall-clock limit on each listed target, in seconds.
 STEP_TIMEOUT ?= 1800
 
@@ -186,7 +190,7 @@ formal:
 # MUTANTS
 # Planted faults run on copies under $(BUILD)/mutants, never on this tree.
 mutants:
-	tools/mutants_run.sh $(BUILD)
+	MUTANT_JOBS=$${MUTANT_JOBS:-$(JOBS)} tools/mutants_run.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

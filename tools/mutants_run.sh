@@ -6,7 +6,7 @@ set -euo pipefail
 
 build=$(realpath -m "${1:?usage: tools/mutants_run.sh BUILD}")
 timeout_s=${MUTANT_TIMEOUT:-900}
-jobs=${MUTANT_JOBS:-6}
+jobs=${MUTANT_JOBS:-$(nproc)}
 proof_jobs=${MUTANT_PROOF_JOBS:-2}
 # Runs on the repository that holds the current directory.
 root=$(git rev-parse --show-toplevel)

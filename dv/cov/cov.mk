@@ -15,7 +15,7 @@ COV_FLAGS := --coverage-line --coverage-user dv/cov/cov_off.vlt \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_REPORT := python3 dv/cov/cov_report.py
 COV_UNITS := itp vit fdts
-COV_JOBS ?= 2
+COV_JOBS ?= $(JOBS)
 
 # Measures allowed to miss their target without failing the run, from
 # lines, branches and covers. A listed measure that is met fails the run,
@@ -37,8 +37,8 @@ $(COV_TOP_SIM): $(COV_BUILD_DEPS) $(COV_SVA) $(COV_TB) $(SIM_LIST) dv/tb/top.mk
 	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
 
 # COV_JOBS top-level tests run at a time.
-cov-top: $(COV_TOP_SIM) $(BUILD)/top/stim/stamp dv/cov/cov_top.sh
-	dv/cov/cov_top.sh $(COV_TOP_SIM) $(TOP_STIM) $(COV_DIR)/top $(TOP_SEED) $(COV_JOBS) "$(TOP_KNOWN_FAIL)" \
+cov-top: $(COV_TOP_SIM) $(BUILD)/top/stim/stamp dv/tb/run_top.sh
+	dv/tb/run_top.sh $(COV_TOP_SIM) $(TOP_STIM) $(COV_DIR)/top $(TOP_SEED) $(COV_JOBS) "$(TOP_KNOWN_FAIL)" yes \
 	  $(TOP_TESTS)
 
 # REPLAY INTERPOLATOR UNIT

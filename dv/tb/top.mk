@@ -50,27 +50,14 @@ $(TOP_STIM)/stamp: $(wildcard dv/tb/gen_*.py) $(wildcard dv/model/*.py)
 	python3 dv/tb/gen_top.py --out $(TOP_STIM)
 	touch $@
 
-# Every test runs even after a failure, and the summary names each result.
-test-top: $(TOP_SIM) $(TOP_STIM)/stamp
-	@status=0; summary=""; \
-	for test in $(TOP_TESTS); do \
-	  known=no; \
-	  for listed in $(TOP_KNOWN_FAIL); do [ "$$listed" = "$$test" ] && known=yes; done; \
-	  if $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$$test \
-	      +stim=$(TOP_STIM)/$$test.stim > $(TOP_BUILD)/$$test.log 2>&1 \
-	      && grep -q "^TEST $$test PASS" $(TOP_BUILD)/$$test.log; then \
-	    if [ $$known = yes ]; then \
-	      summary="$$summary  FAIL $$test passes but is listed as a known failure\n"; status=1; \
-	    else \
-	      summary="$$summary  PASS $$test\n"; \
-	    fi; \
-	  elif [ $$known = yes ]; then \
-	    summary="$$summary  KNOWN FAIL $$test (log $(TOP_BUILD)/$$test.log)\n"; \
-	  else \
-	    summary="$$summary  FAIL $$test (log $(TOP_BUILD)/$$test.log)\n"; status=1; \
-	  fi; \
-	done; \
-	printf "test-top\n$$summary"; exit $$status
+# Every test runs even after a failure, TOP_JOBS at a time, and the summary
+# names each result.
+TOP_JOBS ?= $(JOBS)
+
+test-top: $(TOP_SIM) $(TOP_STIM)/stamp dv/tb/run_top.sh
+	@echo "test-top"
+	dv/tb/run_top.sh $(TOP_SIM) $(TOP_STIM) $(TOP_BUILD) $(TOP_SEED) $(TOP_JOBS) "$(TOP_KNOWN_FAIL)" no \
+	  $(TOP_TESTS)
 
 test-top-%: $(TOP_SIM) $(TOP_STIM)/stamp
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$* \

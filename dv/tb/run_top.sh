@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
-# Usage: cov_top.sh SIM STIM_DIR OUT_DIR SEED JOBS "KNOWN_FAILURES" TEST...
+# Usage: run_top.sh SIM STIM_DIR OUT_DIR SEED JOBS "KNOWN_FAILURES" COVERAGE TEST...
+# COVERAGE is yes for an instrumented build, whose counters of passing runs
+# are kept in OUT_DIR/dat, and no otherwise.
 set -u -o pipefail
 sim=$1
 stim=$2
@@ -7,9 +9,10 @@ out=$3
 seed=$4
 jobs=$5
 known=$6
-shift 6
+coverage=$7
+shift 7
 if [ $# -eq 0 ]; then
-  echo "cov-top: no tests listed"
+  echo "run_top: no tests listed"
   exit 1
 fi
 
@@ -20,8 +23,10 @@ mkdir -p "$out/dat" "$out/run" "$out/log"
 run_one() {
   local test=$1
   local log=$out/log/$test.log
+  local counters=()
+  [ "$coverage" = yes ] && counters=("+verilator+coverage+file+$out/run/$test.dat")
   if "$sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+test=$test" "+stim=$stim/$test.stim" \
-      "+verilator+coverage+file+$out/run/$test.dat" >"$log" 2>&1 &&
+      "${counters[@]}" >"$log" 2>&1 &&
       grep -q "^TEST $test PASS" "$log"; then
     echo "$test PASS"
   else
@@ -29,12 +34,12 @@ run_one() {
   fi
 }
 export -f run_one
-export sim stim out seed
+export sim stim out seed coverage
 printf '%s\n' "$@" | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"' >"$out/results" || exit 1
 
 # RESULTS
 # A failing test ends in $fatal and writes no counters. A known failure
-# that passes fails the run, as in test-top.
+# that passes fails the run.
 status=0
 for test in "$@"; do
   result=$(sed -n "s/^$test \(PASS\|FAIL\)$/\1/p" "$out/results")
@@ -42,11 +47,15 @@ for test in "$@"; do
   for name in $known; do [ "$name" = "$test" ] && listed=yes; done
   case $result/$listed in
     PASS/no)
-      if mv "$out/run/$test.dat" "$out/dat/"; then echo "  PASS $test"; else status=1; fi ;;
+      if [ "$coverage" = yes ] && ! mv "$out/run/$test.dat" "$out/dat/"; then
+        status=1
+      else
+        echo "  PASS $test"
+      fi ;;
     PASS/yes)
       echo "  FAIL $test passes but is listed as a known failure"; status=1 ;;
     FAIL/yes)
-      rm -f "$out/run/$test.dat"; echo "  KNOWN FAIL $test (no counters)" ;;
+      rm -f "$out/run/$test.dat"; echo "  KNOWN FAIL $test (log $out/log/$test.log)" ;;
     *)
       echo "  FAIL $test (log $out/log/$test.log)"; status=1 ;;
   esac
