@@ -347,6 +347,7 @@ module crb_frc_fault (
       .frc_flt_eos(frc_flt_eos),
       .frc_flt_replay(frc_flt_replay),
       .frc_flt_tag(sfe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
+      .frc_span_holdoff(regs_flt_holdoff),
       .frc_span_kinds(frc_flt_active[CRB_SPAN_KINDS_W-1:0]),
       .frc_span_ta_raise(frc_ta_raise),
       .frc_span_drop_raise(frc_drop_raise),

@@ -7,6 +7,7 @@ module crb_frc_fault_span (
     frc_flt_eos,
     frc_flt_replay,
     frc_flt_tag,
+    frc_span_holdoff,
     frc_span_kinds,
     frc_span_ta_raise,
     frc_span_drop_raise,
@@ -36,6 +37,7 @@ module crb_frc_fault_span (
   input wire frc_flt_eos;
   input wire frc_flt_replay;
   input wire [CRB_TAG_W-1:0] frc_flt_tag;
+  input wire [CRB_FLT_HOLDOFF_W-1:0] frc_span_holdoff;
   input wire [CRB_SPAN_KINDS_W-1:0] frc_span_kinds;  // faults active on the beat
   input wire frc_span_ta_raise;
   input wire frc_span_drop_raise;
@@ -67,18 +69,17 @@ module crb_frc_fault_span (
 
   // SPAN STATE
   reg frc_span_open_q;  // the last beat was inside a span
-  reg frc_span_kept_q;  // the open span has a slot
+  reg frc_span_kept_q;  // the last span has a slot
   reg [CRB_BEAT_IDX_W-1:0] frc_span_floor_q;  // first beat after the last span
+  reg [CRB_BEAT_IDX_W:0] frc_span_reach_q;  // last beat a new span may start on to merge
+  reg [CRB_SPAN_KINDS_W-1:0] frc_span_prev_kinds_q;  // kinds of the last span
 
   wire frc_span_defect = |frc_span_kinds;
   wire frc_span_open_prev = frc_span_open_q & ~frc_flt_sos;
   wire [CRB_SPAN_COUNT_W-1:0] frc_span_count_base = frc_flt_sos ? {CRB_SPAN_COUNT_W{1'b0}} : frc_rec_count;
   wire frc_span_overflow_base = frc_rec_overflow & ~frc_flt_sos;
   wire [CRB_BEAT_IDX_W-1:0] frc_span_floor = frc_flt_sos ? {CRB_BEAT_IDX_W{1'b0}} : frc_span_floor_q;
-  wire frc_span_start = frc_span_defect & ~frc_span_open_prev;
   wire frc_span_room = frc_span_count_base < COUNT_FULL;
-  wire frc_span_new = frc_span_start & frc_span_room;
-  wire frc_span_extend = frc_span_defect & frc_span_open_prev & frc_span_kept_q;
 
   // FIRST BEAT
   // A dropout is known only after its low beats and an asperity measure
@@ -105,6 +106,28 @@ module crb_frc_fault_span (
       (frc_span_ta_raise ? frc_span_from_both : frc_span_from_drop) :
       (frc_span_ta_raise ? frc_span_from_ta : frc_span_idx);
 
+  // MERGE
+  // A defect that starts within the holdoff after the last span and shares
+  // a kind with it continues that span, recorded or dropped. The reach is
+  // the last span's last beat plus the holdoff, so a holdoff of 0 never
+  // merges.
+  wire frc_span_near_drop = {1'b0, frc_span_from_drop} <= frc_span_reach_q;
+  wire frc_span_near_ta = {1'b0, frc_span_from_ta} <= frc_span_reach_q;
+  wire frc_span_near_both = {1'b0, frc_span_from_both} <= frc_span_reach_q;
+  wire frc_span_near_idx = {1'b0, frc_span_idx} <= frc_span_reach_q;
+  wire frc_span_near = frc_span_drop_raise ?
+      (frc_span_ta_raise ? frc_span_near_both : frc_span_near_drop) :
+      (frc_span_ta_raise ? frc_span_near_ta : frc_span_near_idx);
+  wire frc_span_same = |(frc_span_kinds & frc_span_prev_kinds_q);
+  wire frc_span_merge = frc_span_defect & ~frc_span_open_prev &
+      (frc_span_count_base != {CRB_SPAN_COUNT_W{1'b0}}) & frc_span_near & frc_span_same;
+
+  wire frc_span_start = frc_span_defect & ~frc_span_open_prev & ~frc_span_merge;
+  wire frc_span_new = frc_span_start & frc_span_room;
+  wire frc_span_extend = frc_span_defect & (frc_span_open_prev | frc_span_merge) & frc_span_kept_q;
+  wire [CRB_BEAT_IDX_W:0] frc_span_reach = {1'b0, frc_span_idx} +
+      {{(CRB_BEAT_IDX_W + 1 - CRB_FLT_HOLDOFF_W) {1'b0}}, frc_span_holdoff} - {{CRB_BEAT_IDX_W{1'b0}}, 1'b1};
+
   assign frc_span_overflow_now = frc_span_overflow_base | (frc_span_start & ~frc_span_room);
 
   always @(posedge clk or negedge rst_n) begin
@@ -112,12 +135,22 @@ module crb_frc_fault_span (
       frc_span_open_q <= 1'b0;
       frc_span_kept_q <= 1'b0;
       frc_span_floor_q <= {CRB_BEAT_IDX_W{1'b0}};
+      frc_span_reach_q <= {(CRB_BEAT_IDX_W + 1) {1'b0}};
+      frc_span_prev_kinds_q <= {CRB_SPAN_KINDS_W{1'b0}};
       frc_rec_count <= {CRB_SPAN_COUNT_W{1'b0}};
       frc_rec_overflow <= 1'b0;
     end else if (frc_flt_valid) begin
-      frc_span_open_q <= frc_span_defect;
-      frc_span_kept_q <= frc_span_start ? frc_span_room : frc_span_kept_q & frc_span_open_prev;
+      frc_span_open_q  <= frc_span_defect;
+      frc_span_kept_q  <= frc_span_start ? frc_span_room : frc_span_kept_q;
       frc_span_floor_q <= (frc_span_open_prev && !frc_span_defect) ? frc_span_idx : frc_span_floor;
+      if (frc_span_open_prev && !frc_span_defect) begin
+        frc_span_reach_q <= frc_span_reach;
+      end
+      if (frc_span_start) begin
+        frc_span_prev_kinds_q <= frc_span_kinds;
+      end else if (frc_span_defect) begin
+        frc_span_prev_kinds_q <= frc_span_prev_kinds_q | frc_span_kinds;
+      end
       frc_rec_count <= frc_span_count_base + (frc_span_new ? COUNT_ONE : {CRB_SPAN_COUNT_W{1'b0}});
       frc_rec_overflow <= frc_span_overflow_now;
     end

@@ -82,8 +82,9 @@ def detect(fullscale, envelope, baseline, replay, settings):
 
 
 def spans_of(active, settings):
-    """Defect spans with the first beat moved back as the specification rules."""
+    """Defect spans with the first beat moved back and nearby spans of a shared kind merged."""
     need = (settings.flt_drop >> 16) & 0xFF or 1
+    holdoff = settings.flt_holdoff & 0xFF
     spans = []
     n = 0
     beats = len(active)
@@ -104,7 +105,12 @@ def spans_of(active, settings):
         if active[start, TA]:
             first = min(first, start - 1)
         floor = spans[-1][1] + 1 if spans else 0
-        spans.append((max(first, floor, 0), n - 1, kinds))
+        first = max(first, floor, 0)
+        start_kinds = sum(1 << kind for kind in range(3) if active[start, kind])
+        if spans and first <= spans[-1][1] + holdoff and start_kinds & spans[-1][2]:
+            spans[-1] = (spans[-1][0], n - 1, spans[-1][2] | kinds)
+        else:
+            spans.append((first, n - 1, kinds))
     return spans
 
 

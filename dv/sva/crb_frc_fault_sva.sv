@@ -182,6 +182,50 @@ module crb_frc_fault_sva (
     end
   endgenerate
 
+  // SPAN MERGE
+  // A defect run whose first active beat lies within FLT_HOLDOFF beats of
+  // the last defect beat, and shares a kind with the span before, continues
+  // that span. Its moved-back first beat is no later, so it merges by the
+  // rule on the first beat too, and the count must not grow.
+  logic [CRB_BEAT_IDX_W:0] merge_idx_q;
+  logic [CRB_BEAT_IDX_W:0] merge_last_q;  // last defect beat of the sector
+  logic [CRB_SPAN_KINDS_W-1:0] merge_kinds_q;  // kinds of the span it belongs to
+  logic merge_seen_q;
+  logic merge_prev_q;
+
+  wire [CRB_SPAN_KINDS_W-1:0] beat_kinds = frc_flt_active[CRB_SPAN_KINDS_W-1:0];
+  wire beat_defect = valid && (|beat_kinds);
+  wire [CRB_BEAT_IDX_W:0] merge_idx = sos ? '0 : merge_idx_q;
+  wire merge_seen = merge_seen_q && !sos;
+  wire merge_prev = merge_prev_q && !sos;
+  wire merge_due = beat_defect && !merge_prev && merge_seen &&
+      ({1'b0, merge_idx} <= {1'b0, merge_last_q} + (CRB_BEAT_IDX_W + 2)'(regs_flt_holdoff)) &&
+      (|(beat_kinds & merge_kinds_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_idx_q <= '0;
+      merge_last_q <= '0;
+      merge_kinds_q <= '0;
+      merge_seen_q <= 1'b0;
+      merge_prev_q <= 1'b0;
+    end else if (valid) begin
+      merge_idx_q  <= merge_idx + 1'b1;
+      merge_prev_q <= beat_defect;
+      merge_seen_q <= merge_seen || beat_defect;
+      if (beat_defect) begin
+        merge_last_q  <= merge_idx;
+        merge_kinds_q <= (merge_prev || merge_due) ? merge_kinds_q | beat_kinds : beat_kinds;
+      end
+    end
+  end
+
+  a_span_merged :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_due |=> frc_rec_count == $past(frc_rec_count));
+
+  c_span_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_due && frc_rec_count != '0);
+
   a_record_after_live_end :
   assert property (@(posedge clk) disable iff (!rst_n) frc_rec_done |-> $past(
       eos && !sfe_sb[CRB_SB_REPLAY]

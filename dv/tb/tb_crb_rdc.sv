@@ -1150,16 +1150,19 @@ module tb_crb_rdc;
   // spans follow from the played codes by the saturation rule: windows of
   // W beats from beat 0, the fault active on a beat once its window holds C
   // full-scale codes up to that beat or the window before it ended with C.
+  // A run that starts within the holdoff after the last span continues it.
   int retry_span_first[$];
   int retry_span_last[$];
   int retry_span_total;
 
   function automatic void retry_model_spans(crb_head_pkg::head_sector sector, int count,
-                                            int window);
+                                            int window, int holdoff);
     int in_window;
     int previous;
     bit active;
     bit was_active;
+    bit any_span;
+    int tail_last;
     retry_span_first.delete();
     retry_span_last.delete();
     retry_span_total = 0;
@@ -1167,6 +1170,8 @@ module tb_crb_rdc;
     in_window = 0;
     previous = 0;
     was_active = 1'b0;
+    any_span = 1'b0;
+    tail_last = 0;
     foreach (sector.played[k]) begin
       if (k % window == 0) begin
         previous  = in_window;
@@ -1178,14 +1183,18 @@ module tb_crb_rdc;
         if (code == -32 || code == 31) in_window++;
       end
       active = count != 0 && (in_window >= count || previous >= count);
-      if (active && !was_active) begin
+      if (active && !was_active && !(any_span && k <= tail_last + holdoff)) begin
         retry_span_total++;
         if (retry_span_total <= 4) begin
           retry_span_first.push_back(k);
           retry_span_last.push_back(k);
         end
       end
-      if (active && retry_span_total <= 4) retry_span_last[retry_span_last.size()-1] = k;
+      if (active) begin
+        any_span  = 1'b1;
+        tail_last = k;
+        if (retry_span_total <= 4) retry_span_last[retry_span_last.size()-1] = k;
+      end
       was_active = active;
     end
   endfunction
@@ -1229,7 +1238,11 @@ module tb_crb_rdc;
       return;
     end
     sector = u_head.sectors[u_head.sectors.size()-1];
-    retry_model_spans(sector, count, window);
+
+    // The merge follows FLT_HOLDOFF, read back here as the test left it.
+    u_apb.read(12'h214, data, error);
+    if (error) fail_command("FLT_HOLDOFF read for the span check");
+    retry_model_spans(sector, count, window, int'(data[7:0]));
     recorded = retry_span_total > 4 ? 4 : retry_span_total;
     u_apb.read(12'h01C, data, error);
     if (error || int'(data[20:18]) != recorded || data[17] !== (retry_span_total > 4)) begin
