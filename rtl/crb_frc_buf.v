@@ -183,18 +183,23 @@ module crb_frc_buf #(
 
   // CAPTURE IN PROGRESS
   reg cap_active;
+  reg cap_done;  // all beats written, waiting for the held sector's status
   reg [CRB_TAG_W-1:0] cap_tag;
   reg [ADDR_W-1:0] cap_start;
   reg [IDX_W-1:0] cap_count;  // beats captured so far
   reg cap_lock_req;  // LOCK or REPLAY accepted for this capture
   reg cap_rpl_req;  // REPLAY accepted for this capture
   reg cap_lol;  // loss of lock seen during the capture
+  reg cap_lock_lost;  // lock state at the last beat
   reg cap_slew_seen;
   reg [IDX_W-1:0] cap_slew;
   reg [LIVE_W-1:0] cap_slew_live;
   reg [FREQ_W-1:0] cap_seed;
   reg cap_seed_valid;
   reg [ADDR_W-1:0] cap_next;  // first word of the next capture
+  reg [SPAN_BUS_W-1:0] cap_span_first;
+  reg [SPAN_BUS_W-1:0] cap_span_last;
+  reg [CRB_SPANS-1:0] cap_span_valid;
 
   // HELD SECTOR
   reg held_valid;
@@ -255,16 +260,30 @@ module crb_frc_buf #(
   wire held_lock_now = lock_held || replay_held || decide_lock;
 
   // CAPTURE
+  // A capture whose last beat comes before the held sector's status is
+  // posted stays in progress until then, so that the held sector can still
+  // lock on its own status. No other capture starts meanwhile.
   wire live_first = seq_beat && seq_first;
-  wire cap_start_now = live_first && regs_capture_en && !held_locked && !rpl_run && !held_lock_now;
-  wire cap_on = cap_start_now || cap_active;
+  wire cap_start_now = live_first && regs_capture_en && !held_locked && !rpl_run && !held_lock_now &&
+      !cap_active;
+  wire cap_on = cap_start_now || (cap_active && !cap_done);
   wire cap_in = seq_beat && cap_on;
   wire [IDX_W-1:0] cap_index = cap_start_now ? {IDX_W{1'b0}} : cap_count;
   wire cap_overflow = cap_in && (cap_index == BUF_BEATS);
   wire cap_discard = cap_active && held_lock_now;
   wire cap_stop = cap_overflow || cap_discard;
-  wire cap_end = cap_in && seq_last && !cap_stop;
+  wire cap_last = cap_in && seq_last && !cap_stop;
+  wire cap_wait = held_valid && !held_decided && !decide_now;
+  wire cap_release = cap_active && cap_done && !cap_wait && !cap_stop;
+  wire cap_end = (cap_last && !cap_wait) || cap_release;
   wire cap_req_any = cap_lock_req || cap_rpl_req || lock_cap || replay_cap;
+  wire [IDX_W-1:0] cap_total = cap_release ? cap_count : cap_index + IDX_ONE;
+  wire cap_lock_lost_now = (cap_lol && !cap_start_now) || tr_lol || !tr_lock;
+
+  // Span records come a few clocks after the last beat, to the capture while
+  // it waits and to the held sector after that.
+  wire rec_cap = flt_rec_done && cap_active && cap_done && (flt_rec_tag == cap_tag);
+  wire rec_held = flt_rec_done && held_valid && !held_decided && (flt_rec_tag == held_tag);
 
   // A capture's first write to the held sector's first word overwrites it
   wire held_overwrite = held_valid && capt_beat && capt_open_word && (capt_open_addr == held_start);
@@ -290,14 +309,17 @@ module crb_frc_buf #(
   // live sector before it until then.
   reg [SEED_AGE_W-1:0] seed_age;  // clocks since the latest live sector started
   reg seed_latest_cap;  // the latest live sector is captured and not discarded
-  reg seed_earlier_cap;  // the live sector before it is the held capture
+  reg seed_earlier_cap;  // the live sector before it is captured and not discarded
 
   wire [SEED_AGE_W-1:0] seed_age_now = live_first ? {SEED_AGE_W{1'b0}} : seed_age;
   wire seed_to_latest = (seed_age_now == SEED_AGE);
   wire seed_earlier_now = live_first ? seed_latest_cap : seed_earlier_cap;
-  wire seed_hit = tr_seed_take && seed_to_latest && cap_active;
+  wire seed_latest_now = live_first ? cap_start_now : seed_latest_cap;
+  wire seed_earlier_in_cap = cap_active && !seed_latest_now;  // the earlier sector's capture waits
+  wire seed_hit = tr_seed_take && cap_active &&
+      (seed_to_latest ? seed_latest_cap : seed_earlier_now && seed_earlier_in_cap);
   wire seed_late = tr_seed_take && held_valid &&
-      (seed_to_latest ? seed_latest_cap && !cap_active : seed_earlier_now);
+      (seed_to_latest ? seed_latest_cap && !cap_active : seed_earlier_now && !seed_earlier_in_cap);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,10 +332,13 @@ module crb_frc_buf #(
         seed_latest_cap  <= cap_start_now;
         seed_earlier_cap <= seed_latest_cap;
       end
-      if (cap_stop) begin
+      if (cap_stop && seed_latest_now) begin
         seed_latest_cap <= 1'b0;
       end
-      if (cap_end) begin
+      if (cap_stop && !seed_latest_now) begin
+        seed_earlier_cap <= 1'b0;
+      end
+      if (cap_end && seed_latest_now) begin
         seed_earlier_cap <= 1'b0;
       end
     end
@@ -361,18 +386,23 @@ module crb_frc_buf #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_active <= 1'b0;
+      cap_done <= 1'b0;
       cap_tag <= {CRB_TAG_W{1'b0}};
       cap_start <= {ADDR_W{1'b0}};
       cap_count <= {IDX_W{1'b0}};
       cap_lock_req <= 1'b0;
       cap_rpl_req <= 1'b0;
       cap_lol <= 1'b0;
+      cap_lock_lost <= 1'b0;
       cap_slew_seen <= 1'b0;
       cap_slew <= {IDX_W{1'b0}};
       cap_slew_live <= {LIVE_W{1'b0}};
       cap_seed <= {FREQ_W{1'b0}};
       cap_seed_valid <= 1'b0;
       cap_next <= {ADDR_W{1'b0}};
+      cap_span_first <= {SPAN_BUS_W{1'b0}};
+      cap_span_last <= {SPAN_BUS_W{1'b0}};
+      cap_span_valid <= {CRB_SPANS{1'b0}};
       held_valid <= 1'b0;
       held_locked <= 1'b0;
       held_decided <= 1'b0;
@@ -404,6 +434,7 @@ module crb_frc_buf #(
       // Capture in progress
       if (cap_start_now) begin
         cap_active <= 1'b1;
+        cap_done <= 1'b0;
         cap_tag <= seq_tag;
         cap_start <= cap_next;
         cap_lock_req <= 1'b0;
@@ -414,6 +445,9 @@ module crb_frc_buf #(
         cap_slew_live <= seq_live;
         cap_seed <= {FREQ_W{1'b0}};
         cap_seed_valid <= 1'b0;
+        cap_span_first <= {SPAN_BUS_W{1'b0}};
+        cap_span_last <= {SPAN_BUS_W{1'b0}};
+        cap_span_valid <= {CRB_SPANS{1'b0}};
         buf_invalid <= 1'b0;
       end
       if (capt_beat) begin
@@ -432,6 +466,15 @@ module crb_frc_buf #(
         cap_seed <= tr_freq;
         cap_seed_valid <= 1'b1;
       end
+      if (cap_last) begin
+        cap_done <= 1'b1;
+        cap_lock_lost <= cap_lock_lost_now;
+      end
+      if (rec_cap) begin
+        cap_span_first <= flt_rec_first;
+        cap_span_last  <= flt_rec_last;
+        cap_span_valid <= flt_rec_valid;
+      end
       if (lock_cap || replay_cap) begin
         cap_lock_req <= 1'b1;
       end
@@ -446,6 +489,7 @@ module crb_frc_buf #(
       end
       if (cap_stop || cap_end) begin
         cap_active   <= 1'b0;
+        cap_done     <= 1'b0;
         cap_lock_req <= 1'b0;
         cap_rpl_req  <= 1'b0;
       end
@@ -461,7 +505,7 @@ module crb_frc_buf #(
       if (held_lock_now) begin
         held_locked <= 1'b1;
       end
-      if (flt_rec_done && held_valid && !held_decided && (flt_rec_tag == held_tag)) begin
+      if (rec_held) begin
         held_span_first <= flt_rec_first;
         held_span_last  <= flt_rec_last;
         held_span_valid <= flt_rec_valid;
@@ -482,15 +526,15 @@ module crb_frc_buf #(
         held_decided <= 1'b0;
         held_tag <= cap_start_now ? seq_tag : cap_tag;
         held_start <= cap_start_now ? cap_next : cap_start;
-        held_count <= cap_index + IDX_ONE;
+        held_count <= cap_total;
         held_slew <= slew_hit ? cap_index : cap_slew_now;
         held_slew_live <= slew_hit ? seq_live : cap_slew_live_now;
         held_seed <= seed_hit ? tr_freq : cap_start_now ? {FREQ_W{1'b0}} : cap_seed;
         held_seed_valid <= seed_hit || (cap_seed_valid && !cap_start_now);
-        held_lock_lost <= (cap_lol && !cap_start_now) || tr_lol || !tr_lock;
-        held_span_first <= {SPAN_BUS_W{1'b0}};
-        held_span_last <= {SPAN_BUS_W{1'b0}};
-        held_span_valid <= {CRB_SPANS{1'b0}};
+        held_lock_lost <= cap_release ? cap_lock_lost : cap_lock_lost_now;
+        held_span_first <= !cap_release ? {SPAN_BUS_W{1'b0}} : rec_cap ? flt_rec_first : cap_span_first;
+        held_span_last <= !cap_release ? {SPAN_BUS_W{1'b0}} : rec_cap ? flt_rec_last : cap_span_last;
+        held_span_valid <= !cap_release ? {CRB_SPANS{1'b0}} : rec_cap ? flt_rec_valid : cap_span_valid;
         held_span_overflow <= 1'b0;
       end
       if (cap_overflow) begin

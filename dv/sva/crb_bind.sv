@@ -92,7 +92,8 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .capt_first(capt_first),
     .capt_kill(capt_kill),
     .capt_we(capt_we),
-    .read_re(read_re)
+    .read_re(read_re),
+    .held_take(u_buf.cap_end)
 );
 
 // FAULT DETECTION
@@ -302,4 +303,29 @@ bind crb_rdc crb_held_pass_sva u_crb_held_pass_sva (
     .frc_sb(frc_sb),
     .frc_rpl_retimed(frc_rpl_retimed),
     .tr_itp_phase(tr_itp_phase)
+);
+
+// SPAN RECORD OWNERSHIP
+bind crb_frc_buf crb_frc_span_sva u_crb_frc_span_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .capt_first(capt_first),
+    .seq_tag(seq_tag),
+    .flt_rec_done(flt_rec_done),
+    .flt_rec_tag(flt_rec_tag),
+    .flt_rec_first(flt_rec_first),
+    .flt_rec_last(flt_rec_last),
+    .flt_rec_valid(flt_rec_valid),
+    .held_valid(held_valid),
+    .held_decided(held_decided),
+    .held_overwrite(held_overwrite),
+    .held_tag(held_tag),
+    .decide_now(decide_now),
+    .cap_overflow(cap_overflow),
+    .cap_active(cap_active),
+    .cap_done(cap_done),
+    .cap_discard(cap_discard),
+    .frc_span_first(frc_span_first),
+    .frc_span_last(frc_span_last),
+    .frc_span_valid(frc_span_valid)
 );

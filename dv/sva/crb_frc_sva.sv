@@ -61,7 +61,8 @@ module crb_frc_sva (
     input logic capt_first,
     input logic capt_kill,
     input logic capt_we,
-    input logic read_re
+    input logic read_re,
+    input logic held_take  // a completed capture becomes the held sector
 );
 
   `include "crb_defs.vh"
@@ -170,8 +171,11 @@ module crb_frc_sva (
   end
 
   // SHADOW OF THE CAPTURES
-  // Every beat of the capture in progress and of the last completed one, from
-  // the live beats the buffer chose to capture, with their live phases.
+  // Every beat of the capture in progress and of the held sector, from the
+  // live beats the buffer chose to capture, with their live phases. A
+  // capture that ends before the held sector's status is posted becomes held
+  // when the buffer takes it, and the capture's own beats stay in cap_beats
+  // until then, since no capture starts in between.
   logic [CRB_ADC_BUS_W-1:0] cap_beats[CRB_RAM_BEATS];
   logic [CRB_ADC_BUS_W-1:0] held_beats[CRB_RAM_BEATS];
   logic [15:0] cap_live[CRB_RAM_BEATS];
@@ -183,8 +187,12 @@ module crb_frc_sva (
   int unsigned held_len;
   logic [CRB_TAG_W-1:0] held_tag;
   logic capt_tail;
+  logic take_tail;
+  logic cap_waiting;  // the last capture ended and is not taken or dropped
+  logic take_now;
 
   assign cap_index = capt_first ? 0 : cap_len;
+  assign take_now  = held_take && !(capt_beat && eos);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,8 +202,11 @@ module crb_frc_sva (
       held_len <= 0;
       held_tag <= '0;
       capt_tail <= 1'b0;
+      take_tail <= 1'b0;
+      cap_waiting <= 1'b0;
     end else begin
       capt_tail <= capt_beat && eos;
+      take_tail <= held_take;
       if (capt_beat) begin
         cap_len <= cap_index + 1;
         if (capt_first) cap_tag <= tag;
@@ -203,18 +214,32 @@ module crb_frc_sva (
           cap_beats[cap_index] <= frc_adc_data;
           cap_live[cap_index]  <= beat_live;
         end
-        if (eos) begin
-          held_valid <= 1'b1;
-          held_len <= cap_index + 1;
-          held_tag <= capt_first ? tag : cap_tag;
-          for (int beat = 0; beat < CRB_RAM_BEATS; beat++) begin
-            held_beats[beat] <= (beat == cap_index) ? frc_adc_data : cap_beats[beat];
-            held_live[beat]  <= (beat == cap_index) ? beat_live : cap_live[beat];
-          end
+      end
+      if (capt_beat && eos && !held_take) cap_waiting <= 1'b1;
+      if (held_take || capt_kill) cap_waiting <= 1'b0;
+      if (held_take) begin
+        held_valid <= 1'b1;
+        held_len <= take_now ? cap_len : cap_index + 1;
+        held_tag <= (capt_beat && capt_first) ? tag : cap_tag;
+        for (int beat = 0; beat < CRB_RAM_BEATS; beat++) begin
+          held_beats[beat] <= (capt_beat && beat == cap_index) ? frc_adc_data : cap_beats[beat];
+          held_live[beat]  <= (capt_beat && beat == cap_index) ? beat_live : cap_live[beat];
         end
       end
     end
   end
+
+  a_take_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) held_take |-> (capt_beat && eos) || cap_waiting);
+
+  a_no_beat_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_waiting |-> !capt_beat);
+
+  c_take_after_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) take_now);
+
+  c_drop_after_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cap_waiting && capt_kill);
 
   // SLEW BEAT OF THE CAPTURE
   // The first slew end seen by a captured beat, 5 clocks after the pulse
@@ -230,7 +255,7 @@ module crb_frc_sva (
       slew_index <= 0;
       held_slew <= 0;
     end else begin
-      if (capt_tail) held_slew <= slew_seen ? slew_index : 0;
+      if (take_tail) held_slew <= slew_seen ? slew_index : 0;
       slew_line <= {slew_line[LIVE_DELAY-2:0], tr_slew_done};
       if (capt_beat && capt_first) begin
         slew_seen  <= slew_line[LIVE_DELAY-1];
@@ -245,8 +270,8 @@ module crb_frc_sva (
   // FREQUENCY SEED OF THE CAPTURE
   // Live sectors are numbered as they start. A take belongs to the latest
   // one once it has run for 8 clocks and to the one before it until then.
-  // A capture keeps its sector's last take up to its completion, and a later
-  // take of its sector still reaches it while it is held.
+  // A capture keeps its sector's last take up to the clock it becomes held,
+  // and a later take of its sector still reaches it while it is held.
   int unsigned live_id;
   int unsigned live_id_now;
   int unsigned live_age;
@@ -287,11 +312,11 @@ module crb_frc_sva (
       live_id  <= live_id_now;
       live_age <= (live_age_now >= 8) ? 8 : live_age_now + 1;
       if (capt_beat && capt_first) begin
-        cap_running <= !eos;
+        cap_running <= !held_take;
         run_id <= live_id_now;
         run_seed <= '0;
         run_seed_valid <= 1'b0;
-      end else if ((capt_beat && eos) || capt_kill) begin
+      end else if (held_take || capt_kill) begin
         cap_running <= 1'b0;
       end
       if (take_run) begin
@@ -302,11 +327,11 @@ module crb_frc_sva (
         done_seed <= tr_freq;
         done_seed_valid <= 1'b1;
       end
-      if (capt_beat && eos) begin
+      if (held_take) begin
         done_any <= 1'b1;
         done_id <= run_id_now;
-        done_seed <= take_run ? tr_freq : capt_first ? '0 : run_seed;
-        done_seed_valid <= take_run || (run_seed_valid && !capt_first);
+        done_seed <= take_run ? tr_freq : (capt_beat && capt_first) ? '0 : run_seed;
+        done_seed_valid <= take_run || (run_seed_valid && !(capt_beat && capt_first));
       end
     end
   end
@@ -363,8 +388,8 @@ module crb_frc_sva (
           (sync_tag == held_tag) && |({sync_miss, flt_kinds} & regs_flt_autolock);
       req <= ((req && !frc_replay_done) || cmd_accept || (frc_replay_pending && auto_q)) &&
           !req_cancel && !req_dropped;
-      if (req_cap_set && !(capt_beat && eos)) req_cap <= 1'b1;
-      else if ((capt_beat && eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      if (req_cap_set && !held_take) req_cap <= 1'b1;
+      else if (held_take || req_dropped || req_cancel) req_cap <= 1'b0;
       if (frc_pass_start) begin
         pass_open <= 1'b1;
             pass_read <= 0;
@@ -480,11 +505,11 @@ module crb_frc_sva (
 
   a_slew_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capt_tail && held_valid |-> 32'(frc_slew_beat) == (slew_seen ? slew_index : 0));
+      take_tail && held_valid |-> 32'(frc_slew_beat) == (slew_seen ? slew_index : 0));
 
   a_slew_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capt_tail && held_valid |-> frc_slew_live == held_live[slew_seen ? slew_index : 0]);
+      take_tail && held_valid |-> frc_slew_live == held_live[slew_seen ? slew_index : 0]);
 
   a_slew_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -511,6 +536,6 @@ module crb_frc_sva (
   cover property (@(posedge clk) disable iff (!rst_n) frc_pass_start && frc_freq_seed_valid);
 
   c_late_seed :
-  cover property (@(posedge clk) disable iff (!rst_n) take_done && !(capt_beat && eos));
+  cover property (@(posedge clk) disable iff (!rst_n) take_done && !held_take);
 
 endmodule

@@ -400,6 +400,12 @@ module crb_frc_replay_proof #(
   logic [CRB_TAG_W-1:0] held_tag;
   logic [IDX_W:0] cap_index;
   logic capt_tail;  // the clock after a capture's last beat, which writes its last word
+  logic held_take;  // a completed capture becomes the held sector
+  logic take_tail;
+
+  // A capture that ends before the held sector's status is posted waits and
+  // is taken or dropped later, so the shadow follows the controller's take.
+  assign held_take = u_buf.cap_end;
 
   // The tracked beat's word keeps the live phase of its slot 2 beat, of its
   // last beat when the capture ends before that slot, or of the slew beat
@@ -420,8 +426,13 @@ module crb_frc_replay_proof #(
   assign held_track_live = held_word_live[held_kept[2:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) capt_tail <= 1'b0;
-    else capt_tail <= capt_beat && fe_eos;
+    if (!rst_n) begin
+      capt_tail <= 1'b0;
+      take_tail <= 1'b0;
+    end else begin
+      capt_tail <= capt_beat && fe_eos;
+      take_tail <= held_take;
+    end
   end
 
   assign cap_index = capt_first ? '0 : cap_len;
@@ -441,28 +452,32 @@ module crb_frc_replay_proof #(
         cap_word_live[slot]  <= '0;
         held_word_live[slot] <= '0;
       end
-    end else if (capt_beat) begin
-      cap_len <= cap_index + 1'b1;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (cap_index == (IDX_W + 1)'(track_first) + slot) cap_word_live[slot] <= live_in;
-      end
-      if (capt_first) begin
-        cap_tag <= fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
-        cap_track_seen <= 1'b0;
-      end
-      if (cap_index == (IDX_W + 1)'(track)) begin
-        cap_track_seen <= 1'b1;
-        cap_track_data <= fe_data[BEAT_W-1:0];
-      end
-      if (fe_eos) begin
-        held_valid <= 1'b1;
-        held_len <= cap_index + 1'b1;
-        held_tag <= capt_first ? fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] : cap_tag;
-        held_track_seen <= (cap_index == (IDX_W + 1)'(track)) || (cap_track_seen && !capt_first);
-        held_track_data <= (cap_index == (IDX_W + 1)'(track)) ? fe_data[BEAT_W-1:0] : cap_track_data;
+    end else begin
+      if (capt_beat) begin
+        cap_len <= cap_index + 1'b1;
         for (int slot = 0; slot < SLOTS; slot++) begin
-          held_word_live[slot] <= (cap_index == (IDX_W + 1)'(track_first) + slot) ? live_in :
-              cap_word_live[slot];
+          if (cap_index == (IDX_W + 1)'(track_first) + slot) cap_word_live[slot] <= live_in;
+        end
+        if (capt_first) begin
+          cap_tag <= fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W];
+          cap_track_seen <= 1'b0;
+        end
+        if (cap_index == (IDX_W + 1)'(track)) begin
+          cap_track_seen <= 1'b1;
+          cap_track_data <= fe_data[BEAT_W-1:0];
+        end
+      end
+      if (held_take) begin
+        held_valid <= 1'b1;
+        held_len <= (capt_beat && fe_eos) ? cap_index + 1'b1 : cap_len;
+        held_tag <= (capt_beat && capt_first) ? fe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W] : cap_tag;
+        held_track_seen <= (capt_beat && cap_index == (IDX_W + 1)'(track)) ||
+            (cap_track_seen && !(capt_beat && capt_first));
+        held_track_data <= (capt_beat && cap_index == (IDX_W + 1)'(track)) ? fe_data[BEAT_W-1:0] :
+            cap_track_data;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          held_word_live[slot] <= (capt_beat && cap_index == (IDX_W + 1)'(track_first) + slot) ?
+              live_in : cap_word_live[slot];
         end
       end
     end
@@ -518,8 +533,8 @@ module crb_frc_replay_proof #(
       auto_q <= sync_done && !sync_replay && auto_retry && held_valid && (sync_tag == held_tag) &&
           |({sync_miss, flt_kinds} & flt_autolock);
       req <= ((req && !req_clear) || req_set) && !req_cancel && !req_dropped;
-      if (req_cap_set && !(capt_beat && fe_eos)) req_cap <= 1'b1;
-      else if ((capt_beat && fe_eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      if (req_cap_set && !held_take) req_cap <= 1'b1;
+      else if (held_take || req_dropped || req_cancel) req_cap <= 1'b0;
       if (pass_start) begin
         pass_open <= 1'b1;
         pass_started <= 1'b0;
@@ -561,7 +576,7 @@ module crb_frc_replay_proof #(
       slew_index_live <= '0;
       held_slew <= '0;
     end else begin
-      if (capt_tail) held_slew <= slew_seen ? slew_index : '0;
+      if (take_tail) held_slew <= slew_seen ? slew_index : '0;
       mode_pick_q <= (alt_tr_mode == CRB_TR_MODE_RETIMED) ||
           ((alt_tr_mode == CRB_TR_MODE_AUTO) && capt_lock_lost);
       slew_line <= {slew_line[SLEW_DELAY-2:0], tr_slew_done};
@@ -638,11 +653,11 @@ module crb_frc_replay_proof #(
       freq_seed_q <= freq_seed;
       freq_seed_valid_q <= freq_seed_valid;
       if (capt_beat && capt_first) begin
-        cap_running <= !fe_eos;
+        cap_running <= !held_take;
         run_id <= live_id_now;
         run_seed <= '0;
         run_seed_valid <= 1'b0;
-      end else if ((capt_beat && fe_eos) || capt_kill) begin
+      end else if (held_take || capt_kill) begin
         cap_running <= 1'b0;
       end
       if (take_run) begin
@@ -653,11 +668,11 @@ module crb_frc_replay_proof #(
         done_seed <= tr_freq;
         done_seed_valid <= 1'b1;
       end
-      if (capt_beat && fe_eos) begin
+      if (held_take) begin
         done_any <= 1'b1;
         done_id <= run_id_now;
-        done_seed <= take_run ? tr_freq : capt_first ? '0 : run_seed;
-        done_seed_valid <= take_run || (run_seed_valid && !capt_first);
+        done_seed <= take_run ? tr_freq : (capt_beat && capt_first) ? '0 : run_seed;
+        done_seed_valid <= take_run || (run_seed_valid && !(capt_beat && capt_first));
       end
     end
   end
@@ -704,8 +719,8 @@ module crb_frc_replay_proof #(
 
       // The pass's timing mode and the capture's slew beat
       assert (!pass_start || (pass_retimed == mode_pick_q));
-      assert (!(capt_tail && held_valid) || (slew_beat == (slew_seen ? slew_index : '0)));
-      assert (!(capt_tail && held_valid) || (slew_live == slew_index_live));
+      assert (!(take_tail && held_valid) || (slew_beat == (slew_seen ? slew_index : '0)));
+      assert (!(take_tail && held_valid) || (slew_live == slew_index_live));
       assert (!pass_start || (freq_seed == done_seed && freq_seed_valid == done_seed_valid));
       assert (!pass_open || pass_start ||
               (freq_seed == freq_seed_q && freq_seed_valid == freq_seed_valid_q));
@@ -733,6 +748,7 @@ module crb_frc_replay_proof #(
       cover (buf_err[CRB_BUF_ERR_CANCELLED] && !buf_err[CRB_BUF_ERR_OVERFLOW]);
       cover (replay_done && pass_preempted && !rerun);
       cover (capt_tail && held_valid && freq_seed_valid);
+      cover (held_take && !(capt_beat && fe_eos));
       cover (raw_take && held_slew > track_first + 2 && held_slew < track_first + SLOTS &&
              raw_beat == track && held_track_seen);
     end
