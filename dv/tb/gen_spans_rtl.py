@@ -1,0 +1,80 @@
+import gen_retry as gr
+
+# gen_top's namespace, filled by register()
+top_space = {}
+
+SPAN_BYTES = 120
+DROP_FIRST = 30  # data beat where the dropout starts
+DROP_BEATS = 20
+GAP_IDLE = 7  # idle clocks between two sectors at the minimum gap
+REPLAY_IDLE = 600
+
+
+def test_spans_short_next(stim, rng):
+    """A short live sector at the minimum gap must not take the spans or the auto-lock of the one before.
+
+    Sector A has one dropout and is captured with auto-retry on. Sector B
+    follows at the minimum gap and ends before A's status is posted. A must
+    still auto-lock on its dropout, B's capture is then discarded, and the
+    replay of A erases and freezes from A's own recorded span, with the lead.
+    """
+    top = gr.top
+    fm = gr.fm
+    # Four low beats raise the dropout, so its span starts three beats ahead
+    # of the raise and the replay flags from two beats before that.
+    # FLT_AUTOLOCK stays at its reset value, so B's sync miss would lock B
+    # if B's capture took the buffer.
+    gr.fault_setup(stim, SPAN_BYTES, ctrl=gr.CAPTURE_EN | gr.AUTO_RETRY, drop=0x00040010)
+    start = 64 + 32
+    lead = (stim.alt_span >> 4) & 0xF
+    for b_beats in (1, 8, 79):
+        stim.note(f"A with a dropout, then B of {b_beats} beats at the minimum gap")
+        data = top.random_data(rng, SPAN_BYTES)
+        scale = (start + 8 * DROP_FIRST, start + 8 * (DROP_FIRST + DROP_BEATS), 0.05)
+        a_sector = gr.fault_sector(rng, data, scale=scale)
+        b_codes = gr.fault_sector(rng, top.random_data(rng, SPAN_BYTES)).codes[:b_beats]
+
+        a_tag = stim.next_tag
+        b_tag = (a_tag + 1) % gr.cm.TAG_MOD
+        stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+        _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
+        a_spans = list(a_faults.spans)
+        if len(a_spans) != 1 or not a_spans[0][2] & (1 << fm.DROP):
+            raise gr.cm.ModelError("spans_short_next: A must have exactly one dropout span")
+        injected = (start + 8 * DROP_FIRST) // 8
+        if not injected - 3 <= a_spans[0][0] <= injected:
+            raise gr.cm.ModelError("spans_short_next: A's span is not at the injected dropout")
+        _, b_faults = gr.expect_faulty(stim, b_codes, b_tag, False)
+        if b_faults.kinds:
+            raise gr.cm.ModelError("spans_short_next: B must be clean")
+
+        gr.zero_beats(stim, gr.LEAD)
+        gr.emit_beats(stim, a_sector.codes, 1)
+        gr.zero_beats(stim, GAP_IDLE)
+        gr.emit_beats(stim, b_codes, 1)
+        gr.zero_beats(stim, REPLAY_IDLE)
+
+        stim.note(f"A auto-locks and its replay flags beats {a_spans[0][0] - lead} to {a_spans[0][1]}")
+        stim.live_spans = a_spans
+        replay, _ = gr.expect_faulty(stim, a_sector.codes, a_tag, True)
+        if not replay.frame.erasure.any():
+            raise gr.cm.ModelError("spans_short_next: the replay of A erases nothing")
+        gr.wait_replays(stim)
+        stim.add("WQ", 0)
+        stim.read(top.BUF_STATUS, gr.LOCKED | (a_tag << 8) | (1 << gr.cm.BUF_SPAN_COUNT_LSB),
+                  gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | gr.cm.BUF_SPAN_COUNT_MASK
+                  | gr.cm.BUF_SPAN_OVERFLOW)
+        gr.check_faulty(stim)
+        gr.command(stim, gr.RELEASE, a_tag)
+        gr.buffer_is(stim, gr.HELD, a_tag)
+
+
+SPANS_RTL_TESTS = {
+    "spans_short_next": test_spans_short_next,
+}
+
+
+def register(space):
+    """Add the span ownership test to gen_top's table."""
+    top_space.update(space)
+    space["TESTS"].update(SPANS_RTL_TESTS)
