@@ -927,16 +927,38 @@ baseline measure covers two beats, the first beat is moved back:
 - to the earlier of the two when both are raised on the same beat,
 
 but never before beat 0 and never onto the previous span, so that it is at
-least the beat after that span's last beat. Spans are kept in order. The
-first four spans of a sector are recorded. A fifth and every later span is
-dropped and the sector's span overflow is set.
+least the beat after that span's last beat.
 
-The spans of a live sector are stored with its capture, with the overflow,
-the span count, and whether the sector lost lock or never locked (its
-loss-of-lock bit, or timing recovery not locked in the clock that ends the
-loss-of-lock window above). With the timing loop disabled timing recovery
-never reports lock, so every captured sector then counts as never locked.
-The spans of a replay pass are counted for its span overflow but not kept.
+One defect can leave gaps of a few clean beats (the asperity measure covers
+two beats and hovers near its thresholds), so a run that starts close to the
+previous span is merged into it. Let *P* be the previous span of the sector
+with last beat *L* and kinds *K*, and let a new run of defect beats start on
+beat *n* with first beat *f* (moved back as above). With holdoff *H*
+(``FLT_HOLDOFF``), the run is merged into *P* when both hold:
+
+- *f* <= *L* + *H*, that is, the run starts on one of the *H* beats after
+  *P* ends,
+- at least one fault active on beat *n* is one of the kinds *K*.
+
+A merged run extends *P*. Its last beat becomes the run's last beat, its
+kinds become *K* together with every kind active on the run, and its first
+beat stays. The next run is then compared with the extended span. A run
+whose faults on beat *n* share no kind with *K* starts a new span even
+inside the holdoff (an asperity span followed by a saturation run, for
+example). With *H* = 0 no run is merged.
+
+Spans are kept in order. The first four spans of a sector are recorded. A
+fifth and every later span is dropped and the sector's span overflow is set.
+A merged run is not a new span, so it never counts towards the four and
+never sets the overflow. A run merged into a dropped span stays dropped.
+
+The spans of a live sector, their count and its overflow belong to that
+sector's own capture, whatever sectors follow it. The capture also records
+whether the sector lost lock or never locked (its loss-of-lock bit, or
+timing recovery not locked in the clock that ends the loss-of-lock window
+above). With the timing loop disabled timing recovery never reports lock,
+so every captured sector then counts as never locked. The spans of a replay
+pass are counted for its span overflow but not kept.
 
 Spans in a replay pass
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -969,15 +991,17 @@ Its state and the rules for the commands follow.
      - reset
      - a capture starts
    * - Capturing
-     - a live sector starts, ``CTRL.CAPTURE_EN`` is set, and the buffer is
-       neither locked nor replaying
-     - the sector ends (to Held, or Locked when a LOCK or REPLAY for its tag
-       was accepted), or the buffer fills (to Invalid)
+     - a live sector starts, ``CTRL.CAPTURE_EN`` is set, the buffer is
+       neither locked nor replaying, and no other capture is in progress
+     - the sector has ended and the status of the held sector has been
+       posted (to Held, or Locked when a LOCK or REPLAY for its tag was
+       accepted), the held sector locks (capture discarded), or the buffer
+       fills (to Invalid)
    * - Held
      - a capture completes
-     - a new capture completes or reaches its first word, or a LOCK, an
-       accepted REPLAY or auto-lock when the sector's status is posted (to
-       Locked)
+     - a new capture completes (only after this sector's status is posted)
+       or reaches its first word, or a LOCK, an accepted REPLAY or auto-lock
+       when the sector's status is posted (to Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
      - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pre-empted
@@ -1002,9 +1026,11 @@ and again from the posted status of a pass that a pre-emption cut short.
 held sector and read 0 while no sector is held. ``LOCK_LOST`` is set when the
 capture completes if loss of lock was seen during it or the timing unit is
 not locked at its last beat, and also when its status is posted with loss of
-lock. ``SPAN_COUNT`` follows the fault detectors' span record, which arrives
-a few clocks after the last beat, and ``SPAN_OVERFLOW`` is set when the
-status is posted.
+lock. The fault detectors' span record of a sector arrives a few clocks
+after its last beat and is kept by that sector's capture only, whether it is
+held by then or still waiting as described under Captures and overflow.
+``SPAN_COUNT`` shows it once the sector is held and the record has arrived,
+and ``SPAN_OVERFLOW`` is set when the sector's status is posted.
 
 Commands
 ~~~~~~~~
@@ -1044,8 +1070,15 @@ Captures and overflow
   framing stage, where its faults and sync result are known. With sectors of
   the specified length this comes before the next capture, which follows at
   the minimum gap, reaches the earlier sector's words.
-- If the earlier sector locks while a later capture runs, the later capture
-  is discarded, and a LOCK or REPLAY accepted for it sets
+- A capture whose last beat enters the front end before the held sector's
+  status is posted (a live sector shorter than about 80 beats at the minimum
+  gap) does not complete yet. It stays Capturing, with its tag in
+  ``BUF_TAG``, and the held sector stays held, so the held sector's auto-lock,
+  LOCK or REPLAY still act on it. The capture completes in the clock that
+  status is posted, unless the held sector locks then. A live sector that
+  starts while such a capture waits is not captured.
+- If the earlier sector locks while a later capture runs or waits, the later
+  capture is discarded, and a LOCK or REPLAY accepted for it sets
   ``BUF_ERR.CANCELLED``.
 - A capture overflows when its sector has a 5,121st beat. Every LOCK or
   REPLAY accepted for that capture is cancelled, the buffer becomes Invalid
@@ -1193,11 +1226,11 @@ which ``tr_seed_take`` is high therefore belongs to the latest live sector
 if that sector's first beat entered the front end at least 8 clocks
 earlier, and to the live sector before it otherwise. The seed of a
 captured sector is ``tr_freq`` of the last take that belongs to it, taken
-while its capture runs or, after the capture has completed, while the
-sector is held. ``frc_freq_seed_valid`` is set when the held sector has a
-seed. Both outputs are 0 from reset until the first capture completes, and
-they change only when a capture completes or a late take of the held sector
-comes. They do not change during a pass, because takes come only in live
+while its capture is in progress (waiting included) or, after the capture
+has completed, while the sector is held. ``frc_freq_seed_valid`` is set when
+the held sector has a seed. Both outputs are 0 from reset until the first
+capture completes, and they change only when a capture completes or a late
+take of the held sector comes. They do not change during a pass, because takes come only in live
 sectors and a pass starts only once its sector has drained.
 
 Replay interpolator
@@ -1929,6 +1962,13 @@ Races and their outcomes
    * - Auto-lock of the held sector in the clock a later capture reaches its
        first word
      - The lock wins and the later capture is discarded.
+   * - A later capture ends before the held sector's status is posted
+     - The later capture waits in Capturing. When the status is posted, the
+       held sector locks if its faults or sync miss match ``FLT_AUTOLOCK``
+       (the waiting capture is then discarded), or the waiting capture
+       completes and becomes held. Each keeps its own spans.
+   * - A live sector starts while a finished capture waits
+     - The sector is processed live and not captured.
 
 The tests that cover these rules are listed in the verification notes,
 which also list the rules that no test covers yet.
