@@ -1230,8 +1230,9 @@ while its capture is in progress (waiting included) or, after the capture
 has completed, while the sector is held. ``frc_freq_seed_valid`` is set when
 the held sector has a seed. Both outputs are 0 from reset until the first
 capture completes, and they change only when a capture completes or a late
-take of the held sector comes. They do not change during a pass, because takes come only in live
-sectors and a pass starts only once its sector has drained.
+take of the held sector comes. They do not change during a pass, because
+takes come only in live sectors and a pass starts only once its sector has
+drained.
 
 Replay interpolator
 -------------------

@@ -68,6 +68,44 @@ def test_spans_short_next(stim, rng):
         gr.command(stim, gr.RELEASE, a_tag)
         gr.buffer_is(stim, gr.HELD, a_tag)
 
+    # With dropout out of FLT_AUTOLOCK, A is not locked, so B takes the
+    # buffer once A's status is posted. B must keep its own empty record.
+    stim.note("A's dropout does not auto-lock: B waits, then is held with no spans")
+    stim.write(gr.FLT_AUTOLOCK, 0x10)
+    stim.write(top.CTRL, gr.CAPTURE_EN)
+    stim.commit()
+    data = top.random_data(rng, SPAN_BYTES)
+    scale = (start + 8 * DROP_FIRST, start + 8 * (DROP_FIRST + DROP_BEATS), 0.05)
+    a_sector = gr.fault_sector(rng, data, scale=scale)
+    b_codes = gr.fault_sector(rng, top.random_data(rng, SPAN_BYTES)).codes[:8]
+    a_tag = stim.next_tag
+    b_tag = (a_tag + 1) % gr.cm.TAG_MOD
+    stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+    _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
+    b_result, b_faults = gr.expect_faulty(stim, b_codes, b_tag, False)
+    if not a_faults.spans or b_faults.kinds or not b_result.frame.miss:
+        raise gr.cm.ModelError("spans_short_next: A needs a span, B must be a clean sync miss")
+    gr.zero_beats(stim, gr.LEAD)
+    gr.emit_beats(stim, a_sector.codes, 1)
+    gr.zero_beats(stim, GAP_IDLE)
+    gr.emit_beats(stim, b_codes, 1)
+    gr.zero_beats(stim, REPLAY_IDLE)
+    stim.wait_sectors()
+    stim.read(top.BUF_STATUS, gr.LOCKED | (b_tag << 8),
+              gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | gr.cm.BUF_SPAN_COUNT_MASK
+              | gr.cm.BUF_SPAN_OVERFLOW)
+    gr.rejected(stim, gr.REPLAY, a_tag, gr.ERR_TAG)
+    gr.clear_errors(stim)
+
+    stim.note("the replay of B flags nothing of A's span")
+    stim.live_spans = list(b_faults.spans)
+    gr.expect_faulty(stim, b_codes, b_tag, True)
+    gr.command(stim, gr.REPLAY, b_tag)
+    gr.wait_replays(stim)
+    gr.check_faulty(stim)
+    gr.command(stim, gr.RELEASE, b_tag)
+    gr.buffer_is(stim, gr.HELD, b_tag)
+
 
 SPANS_RTL_TESTS = {
     "spans_short_next": test_spans_short_next,
