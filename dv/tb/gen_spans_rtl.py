@@ -106,6 +106,9 @@ def test_spans_short_next(stim, rng):
     gr.command(stim, gr.RELEASE, b_tag)
     gr.buffer_is(stim, gr.HELD, b_tag)
 
+    # The idle beats queued for the replay play out before the test ends
+    stim.wait(REPLAY_IDLE)
+
 
 SPANS_RTL_TESTS = {
     "spans_short_next": test_spans_short_next,
