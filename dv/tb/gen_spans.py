@@ -1,0 +1,349 @@
+import numpy as np
+
+import channel as ch
+import crb_model as cm
+import fault_model as fm
+import gen_retry as gr
+
+# gen_top's namespace, filled by register()
+top_space = {}
+
+# SETTINGS
+FLT_HOLDOFF = 0x214
+HOLDOFF = 8  # FLT_HOLDOFF at reset
+SPAN_BYTES = 300
+FOLLOW_GAP = 7  # low clocks, so the next sector enters 8 clocks after the last beat
+DROP_T4 = 0x00040010  # envelope below 16 for 4 beats
+SAT_WINDOW = 0x1008  # 8 full-scale codes in 16-beat windows
+ASPERITY_TA = (200 << 16) | 400  # clear below 200, set above 400
+AUTOLOCK_KINDS = 0x7  # saturation, asperity, dropout
+DATA_START = 64 + 32  # first data symbol with the 64-symbol preamble
+CAPTURE_OFF_WAIT = 24  # clocks after the first sector is queued: lead and 14 of its beats
+
+
+# DEFECT SPANS
+def fault_runs(active):
+    """Runs of beats with a fault active: (first, last, kinds), unmoved."""
+    any_active = active.any(axis=1)
+    runs = []
+    n = 0
+    while n < len(any_active):
+        if not any_active[n]:
+            n += 1
+            continue
+        start = n
+        kinds = 0
+        while n < len(any_active) and any_active[n]:
+            kinds |= sum(1 << kind for kind in range(3) if active[n, kind])
+            n += 1
+        runs.append((start, n - 1, kinds))
+    return runs
+
+
+def merged_spans(active, settings, holdoff, reach=0):
+    """Defect spans with a run of a shared kind that starts within the holdoff merged.
+
+    A run is merged into the span before it when it starts at most
+    holdoff + reach beats after that span's last beat. The first beat of
+    every other span is moved back as the specification rules.
+    """
+    need = (settings.flt_drop >> 16) & 0xFF or 1
+    spans = []
+    for start, last, kinds in fault_runs(active):
+        if spans and spans[-1][2] & kinds and start <= spans[-1][1] + holdoff + reach:
+            first, _, previous = spans[-1]
+            spans[-1] = (first, last, previous | kinds)
+            continue
+        first = start
+        if active[start, fm.DROP]:
+            first = min(first, start - need + 1)
+        if active[start, fm.TA]:
+            first = min(first, start - 1)
+        floor = spans[-1][1] + 1 if spans else 0
+        spans.append((max(first, floor, 0), last, kinds))
+    return spans
+
+
+def robust_spans(faults, settings, holdoff=HOLDOFF):
+    """Merged spans, or None when a run starts near the holdoff's edge.
+
+    Whether "within the holdoff" counts the run's first active beat, its
+    moved-back first beat or the fault-free beats between is left open, so
+    a case is only used where all three readings give the same spans.
+    """
+    readings = [merged_spans(faults.active, settings, holdoff, reach) for reach in (-1, 0, 1)]
+    if readings[0] != readings[1] or readings[1] != readings[2]:
+        return None
+    return readings[1]
+
+
+# SECTORS
+def dropout_codes(codes, first_beat, beats, factor=0.05):
+    """Codes of a sector with beats first_beat on scaled down to a dropout."""
+    codes = np.array(codes, dtype=np.int64)
+    codes[first_beat : first_beat + beats] = np.rint(codes[first_beat : first_beat + beats] * factor)
+    return codes
+
+
+def asperity_codes(codes, first_symbol, amplitude):
+    """Codes with one asperity of the specification's model added, clipped to the ADC."""
+    flat = np.array(codes, dtype=np.int64).reshape(-1)
+    level = gr.asperity(len(flat), first_symbol, amplitude, 0.1 * gr.PREAMBLE_PEAK * ch.ADC_SCALE)
+    flat = np.clip(np.rint(flat + level), cm.ADC_MIN, cm.ADC_MAX).astype(np.int64)
+    return flat.reshape(-1, cm.LANES)
+
+
+def with_codes(sector, codes):
+    return gr.top.Sector(sector.data, sector.bits, codes, sector.mark_end, False)
+
+
+def short_sector(rng, beats, dropout=None):
+    """The first beats of a clean sector, with a dropout of (first beat, beats) if given."""
+    sector = gr.fault_sector(rng, gr.top.random_data(rng, SPAN_BYTES))
+    codes = sector.codes[:beats]
+    if dropout is not None:
+        codes = dropout_codes(codes, *dropout)
+    return with_codes(sector, codes)
+
+
+def sector_faults(stim, codes):
+    return fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
+                            stim.faults)
+
+
+# STIMULUS
+def play_follow_on(stim, first, second, capture_second=False):
+    """A live sector and a second one at the minimum gap, with what the model expects.
+
+    Capture is switched off while the first sector runs unless
+    capture_second, so the buffer holds the first sector when its status
+    is posted. Returns the tags and the faults of both.
+    """
+    tags = []
+    faults = []
+    for sector in (first, second):
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        _, sector_faults_seen = gr.expect_faulty(stim, sector.codes, tag, False)
+        tags.append(tag)
+        faults.append(sector_faults_seen)
+    if len(first.codes) < 2 * CAPTURE_OFF_WAIT:
+        raise cm.ModelError("the first sector ends before capture is switched off")
+
+    gr.zero_beats(stim, gr.LEAD)
+    gr.emit_beats(stim, first.codes, 1)
+    if not capture_second:
+        stim.wait(CAPTURE_OFF_WAIT)
+        stim.write(gr.top.CTRL, 0)
+    gr.zero_beats(stim, FOLLOW_GAP)
+    gr.emit_beats(stim, second.codes, 1)
+    gr.zero_beats(stim, 12)
+    return tags, faults
+
+
+def buffer_shows(stim, state, tag, spans):
+    """BUF_STATUS of the held sector: state, tag, span count and overflow."""
+    count = min(len(spans), cm.SPANS)
+    value = state | (tag << 8) | (count << cm.BUF_SPAN_COUNT_LSB)
+    if len(spans) > cm.SPANS:
+        value |= cm.BUF_SPAN_OVERFLOW
+    mask = (gr.BUF_STATE_MASK | cm.BUF_PENDING | gr.BUF_TAG_MASK | cm.BUF_SPAN_COUNT_MASK
+            | cm.BUF_SPAN_OVERFLOW)
+    stim.read(gr.top.BUF_STATUS, value, mask)
+
+
+# TESTS
+def follow_on_case(stim, rng, second_beats):
+    """A dropout sector, then a sector of second_beats at the minimum gap.
+
+    The second sector ends before the first one's status is posted and
+    runs without a capture, so the buffer holds the first. Its dropout
+    must auto-lock it with its own span, and a held replay must erase the
+    recorded span from the lead ahead of it, where the replay's own
+    detector, 4 beats late, does not reach.
+    """
+    gr.fault_setup(stim, SPAN_BYTES, drop=DROP_T4)
+    stim.write(gr.FLT_AUTOLOCK, 0x04)
+    stim.commit()
+    data = gr.top.random_data(rng, SPAN_BYTES)
+    drop_beat = DATA_START // cm.LANES + 150
+    first = gr.fault_sector(rng, data)
+    first = with_codes(first, dropout_codes(first.codes, drop_beat, 24))
+    second = short_sector(rng, second_beats)
+
+    stim.note(f"dropout sector, then a {second_beats}-beat sector at the minimum gap")
+    tags, faults = play_follow_on(stim, first, second)
+    spans = robust_spans(faults[0], stim.faults)
+    if spans != [(drop_beat, drop_beat + 23, 1 << fm.DROP)] or faults[1].kinds:
+        raise cm.ModelError("follow-on: expected one span on the dropout's beats, in the first sector")
+    stim.wait_sectors()
+    gr.check_faulty(stim)
+    buffer_shows(stim, gr.LOCKED, tags[0], spans)
+    stim.write(gr.top.CTRL, gr.CAPTURE_EN)
+
+    stim.note(f"held replay of the dropout sector, span {spans[0][0]} to {spans[0][1]}")
+    stim.live_spans = spans
+    gr.zero_beats(stim, 800)
+    replay, replay_faults = gr.expect_faulty(stim, first.codes, tags[0], True)
+    gr.data_check(replay, data, replay_faults, "follow-on replay")
+    lead = (stim.alt_span >> 4) & 0xF
+    if replay_faults.flagged[spans[0][0] - lead : spans[0][0] + 3].any():
+        raise cm.ModelError("follow-on: the replay's own detector covers the span lead")
+    gr.command(stim, gr.REPLAY, tags[0])
+    gr.wait_replays(stim)
+    gr.check_faulty(stim)
+    buffer_shows(stim, gr.LOCKED, tags[0], spans)
+    gr.command(stim, gr.RELEASE, tags[0])
+    stim.add("WQ", 0)
+
+
+def test_spans_follow_1(stim, rng):
+    follow_on_case(stim, rng, 1)
+
+
+def test_spans_follow_8(stim, rng):
+    follow_on_case(stim, rng, 8)
+
+
+def test_spans_follow_79(stim, rng):
+    follow_on_case(stim, rng, 79)
+
+
+RANDOM_ROUNDS = 12
+AUTOLOCK_CHOICES = (0x04, 0x01, 0x05, 0x07, 0x00)
+
+
+def random_span_sector(rng, stim):
+    """A sector with up to five dropouts and a saturation run, at most one per 50-beat slot."""
+    preamble = int(rng.integers(8, 17)) * 8
+    data = gr.top.random_data(rng, SPAN_BYTES)
+    data_beat = (preamble + 32) // cm.LANES + 1
+    slots = rng.permutation(6)
+    drops = int(rng.integers(0, 6))
+    saturation = drops < 5 and rng.random() < 0.4
+    scale = None
+    if saturation:
+        slot = int(slots[drops])
+        first = (preamble + 32) + cm.LANES * (50 * slot + 5)
+        scale = (first, first + cm.LANES * int(rng.integers(10, 30)), 1.6)
+    sector = gr.fault_sector(rng, data, preamble=preamble, scale=scale)
+    codes = sector.codes
+    for slot in slots[:drops]:
+        codes = dropout_codes(codes, data_beat + 50 * int(slot) + 5, int(rng.integers(6, 17)))
+    return with_codes(sector, codes)
+
+
+def test_random_spans(stim, rng):
+    """Span-carrying sectors, each followed by a short sector at the minimum gap.
+
+    The short sector runs with capture off, or, in some rounds of up to 40
+    beats, is captured itself and completes before the first sector's
+    status is posted. Either way the held sector must show its own span
+    count and overflow, and be locked exactly when its own fault kinds
+    match FLT_AUTOLOCK.
+    """
+    gr.fault_setup(stim, SPAN_BYTES, sat=SAT_WINDOW, drop=DROP_T4)
+    for round_index in range(RANDOM_ROUNDS):
+        autolock = AUTOLOCK_CHOICES[int(rng.integers(0, len(AUTOLOCK_CHOICES)))]
+        stim.write(gr.FLT_AUTOLOCK, autolock)
+        stim.commit()
+        for _ in range(100):
+            first = random_span_sector(rng, stim)
+            second_beats = int(rng.integers(1, 80))
+            capture_second = second_beats <= 40 and rng.random() < 0.3
+            dropout = None
+            if second_beats >= 16 and rng.random() < 0.3:
+                dropout = (int(rng.integers(2, second_beats - 8)), 6)
+            second = short_sector(rng, second_beats, dropout)
+            first_faults = sector_faults(stim, first.codes)
+            second_faults = sector_faults(stim, second.codes)
+            if all(robust_spans(f, stim.faults) == f.spans for f in (first_faults, second_faults)):
+                break
+        else:
+            raise cm.ModelError("random_spans: no draw keeps its spans apart from the holdoff")
+        stim.note(f"round {round_index}: {len(first_faults.spans)} spans, kinds "
+                  f"{first_faults.kinds:x}, then {second_beats} beats with "
+                  f"{len(second_faults.spans)} spans, {'captured' if capture_second else 'no capture'}, "
+                  f"FLT_AUTOLOCK 0x{autolock:02x}")
+        tags, faults = play_follow_on(stim, first, second, capture_second)
+        held = 1 if capture_second else 0
+        locked = faults[held].kinds & autolock & AUTOLOCK_KINDS
+        stim.wait_sectors()
+        gr.check_faulty(stim)
+        buffer_shows(stim, gr.LOCKED if locked else gr.HELD, tags[held], faults[held].spans)
+        if locked:
+            gr.command(stim, gr.RELEASE, tags[held])
+        stim.write(gr.top.CTRL, gr.CAPTURE_EN)
+
+
+ASPERITY_BYTES = 600
+ASPERITY_DRAWS = 400
+
+
+def asperity_case(stim, rng, events, want):
+    """Draw a sector with asperities until it records want spans and would record more unmerged.
+
+    events is a list of (data beat, amplitude in codes). Only asperity can
+    raise a span here. Each asperity flickers off and on as it decays,
+    which the draw keeps only where every gap inside one asperity is
+    shorter than the holdoff and the asperities lie farther apart.
+    """
+    for _ in range(ASPERITY_DRAWS):
+        data = gr.top.random_data(rng, ASPERITY_BYTES)
+        sector = gr.fault_sector(rng, data)
+        codes = sector.codes
+        for beat, amplitude in events:
+            codes = asperity_codes(codes, DATA_START + cm.LANES * beat, amplitude)
+        faults = sector_faults(stim, codes)
+        spans = robust_spans(faults, stim.faults)
+        # Up to four runs, so the status has no span overflow either way.
+        if spans is not None and len(spans) == want and want < len(faults.spans) <= cm.SPANS:
+            return with_codes(sector, codes), faults, spans
+    raise cm.ModelError(f"spans_asperity: no draw of {events} records {want} merged spans")
+
+
+def test_spans_asperity(stim, rng):
+    """One asperity records one span, two asperities far apart record two.
+
+    The replay judges asperities by the same thresholds, so its status has
+    the asperity kind of its own, and the recorded span adds the moved-back
+    first beat and the lead ahead of it.
+    """
+    gr.fault_setup(stim, ASPERITY_BYTES, ta=ASPERITY_TA, alt_ta=ASPERITY_TA)
+    cases = (
+        ("one asperity of 64 codes", [(60, 64.0)], 1),
+        ("asperities of 64 and 48 codes 300 beats apart", [(40, 64.0), (340, 48.0)], 2),
+    )
+    for text, events, want in cases:
+        sector, faults, spans = asperity_case(stim, rng, events, want)
+        stim.note(f"{text}: {len(faults.spans)} runs before merging, spans {spans}")
+        tag = stim.next_tag
+        gr.live_faulty(stim, sector)
+        stim.wait_sectors()
+        gr.check_faulty(stim)
+        buffer_shows(stim, gr.LOCKED, tag, spans)
+
+        stim.note("held replay with the recorded spans")
+        stim.live_spans = spans
+        gr.zero_beats(stim, 1200)
+        gr.expect_faulty(stim, sector.codes, tag, True)
+        gr.command(stim, gr.REPLAY, tag)
+        gr.wait_replays(stim)
+        gr.check_faulty(stim)
+        gr.command(stim, gr.RELEASE, tag)
+        stim.add("WQ", 0)
+
+
+SPANS_TESTS = {
+    "spans_follow_1": test_spans_follow_1,
+    "spans_follow_8": test_spans_follow_8,
+    "spans_follow_79": test_spans_follow_79,
+    "random_spans": test_random_spans,
+    "spans_asperity": test_spans_asperity,
+}
+
+
+def register(space):
+    """Add the defect span tests to gen_top's table."""
+    top_space.update(space)
+    space["TESTS"].update(SPANS_TESTS)
