@@ -209,7 +209,7 @@ def test_spans_follow_79(stim, rng):
     follow_on_case(stim, rng, 79)
 
 
-RANDOM_ROUNDS = 12
+RANDOM_ROUNDS = 16
 AUTOLOCK_CHOICES = (0x04, 0x01, 0x05, 0x07, 0x00)
 
 
@@ -250,9 +250,9 @@ def test_random_spans(stim, rng):
         for _ in range(100):
             first = random_span_sector(rng, stim)
             second_beats = int(rng.integers(1, 80))
-            capture_second = second_beats <= 40 and rng.random() < 0.3
+            capture_second = second_beats <= 40 and rng.random() < 0.4
             dropout = None
-            if second_beats >= 16 and rng.random() < 0.3:
+            if second_beats >= 16 and rng.random() < 0.5:
                 dropout = (int(rng.integers(2, second_beats - 8)), 6)
             second = short_sector(rng, second_beats, dropout)
             first_faults = sector_faults(stim, first.codes)
@@ -297,7 +297,8 @@ def asperity_case(stim, rng, events, want):
         faults = sector_faults(stim, codes)
         spans = robust_spans(faults, stim.faults)
         # Up to four runs, so the status has no span overflow either way.
-        if spans is not None and len(spans) == want and want < len(faults.spans) <= cm.SPANS:
+        runs = len(fault_runs(faults.active))
+        if spans is not None and len(spans) == want and want < runs <= cm.SPANS:
             return with_codes(sector, codes), faults, spans
     raise cm.ModelError(f"spans_asperity: no draw of {events} records {want} merged spans")
 
@@ -316,7 +317,7 @@ def test_spans_asperity(stim, rng):
     )
     for text, events, want in cases:
         sector, faults, spans = asperity_case(stim, rng, events, want)
-        stim.note(f"{text}: {len(faults.spans)} runs before merging, spans {spans}")
+        stim.note(f"{text}: {len(fault_runs(faults.active))} runs before merging, spans {spans}")
         tag = stim.next_tag
         gr.live_faulty(stim, sector)
         stim.wait_sectors()
