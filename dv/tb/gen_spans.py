@@ -5,11 +5,7 @@ import crb_model as cm
 import fault_model as fm
 import gen_retry as gr
 
-# gen_top's namespace, filled by register()
-top_space = {}
-
 # SETTINGS
-FLT_HOLDOFF = 0x214
 HOLDOFF = 8  # FLT_HOLDOFF at reset
 SPAN_BYTES = 300
 FOLLOW_GAP = 7  # low clocks, so the next sector enters 8 clocks after the last beat
@@ -81,7 +77,8 @@ def robust_spans(faults, settings, holdoff=HOLDOFF):
 def dropout_codes(codes, first_beat, beats, factor=0.05):
     """Codes of a sector with beats first_beat on scaled down to a dropout."""
     codes = np.array(codes, dtype=np.int64)
-    codes[first_beat : first_beat + beats] = np.rint(codes[first_beat : first_beat + beats] * factor)
+    low = slice(first_beat, first_beat + beats)
+    codes[low] = np.rint(codes[low] * factor)
     return codes
 
 
@@ -156,11 +153,12 @@ def buffer_shows(stim, state, tag, spans):
 def follow_on_case(stim, rng, second_beats):
     """A dropout sector, then a sector of second_beats at the minimum gap.
 
-    The second sector ends before the first one's status is posted and
-    runs without a capture, so the buffer holds the first. Its dropout
-    must auto-lock it with its own span, and a held replay must erase the
-    recorded span from the lead ahead of it, where the replay's own
-    detector, 4 beats late, does not reach.
+    The second sector is short enough to end about when the first one's
+    status is posted or before it, and it runs without a capture, so the
+    buffer holds the first. Its dropout must auto-lock it with its own
+    span, and a held replay must erase the recorded span from the lead
+    ahead of it, where the replay's own detector, 4 beats late, does not
+    reach.
     """
     gr.fault_setup(stim, SPAN_BYTES, drop=DROP_T4)
     stim.write(gr.FLT_AUTOLOCK, 0x04)
@@ -175,7 +173,7 @@ def follow_on_case(stim, rng, second_beats):
     tags, faults = play_follow_on(stim, first, second)
     spans = robust_spans(faults[0], stim.faults)
     if spans != [(drop_beat, drop_beat + 23, 1 << fm.DROP)] or faults[1].kinds:
-        raise cm.ModelError("follow-on: expected one span on the dropout's beats, in the first sector")
+        raise cm.ModelError("follow-on: expected one span on the dropout, in the first sector")
     stim.wait_sectors()
     gr.check_faulty(stim)
     buffer_shows(stim, gr.LOCKED, tags[0], spans)
@@ -213,7 +211,7 @@ RANDOM_ROUNDS = 16
 AUTOLOCK_CHOICES = (0x04, 0x01, 0x05, 0x07, 0x00)
 
 
-def random_span_sector(rng, stim):
+def random_span_sector(rng):
     """A sector with up to five dropouts and a saturation run, at most one per 50-beat slot."""
     preamble = int(rng.integers(8, 17)) * 8
     data = gr.top.random_data(rng, SPAN_BYTES)
@@ -237,10 +235,12 @@ def test_random_spans(stim, rng):
     """Span-carrying sectors, each followed by a short sector at the minimum gap.
 
     The short sector runs with capture off, or, in some rounds of up to 40
-    beats, is captured itself and completes before the first sector's
-    status is posted. Either way the held sector must show its own span
-    count and overflow, and be locked exactly when its own fault kinds
-    match FLT_AUTOLOCK.
+    beats, is captured itself. Such a capture completes 48 clocks after the
+    first sector's last beat at the latest, while the main detector alone
+    holds that beat for 68 clocks, so it replaces the first sector before
+    that sector's status is posted. Either way the held sector must show
+    its own span count and overflow, and be locked exactly when its own
+    fault kinds match FLT_AUTOLOCK.
     """
     gr.fault_setup(stim, SPAN_BYTES, sat=SAT_WINDOW, drop=DROP_T4)
     for round_index in range(RANDOM_ROUNDS):
@@ -248,7 +248,7 @@ def test_random_spans(stim, rng):
         stim.write(gr.FLT_AUTOLOCK, autolock)
         stim.commit()
         for _ in range(100):
-            first = random_span_sector(rng, stim)
+            first = random_span_sector(rng)
             second_beats = int(rng.integers(1, 80))
             capture_second = second_beats <= 40 and rng.random() < 0.4
             dropout = None
@@ -261,10 +261,10 @@ def test_random_spans(stim, rng):
                 break
         else:
             raise cm.ModelError("random_spans: no draw keeps its spans apart from the holdoff")
+        capture = "captured" if capture_second else "no capture"
         stim.note(f"round {round_index}: {len(first_faults.spans)} spans, kinds "
                   f"{first_faults.kinds:x}, then {second_beats} beats with "
-                  f"{len(second_faults.spans)} spans, {'captured' if capture_second else 'no capture'}, "
-                  f"FLT_AUTOLOCK 0x{autolock:02x}")
+                  f"{len(second_faults.spans)} spans, {capture}, FLT_AUTOLOCK 0x{autolock:02x}")
         tags, faults = play_follow_on(stim, first, second, capture_second)
         held = 1 if capture_second else 0
         locked = faults[held].kinds & autolock & AUTOLOCK_KINDS
@@ -281,7 +281,7 @@ ASPERITY_DRAWS = 400
 
 
 def asperity_case(stim, rng, events, want):
-    """Draw a sector with asperities until it records want spans and would record more unmerged.
+    """Draw a sector with asperities until it records want spans, and more unmerged.
 
     events is a list of (data beat, amplitude in codes). Only asperity can
     raise a span here. Each asperity flickers off and on as it decays,
@@ -346,5 +346,4 @@ SPANS_TESTS = {
 
 def register(space):
     """Add the defect span tests to gen_top's table."""
-    top_space.update(space)
     space["TESTS"].update(SPANS_TESTS)
