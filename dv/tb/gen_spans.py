@@ -203,6 +203,10 @@ def test_spans_follow_8(stim, rng):
     follow_on_case(stim, rng, 8)
 
 
+def test_spans_follow_64(stim, rng):
+    follow_on_case(stim, rng, 64)
+
+
 def test_spans_follow_79(stim, rng):
     follow_on_case(stim, rng, 79)
 
@@ -338,6 +342,7 @@ def test_spans_asperity(stim, rng):
 SPANS_TESTS = {
     "spans_follow_1": test_spans_follow_1,
     "spans_follow_8": test_spans_follow_8,
+    "spans_follow_64": test_spans_follow_64,
     "spans_follow_79": test_spans_follow_79,
     "random_spans": test_random_spans,
     "spans_asperity": test_spans_asperity,
