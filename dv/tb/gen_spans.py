@@ -36,41 +36,44 @@ def fault_runs(active):
     return runs
 
 
-def merged_spans(active, settings, holdoff, reach=0):
+def merged_spans(active, settings, holdoff, reach=0, moved=False):
     """Defect spans with a run of a shared kind that starts within the holdoff merged.
 
-    A run is merged into the span before it when it starts at most
-    holdoff + reach beats after that span's last beat. The first beat of
-    every other span is moved back as the specification rules.
+    The first beat of a run is moved back as the specification rules. The
+    run is merged into the span before it when its first active beat, or
+    with moved its moved-back first beat, is at most holdoff + reach beats
+    after that span's last beat.
     """
     need = (settings.flt_drop >> 16) & 0xFF or 1
     spans = []
     for start, last, kinds in fault_runs(active):
-        if spans and spans[-1][2] & kinds and start <= spans[-1][1] + holdoff + reach:
-            first, _, previous = spans[-1]
-            spans[-1] = (first, last, previous | kinds)
-            continue
         first = start
         if active[start, fm.DROP]:
             first = min(first, start - need + 1)
         if active[start, fm.TA]:
             first = min(first, start - 1)
-        floor = spans[-1][1] + 1 if spans else 0
-        spans.append((max(first, floor, 0), last, kinds))
+        first = max(first, spans[-1][1] + 1 if spans else 0, 0)
+        starting = sum(1 << kind for kind in range(3) if active[start, kind])
+        begin = first if moved else start
+        if spans and spans[-1][2] & starting and begin <= spans[-1][1] + holdoff + reach:
+            spans[-1] = (spans[-1][0], last, spans[-1][2] | kinds)
+        else:
+            spans.append((first, last, kinds))
     return spans
 
 
 def robust_spans(faults, settings, holdoff=HOLDOFF):
     """Merged spans, or None when a run starts near the holdoff's edge.
 
-    Whether "within the holdoff" counts the run's first active beat, its
-    moved-back first beat or the fault-free beats between is left open, so
-    a case is only used where all three readings give the same spans.
+    The merge is judged on the moved-back first beat of the run. The cases
+    are kept away from the edge, so that counting from its first active
+    beat, one beat either way, gives the same spans.
     """
     readings = [merged_spans(faults.active, settings, holdoff, reach) for reach in (-1, 0, 1)]
-    if readings[0] != readings[1] or readings[1] != readings[2]:
+    readings.append(merged_spans(faults.active, settings, holdoff, moved=True))
+    if any(reading != readings[-1] for reading in readings):
         return None
-    return readings[1]
+    return readings[-1]
 
 
 # SECTORS
@@ -109,12 +112,11 @@ def sector_faults(stim, codes):
 
 
 # STIMULUS
-def play_follow_on(stim, first, second, capture_second=False):
+def play_follow_on(stim, first, second, capture_second=True):
     """A live sector and a second one at the minimum gap, with what the model expects.
 
-    Capture is switched off while the first sector runs unless
-    capture_second, so the buffer holds the first sector when its status
-    is posted. Returns the tags and the faults of both.
+    Unless capture_second, capture is switched off while the first sector
+    runs. Returns the tags and the faults of both.
     """
     tags = []
     faults = []
@@ -153,12 +155,12 @@ def buffer_shows(stim, state, tag, spans):
 def follow_on_case(stim, rng, second_beats):
     """A dropout sector, then a sector of second_beats at the minimum gap.
 
-    The second sector is short enough to end about when the first one's
-    status is posted or before it, and it runs without a capture, so the
-    buffer holds the first. Its dropout must auto-lock it with its own
-    span, and a held replay must erase the recorded span from the lead
-    ahead of it, where the replay's own detector, 4 beats late, does not
-    reach.
+    Both are captured. The second is short enough to end about when the
+    first one's status is posted or before it, in which case its capture
+    waits for that status. The first sector's dropout must auto-lock it
+    with its own span, which discards the second capture, and a held replay
+    must erase the recorded span from the lead ahead of it, where the
+    replay's own detector, 4 beats late, does not reach.
     """
     gr.fault_setup(stim, SPAN_BYTES, drop=DROP_T4)
     stim.write(gr.FLT_AUTOLOCK, 0x04)
@@ -177,7 +179,7 @@ def follow_on_case(stim, rng, second_beats):
     stim.wait_sectors()
     gr.check_faulty(stim)
     buffer_shows(stim, gr.LOCKED, tags[0], spans)
-    stim.write(gr.top.CTRL, gr.CAPTURE_EN)
+    stim.read(gr.top.BUF_ERR, 0)
 
     stim.note(f"held replay of the dropout sector, span {spans[0][0]} to {spans[0][1]}")
     stim.live_spans = spans
@@ -238,11 +240,10 @@ def random_span_sector(rng):
 def test_random_spans(stim, rng):
     """Span-carrying sectors, each followed by a short sector at the minimum gap.
 
-    The short sector runs with capture off, or, in some rounds of up to 40
-    beats, is captured itself. Such a capture completes 48 clocks after the
-    first sector's last beat at the latest, while the main detector alone
-    holds that beat for 68 clocks, so it replaces the first sector before
-    that sector's status is posted. Either way the held sector must show
+    The short sector is captured in some rounds and runs with capture off
+    in the others. A captured one that ends before the first sector's
+    status is posted waits for it, so the first sector's auto-lock wins,
+    and otherwise it becomes held. Either way the held sector must show
     its own span count and overflow, and be locked exactly when its own
     fault kinds match FLT_AUTOLOCK.
     """
@@ -254,7 +255,7 @@ def test_random_spans(stim, rng):
         for _ in range(100):
             first = random_span_sector(rng)
             second_beats = int(rng.integers(1, 80))
-            capture_second = second_beats <= 40 and rng.random() < 0.4
+            capture_second = rng.random() < 0.5
             dropout = None
             if second_beats >= 16 and rng.random() < 0.5:
                 dropout = (int(rng.integers(2, second_beats - 8)), 6)
@@ -270,7 +271,8 @@ def test_random_spans(stim, rng):
                   f"{first_faults.kinds:x}, then {second_beats} beats with "
                   f"{len(second_faults.spans)} spans, {capture}, FLT_AUTOLOCK 0x{autolock:02x}")
         tags, faults = play_follow_on(stim, first, second, capture_second)
-        held = 1 if capture_second else 0
+        first_locks = faults[0].kinds & autolock & AUTOLOCK_KINDS
+        held = 1 if capture_second and not first_locks else 0
         locked = faults[held].kinds & autolock & AUTOLOCK_KINDS
         stim.wait_sectors()
         gr.check_faulty(stim)

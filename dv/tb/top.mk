@@ -19,9 +19,12 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
+# spans_follow_1, spans_follow_8, spans_follow_64, random_spans: a captured
+# live sector that ends before the held sector's status is posted completes
+# at once, so the held sector loses its auto-lock and its spans.
 # spans_asperity: one asperity that flickers off and on within the holdoff
 # as it decays records a span per run instead of one merged span.
-TOP_KNOWN_FAIL := spans_asperity
+TOP_KNOWN_FAIL := spans_follow_1 spans_follow_8 spans_follow_64 random_spans spans_asperity
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
