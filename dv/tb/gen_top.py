@@ -1297,6 +1297,10 @@ import gen_spans_rtl  # noqa: E402
 
 gen_spans_rtl.register(globals())
 
+import gen_spans  # noqa: E402
+
+gen_spans.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables

@@ -18,8 +18,7 @@ TOP_SEED := 20261220
 
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
-# test that passes fails the run, so the list cannot go stale. None is
-# listed now.
+# test that passes fails the run, so the list cannot go stale.
 TOP_KNOWN_FAIL :=
 
 TOP_BUILD := $(BUILD)/top
