@@ -1293,6 +1293,10 @@ import gen_mutants  # noqa: E402
 
 gen_mutants.register(globals())
 
+import gen_lock  # noqa: E402
+
+gen_lock.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
