@@ -224,8 +224,8 @@ were made with.
      - Freeze and restart
    * - Timing, acquisition
      - front-end output, preamble DFT and CORDIC angle
-     - 8 to the accumulator, 1 word register, 4 external, 3 to the
-       front-end output = 16
+     - 6 to the accumulator, 1 word register, 4 external, 3 to the
+       front-end output = 14
      - 10
      - coasts (no proportional term, frequency held), restarts from
        ``TR_FREQ``
@@ -236,8 +236,8 @@ were made with.
      - as acquisition
    * - Retimed, acquisition
      - as live
-     - 8 to the replay accumulator, 1 phase register, 3 in ``crb_itp``, 3
-       to the front-end output = 15
+     - 6 to the replay accumulator, 1 phase register, 3 in ``crb_itp``, 3
+       to the front-end output = 13
      -
      - coasts, restarts from frequency 0
    * - Retimed, tracking
@@ -262,26 +262,29 @@ were made with.
      - holds, restarts from the table or keeps the adapted values
        (``EQ_LMS`` [5])
 
-The 8 clocks from the front-end output to the timing accumulator are the
-preamble DFT (1), the five-stage CORDIC, the proportional and integral
-register and the accumulator. The tracking path adds the equalizer and the
+The 6 clocks from the front-end output to the timing accumulator are the
+preamble DFT (1), the three-stage CORDIC, the proportional and integral
+register and the accumulator. Each CORDIC stage holds three rotations. The tracking path adds the equalizer and the
 tentative detector (10 clocks) and three stages of Mueller-Muller products
 and sums ahead of the same two registers. The phase accumulator has 7
 integer and 16 fraction bits, and the integrator is clamped at 500 ppm live
 and 1,000 ppm retimed. With the loop enabled the live phase carries over from
 one sector to the next, and only the frequency restarts.
 
-Zero-phase start measures beats 2 and 3 of a live sector. The move is in the
-accumulator 12 clocks after the first beat is at the front-end output, and
-the word slews to it at 16 steps per clock in one to four clocks. The
-detector then stays blanked for 7 clocks until samples taken after the last
-step reach it, and tracking waits a further 14 so that its equalized beats
-hold only such samples. With four slew clocks the first acquisition
-correction reaches the samples at beat 39 (symbol 312), and at beat 36 with
-one. The first lock budget had corrections back by symbol 216, so as built
-the lock target rests on the zero-phase-start accuracy and the drift until
-symbol 256 alone. The README gives the result that ``make
-test-top-lock_target`` measured.
+Zero-phase start measures beats 2 and 3 of a live sector. The second beat's
+DFT is added to the first on its way into the CORDIC, and the move enters
+the accumulator in the clock its angle leaves the CORDIC, 8 clocks after the
+first beat is at the front-end output. The word slews to it at 16 steps per
+clock in one to four clocks. The detector then stays blanked for 7 clocks
+until samples taken after the last step reach it, and tracking waits a
+further 14 so that its equalized beats hold only such samples. With four
+slew clocks the first acquisition correction reaches the samples at beat 33
+(symbol 264), and at beat 30 (symbol 240) with one. The first lock budget
+had corrections back by symbol 216, which the DFT, CORDIC and word
+registers and the external delay do not allow, so the lock target rests
+mostly on the zero-phase-start accuracy and the drift until the first
+correction. The README gives the results that ``make test-top-lock_target``
+and ``make test-lock-many`` measured.
 
 The fault detectors judge the beat at the front-end output, and the freeze
 and the thermal-asperity mode that beat *n* causes act from the next clock,

@@ -513,7 +513,7 @@ must move later. With the shifts *kp* and *ki* of the gain register in use,
   steps per clock) and 67,109 (1,000 ppm) in a retimed pass.
 - *P* and the new *F* take effect in the clock after the error is formed,
   and the error of a beat that is at the front-end output in clock *t* is in
-  *A* in clock *t* + 8 during acquisition and *t* + 15 during tracking.
+  *A* in clock *t* + 6 during acquisition and *t* + 15 during tracking.
 
 With ``TR_CTRL.LOOP_EN`` = 0 no detector error is used, *F* is ``TR_FREQ``
 in every clock, and *A* is loaded with ``TR_PHASE`` and zero fraction in the
@@ -535,10 +535,10 @@ Sector schedule
      - Beats 0 and 1 settle and are not measured.
    * - *c0* + 2, *c0* + 3
      - Beats 2 and 3 are measured for zero-phase start.
-   * - *c0* + 12
+   * - *c0* + 8
      - The move *Z* is in *A*. The word takes its first step in clock
-       *c0* + 13.
-   * - *S* = *c0* + 12 + *n*
+       *c0* + 9.
+   * - *S* = *c0* + 8 + *n*
      - The last step of the move leaves the port, with *n* = max(1,
        ceil(\|move\| / 16)), so *n* is 1 to 4. ``tr_slew_done`` is high in
        this clock only, also when the move is 0 or ``ZPS_EN`` is 0 (*n* = 1).
@@ -745,11 +745,14 @@ the end of the sector, and that the tentative decisions on the preamble are
 correct from symbol 256 on. The budget rests mostly on the accuracy of
 zero-phase start and on the drift until the first acquisition correction
 reaches the samples. With a move of four slew clocks that correction leaves
-the port in clock *c0* + 32 and reaches the samples from beat 39 (symbol
-312), while 200 ppm moves the phase by 0.0016 UI per clock.
+the port in clock *c0* + 26 and reaches the samples from beat 33 (symbol
+264), and from beat 30 (symbol 240) with one slew clock, while 200 ppm moves
+the phase by 0.0016 UI per clock.
 
 The lock test runs 20 sectors (+0.5 and -0.5 UI, +200 and -200 ppm, five
 seeds each) through the testbench's Lorentzian head model at the reset gains.
+A second run takes 202 sectors, with start phases from -0.5 to +0.5 UI in
+steps of 0.01 UI at +200 and -200 ppm, each with its own noise and data.
 Every sector must meet the lock rule.
 
 Decoder stream

@@ -207,17 +207,14 @@ module crb_tr (
   wire tr_meas_second = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first + 1'b1);
   reg tr_meas_first_s1;
   reg tr_meas_second_s1;
-  reg tr_zps_go_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_meas_first_s1 <= 1'b0;
+      tr_meas_first_s1  <= 1'b0;
       tr_meas_second_s1 <= 1'b0;
-      tr_zps_go_q <= 1'b0;
     end else begin
-      tr_meas_first_s1 <= tr_meas_first;
+      tr_meas_first_s1  <= tr_meas_first;
       tr_meas_second_s1 <= tr_meas_second;
-      tr_zps_go_q <= tr_meas_second_s1;
     end
   end
 
@@ -233,11 +230,14 @@ module crb_tr (
     if (tr_meas_first_s1) begin
       tr_zps_i_q <= det_vec_i;
       tr_zps_q_q <= det_vec_q;
-    end else if (tr_meas_second_s1) begin
-      tr_zps_i_q <= tr_zps_i_q + det_vec_i;
-      tr_zps_q_q <= tr_zps_q_q + det_vec_q;
     end
   end
+
+  // The second beat is added on the way into the CORDIC, which saves a
+  // clock ahead of the move.
+  wire tr_zps_go = tr_meas_second_s1;
+  wire [CRB_TR_VEC_W-1:0] tr_zps_i = tr_zps_i_q + det_vec_i;
+  wire [CRB_TR_VEC_W-1:0] tr_zps_q = tr_zps_q_q + det_vec_q;
 
   // DETECTORS
   crb_tr_det u_det (
@@ -293,11 +293,11 @@ module crb_tr (
 
   // PREAMBLE ANGLE
   wire tr_acq_beat = det_vec_valid & tr_vec_open & ~tr_tracking_q;
-  wire [CRB_TR_VEC_W-1:0] tr_cordic_i = tr_zps_go_q ? tr_zps_i_q : det_vec_i;
-  wire [CRB_TR_VEC_W-1:0] tr_cordic_q = tr_zps_go_q ? tr_zps_q_q : det_vec_q;
+  wire [CRB_TR_VEC_W-1:0] tr_cordic_i = tr_zps_go ? tr_zps_i : det_vec_i;
+  wire [CRB_TR_VEC_W-1:0] tr_cordic_q = tr_zps_go ? tr_zps_q : det_vec_q;
   wire [TAG_W-1:0] tr_cordic_tag;
-  assign tr_cordic_tag[TAG_ACQ] = tr_acq_beat & ~tr_zps_go_q;
-  assign tr_cordic_tag[TAG_ZPS] = tr_zps_go_q;
+  assign tr_cordic_tag[TAG_ACQ] = tr_acq_beat & ~tr_zps_go;
+  assign tr_cordic_tag[TAG_ZPS] = tr_zps_go;
   wire angle_valid;
   wire [TAG_W-1:0] angle_tag;
   wire [CRB_TR_ANGLE_W-1:0] angle;
@@ -307,7 +307,7 @@ module crb_tr (
   ) u_cordic (
       .clk(clk),
       .rst_n(rst_n),
-      .vec_valid(tr_zps_go_q | tr_acq_beat),
+      .vec_valid(tr_zps_go | tr_acq_beat),
       .vec_tag(tr_cordic_tag),
       .vec_i(tr_cordic_i),
       .vec_q(tr_cordic_q),
@@ -324,42 +324,28 @@ module crb_tr (
   wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
   wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
   wire tr_zps_apply_now = tr_zps_result & tr_zps_en & ~tr_held;
-  reg tr_zps_apply_q;
-  reg [CRB_PHASE_W-1:0] tr_zps_move_q;
-  reg tr_zps_retimed_q;
 
   wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
       -{tr_zps_diff[CRB_PHASE_W-1], tr_zps_diff} : {1'b0, tr_zps_diff};
   wire [MOVE_W-1:0] tr_move_size_used = tr_zps_apply_now ? tr_move_size : {MOVE_W{1'b0}};
-  reg tr_zps_result_q;
-  reg [MOVE_W-1:0] tr_move_size_q;
   wire [SLEW_COUNT_W-1:0] tr_slew_clocks_live =
-      (tr_move_size_q <= CRB_PHASE_SLEW) ? 1 : (tr_move_size_q <= 2 * CRB_PHASE_SLEW) ? 2 :
-      (tr_move_size_q <= 3 * CRB_PHASE_SLEW) ? 3 : 4;
+      (tr_move_size_used <= CRB_PHASE_SLEW) ? 1 : (tr_move_size_used <= 2 * CRB_PHASE_SLEW) ? 2 :
+      (tr_move_size_used <= 3 * CRB_PHASE_SLEW) ? 3 : 4;
   wire [SLEW_COUNT_W-1:0] tr_slew_clocks_itp =
-      (tr_move_size_q <= ITP_SLEW) ? 1 : (tr_move_size_q <= 2 * ITP_SLEW) ? 2 : 3;
+      (tr_move_size_used <= ITP_SLEW) ? 1 : (tr_move_size_used <= 2 * ITP_SLEW) ? 2 : 3;
 
-  // The slew count starts with the move in the accumulator, so it reaches 1
-  // in the clock before the last step leaves the word register.
+  // The move enters the accumulator in the clock of the angle, and the slew
+  // count starts with the move in the accumulator, so it reaches 1 in the
+  // clock before the last step leaves the word register.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_zps_result_q <= 1'b0;
-      tr_zps_apply_q <= 1'b0;
-      tr_move_size_q <= {MOVE_W{1'b0}};
-      tr_zps_move_q <= {CRB_PHASE_W{1'b0}};
-      tr_zps_retimed_q <= 1'b0;
       tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
       tr_slew_end_q <= 1'b0;
       tr_slew_done <= 1'b0;
     end else begin
-      tr_zps_result_q <= tr_zps_result & ~tr_sos;
-      tr_zps_apply_q <= tr_zps_apply_now & ~tr_sos;
-      tr_move_size_q <= tr_move_size_used;
-      tr_zps_move_q <= tr_zps_diff;
-      tr_zps_retimed_q <= tr_retimed_q;
       if (tr_sos) begin
         tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
-      end else if (tr_zps_result_q) begin
+      end else if (tr_zps_result) begin
         tr_slew_count_q <= tr_retimed_q ? tr_slew_clocks_itp : tr_slew_clocks_live;
       end else if (tr_slew_count_q != {SLEW_COUNT_W{1'b0}}) begin
         tr_slew_count_q <= tr_slew_count_q - 1'b1;
@@ -369,11 +355,12 @@ module crb_tr (
     end
   end
 
-  wire [CRB_PHASE_ACC_W-1:0] tr_move_acc = {tr_zps_move_q, {CRB_PHASE_FRAC{1'b0}}};
+  wire tr_zps_move_now = tr_zps_apply_now & ~tr_sos;
+  wire [CRB_PHASE_ACC_W-1:0] tr_move_acc = {tr_zps_diff, {CRB_PHASE_FRAC{1'b0}}};
   wire [CRB_PHASE_ACC_W-1:0] tr_live_move =
-      (tr_zps_apply_q && !tr_zps_retimed_q) ? tr_move_acc : {CRB_PHASE_ACC_W{1'b0}};
+      (tr_zps_move_now && !tr_retimed_q) ? tr_move_acc : {CRB_PHASE_ACC_W{1'b0}};
   wire [CRB_PHASE_ACC_W-1:0] tr_itp_move =
-      (tr_zps_apply_q && tr_zps_retimed_q) ? tr_move_acc : {CRB_PHASE_ACC_W{1'b0}};
+      (tr_zps_move_now && tr_retimed_q) ? tr_move_acc : {CRB_PHASE_ACC_W{1'b0}};
 
   // LOOP ERROR
   // Acquisition uses the preamble angle against the target, tracking the

@@ -18,7 +18,7 @@ module crb_tr_cordic (
   localparam GUARD = 4;
   localparam XY_W = CRB_TR_VEC_W + GUARD + 2;  // sign, growth and guard bits
   localparam Z_W = CRB_TR_ANGLE_W + 2;
-  localparam STAGES = 5;
+  localparam STAGES = 3;
 
   // Arctangents of 2^-i in 2^-10 UI, a quarter turn being one UI.
   localparam [Z_W-1:0] ATAN0 = 512;
@@ -116,63 +116,49 @@ module crb_tr_cordic (
 
   // STAGE 1
   // The folded vector has y >= 0, so the first rotation is always by -45
-  // degrees.
-  reg [XY_W-1:0] cordic_x_s1;
-  reg [XY_W-1:0] cordic_y_s1;
-  reg [ Z_W-1:0] cordic_z_s1;
+  // degrees. A stage holds up to three rotations, so the angle is three
+  // clocks behind its vector.
+  wire [XY_W-1:0] cordic_x_r0 = cordic_fold_x + cordic_fold_y;
+  wire [XY_W-1:0] cordic_y_r0 = cordic_fold_y - cordic_fold_x;
+  wire [2*XY_W+Z_W-1:0] cordic_r1 = rotate(cordic_x_r0, cordic_y_r0, ATAN0, 1, ATAN1);
+  reg [2*XY_W+Z_W-1:0] cordic_s1;
 
   always @(posedge clk) begin
-    cordic_x_s1 <= cordic_fold_x + cordic_fold_y;
-    cordic_y_s1 <= cordic_fold_y - cordic_fold_x;
-    cordic_z_s1 <= ATAN0;
+    cordic_s1 <= cordic_r1;
   end
 
-  // STAGES 2 TO 4
-  wire [2*XY_W+Z_W-1:0] cordic_r1 = rotate(cordic_x_s1, cordic_y_s1, cordic_z_s1, 1, ATAN1);
+  // STAGE 2
   wire [2*XY_W+Z_W-1:0] cordic_r2 = rotate(
-      cordic_r1[Z_W+XY_W+:XY_W], cordic_r1[Z_W+:XY_W], cordic_r1[0+:Z_W], 2, ATAN2
+      cordic_s1[Z_W+XY_W+:XY_W], cordic_s1[Z_W+:XY_W], cordic_s1[0+:Z_W], 2, ATAN2
   );
-  reg [2*XY_W+Z_W-1:0] cordic_s2;
-
-  always @(posedge clk) begin
-    cordic_s2 <= cordic_r2;
-  end
-
   wire [2*XY_W+Z_W-1:0] cordic_r3 = rotate(
-      cordic_s2[Z_W+XY_W+:XY_W], cordic_s2[Z_W+:XY_W], cordic_s2[0+:Z_W], 3, ATAN3
+      cordic_r2[Z_W+XY_W+:XY_W], cordic_r2[Z_W+:XY_W], cordic_r2[0+:Z_W], 3, ATAN3
   );
   wire [2*XY_W+Z_W-1:0] cordic_r4 = rotate(
       cordic_r3[Z_W+XY_W+:XY_W], cordic_r3[Z_W+:XY_W], cordic_r3[0+:Z_W], 4, ATAN4
   );
-  reg [2*XY_W+Z_W-1:0] cordic_s3;
+  reg [2*XY_W+Z_W-1:0] cordic_s2;
 
   always @(posedge clk) begin
-    cordic_s3 <= cordic_r4;
+    cordic_s2 <= cordic_r4;
   end
 
+  // STAGE 3
+  // Only the angle is needed from the last rotation, so its vector is left
+  // unused.
   wire [2*XY_W+Z_W-1:0] cordic_r5 = rotate(
-      cordic_s3[Z_W+XY_W+:XY_W], cordic_s3[Z_W+:XY_W], cordic_s3[0+:Z_W], 5, ATAN5
+      cordic_s2[Z_W+XY_W+:XY_W], cordic_s2[Z_W+:XY_W], cordic_s2[0+:Z_W], 5, ATAN5
   );
   wire [2*XY_W+Z_W-1:0] cordic_r6 = rotate(
       cordic_r5[Z_W+XY_W+:XY_W], cordic_r5[Z_W+:XY_W], cordic_r5[0+:Z_W], 6, ATAN6
   );
-  reg [2*XY_W+Z_W-1:0] cordic_s4;
-
-  always @(posedge clk) begin
-    cordic_s4 <= cordic_r6;
-  end
-
-  // STAGE 5
-  // Only the angle is needed from the last two rotations, so the vector of
-  // the last one is left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*XY_W+Z_W-1:0] cordic_r7 = rotate(
-      cordic_s4[Z_W+XY_W+:XY_W], cordic_s4[Z_W+:XY_W], cordic_s4[0+:Z_W], 7, ATAN7
+      cordic_r6[Z_W+XY_W+:XY_W], cordic_r6[Z_W+:XY_W], cordic_r6[0+:Z_W], 7, ATAN7
   );
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*XY_W+Z_W-1:0] cordic_r8 = rotate(
       cordic_r7[Z_W+XY_W+:XY_W], cordic_r7[Z_W+:XY_W], cordic_r7[0+:Z_W], 8, ATAN8
   );
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

@@ -1572,6 +1572,7 @@ def test_fault_lock_lost(stim, rng):
 
 HELD_LOCK_COUNT = 8
 HELD_LOCK = HELD_LOCK_COUNT << 16 | 0xFFFF
+ACQUISITION_LIMIT = 38  # beat
 
 
 def test_held_acquisition_limit(stim, rng):
@@ -1580,20 +1581,21 @@ def test_held_acquisition_limit(stim, rng):
     The lock threshold is 65,535, the largest value the lock detector's
     average can take, so the lock comes with the eighth used error whatever
     the samples and never drops. A held pass runs the live schedule with
-    a move of 0: S is c0 + 13, acquisition errors are used from beat 20, and
-    the eighth (beat 27) is formed in clock c0 + 34. A live sector slews for
-    up to four clocks, so its eighth error is formed by clock c0 + 37. The
-    acquisition limit of beat 46 leaves every such sector locked in time, so
+    a move of 0: S is c0 + 9, acquisition errors are used from beat 16, and
+    the eighth (beat 23) is formed in clock c0 + 27. A live sector slews for
+    up to four clocks, so its eighth error is formed by clock c0 + 30. The
+    acquisition limit of beat 38 leaves every such sector locked in time, so
     neither pass may lose lock. A pass on the retimed schedule measures
-    beats b + 1 and b + 2 after the recorded slew beat b (20 or later), so
-    it would start acquiring at beat 39 at the earliest and miss the limit.
+    beats b + 1 and b + 2 after the recorded slew beat b (16 or later), so
+    it would start acquiring at beat 31 at the earliest, form its eighth
+    error in clock c0 + 42 and miss the limit.
     """
     import gen_loops as gl
 
     delay = retimed_setup(stim, RETIMED_BYTES)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
     stim.write(cm.TR_LOCK, HELD_LOCK)
-    stim.write(FLT_LOL, 46 << 16 | 0xFFFF)
+    stim.write(FLT_LOL, ACQUISITION_LIMIT << 16 | 0xFFFF)
     # Alternate gains far from the live ones, which a held pass must not use
     stim.write(cm.ALT_TR_GAIN_ACQ, 0x0101)
     stim.write(cm.ALT_TR_GAIN_TRK, 0x0101)
@@ -1605,7 +1607,8 @@ def test_held_acquisition_limit(stim, rng):
         data, sector_bits = closed_sector(stim, rng, f"held_limit_{phase:+.2f}", channel)
         tag = stim.next_tag
         stim.next_tag = (tag + 1) % cm.TAG_MOD
-        stim.note(f"capture at {phase:+.2f} UI, held replay under an acquisition limit of beat 46")
+        stim.note(f"capture at {phase:+.2f} UI, held replay under an acquisition limit"
+                  f" of beat {ACQUISITION_LIMIT}")
         stim.add("XWCLR")
         expect_written(stim, data, tag, False, CLEAN)
         play_closed(stim, sector_bits, delay)
