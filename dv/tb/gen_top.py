@@ -1301,6 +1301,10 @@ import gen_spans  # noqa: E402
 
 gen_spans.register(globals())
 
+import gen_lock  # noqa: E402
+
+gen_lock.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
