@@ -33,6 +33,7 @@ module crb_regs (
     regs_eq_lms,
     regs_alt_eq_lms,
     regs_eq_adapt_mask,
+    regs_adapt_start,
     regs_alt_eq_adapt_mask,
     regs_fdts_trit,
     regs_fdts_base,
@@ -156,6 +157,7 @@ module crb_regs (
   output wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   output wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   output wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
+  output wire [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   output wire [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
   output wire [CRB_FDTS_PLANES*CRB_FDTS_TRIT_W-1:0] regs_fdts_trit;
   output wire [CRB_FDTS_PLANES*CRB_FDTS_BASE_W-1:0] regs_fdts_base;
@@ -405,6 +407,7 @@ module crb_regs (
       .regs_eq_lms           (regs_eq_lms),
       .regs_alt_eq_lms       (regs_alt_eq_lms),
       .regs_eq_adapt_mask    (regs_eq_adapt_mask),
+      .regs_adapt_start      (regs_adapt_start),
       .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
       .regs_tr_ctrl          (regs_tr_ctrl),
       .regs_tr_phase         (regs_tr_phase),

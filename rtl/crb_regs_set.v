@@ -22,6 +22,7 @@ module crb_regs_set (
     regs_eq_lms,
     regs_alt_eq_lms,
     regs_eq_adapt_mask,
+    regs_adapt_start,
     regs_alt_eq_adapt_mask,
     regs_tr_ctrl,
     regs_tr_phase,
@@ -98,6 +99,7 @@ module crb_regs_set (
   output reg [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   output reg [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   output reg [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
+  output reg [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   output reg [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
   output reg [CRB_TR_CTRL_W-1:0] regs_tr_ctrl;
   output reg [CRB_PHASE_W-1:0] regs_tr_phase;
@@ -147,6 +149,7 @@ module crb_regs_set (
   reg [CRB_EQ_LMS_W-1:0] regs_eq_lms_shadow;
   reg [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms_shadow;
   reg [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask_shadow;
+  reg [CRB_TR_SWITCH_W-1:0] regs_adapt_start_shadow;
   reg [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask_shadow;
   reg [CRB_TR_CTRL_W-1:0] regs_tr_ctrl_shadow;
   reg [CRB_PHASE_W-1:0] regs_tr_phase_shadow;
@@ -201,7 +204,7 @@ module crb_regs_set (
   always @(*) begin
     case (regs_dec_addr)
       CRB_REG_FE_GAIN, CRB_REG_FE_OFFSET, CRB_REG_FE_AGC, CRB_REG_FE_BLW,
-      CRB_REG_EQ_TARGET, CRB_REG_EQ_LMS, CRB_REG_EQ_ADAPT_MASK,
+      CRB_REG_EQ_TARGET, CRB_REG_EQ_LMS, CRB_REG_EQ_ADAPT_MASK, CRB_REG_ADAPT_START,
       CRB_REG_TR_CTRL, CRB_REG_TR_PHASE, CRB_REG_TR_FREQ, CRB_REG_TR_GAIN_ACQ,
       CRB_REG_TR_GAIN_TRK, CRB_REG_TR_SWITCH, CRB_REG_TR_ZPS_TARGET, CRB_REG_TR_LOCK,
       CRB_REG_VIT_MASK, CRB_REG_VIT_CTRL,
@@ -231,6 +234,7 @@ module crb_regs_set (
       CRB_REG_EQ_TARGET: regs_set_rdata = regs_eq_target_shadow;
       CRB_REG_EQ_LMS: regs_set_rdata[CRB_EQ_LMS_W-1:0] = regs_eq_lms_shadow;
       CRB_REG_EQ_ADAPT_MASK: regs_set_rdata[CRB_FIR_TAPS-1:0] = regs_eq_adapt_mask_shadow;
+      CRB_REG_ADAPT_START: regs_set_rdata[CRB_TR_SWITCH_W-1:0] = regs_adapt_start_shadow;
       CRB_REG_TR_CTRL: regs_set_rdata[CRB_TR_CTRL_W-1:0] = regs_tr_ctrl_shadow;
       CRB_REG_TR_PHASE: regs_set_rdata[CRB_PHASE_W-1:0] = regs_tr_phase_shadow;
       CRB_REG_TR_FREQ: regs_set_rdata[CRB_FREQ_W-1:0] = regs_tr_freq_shadow;
@@ -302,6 +306,7 @@ module crb_regs_set (
       regs_eq_lms_shadow <= CRB_DEF_EQ_LMS;
       regs_alt_eq_lms_shadow <= CRB_DEF_EQ_LMS;
       regs_eq_adapt_mask_shadow <= CRB_DEF_EQ_ADAPT_MASK;
+      regs_adapt_start_shadow <= CRB_DEF_ADAPT_START;
       regs_alt_eq_adapt_mask_shadow <= CRB_DEF_EQ_ADAPT_MASK;
       regs_tr_ctrl_shadow <= CRB_DEF_TR_CTRL;
       regs_tr_phase_shadow <= {CRB_PHASE_W{1'b0}};
@@ -345,6 +350,7 @@ module crb_regs_set (
         CRB_REG_EQ_TARGET: regs_eq_target_shadow <= regs_wr_word[TARGET_BUS_W-1:0];
         CRB_REG_EQ_LMS: regs_eq_lms_shadow <= regs_wr_word[CRB_EQ_LMS_W-1:0];
         CRB_REG_EQ_ADAPT_MASK: regs_eq_adapt_mask_shadow <= regs_wr_word[CRB_FIR_TAPS-1:0];
+        CRB_REG_ADAPT_START: regs_adapt_start_shadow <= regs_wr_word[CRB_TR_SWITCH_W-1:0];
         CRB_REG_TR_CTRL: regs_tr_ctrl_shadow <= regs_wr_word[CRB_TR_CTRL_W-1:0];
         CRB_REG_TR_PHASE: regs_tr_phase_shadow <= regs_wr_word[CRB_PHASE_W-1:0];
         CRB_REG_TR_FREQ: regs_tr_freq_shadow <= regs_wr_word[CRB_FREQ_W-1:0];
@@ -416,6 +422,7 @@ module crb_regs_set (
       regs_eq_lms <= CRB_DEF_EQ_LMS;
       regs_alt_eq_lms <= CRB_DEF_EQ_LMS;
       regs_eq_adapt_mask <= CRB_DEF_EQ_ADAPT_MASK;
+      regs_adapt_start <= CRB_DEF_ADAPT_START;
       regs_alt_eq_adapt_mask <= CRB_DEF_EQ_ADAPT_MASK;
       regs_tr_ctrl <= CRB_DEF_TR_CTRL;
       regs_tr_phase <= {CRB_PHASE_W{1'b0}};
@@ -464,6 +471,7 @@ module crb_regs_set (
       regs_eq_lms <= regs_eq_lms_shadow;
       regs_alt_eq_lms <= regs_alt_eq_lms_shadow;
       regs_eq_adapt_mask <= regs_eq_adapt_mask_shadow;
+      regs_adapt_start <= regs_adapt_start_shadow;
       regs_alt_eq_adapt_mask <= regs_alt_eq_adapt_mask_shadow;
       regs_tr_ctrl <= regs_tr_ctrl_shadow;
       regs_tr_phase <= regs_tr_phase_shadow;

@@ -41,6 +41,7 @@
 #define CRB_REG_EQ_TARGET      0x168u
 #define CRB_REG_EQ_LMS         0x16Cu
 #define CRB_REG_EQ_ADAPT_MASK  0x170u
+#define CRB_REG_ADAPT_START    0x174u
 #define CRB_REG_TR_CTRL        0x180u
 #define CRB_REG_TR_PHASE       0x184u
 #define CRB_REG_TR_FREQ        0x188u
@@ -216,6 +217,7 @@
 #define CRB_EQ_LMS_ENABLE       (1u << 4)
 #define CRB_EQ_LMS_COEF_ADAPTED (1u << 5)
 #define CRB_EQ_ADAPT_MASK_MASK  0x3FFu
+#define CRB_ADAPT_START_MASK    0x7FFu
 #define CRB_TR_CTRL_LOOP_EN     (1u << 0)
 #define CRB_TR_CTRL_ZPS_EN      (1u << 1)
 #define CRB_TR_PHASE_MASK       0x7Fu
@@ -297,7 +299,8 @@
 #define CRB_RESET_EQ_COEF3        0x00000066u /* 102, the other taps 0 */
 #define CRB_RESET_EQ_TARGET       0x00FD0D20u
 #define CRB_RESET_EQ_LMS          0x00000008u
-#define CRB_RESET_EQ_ADAPT_MASK   0x000003FFu
+#define CRB_RESET_EQ_ADAPT_MASK   0x000003F7u
+#define CRB_RESET_ADAPT_START     0x00000180u
 #define CRB_RESET_TR_CTRL         0x00000000u
 #define CRB_RESET_TR_PHASE        0x00000000u
 #define CRB_RESET_TR_FREQ         0x00000000u

@@ -59,7 +59,7 @@ RESET_TABLE = (
     ("RB_FREQ", 0x064, 0x0),
     ("RB_PHASE", 0x068, 0x0),
     ("RB_BASELINE", 0x06C, 0x0),
-) + tuple((f"RB_COEF{k}", 0x080 + 4 * k, 0x0) for k in range(10)) + (
+) + tuple((f"RB_COEF{k}", 0x080 + 4 * k, 102 if k == 3 else 0) for k in range(10)) + (
     ("FE_GAIN", 0x100, 0x100),
     ("FE_OFFSET", 0x104, 0x0),
     ("FE_AGC", 0x108, 0x8),
@@ -67,7 +67,8 @@ RESET_TABLE = (
 ) + tuple((f"EQ_COEF{k}", 0x140 + 4 * k, 102 if k == 3 else 0) for k in range(10)) + (
     ("EQ_TARGET", 0x168, 0x00FD0D20),
     ("EQ_LMS", 0x16C, 0x8),
-    ("EQ_ADAPT_MASK", 0x170, 0x3FF),
+    ("EQ_ADAPT_MASK", 0x170, 0x3F7),
+    ("ADAPT_START", 0x174, 0x180),
     ("TR_CTRL", 0x180, 0x0),
     ("TR_PHASE", 0x184, 0x0),
     ("TR_FREQ", 0x188, 0x0),
@@ -98,7 +99,7 @@ RESET_TABLE = (
     ("ALT_FLT_TA", 0x290, 0x00300040),
     ("ALT_FLT_TA_COMP", 0x294, 0x1),
     ("ALT_EQ_LMS", 0x298, 0x8),
-    ("ALT_EQ_ADAPT_MASK", 0x29C, 0x3FF),
+    ("ALT_EQ_ADAPT_MASK", 0x29C, 0x3F7),
     ("ALT_SYNC_TOL", 0x2A0, 0x2),
     ("ALT_ERASE_GUARD", 0x2A4, 0x2),
     ("TR_LOCK", 0x19C, 0x00200400),
