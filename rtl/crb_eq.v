@@ -11,6 +11,7 @@ module crb_eq (
     regs_alt_eq_lms,
     regs_eq_adapt_mask,
     regs_alt_eq_adapt_mask,
+    regs_adapt_start,
     frc_freeze,
     fdts_err,
     fdts_sb,
@@ -49,6 +50,7 @@ module crb_eq (
   input wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   input wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
   input wire [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
+  input wire [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   input wire [CRB_FREEZE_W-1:0] frc_freeze;
   input wire [CRB_ERR_BUS_W-1:0] fdts_err;
   input wire [CRB_SB_W-1:0] fdts_sb;
@@ -97,6 +99,7 @@ module crb_eq (
       .regs_alt_eq_lms(regs_alt_eq_lms),
       .regs_eq_adapt_mask(regs_eq_adapt_mask),
       .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
+      .regs_adapt_start(regs_adapt_start),
       .frc_freeze(frc_freeze),
       .fdts_err(fdts_err),
       .fdts_sb(fdts_sb),

@@ -9,6 +9,7 @@ module crb_eq_lms (
     regs_alt_eq_lms,
     regs_eq_adapt_mask,
     regs_alt_eq_adapt_mask,
+    regs_adapt_start,
     frc_freeze,
     fdts_err,
     fdts_sb,
@@ -17,6 +18,7 @@ module crb_eq_lms (
 );
 
   `include "crb_defs.vh"
+  `include "crb_regmap.vh"
 
   localparam COEF_BUS_W = CRB_FIR_TAPS * CRB_FIR_COEF_W;
   localparam HISTORY = CRB_FIR_TAPS - 1;
@@ -26,6 +28,9 @@ module crb_eq_lms (
   localparam GRAD_W = TERM_W + 3;
   localparam ACC_W = CRB_FIR_COEF_W + CRB_EQ_LMS_FRAC;
   localparam STEP_W = GRAD_W + CRB_EQ_LMS_SCALE;
+  localparam FREEZE_DELAY = CRB_LMS_ERR_DELAY - 1;  // freeze to the error of its beat
+  localparam ERR_BEAT_W = CRB_TR_SWITCH_W - 2;  // saturates past the last start symbol
+  localparam SYMBOL_SHIFT = 3;
 
   localparam [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
@@ -41,6 +46,7 @@ module crb_eq_lms (
   input wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   input wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
   input wire [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
+  input wire [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   input wire [CRB_FREEZE_W-1:0] frc_freeze;
   input wire [CRB_ERR_BUS_W-1:0] fdts_err;
   input wire [CRB_SB_W-1:0] fdts_sb;
@@ -71,6 +77,35 @@ module crb_eq_lms (
       eq_err_own_q <= 1'b0;
     end else begin
       eq_err_own_q <= eq_err_own;
+    end
+  end
+
+  // ADAPTATION START
+  reg [ERR_BEAT_W-1:0] eq_err_next_q;
+  wire [ERR_BEAT_W-1:0] eq_err_beat = eq_err_sos ? {ERR_BEAT_W{1'b0}} : eq_err_next_q;
+  wire [ERR_BEAT_W+SYMBOL_SHIFT-1:0] eq_err_symbol = {eq_err_beat, {SYMBOL_SHIFT{1'b0}}};
+  wire eq_err_started = eq_err_symbol >= {{(ERR_BEAT_W + SYMBOL_SHIFT - CRB_TR_SWITCH_W) {1'b0}},
+                                          regs_adapt_start};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_err_next_q <= {ERR_BEAT_W{1'b0}};
+    end else if (fdts_sb[CRB_SB_VALID] && !(&eq_err_beat)) begin
+      eq_err_next_q <= eq_err_beat + 1'b1;
+    end
+  end
+
+  // FREEZE OF THE ERROR BEAT
+  // The freeze of a beat arrives one clock after it enters the equalizer and
+  // is delayed here to meet that beat's error.
+  reg [FREEZE_DELAY-1:0] eq_freeze_line_q;
+  wire eq_err_frozen = eq_freeze_line_q[FREEZE_DELAY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_freeze_line_q <= {FREEZE_DELAY{1'b0}};
+    end else begin
+      eq_freeze_line_q <= {eq_freeze_line_q[FREEZE_DELAY-2:0], frc_freeze[CRB_FREEZE_LMS]};
     end
   end
 
@@ -143,7 +178,7 @@ module crb_eq_lms (
     if (!rst_n) begin
       eq_upd_s1 <= 1'b0;
     end else begin
-      eq_upd_s1 <= eq_err_use;
+      eq_upd_s1 <= eq_err_use && eq_err_started && !eq_err_frozen;
     end
   end
 
@@ -154,9 +189,9 @@ module crb_eq_lms (
 
   // COEFFICIENT ACCUMULATORS
   // A sector start loads the table or keeps the adapted values, and drops
-  // the update in flight from the sector before.
-  wire eq_frozen = frc_freeze[CRB_FREEZE_LMS];
-  wire eq_apply = eq_upd_s1 && !eq_sos && !eq_frozen;
+  // the update in flight from the sector before. Reset loads the reset
+  // table, so a first sector that keeps the adapted values starts from it.
+  wire eq_apply = eq_upd_s1 && !eq_sos;
   reg [CRB_FIR_TAPS*ACC_W-1:0] eq_acc_q;
 
   generate
@@ -170,10 +205,12 @@ module crb_eq_lms (
       wire eq_in_range = (eq_next[ACC_W] == eq_next[ACC_W-1]);
       wire [ACC_W-1:0] eq_sat = eq_in_range ? eq_next[ACC_W-1:0] : eq_next[ACC_W] ? ACC_MIN : ACC_MAX;
       wire [CRB_FIR_COEF_W-1:0] eq_table = regs_eq_coef[tap*CRB_FIR_COEF_W+:CRB_FIR_COEF_W];
+      localparam [CRB_FIR_COEF_W-1:0] RESET_COEF = (tap == CRB_DEF_EQ_MAIN_TAP) ? CRB_DEF_EQ_MAIN :
+          {CRB_FIR_COEF_W{1'b0}};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          eq_acc_q[tap*ACC_W+:ACC_W] <= {ACC_W{1'b0}};
+          eq_acc_q[tap*ACC_W+:ACC_W] <= {RESET_COEF, {CRB_EQ_LMS_FRAC{1'b0}}};
         end else if (eq_from_table) begin
           eq_acc_q[tap*ACC_W+:ACC_W] <= {eq_table, {CRB_EQ_LMS_FRAC{1'b0}}};
         end else if (eq_apply && eq_mask_s1[tap]) begin

@@ -302,19 +302,26 @@ module crb_frc_fault (
   end
 
   // LOOP CONTROLS
-  // Both drop when the next sector enters the front end, so its first beats
-  // run unfrozen and in normal baseline mode.
+  // The freeze belongs to the beat that left the front end in the clock
+  // before, and each loop delays it to the stage where it takes that beat's
+  // error. The asperity mode acts at the front end and drops when the next
+  // sector enters it.
   wire frc_ta_comp = frc_flt_replay ? regs_alt_flt_ta_comp : regs_flt_ta_comp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frc_freeze  <= {CRB_FREEZE_W{1'b0}};
+      frc_freeze <= {CRB_FREEZE_W{1'b0}};
+    end else begin
+      frc_freeze <= frc_flt_valid ? frc_beat_freeze : {CRB_FREEZE_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       frc_ta_mode <= 1'b0;
     end else if (frc_flt_entry_sos) begin
-      frc_freeze  <= {CRB_FREEZE_W{1'b0}};
       frc_ta_mode <= 1'b0;
     end else if (frc_flt_valid) begin
-      frc_freeze  <= frc_beat_freeze;
       frc_ta_mode <= frc_ta_active & frc_ta_comp;
     end
   end

@@ -79,6 +79,7 @@ module crb_rdc (
   wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
+  wire [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   wire [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
   wire [CRB_FDTS_PLANES*CRB_FDTS_TRIT_W-1:0] regs_fdts_trit;
   wire [CRB_FDTS_PLANES*CRB_FDTS_BASE_W-1:0] regs_fdts_base;
@@ -267,6 +268,7 @@ module crb_rdc (
       .regs_eq_lms(regs_eq_lms),
       .regs_alt_eq_lms(regs_alt_eq_lms),
       .regs_eq_adapt_mask(regs_eq_adapt_mask),
+      .regs_adapt_start(regs_adapt_start),
       .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
       .regs_fdts_trit(regs_fdts_trit),
       .regs_fdts_base(regs_fdts_base),
@@ -482,6 +484,7 @@ module crb_rdc (
       .regs_alt_fe_agc(regs_alt_fe_agc),
       .regs_fe_blw(regs_fe_blw),
       .regs_alt_fe_blw(regs_alt_fe_blw),
+      .regs_adapt_start(regs_adapt_start),
       .frc_freeze(frc_freeze),
       .frc_ta_mode(frc_ta_mode),
       .fdts_err(fdts_err),
@@ -508,6 +511,7 @@ module crb_rdc (
       .regs_eq_lms(regs_eq_lms),
       .regs_alt_eq_lms(regs_alt_eq_lms),
       .regs_eq_adapt_mask(regs_eq_adapt_mask),
+      .regs_adapt_start(regs_adapt_start),
       .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
       .frc_freeze(frc_freeze),
       .fdts_err(fdts_err),

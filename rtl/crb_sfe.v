@@ -14,6 +14,7 @@ module crb_sfe (
     regs_alt_fe_agc,
     regs_fe_blw,
     regs_alt_fe_blw,
+    regs_adapt_start,
     frc_freeze,
     frc_ta_mode,
     fdts_err,
@@ -51,6 +52,12 @@ module crb_sfe (
   localparam ERR_SUM_W = CRB_ERR_W + 3;
   localparam GAIN_STEP_W = ERR_PROD_SUM_W + CRB_FE_AGC_SCALE;
   localparam BLW_STEP_W = ERR_SUM_W + CRB_FE_LOOP_FRAC;
+  localparam FREEZE_DELAY = CRB_LMS_ERR_DELAY - 1;  // freeze to the error of its beat
+  localparam LOOP_FREEZE_W = 2;
+  localparam LOOP_FREEZE_GAIN = 0;
+  localparam LOOP_FREEZE_BASELINE = 1;
+  localparam ERR_BEAT_W = CRB_TR_SWITCH_W - 2;  // saturates past the last start symbol
+  localparam SYMBOL_SHIFT = 3;
 
   localparam [SUM_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam [PAIR_SUM_W-1:0] MEAN_HALF = 1 << (MEAN_SHIFT - 1);
@@ -80,6 +87,7 @@ module crb_sfe (
   input wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
   input wire [CRB_FE_LOOP_W-1:0] regs_fe_blw;
   input wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
+  input wire [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   // Only the gain and baseline freezes act here.
   input wire [CRB_FREEZE_W-1:0] frc_freeze;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -198,6 +206,42 @@ module crb_sfe (
     end
   end
 
+  // ADAPTATION START
+  // Error beats are counted from the sector's first one, and a beat adapts
+  // once its first symbol has reached ADAPT_START.
+  reg [ERR_BEAT_W-1:0] sfe_err_next_q;
+  wire [ERR_BEAT_W-1:0] sfe_err_beat = sfe_err_sos ? {ERR_BEAT_W{1'b0}} : sfe_err_next_q;
+  wire [ERR_BEAT_W+SYMBOL_SHIFT-1:0] sfe_err_symbol = {sfe_err_beat, {SYMBOL_SHIFT{1'b0}}};
+  wire sfe_err_started = sfe_err_symbol >= {{(ERR_BEAT_W + SYMBOL_SHIFT - CRB_TR_SWITCH_W) {1'b0}},
+                                            regs_adapt_start};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfe_err_next_q <= {ERR_BEAT_W{1'b0}};
+    end else if (fdts_sb[CRB_SB_VALID] && !(&sfe_err_beat)) begin
+      sfe_err_next_q <= sfe_err_beat + 1'b1;
+    end
+  end
+
+  // FREEZE OF THE ERROR BEAT
+  // The freeze of a beat arrives one clock after it leaves the front end and
+  // is delayed here to meet that beat's error.
+  reg [FREEZE_DELAY*LOOP_FREEZE_W-1:0] sfe_freeze_line_q;
+  wire [LOOP_FREEZE_W-1:0] sfe_freeze_in = {
+    frc_freeze[CRB_FREEZE_BASELINE], frc_freeze[CRB_FREEZE_GAIN]
+  };
+  wire [LOOP_FREEZE_W-1:0] sfe_err_freeze = sfe_freeze_line_q[(FREEZE_DELAY-1)*LOOP_FREEZE_W+:LOOP_FREEZE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfe_freeze_line_q <= {(FREEZE_DELAY * LOOP_FREEZE_W) {1'b0}};
+    end else begin
+      sfe_freeze_line_q <= {sfe_freeze_line_q[(FREEZE_DELAY-1)*LOOP_FREEZE_W-1:0], sfe_freeze_in};
+    end
+  end
+
+  wire sfe_err_adapt = sfe_err_use && sfe_err_started;
+
   // ERROR PRODUCTS
   reg [CRB_LANES*ERR_PROD_W-1:0] sfe_err_prod_s1;
   reg [ERR_SUM_W-1:0] sfe_err_sum_s1;
@@ -270,9 +314,9 @@ module crb_sfe (
       sfe_blw_upd_s1 <= 1'b0;
       sfe_blw_upd_s2 <= 1'b0;
     end else begin
-      sfe_agc_upd_s1 <= sfe_err_use && sfe_err_agc[CRB_FE_LOOP_EN];
+      sfe_agc_upd_s1 <= sfe_err_adapt && sfe_err_agc[CRB_FE_LOOP_EN] && !sfe_err_freeze[LOOP_FREEZE_GAIN];
       sfe_agc_upd_s2 <= sfe_agc_upd_s1 && !sfe_sos;
-      sfe_blw_upd_s1 <= sfe_err_use && sfe_err_blw[CRB_FE_LOOP_EN];
+      sfe_blw_upd_s1 <= sfe_err_adapt && sfe_err_blw[CRB_FE_LOOP_EN] && !sfe_err_freeze[LOOP_FREEZE_BASELINE];
       sfe_blw_upd_s2 <= sfe_blw_upd_s1 && !sfe_sos;
     end
   end
@@ -293,14 +337,13 @@ module crb_sfe (
   wire sfe_gain_high = |sfe_gain_next[GAIN_STEP_W-1:GAIN_ACC_W];
   wire [GAIN_ACC_W-1:0] sfe_gain_sat = sfe_gain_low ? {GAIN_ACC_W{1'b0}} :
                                        sfe_gain_high ? GAIN_ACC_MAX : sfe_gain_next[GAIN_ACC_W-1:0];
-  wire sfe_gain_frozen = frc_freeze[CRB_FREEZE_GAIN];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfe_gain_acc_q <= {CRB_DEF_FE_GAIN, {CRB_FE_LOOP_FRAC{1'b0}}};
     end else if (sfe_sos) begin
       sfe_gain_acc_q <= {sfe_prog_gain, {CRB_FE_LOOP_FRAC{1'b0}}};
-    end else if (sfe_agc_upd_s2 && !sfe_gain_frozen) begin
+    end else if (sfe_agc_upd_s2) begin
       sfe_gain_acc_q <= sfe_gain_sat;
     end
   end
@@ -317,7 +360,6 @@ module crb_sfe (
                           (sfe_blw_next[BLW_STEP_W:BLW_ACC_W-1] == {(BLW_STEP_W - BLW_ACC_W + 2) {1'b1}});
   wire [BLW_ACC_W-1:0] sfe_blw_sat = sfe_blw_in_range ? sfe_blw_next[BLW_ACC_W-1:0] :
                                      sfe_blw_next[BLW_STEP_W] ? BLW_ACC_MIN : BLW_ACC_MAX;
-  wire sfe_blw_frozen = frc_freeze[CRB_FREEZE_BASELINE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +368,7 @@ module crb_sfe (
       sfe_blw_acc_q <= {BLW_ACC_W{1'b0}};
     end else if (frc_ta_mode) begin
       sfe_blw_acc_q <= {sfe_ta_blw, {CRB_FE_LOOP_FRAC{1'b0}}};
-    end else if (sfe_blw_upd_s2 && !sfe_blw_frozen) begin
+    end else if (sfe_blw_upd_s2) begin
       sfe_blw_acc_q <= sfe_blw_sat;
     end
   end

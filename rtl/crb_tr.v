@@ -44,6 +44,8 @@ module crb_tr (
   localparam TAG_W = 2;
   localparam TAG_ACQ = 0;
   localparam TAG_ZPS = 1;
+  localparam ACQ_FREEZE_DELAY = 5;  // preamble DFT and CORDIC
+  localparam TRK_FREEZE_DELAY = CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 2;  // and Mueller-Muller sum
   localparam POST_W = 6;
   localparam SLEW_COUNT_W = 3;
   localparam ITP_SLEW = 31;  // under a quarter UI per clock
@@ -121,7 +123,6 @@ module crb_tr (
 
   wire tr_loop_en = regs_tr_ctrl[CRB_TR_CTRL_LOOP_EN];
   wire tr_zps_en = regs_tr_ctrl[CRB_TR_CTRL_ZPS_EN];
-  wire tr_frozen = frc_freeze[CRB_FREEZE_TIMING];
 
   // REPLAY HOLD
   // The live phase holds from the first beat of a replay pass at the front
@@ -390,6 +391,23 @@ module crb_tr (
   };
   wire tr_acq_use = angle_valid & angle_tag[TAG_ACQ] & tr_acq_open;
   wire tr_trk_use = det_mm_valid & tr_trk_open;
+
+  // COASTING
+  // The freeze of a beat arrives one clock after the beat leaves the front
+  // end and is delayed to the clock in which that beat's error is formed.
+  reg [TRK_FREEZE_DELAY-1:0] tr_freeze_line_q;
+  wire tr_acq_frozen = tr_freeze_line_q[ACQ_FREEZE_DELAY-1];
+  wire tr_trk_frozen = tr_freeze_line_q[TRK_FREEZE_DELAY-1];
+  wire tr_frozen = (tr_trk_use || (!tr_acq_use && tr_tracking_q)) ? tr_trk_frozen : tr_acq_frozen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_freeze_line_q <= {TRK_FREEZE_DELAY{1'b0}};
+    end else begin
+      tr_freeze_line_q <= {tr_freeze_line_q[TRK_FREEZE_DELAY-2:0], frc_freeze[CRB_FREEZE_TIMING]};
+    end
+  end
+
   wire tr_err_sample = tr_loop_en & ~tr_frozen & (tr_acq_use | tr_trk_use);
   wire tr_err_loop = tr_err_sample & ~tr_held;
   wire [CRB_TR_ERR_W-1:0] tr_err = tr_trk_use ? tr_trk_err : tr_acq_err;

@@ -10,6 +10,7 @@ module crb_eq_sva (
     regs_alt_eq_lms,
     regs_eq_adapt_mask,
     regs_alt_eq_adapt_mask,
+    regs_adapt_start,
     frc_freeze,
     fdts_err,
     fdts_sb,
@@ -19,10 +20,15 @@ module crb_eq_sva (
 );
 
   `include "crb_defs.vh"
+  `include "crb_regmap.vh"
 
   localparam COEF_BUS_W = CRB_FIR_TAPS * CRB_FIR_COEF_W;
   localparam ACC_W = CRB_FIR_COEF_W + CRB_EQ_LMS_FRAC;
   localparam DEPTH = CRB_LMS_ERR_DELAY + 2;  // beats back to the oldest sample used
+  localparam FREEZE_DELAY = CRB_LMS_ERR_DELAY - 1;  // frc_freeze to the error of its beat
+  localparam [CRB_FIR_TAPS*ACC_W-1:0] RESET_ACC =
+      {{(CRB_FIR_TAPS * ACC_W - CRB_FIR_COEF_W) {1'b0}}, CRB_DEF_EQ_MAIN} <<
+      (CRB_DEF_EQ_MAIN_TAP * ACC_W + CRB_EQ_LMS_FRAC);
 
   input logic clk;
   input logic rst_n;
@@ -34,6 +40,7 @@ module crb_eq_sva (
   input logic [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   input logic [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
   input logic [CRB_FIR_TAPS-1:0] regs_alt_eq_adapt_mask;
+  input logic [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
   input logic [CRB_ERR_BUS_W-1:0] fdts_err;
   input logic [CRB_SB_W-1:0] fdts_sb;
@@ -74,17 +81,40 @@ module crb_eq_sva (
   wire [CRB_EQ_LMS_W-1:0] err_lms = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
   wire [CRB_FIR_TAPS-1:0] err_mask = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_adapt_mask : regs_eq_adapt_mask;
 
+  // Symbol of the error beat against ADAPT_START, counted from the
+  // sector's first error beat.
+  int err_next_q;
+  int err_index;
+  assign err_index = err_sos ? 0 : err_next_q;
+  wire adapt = (err_index * CRB_LANES) >= int'(regs_adapt_start);
+
+  // Freeze of the error beat, taken with the beat one clock after it
+  // entered the equalizer.
+  logic freeze_line_q[FREEZE_DELAY];
+  logic frozen_q;
+  logic first_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_q  <= 1'b0;
-      may_q  <= 1'b0;
+      own_q <= 1'b0;
+      may_q <= 1'b0;
       mask_q <= '0;
       step_q <= '0;
+      err_next_q <= 0;
+      frozen_q <= 1'b0;
+      first_q <= 1'b1;
+      for (int stage = 0; stage < FREEZE_DELAY; stage++) freeze_line_q[stage] <= 1'b0;
     end else begin
       own_q  <= own;
-      may_q  <= own && fdts_sb[CRB_SB_VALID] && err_lms[CRB_EQ_LMS_EN];
+      may_q  <= own && fdts_sb[CRB_SB_VALID] && err_lms[CRB_EQ_LMS_EN] && adapt;
       mask_q <= err_mask;
       step_q <= err_lms[CRB_EQ_LMS_STEP_W-1:0];
+      if (fdts_sb[CRB_SB_VALID]) err_next_q <= err_index + 1;
+      freeze_line_q[0] <= frc_freeze[CRB_FREEZE_LMS];
+      for (int stage = 1; stage < FREEZE_DELAY; stage++)
+      freeze_line_q[stage] <= freeze_line_q[stage-1];
+      frozen_q <= freeze_line_q[FREEZE_DELAY-1];
+      first_q  <= 1'b0;
     end
   end
 
@@ -127,7 +157,7 @@ module crb_eq_sva (
     end
   end
 
-  wire updating = may_q && !in_sos && !frc_freeze[CRB_FREEZE_LMS];
+  wire updating = may_q && !in_sos && !frozen_q;
   logic [CRB_FIR_TAPS*ACC_W-1:0] expected_bus;
 
   function automatic logic [ACC_W-1:0] expected(input logic [ACC_W-1:0] acc, input longint grad,
@@ -184,10 +214,11 @@ module crb_eq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !in_sos && !may_q |=> $stable(eq_acc_q));
 
   a_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   frc_freeze[CRB_FREEZE_LMS] && !in_sos |=> $stable(
-      eq_acc_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) frozen_q && !in_sos |=> $stable(eq_acc_q));
+
+  // RESET TABLE
+  a_reset_table :
+  assert property (@(posedge clk) disable iff (!rst_n) first_q |-> eq_acc_q == RESET_ACC);
 
   /* verilator lint_on SYNCASYNCNET */
 

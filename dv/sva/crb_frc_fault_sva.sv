@@ -61,7 +61,9 @@ module crb_frc_fault_sva (
 
   // EXPECTED FREEZE
   // Kept here from the masks alone: a freeze gathered on fault beats holds
-  // for the holdoff of fault-free beats after the last of them.
+  // for the holdoff of fault-free beats after the last of them. The output
+  // carries the freeze of the beat that left the front end in the clock
+  // before, and 0 after a clock with no beat.
   logic [CRB_FREEZE_W-1:0] beat_mask;
   logic [CRB_FREEZE_W-1:0] held_mask_q;
   logic [CRB_FLT_HOLDOFF_W-1:0] quiet_left_q;
@@ -98,11 +100,7 @@ module crb_frc_fault_sva (
         held_mask_q  <= held_mask;
         quiet_left_q <= quiet_left;
       end
-      if (entry_sos) begin
-        expect_freeze_q <= '0;
-      end else if (valid) begin
-        expect_freeze_q <= held_mask;
-      end
+      expect_freeze_q <= valid ? held_mask : '0;
     end
   end
 
@@ -139,6 +137,9 @@ module crb_frc_fault_sva (
   // FREEZE AND ASPERITY MODE
   a_freeze_held_through_holdoff :
   assert property (@(posedge clk) disable iff (!rst_n) frc_freeze == expect_freeze_q);
+
+  a_ta_mode_drops_at_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_sos |=> !frc_ta_mode);
 
   a_ta_mode_only_with_asperity :
   assert property (@(posedge clk) disable iff (!rst_n) frc_ta_mode |-> frc_ta_q);

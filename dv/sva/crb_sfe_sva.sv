@@ -13,6 +13,7 @@ module crb_sfe_sva (
     regs_alt_fe_agc,
     regs_fe_blw,
     regs_alt_fe_blw,
+    regs_adapt_start,
     frc_freeze,
     frc_ta_mode,
     fdts_err,
@@ -31,6 +32,7 @@ module crb_sfe_sva (
   localparam GAIN_ACC_W = CRB_FE_GAIN_W + CRB_FE_LOOP_FRAC;
   localparam BLW_ACC_W = CRB_FE_BLW_W + CRB_FE_LOOP_FRAC;
   localparam SUM_W = CRB_RPL_W + 4;
+  localparam FREEZE_DELAY = CRB_LMS_ERR_DELAY - 1;  // frc_freeze to the error of its beat
 
   input logic clk;
   input logic rst_n;
@@ -45,6 +47,7 @@ module crb_sfe_sva (
   input logic [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
   input logic [CRB_FE_LOOP_W-1:0] regs_fe_blw;
   input logic [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
+  input logic [CRB_TR_SWITCH_W-1:0] regs_adapt_start;
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
   input logic frc_ta_mode;
   input logic [CRB_ERR_BUS_W-1:0] fdts_err;
@@ -130,15 +133,39 @@ module crb_sfe_sva (
   wire err_agc_en = err_agc[CRB_FE_LOOP_EN];
   wire err_blw_en = err_blw[CRB_FE_LOOP_EN];
 
+  // Symbol of the error beat against ADAPT_START, counted from the
+  // sector's first error beat.
+  int err_next_q;
+  int err_index;
+  assign err_index = err_sos ? 0 : err_next_q;
+  wire adapt = (err_index * CRB_LANES) >= int'(regs_adapt_start);
+
+  // Freeze of the error beat, taken with the beat one clock after it left
+  // the front end.
+  logic [CRB_FREEZE_W-1:0] freeze_line_q[FREEZE_DELAY];
+  wire [CRB_FREEZE_W-1:0] err_freeze = freeze_line_q[FREEZE_DELAY-1];
+  logic [1:0] gain_frozen_q;
+  logic [1:0] blw_frozen_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_q <= 1'b0;
       agc_may_q <= '0;
       blw_may_q <= '0;
+      err_next_q <= 0;
+      gain_frozen_q <= '0;
+      blw_frozen_q <= '0;
+      for (int stage = 0; stage < FREEZE_DELAY; stage++) freeze_line_q[stage] <= '0;
     end else begin
       own_q <= own;
-      agc_may_q <= {agc_may_q[0] && !in_sos, err_use && err_agc_en};
-      blw_may_q <= {blw_may_q[0] && !in_sos, err_use && err_blw_en};
+      agc_may_q <= {agc_may_q[0] && !in_sos, err_use && err_agc_en && adapt};
+      blw_may_q <= {blw_may_q[0] && !in_sos, err_use && err_blw_en && adapt};
+      if (fdts_sb[CRB_SB_VALID]) err_next_q <= err_index + 1;
+      freeze_line_q[0] <= frc_freeze;
+      for (int stage = 1; stage < FREEZE_DELAY; stage++)
+      freeze_line_q[stage] <= freeze_line_q[stage-1];
+      gain_frozen_q <= {gain_frozen_q[0], err_freeze[CRB_FREEZE_GAIN]};
+      blw_frozen_q  <= {blw_frozen_q[0], err_freeze[CRB_FREEZE_BASELINE]};
     end
   end
 
@@ -200,8 +227,8 @@ module crb_sfe_sva (
     blw_expected = blw_next[BLW_ACC_W-1:0];
   end
 
-  wire gain_moves = agc_may_q[1] && !in_sos && !frc_freeze[CRB_FREEZE_GAIN];
-  wire blw_moves = blw_may_q[1] && !in_sos && !frc_ta_mode && !frc_freeze[CRB_FREEZE_BASELINE];
+  wire gain_moves = agc_may_q[1] && !in_sos && !gain_frozen_q[1];
+  wire blw_moves = blw_may_q[1] && !in_sos && !frc_ta_mode && !blw_frozen_q[1];
 
   // Every assertion is disabled by the asynchronous reset, which the lint
   // takes for a synchronous use of that reset.
@@ -271,14 +298,13 @@ module crb_sfe_sva (
 
   // FROZEN LOOPS HOLD EXACTLY
   a_gain_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   frc_freeze[CRB_FREEZE_GAIN] && !in_sos |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) gain_frozen_q[1] && !in_sos |=> $stable(
       sfe_gain_acc_q
   ));
 
   a_blw_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   frc_freeze[CRB_FREEZE_BASELINE] && !in_sos && !frc_ta_mode |=> $stable(
+                   blw_frozen_q[1] && !in_sos && !frc_ta_mode |=> $stable(
       sfe_blw_acc_q
   ));
 
