@@ -161,6 +161,7 @@ bind crb_sfe crb_sfe_sva u_crb_sfe_sva (
     .regs_alt_fe_agc(regs_alt_fe_agc),
     .regs_fe_blw(regs_fe_blw),
     .regs_alt_fe_blw(regs_alt_fe_blw),
+    .regs_adapt_start(regs_adapt_start),
     .frc_freeze(frc_freeze),
     .frc_ta_mode(frc_ta_mode),
     .fdts_err(fdts_err),
@@ -186,6 +187,7 @@ bind crb_eq crb_eq_sva u_crb_eq_sva (
     .regs_alt_eq_lms(regs_alt_eq_lms),
     .regs_eq_adapt_mask(regs_eq_adapt_mask),
     .regs_alt_eq_adapt_mask(regs_alt_eq_adapt_mask),
+    .regs_adapt_start(regs_adapt_start),
     .frc_freeze(frc_freeze),
     .fdts_err(fdts_err),
     .fdts_sb(fdts_sb),
@@ -240,7 +242,7 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
 `define CRB_REGS_ACTIVE_SET \
   {regs_fe_gain, regs_fe_offset, regs_fe_agc, regs_fe_blw, regs_alt_fe_gain, \
    regs_alt_fe_offset, regs_alt_fe_agc, regs_alt_fe_blw, regs_eq_coef, regs_eq_target, \
-   regs_eq_lms, regs_alt_eq_lms, regs_eq_adapt_mask, regs_alt_eq_adapt_mask, \
+   regs_eq_lms, regs_alt_eq_lms, regs_eq_adapt_mask, regs_alt_eq_adapt_mask, regs_adapt_start, \
    regs_fdts_trit, regs_fdts_base, regs_fdts_fb, regs_fdts_code, regs_fdts_ctx, \
    regs_tr_ctrl, regs_tr_phase, regs_tr_freq, regs_tr_gain_acq, regs_tr_gain_trk, \
    regs_tr_switch, regs_tr_zps_target, regs_vit_mask, regs_vit_bm_shift, \
@@ -302,4 +304,37 @@ bind crb_rdc crb_held_pass_sva u_crb_held_pass_sva (
     .frc_sb(frc_sb),
     .frc_rpl_retimed(frc_rpl_retimed),
     .tr_itp_phase(tr_itp_phase)
+);
+
+// LOOP FREEZES AT THEIR OWN STAGES
+bind crb_rdc crb_loop_freeze_sva u_crb_loop_freeze_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .frc_sb(frc_sb),
+    .sfe_sb(sfe_sb),
+    .flt_active(u_frc.u_fault.frc_flt_active),
+    .flt_span(u_frc.u_fault.frc_flt_span),
+    .regs_flt_mask(regs_flt_mask),
+    .regs_flt_holdoff(regs_flt_holdoff),
+    .regs_span_freeze(regs_alt_span[CRB_ALT_SPAN_FREEZE_LSB+:CRB_FREEZE_W]),
+    .regs_fe_agc(regs_fe_agc),
+    .regs_alt_fe_agc(regs_alt_fe_agc),
+    .regs_fe_blw(regs_fe_blw),
+    .regs_alt_fe_blw(regs_alt_fe_blw),
+    .regs_eq_lms(regs_eq_lms),
+    .regs_alt_eq_lms(regs_alt_eq_lms),
+    .regs_adapt_start(regs_adapt_start),
+    .frc_ta_mode(frc_ta_mode),
+    .gain_update(u_sfe.sfe_agc_upd_s2),
+    .blw_update(u_sfe.sfe_blw_upd_s2),
+    .gain_acc(u_sfe.sfe_gain_acc_q),
+    .blw_acc(u_sfe.sfe_blw_acc_q),
+    .lms_update(u_eq.u_lms.eq_apply),
+    .lms_acc(u_eq.u_lms.eq_acc_q),
+    .tr_loop_en(u_tr.tr_loop_en),
+    .tr_acq_use(u_tr.tr_acq_use),
+    .tr_trk_use(u_tr.tr_trk_use),
+    .tr_err_sample(u_tr.tr_err_sample),
+    .tr_prop(u_tr.tr_prop_s1),
+    .tr_int(u_tr.tr_int_s1)
 );
