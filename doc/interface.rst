@@ -235,8 +235,12 @@ to 7, with ``P = sum e_j * i_j`` and ``U = sum e_j``:
 
 The error of the beat that entered the front end in clock *t* updates the
 state at the end of clock *t* + 14, and the first beat to use it enters in
-clock *t* + 15. The loops run on every beat of a sector, preamble and sync
-mark included. Further rules:
+clock *t* + 15. Further rules:
+
+- An error beat adapts the loops only when its first symbol (lane 0,
+  counted from symbol 0 of the sector) is at or above ``ADAPT_START``,
+  live and replayed alike. The reset value, the reset ``TR_SWITCH``, keeps
+  acquisition decisions and the periodic preamble out of the loops.
 
 - An error beat updates a loop only when it belongs to the sector whose
   first beat entered the front end last and the loop is enabled in that
@@ -246,8 +250,10 @@ mark included. Further rules:
 - The first beat of a sector restarts both loops in the clock it enters:
   *G* takes the programmed gain with zero fraction and *B* is 0. A restart
   takes precedence over a freeze and over the thermal-asperity mode.
-- An update that falls in a clock in which its loop is frozen (see Faults,
-  freeze and erasures) is dropped, and the state holds exactly.
+- The error of a beat on which the loop is frozen (see Faults, freeze and
+  erasures) is dropped, and the state holds exactly in the clock it would
+  have updated. The freeze is that beat's own, whatever the clock in which
+  its error arrives.
 - While the thermal-asperity mode is on in the clock a beat enters, that
   beat uses
   the fast estimate ``clip(((Q1 + Q2 + 8) >> 4) - FE_OFFSET, -512, 511)``,
@@ -290,12 +296,12 @@ energy of the channel's symbol response over the noise variance at the ADC.
      - The error averaged over each 2,048-symbol window from symbol 4,096
        to the end of the sector has an RMS over the windows of at most 0.4.
    * - Freeze
-     - Any enabled loop, frozen over a run of clocks, thermal-asperity mode
+     - Any enabled loop, frozen over a run of beats, thermal-asperity mode
        off.
      - The gain or baseline estimate applied to every beat entering from
-       the first frozen clock to the clock after the last one is unchanged,
-       bit for bit. The coefficients of a frozen LMS loop hold the same
-       way.
+       the clock after the update of the first frozen beat's error to the
+       clock after the update of the last one is unchanged, bit for bit.
+       The coefficients of a frozen LMS loop hold the same way.
 
 Equalizer
 ~~~~~~~~~
@@ -310,12 +316,13 @@ scale to the target scale with a delay of three samples.
 
 Each coefficient is the integer part of an accumulator ``A_k`` of 28 bits
 signed with 18 fraction bits below the coefficient LSB, ``c_k = A_k >> 18``.
-After reset every ``A_k`` is 0.
+Reset loads every ``A_k`` with the reset table (102 at tap 3) and zero
+fraction.
 
 - At the first beat of a sector, with ``EQ_LMS`` [5] = 0, every ``A_k`` is
   loaded with ``EQ_COEF_k`` and zero fraction, and that beat already uses the
   table. With ``EQ_LMS`` [5] = 1 the accumulators keep the values the last
-  sector left. Firmware must start from the table once after reset.
+  sector left, so the first sector after reset starts from the reset table.
 - With ``EQ_LMS`` [4] set, the error beat of samples ``n0`` to ``n0+7``
   updates every tap *k* whose ``EQ_ADAPT_MASK`` bit is set (sign-error LMS):
 
@@ -330,9 +337,9 @@ After reset every ``A_k`` is 0.
 - The error of the beat that entered the equalizer in clock *u* updates the
   accumulators at the end of clock *u* + 11, and the first beat to use them
   enters in clock *u* + 12.
-- The rules of the front-end loops for sector ownership, dropped updates
-  and freeze apply, counted at the equalizer input instead of the front-end
-  input and with the LMS freeze. A replay pass uses
+- The rules of the front-end loops for sector ownership, dropped updates,
+  ``ADAPT_START`` and freeze apply, counted at the equalizer input instead
+  of the front-end input and with the LMS freeze. A replay pass uses
   ``ALT_EQ_LMS`` and ``ALT_EQ_ADAPT_MASK``, the error beat's settings
   deciding an update and the first beat's settings deciding the source.
 - ``RB_COEF0`` to ``RB_COEF9`` read ``A_k >> 18``, the coefficients the next
@@ -341,6 +348,22 @@ After reset every ``A_k`` is 0.
 With ``EQ_LMS`` [4] = 0 and [5] = 0 the coefficients equal the table for the
 whole sector. The gain loop and the LMS loop both set the signal scale, so
 when both run the main tap should be masked out of the adaptation.
+
+The LMS and timing loops can trade the equalizer's delay against the
+sampling phase, since a shift of the coefficients by a fraction of a tap
+looks to the LMS loop like a phase error. The reset ``EQ_ADAPT_MASK``
+(0x3F7) keeps the main tap of the reset table out of the adaptation and so
+pins the delay. With the reset mask and a table whose main tap is tap 3,
+the LMS loop enabled and the timing loop running, over a sector of
+``SECTOR_BYTES`` = 4,864 at +200 and at -200 ppm and at the SNR of the loop
+measures below (24 dB on the testbench's Lorentzian channel):
+
+- the centroid of the coefficient magnitudes read from ``RB_COEF0`` to
+  ``RB_COEF9`` after the sector, ``sum k*|c_k| / sum |c_k|``, is within
+  0.25 tap of that of the reset table,
+- the sampling phase error of the data symbols stays within 0.1 UI of its
+  value at symbol 256 (the tolerance of the lock target), and
+- the delivered data are free of errors.
 
 The LMS measure is taken with a table whose every coefficient is within 16
 LSB of the least-squares coefficients, ``EQ_LMS`` = 0x18,
@@ -603,10 +626,12 @@ errors, ``ALT_TR_GAIN_ACQ`` and ``ALT_TR_GAIN_TRK`` in a retimed pass.
 Coasting
 ~~~~~~~~
 
-While the timing freeze of the fault response is active, detector errors are
-discarded: *P* is 0, *F* holds, and *A* keeps adding *F*. The lock detector
-holds its state too. Errors formed while the freeze is released are used
-again at once.
+The timing freeze is counted on the error's own beat. The error of a beat
+on which timing is frozen (see Faults, freeze and erasures) is discarded:
+*P* is 0, *F* holds, and *A* keeps adding *F*. The lock detector holds its
+state too. An acquisition error is formed six clocks and a tracking error
+13 clocks after its beat is at the front-end output, and the error of the
+first beat after the holdoff is used again.
 
 Lock and loss of lock
 ~~~~~~~~~~~~~~~~~~~~~
@@ -881,19 +906,25 @@ freeze gain, freeze baseline, erase.
   The main detector erases the bits of a flagged beat and of
   ``ERASE_GUARD`` beats on either side (see Main detector), and a sector
   with a flagged beat sets ``SECT_STATUS.FAULT``.
-- A loop is frozen while a fault whose mask names it is active. After the
-  last beat with an active fault, every loop named by a fault since the last
-  fault-free beat stays frozen for ``FLT_HOLDOFF`` more beats. A holdoff of
-  0 releases the loops on the first fault-free beat. A fault that starts
-  during the holdoff extends it and adds its own mask.
+- A loop is frozen on a beat on which a fault whose mask names it is
+  active. After the last beat with an active fault, every loop named by a
+  fault since the last fault-free beat stays frozen on ``FLT_HOLDOFF`` more
+  beats. A holdoff of 0 releases the loops on the first fault-free beat. A
+  fault that starts during the holdoff extends it and adds its own mask.
+- A loop takes no update from the error of a beat on which it is frozen,
+  and the freeze is counted at that loop's own stage, so the holdoff is a
+  number of beats after the fault in every loop. A fault on beats *k* to
+  *m* therefore keeps each named loop from the errors of beats *k* to
+  *m* + ``FLT_HOLDOFF``, and the loop takes the update of beat *k* - 1 and
+  of beat *m* + ``FLT_HOLDOFF`` + 1 when it is enabled and nothing else
+  holds it. The update clocks are given with each loop.
 - The thermal-asperity mode of the baseline loop is on while the asperity
   fault is active and ``FLT_TA_COMP`` [0] is set (``ALT_FLT_TA_COMP`` on a
   replay pass).
-- The freeze and the asperity mode that beat *n* causes are applied in the
-  clock after beat *n* leaves the front end. Beats of a sector are
-  contiguous, so that is the clock in which beat *n* + 3 enters the front
-  end. Both drop in the clock after the first beat of the next sector
-  enters the front end.
+- The asperity mode that beat *n* causes is applied in the clock after
+  beat *n* leaves the front end. Beats of a sector are contiguous, so that
+  is the clock in which beat *n* + 3 enters the front end. It drops in the
+  clock after the first beat of the next sector enters the front end.
 
 The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
 loops and erases, and it leaves timing running.
@@ -943,7 +974,8 @@ Spans in a replay pass
 
 In a replay pass with ``ALT_SPAN`` [0] set, every beat that the interpolator
 marks as inside a recorded span, lead included, is flagged for erasure and
-freezes the loops in ``ALT_SPAN`` [11:8], with the same holdoff as a fault.
+freezes the loops in ``ALT_SPAN`` [11:8] as a fault does, with the same
+holdoff and counted at each loop's own stage.
 Such a beat sets no fault kind. The detectors run on the replayed beats as
 on a live sector.
 
@@ -1617,7 +1649,7 @@ Control and status
    * - 0x080 + 4k
      - ``RB_COEF0`` .. ``RB_COEF9``
      - RO
-     - 0
+     - 102 at k = 3, else 0
      - Live equalizer coefficient *k*, [9:0] signed.
 
 Datapath settings
@@ -1665,8 +1697,13 @@ replay pass uses.
        1 last adapted values). *alt*
    * - 0x170
      - ``EQ_ADAPT_MASK``
-     - 0x3FF
+     - 0x3F7
      - [9:0] taps that adapt. *alt*
+   * - 0x174
+     - ``ADAPT_START``
+     - 0x180
+     - [10:0] first symbol of a sector whose error beat adapts the gain,
+       baseline and LMS loops.
    * - 0x180
      - ``TR_CTRL``
      - 0
