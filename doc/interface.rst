@@ -353,10 +353,9 @@ The LMS and timing loops can trade the equalizer's delay against the
 sampling phase, since a shift of the coefficients by a fraction of a tap
 looks to the LMS loop like a phase error. The reset ``EQ_ADAPT_MASK``
 (0x3F7) keeps the main tap of the reset table out of the adaptation and so
-pins the delay. With the reset mask and a table whose main tap is tap 3,
-the LMS loop enabled and the timing loop running, over a sector of
-``SECTOR_BYTES`` = 4,864 at +200 and at -200 ppm and at the SNR of the loop
-measures below (24 dB on the testbench's Lorentzian channel):
+pins the delay. With the reset table, adapt mask and ``ADAPT_START``, the
+LMS loop enabled and the timing loop running, over a sector of
+``SECTOR_BYTES`` = 4,864 at +200 and at -200 ppm and at an SNR of 24 dB:
 
 - the centroid of the coefficient magnitudes read from ``RB_COEF0`` to
   ``RB_COEF9`` after the sector, ``sum k*|c_k| / sum |c_k|``, is within
