@@ -176,6 +176,7 @@ module crb_loop_freeze_sva (
   end
 
   // Front-end loops: the sector is the one that entered the front end last.
+  // A restart in the update clock itself wins over the update in the state.
   beat_t fe_beat;
   beat_t lms_beat;
   logic  acq_frozen;
@@ -192,7 +193,7 @@ module crb_loop_freeze_sva (
     lms_started = lms_beat.index * CRB_LANES >= int'(regs_adapt_start);
   end
 
-  wire fe_own = fe_beat.valid && (fe_beat.sector == in_sector_q) && !in_sos && fe_started;
+  wire fe_own = fe_beat.valid && (fe_beat.sector == in_sector_q) && fe_started;
   wire gain_offered = fe_own && (fe_beat.replay ? regs_alt_fe_agc[CRB_FE_LOOP_EN] :
                                                   regs_fe_agc[CRB_FE_LOOP_EN]);
   wire blw_offered = fe_own && (fe_beat.replay ? regs_alt_fe_blw[CRB_FE_LOOP_EN] :
