@@ -281,8 +281,9 @@ energy of the channel's symbol response over the noise variance at the ADC.
      - Measure and threshold
    * - Gain
      - ``FE_GAIN`` 512 or 128 (6 dB above or below unity) on a channel at
-       the nominal scale, ``FE_AGC`` = 0x108, baseline and LMS loops
-       disabled, SNR at least 20 dB, a sector of at least 16,384 symbols.
+       the nominal scale, ``FE_AGC`` = 0x108, ``ADAPT_START`` = 0, baseline
+       and LMS loops disabled, SNR at least 20 dB, a sector of at least
+       16,384 symbols.
      - ``RB_GAIN`` read after the sector is within 4% of the least-squares
        gain, the value in 0 to 1023 that minimizes the mean squared error
        of the bit-true equalized samples (zero baseline, the programmed

@@ -34,6 +34,7 @@ FE_BLW = 0x10C
 EQ_COEF0 = 0x140
 EQ_LMS = 0x16C
 EQ_ADAPT_MASK = 0x170
+ADAPT_START = 0x174
 TR_CTRL = 0x180
 TR_PHASE = 0x184
 TR_FREQ = 0x188
@@ -256,8 +257,9 @@ def check_loop_status(stim, locked=None):
 
 # SETUP
 def program_loops(g, stim, target=LOOP_TARGET, coef=None, timing=True, lms=False, agc=False,
-                  blw=False, data_bytes=128):
-    """Quiet faults, the target's FDTS tables, the FIR table and the loop enables."""
+                  blw=False, data_bytes=128, adapt_start=None):
+    """Quiet faults, the target's FDTS tables, the FIR table and the loop enables.
+    ADAPT_START keeps its reset value unless adapt_start is given."""
     for addr, value in g["QUIET_FAULTS"]:
         stim.write(addr, value)
     for addr, value in fdts_image(target):
@@ -273,6 +275,8 @@ def program_loops(g, stim, target=LOOP_TARGET, coef=None, timing=True, lms=False
     # The gain and LMS loops both set the signal scale, so with both running
     # the two main taps of the table stay out of the adaptation.
     stim.write(EQ_ADAPT_MASK, MAIN_TAPS_OUT if (lms and agc) else 0x3FF)
+    if adapt_start is not None:
+        stim.write(ADAPT_START, adapt_start)
     stim.write(SECTOR_BYTES, data_bytes)
     stim.commit()
     return delay
@@ -408,8 +412,9 @@ def test_loop_gain_channel(g, stim, rng):
     6 %, and every sector locks and delivers its data. The lock target holds
     at the nominal gain only, and at -6 dB the preamble decisions need the
     gain loop first, so the lock rule is applied from symbol 512 of a
-    768-symbol preamble."""
-    delay = program_loops(g, stim, agc=True, data_bytes=512)
+    768-symbol preamble. The gain loop has to act on the preamble, ahead of
+    tracking, so ADAPT_START is 0."""
+    delay = program_loops(g, stim, agc=True, data_bytes=512, adapt_start=0)
     for index, gain_db in enumerate((6.0, -6.0, 6.0, -6.0)):
         channel = Channel(phase=0.25 if index % 2 else -0.25, ppm=100.0 * (1 - 2 * (index // 2)),
                           gain_db=gain_db, seed=int(rng.integers(1, 1 << 30)))
@@ -508,8 +513,9 @@ def test_loop_back_to_back(g, stim, rng):
 def test_loop_full_sector(g, stim, rng):
     """Full 4,096-byte sectors end to end with every loop closed, at the
     nominal SNR, checked against the written data, with timing lock in the
-    status at the end."""
-    delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=4096)
+    status at the end. The channel gain is 2 dB and -3 dB off, which the
+    gain loop must take out on the preamble, so ADAPT_START is 0."""
+    delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=4096, adapt_start=0)
     for index, (phase, ppm, gain_db, offset, corner) in enumerate(
         ((0.3, -150.0, 2.0, 2.0, 0.002), (-0.45, 180.0, -3.0, -1.0, 0.005))
     ):
@@ -528,7 +534,7 @@ def test_loop_full_sector(g, stim, rng):
 # replica gives the exact codes, so the least-squares references are
 # computed on the very samples the block sees.
 def program_held(g, stim, data_bytes, target=LOOP_TARGET, coef=None, agc=0x8, blw=0x8,
-                 lms=0x8, gain=0x100):
+                 lms=0x8, gain=0x100, adapt_start=None):
     for addr, value in g["QUIET_FAULTS"]:
         stim.write(addr, value)
     for addr, value in fdts_image(target):
@@ -543,6 +549,8 @@ def program_held(g, stim, data_bytes, target=LOOP_TARGET, coef=None, agc=0x8, bl
     stim.write(FE_BLW, blw)
     stim.write(EQ_LMS, lms)
     stim.write(EQ_ADAPT_MASK, 0x3FF)
+    if adapt_start is not None:
+        stim.write(ADAPT_START, adapt_start)
     stim.write(SECTOR_BYTES, data_bytes)
     stim.commit()
 
@@ -640,7 +648,8 @@ def test_loop_gain(g, stim, rng):
     """Gain measure of the specification: from FE_GAIN 512 or 128 on a
     channel at the nominal scale, with FE_AGC = 0x108, RB_GAIN after the
     sector is within 4 % of the least-squares gain over the last 8,192
-    symbols."""
+    symbols. The sync mark after the 512-symbol preamble is found only once
+    the gain loop has acted on the preamble, so ADAPT_START is 0."""
     coef, delay = equalizer()
     for index, start in enumerate((512, 128)):
         channel = Channel(reference=0, seed=int(rng.integers(1, 1 << 30)))
@@ -655,7 +664,7 @@ def test_loop_gain(g, stim, rng):
                   for gain in range(1024)]
         best = int(np.argmin(errors))
         stim.note(f"gain measure from {start}: least-squares gain {best}")
-        program_held(g, stim, SPEC_GAIN_BYTES, coef=coef, agc=0x108, gain=start)
+        program_held(g, stim, SPEC_GAIN_BYTES, coef=coef, agc=0x108, gain=start, adapt_start=0)
         play(stim, [sector], delay)
         wait_loop_sectors(stim, timeout=8000)
         check_loop_status(stim)
