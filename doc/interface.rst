@@ -355,8 +355,9 @@ sampling phase, since a shift of the coefficients by a fraction of a tap
 looks to the LMS loop like a phase error. The reset ``EQ_ADAPT_MASK``
 (0x3F7) keeps the main tap of the reset table out of the adaptation and so
 pins the delay. With the reset table, adapt mask and ``ADAPT_START``, the
-LMS loop enabled and the timing loop running, over a sector of
-``SECTOR_BYTES`` = 4,864 at +200 and at -200 ppm and at an SNR of 24 dB:
+LMS loop enabled and the timing loop running with tracking gains set for
+the target, over a sector of ``SECTOR_BYTES`` = 4,864 at +200 and at
+-200 ppm and at an SNR of 24 dB:
 
 - the centroid of the coefficient magnitudes read from ``RB_COEF0`` to
   ``RB_COEF9`` after the sector, ``sum k*|c_k| / sum |c_k|``, is within
