@@ -306,3 +306,51 @@ after the change was built.
        it, and a retimed pass starts its integrator from it.
      - ``make test-top`` (``retimed_ppm``, ``retimed_lost_lock`` with the
        defect at data symbol 600).
+
+Release review
+--------------
+
+A review of the landed RTL and of the known issues before the release raised
+the cases below. Each has a top-level test or run that fails on the RTL
+before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - A live sector A records a dropout span and is captured. A live
+       sector B shorter than about 70 beats follows at the minimum gap and
+       its capture completes before A's status is posted. B then replaces A
+       in the buffer, so A's auto-lock on its dropout never fires, A's spans
+       are lost, and a sync miss of B locks and replays B instead.
+     - High (the faulty sector is never retried, and another one is)
+     - A capture that ends before the held sector's status is posted waits
+       in Capturing. When the status is posted, the held sector either
+       locks on its own faults (the waiting capture is discarded) or the
+       waiting capture completes. The fault unit's span record carries the
+       sector's tag and goes only to that sector's capture. We chose this
+       over carrying the spans in a 16-entry status queue, because A must
+       also stay held until its own status for its auto-lock to act, and
+       one waiting record costs about 240 flops against about 1,900. A live
+       sector that starts while a capture waits is not captured.
+     - ``make test-top`` (``spans_follow_1``, ``spans_follow_8``,
+       ``spans_follow_64``, ``spans_follow_79``, ``spans_short_next``,
+       ``random_spans``), the ``crb_frc_span_sva`` checker, ``make
+       formal-replay`` (the cover reaches a take after a wait).
+   * - 25
+     - One thermal asperity raises and clears its fault several times as the
+       measure hovers near the thresholds, so it records several spans and
+       can fill all four slots and set the overflow.
+     - Medium
+     - A new defect run that starts within ``FLT_HOLDOFF`` beats of the
+       previous span's last beat and shares a fault kind with it is merged
+       into that span. A merged run never counts towards the four spans.
+     - ``make test-top`` (``spans_asperity``: one asperity records one span,
+       two asperities 300 beats apart record two), the ``a_span_merged``
+       property of the fault checker.
