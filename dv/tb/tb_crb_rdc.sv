@@ -774,6 +774,7 @@ module tb_crb_rdc;
         logic known;
         run_retry_command(op, a, b, c, d, known);
         if (!known) run_live_command(op, a, known);
+        if (!known) run_adapt_command(op, line, known);
         if (!known) fail_command($sformatf("unknown command '%s'", op));
       end
     endcase
@@ -1785,6 +1786,118 @@ module tb_crb_rdc;
       end
       if (live_pass_abort) live_close();
     end
+
+  // ADAPTATION CHECKS
+  // ACENT reference limit check: centroid of the coefficient magnitudes
+  // read from RB_COEF0..9 against a reference, judged when check is 1.
+  // APHASE from first last limit check: sampling phase of samples first to
+  // last of the latest modelled sector against its value at sample from.
+  // RNEAR addr limit mask: a signed field within limit of its snapshot.
+  // RFAR addr limit mask: a signed field more than limit from its snapshot.
+  // The command word is parsed again into name, and only the coefficient field of a read is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic run_adapt_command(input string op, input string line, output logic known);
+    string name;
+    real reference, limit;
+    int check;
+    known = 1'b1;
+    case (op)
+      "ACENT": begin
+        logic [31:0] data;
+        logic error;
+        int coef[10];
+        real weighted, total, centroid;
+        if ($sscanf(line, "%s %f %f %d", name, reference, limit, check) != 4) begin
+          fail_command($sformatf("bad check '%s'", line));
+          return;
+        end
+        weighted = 0.0;
+        total = 0.0;
+        for (int k = 0; k < 10; k++) begin
+          u_apb.read(12'h080 + 12'(4 * k), data, error);
+          if (error) fail_command($sformatf("RB_COEF%0d answered pslverr", k));
+          coef[k] = int'($signed(data[9:0]));
+          weighted += k * crb_head_pkg::magnitude(real'(coef[k]));
+          total += crb_head_pkg::magnitude(real'(coef[k]));
+        end
+        centroid = total == 0.0 ? -1.0 : weighted / total;
+        $display("[%0t] CENTROID: coefficients %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, centroid %.3f, reference %.3f, distance %.3f, limit %.3f: %s",
+                 $time, coef[0], coef[1], coef[2], coef[3], coef[4], coef[5], coef[6], coef[7],
+                 coef[8], coef[9], centroid, reference,
+                 crb_head_pkg::magnitude(centroid - reference), limit,
+                 check == 0 ? "INFO" : crb_head_pkg::magnitude(centroid - reference) <= limit ?
+                 "PASS" : "FAIL");
+        if (check != 0 && !(crb_head_pkg::magnitude(centroid - reference) <= limit)) begin
+          fail_command($sformatf("coefficient centroid %.3f, reference %.3f", centroid, reference));
+        end
+      end
+      "APHASE": begin
+        crb_head_pkg::head_sector sector;
+        int from, first, last, worst_at;
+        real worst, low, high;
+        if ($sscanf(line, "%s %d %d %d %f %d", name, from, first, last, limit, check) != 6
+            || u_head.sectors.size() == 0) begin
+          fail_command($sformatf("bad check '%s'", line));
+          return;
+        end
+        sector = u_head.sectors[u_head.sectors.size()-1];
+        if (from >= sector.phase_error.size() || last >= sector.phase_error.size() || first > last)
+        begin
+          fail_command($sformatf("APHASE %s: samples %0d to %0d outside the %0d played", sector.name,
+                                 first, last, sector.phase_error.size()));
+          return;
+        end
+        worst = 0.0;
+        worst_at = first;
+        low = 0.0;
+        high = 0.0;
+        for (int n = first; n <= last; n++) begin
+          real away;
+          away = sector.phase_error[n] - sector.phase_error[from];
+          if (away < low) low = away;
+          if (away > high) high = away;
+          if (crb_head_pkg::magnitude(away) > worst) begin
+            worst = crb_head_pkg::magnitude(away);
+            worst_at = n;
+          end
+        end
+        $display("PHASE %s: %.3f UI at sample %0d, samples %0d to %0d from %.3f to %.3f UI of it, worst %.3f UI at %0d, at the last %.3f UI, limit %.3f: %s",
+                 sector.name, sector.phase_error[from], from, first, last, low, high, worst,
+                 worst_at, sector.phase_error[last] - sector.phase_error[from], limit,
+                 check == 0 ? "INFO" : worst <= limit ? "PASS" : "FAIL");
+        if (check != 0 && worst > limit) begin
+          fail_command($sformatf("sampling phase moved by %.3f UI", worst));
+        end
+      end
+      "RNEAR", "RFAR": begin
+        logic [31:0] data;
+        logic error;
+        int address, tolerance, width;
+        longint field, held;
+        logic [31:0] mask;
+        if ($sscanf(line, "%s %h %h %h", name, address, tolerance, mask) != 4
+            || !snapshot.exists(address)) begin
+          fail_command($sformatf("bad check '%s'", line));
+          return;
+        end
+        u_apb.read(address[11:0], data, error);
+        width = $clog2(longint'(mask) + 1);
+        field = longint'({32'h0, data & mask});
+        held = longint'({32'h0, snapshot[address] & mask});
+        if (field >= (64'sd1 <<< (width - 1))) field -= 64'sd1 <<< width;
+        if (held >= (64'sd1 <<< (width - 1))) held -= 64'sd1 <<< width;
+        $display("[%0t] register 0x%03h field %0d, snapshot %0d, distance %s %0d", $time,
+                 address[11:0], field, held, op == "RFAR" ? "over" : "at most", tolerance);
+        if (error || (op == "RFAR") == (field - held <= longint'(tolerance)
+                                        && held - field <= longint'(tolerance))) begin
+          fail_command($sformatf("register 0x%03h went from %0d to %0d", address[11:0], held,
+                                 field));
+        end
+      end
+      default: known = 1'b0;
+    endcase
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   task automatic run_live_command(input string op, input longint unsigned a, output logic known);
