@@ -1289,6 +1289,10 @@ import gen_loops  # noqa: E402
 
 gen_loops.register(globals())
 
+import gen_adapt  # noqa: E402
+
+gen_adapt.register(globals())
+
 import gen_mutants  # noqa: E402
 
 gen_mutants.register(globals())
