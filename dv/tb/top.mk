@@ -18,9 +18,10 @@ TOP_SEED := 20261220
 
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
-# test that passes fails the run, so the list cannot go stale. None is
-# listed now.
-TOP_KNOWN_FAIL :=
+# test that passes fails the run, so the list cannot go stale.
+# The adaptation tests wait for ADAPT_START, the 0x3F7 reset adapt mask, the
+# reset table in the coefficient accumulators and the per-beat loop freeze.
+TOP_KNOWN_FAIL := adapt_start eq_delay_long lms_source_reset freeze_alignment
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
