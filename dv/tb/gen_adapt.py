@@ -18,6 +18,9 @@ ALT_EQ_ADAPT_MASK = 0x29C
 ADAPT_MASK_RESET = 0x3F7  # main tap 3 held
 ADAPT_MASK_ALL = 0x3FF
 FLT_MASK = 0x210
+ALT_FE_AGC = 0x288
+ALT_FE_BLW = 0x28C
+ALT_EQ_LMS = 0x298
 FLT_HOLDOFF = 0x214
 SOURCE_LAST = 1 << 5  # EQ_LMS, coefficients from the last adapted values
 LOOP_READBACKS = [gl.RB_GAIN, gl.RB_BASELINE] + [gl.RB_COEF0 + 4 * k for k in range(10)]
@@ -139,6 +142,45 @@ def test_adapt_start(g, stim, rng):
     gl.wait_loop_sectors(stim)
     gl.check_loop_status(stim)
     start_values(stim, coef, START_GAIN)
+    stim.check_irq()
+
+    # The replay pass runs its loops on the alternate settings, and the
+    # start has no alternate copy.
+    stim.note(f"a held replay pass holds its loops until symbol {START_SYMBOL} too")
+    stim.write(ADAPT_START, START_SYMBOL)
+    stim.write(gl.SECTOR_BYTES, START_BYTES)
+    stim.write(retry.ALT_FLT_TA, 0x01F001FF)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.write(retry.ALT_FE_GAIN, START_GAIN)
+    stim.write(ALT_FE_AGC, 0x8 | gl.LOOP_ENABLE)
+    stim.write(ALT_FE_BLW, 0x8 | gl.LOOP_ENABLE)
+    stim.write(ALT_EQ_LMS, 0x8 | gl.LMS_ENABLE)
+    stim.write(ALT_EQ_ADAPT_MASK, gl.MAIN_TAPS_OUT)
+    stim.commit()
+    data = g["random_data"](rng, START_BYTES)
+    sector = gl.loop_sector(rng, "start_replayed", data, channel)
+    gl.play(stim, [sector], delay, loose=True)
+    gl.wait_loop_sectors(stim)
+    gl.check_loop_status(stim)
+    tag, _ = stim.loop_last
+    stim.add("XWCLR")
+    retry.expect_written(stim, data, tag, True)
+    retry.command(stim, retry.REPLAY, tag)
+    stim.add("WRPLSTART 1 4000", 400)
+    stim.wait(40)
+    snapshot(stim, LOOP_READBACKS, "RS")
+    stim.wait(60)
+    start_values(stim, coef, START_GAIN)
+    stim.wait(150)
+    stim.add(f"RDIFF {gl.RB_GAIN:03x}", 4)
+    stim.add(f"RDIFF {gl.RB_BASELINE:03x}", 4)
+    stim.add(f"XRDIFFANY {gl.RB_COEF0:03x} a", 40)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCHK 0 0 0")
+    stim.counts["sectors"] += 1
+    stim.poll(g["CNT_SECTORS"], stim.counts["sectors"], gl.ALL, 2000)
+    stim.read(g["CNT_REPLAY"], 1)
+    stim.irq |= gl.IRQ_SECTOR_DONE | retry.IRQ_REPLAY_DONE
     stim.check_irq()
 
 
