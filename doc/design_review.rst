@@ -354,3 +354,48 @@ before its fix.
      - ``make test-top`` (``spans_asperity``: one asperity records one span,
        two asperities 300 beats apart record two), the ``a_span_merged``
        property of the fault checker.
+   * - 26
+     - A fault flagged on beats k to m froze every loop one clock after the
+       beat left the front end. The LMS and timing loops act on later
+       pipeline stages, so they froze 10 to 12 beats early and were released
+       while the errors of flagged beats were still in their pipelines. A
+       6x overdrive flagged by saturation moved ``RB_GAIN`` from 255 to 231
+       within 24 beats of the release with a holdoff of 4.
+     - Medium
+     - The fault unit sends each beat's freeze with the beat, and each loop
+       delays it to the stage where it takes that beat's error (9 clocks for
+       the gain, baseline and LMS loops, 5 and 12 clocks for timing
+       acquisition and tracking). The holdoff now counts beats after the
+       fault in every loop. The reset holdoff is unchanged.
+     - ``crb_loop_freeze_sva`` in every ``make test-top`` test (its own
+       reference freeze built from the detector flags, masks and holdoff at
+       the front-end input, followed by the specified latencies).
+       ``make test-top`` (``freeze_alignment``, ``fault_recovery``).
+   * - 27
+     - The gain, baseline and LMS loops adapted from the first beat of a
+       sector, on the errors of wrong tentative decisions in acquisition and
+       on the periodic preamble.
+     - Medium
+     - ``ADAPT_START`` (0x174) gives the first symbol whose error beat may
+       update those loops, in live and replay passes. Its reset value is the
+       reset ``TR_SWITCH`` (384).
+     - ``make test-top`` (``adapt_start``, ``regmap_settings``).
+   * - 28
+     - With every tap adapting and the timing loop running, the LMS and
+       timing loops can trade the equalizer's delay over a long sector,
+       because nothing pins it.
+     - Medium
+     - The reset ``EQ_ADAPT_MASK`` and ``ALT_EQ_ADAPT_MASK`` are 0x3F7, so
+       tap 3 does not adapt. The specification states a bound on the
+       coefficient centroid and the sampling phase over the longest sector.
+     - ``make test-top`` (``eq_delay_long``). The same sectors with every
+       tap adapting also stay inside the bound, so the test shows that the
+       bound holds, not that the mask is needed on this channel.
+   * - 29
+     - With ``EQ_LMS`` [5] set (start from the last adapted values), the
+       first sector after reset ran with all-zero coefficients and missed
+       its sync mark.
+     - Medium
+     - The coefficient accumulators reset to the reset table.
+     - ``make test-top`` (``lms_source_reset``), the ``a_reset_table``
+       property of the equalizer checker.

@@ -353,15 +353,16 @@ when both run the main tap should be masked out of the adaptation.
 The LMS and timing loops can trade the equalizer's delay against the
 sampling phase, since a shift of the coefficients by a fraction of a tap
 looks to the LMS loop like a phase error. The reset ``EQ_ADAPT_MASK``
-(0x3F7) keeps the main tap of the reset table out of the adaptation and so
-pins the delay. With the reset table, adapt mask and ``ADAPT_START``, the
-LMS loop enabled and the timing loop running with tracking gains set for
-the target, over a sector of ``SECTOR_BYTES`` = 4,864 at +200 and at
+(0x3F7) keeps tap 3 out of the adaptation and so pins the delay. The bound
+below holds on the channel for which the reset timing gains are set (see
+Lock target), with its least-squares table in ``EQ_COEF``, the reset adapt
+mask and ``ADAPT_START``, the loop tests' LMS step and the timing loop at its
+reset gains, over a sector of ``SECTOR_BYTES`` = 4,864 at +200 and at
 -200 ppm and at an SNR of 24 dB:
 
 - the centroid of the coefficient magnitudes read from ``RB_COEF0`` to
-  ``RB_COEF9`` after the sector, ``sum k*|c_k| / sum |c_k|``, is within
-  0.25 tap of that of the reset table,
+  ``RB_COEF9`` during and after the sector, ``sum k*|c_k| / sum |c_k|``,
+  is within 0.25 tap of that of the table,
 - the sampling phase error of the data symbols stays within 0.1 UI of its
   value at symbol 256 (the tolerance of the lock target), and
 - the delivered data are free of errors.
