@@ -1815,7 +1815,7 @@ replay pass uses.
        acts as 1).
    * - 0x204
      - ``FLT_TA``
-     - 0x00300040
+     - 0x00C80190
      - [9:0] set threshold, [25:16] clear threshold, both signed
        (baseline measure). *alt*
    * - 0x208

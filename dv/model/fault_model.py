@@ -18,8 +18,8 @@ class FaultSettings:
     """Active fault settings at their reset values."""
 
     flt_sat: int = 0x1008
-    flt_ta: int = 0x00300040
-    alt_flt_ta: int = 0x00300040
+    flt_ta: int = 0x00C80190
+    alt_flt_ta: int = 0x00C80190
     flt_drop: int = 0x00100008
     flt_mask: int = 0x1E1F1F1F
     flt_holdoff: int = 0x8
