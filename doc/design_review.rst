@@ -399,3 +399,16 @@ before its fix.
      - The coefficient accumulators reset to the reset table.
      - ``make test-top`` (``lms_source_reset``), the ``a_reset_table``
        property of the equalizer checker.
+   * - 30
+     - With the reset asperity thresholds (set 64, clear 48) the baseline
+       measure of clean random data crosses the set threshold many times a
+       sector. The model gives 46 to 51 runs in a clean 400-byte sector, and
+       on the Lorentzian loop channel the clean measure reaches about +-330.
+       Every run froze the loops and erased its beats.
+     - Medium (a user at reset settings loses clean data to erasures)
+     - ``FLT_TA`` and ``ALT_FLT_TA`` reset to set 400, clear 200, the
+       values the fault tests were already using.
+     - ``make test-top`` (``loop_reset_faults``: two clean 4,096-byte
+       sectors through the closed-loop head model with every fault register
+       at its reset value raise no fault, lock and deliver the written data;
+       ``regmap_settings`` reads the reset values).

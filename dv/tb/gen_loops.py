@@ -715,6 +715,23 @@ def test_loop_baseline(g, stim, rng):
     stim.check_irq()
 
 
+def test_loop_reset_faults(g, stim, rng):
+    """Clean full sectors with every fault detector at its reset settings:
+    no fault may be raised and the written data are delivered."""
+    delay = program_loops(g, stim, lms=True, data_bytes=4096)
+    for name in ("FLT_SAT", "FLT_TA", "FLT_DROP", "FLT_LOL", "FLT_MASK", "ALT_FLT_TA"):
+        stim.write(g[name], cm.reset_value(name))
+    stim.commit()
+    for index, (phase, ppm) in enumerate(((0.2, 150.0), (-0.4, -180.0))):
+        channel = Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
+        sector = loop_sector(rng, f"reset_faults_{index}", g["random_data"](rng, 4096), channel,
+                             check_lock=True)
+        play(stim, [sector], delay)
+        wait_loop_sectors(stim, timeout=12000)
+        check_loop_status(stim, locked=True)
+        stim.check_irq()
+
+
 TESTS = {
     "head_open_loop": test_head_open_loop,
     "lock_target": test_lock_target,
@@ -728,6 +745,7 @@ TESTS = {
     "loop_freeze": test_loop_freeze,
     "loop_back_to_back": test_loop_back_to_back,
     "loop_full_sector": test_loop_full_sector,
+    "loop_reset_faults": test_loop_reset_faults,
 }
 
 

@@ -10,7 +10,7 @@ TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss sho
 	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
 TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detuned loop_gain \
 	loop_gain_channel loop_baseline loop_baseline_offset loop_freeze loop_back_to_back \
-	loop_full_sector
+	loop_full_sector loop_reset_faults
 TOP_TESTS += lock_status_gap
 TOP_TESTS += regmap_settings one_byte_sector commit_on_drain commit_during_replay replay_abort_early \
 	zps_half_turn_down late_seed
