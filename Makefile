@@ -26,8 +26,10 @@ SIM_RUN_ARGS := +verilator+rand+reset+2
 # count, so the same run fits a small machine.
 JOBS ?= $(shell nproc)
 
-# Wall-clock limit on each listed target, in seconds.
+# Wall-clock limit on each listed target, in seconds. The mutant run
+# rebuilds the model once per row, so it has a limit of its own.
 STEP_TIMEOUT ?= 1800
+MUTANTS_TIMEOUT ?= 3600
 
 # FRAGMENTS
 # syn/config.mk is the OpenROAD flow's own design config and is read by the
@@ -46,8 +48,9 @@ mkdir -p $(BUILD)/logs/$(1); \
 status=0; summary=""; \
 if [ -z "$(strip $(2))" ]; then echo "$(1): no targets listed"; exit 1; fi; \
 for target in $(2); do \
-  start=$$(date +%s); \
-  if timeout -k 10 $(STEP_TIMEOUT) $(MAKE) --no-print-directory $$target BUILD=$(BUILD) 2>&1 | tee $(BUILD)/logs/$(1)/$$target.log; then \
+  start=$$(date +%s); limit=$(STEP_TIMEOUT); \
+  if [ $$target = mutants ]; then limit=$(MUTANTS_TIMEOUT); fi; \
+  if timeout -k 10 $$limit $(MAKE) --no-print-directory $$target BUILD=$(BUILD) 2>&1 | tee $(BUILD)/logs/$(1)/$$target.log; then \
     result=PASS; \
   else \
     result=FAIL; status=1; \
