@@ -498,6 +498,42 @@ module crb_frc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_open && !frc_pass_start |-> $stable(frc_freq_seed) && $stable(frc_freq_seed_valid));
 
+  // PASS PROGRESS
+  // A pass that starts posts its status, complete or aborted, by clock
+  // c + 3 + N + X + Q of its start c: three clocks to the first raw beat,
+  // one captured beat per clock, X to its last beat at the front end and Q
+  // to the status.
+  localparam int PASS_FETCH = 3;
+  localparam int PASS_END_HELD = 5;
+  localparam int PASS_END_RETIMED = 27;
+  localparam int PASS_POST = 78;
+
+  logic pass_wait;
+  int unsigned pass_age;
+  int unsigned pass_limit;
+  wire pass_status = sync_done && sync_replay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_wait <= 1'b0;
+      pass_age <= 0;
+      pass_limit <= 0;
+    end else if (frc_pass_start) begin
+      pass_wait <= 1'b1;
+      pass_age <= 1;
+      pass_limit <= PASS_FETCH + held_len + (frc_pass_retimed ? PASS_END_RETIMED : PASS_END_HELD) +
+          PASS_POST;
+    end else if (pass_wait) begin
+      if (pass_status) begin
+        pass_wait <= 1'b0;
+      end
+      pass_age <= pass_age + 1;
+    end
+  end
+
+  a_pass_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_wait |-> pass_age <= pass_limit);
+
   c_replay_done :
   cover property (@(posedge clk) disable iff (!rst_n) frc_replay_done && pass_all);
 

@@ -6,7 +6,10 @@ module crb_frc_replay_proof #(
     parameter int BEAT_W = 3,
     parameter int LIVE_W = 2,
     parameter int FREQ_W = 2,
-    parameter int FLIGHT = 3  // sectors between the front end and the framing stage
+    parameter int FLIGHT = 3,  // sectors between the front end and the framing stage
+    parameter int ITP_STALLS = 2,  // clocks a pass's interpolator may hold off raw beats
+    parameter int ITP_TAIL = 3,  // clocks from its last raw beat to its last beat
+    parameter int POST = 4  // clocks from a sector's end at the front end to its status
 ) (
     input logic clk,
     input logic rst_n,
@@ -308,6 +311,21 @@ module crb_frc_replay_proof #(
     assume (!(fe_sos && (fl_count == FLIGHT_W'(FLIGHT)) && !sync_done));
   end
 
+  // The oldest sector posts its status at the latest POST clocks after its
+  // end entered the front end. An age counts from 1 in the clock after.
+  localparam int AGE_W = $clog2(POST + 1);
+
+  logic [AGE_W-1:0] fl_age[FLIGHT];
+  logic [AGE_W-1:0] fl_age_next[FLIGHT];
+
+  always_comb begin
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      fl_age_next[slot] = (fl_age[slot] != '0 && fl_age[slot] != AGE_W'(POST)) ?
+          fl_age[slot] + 1'b1 : fl_age[slot];
+    end
+    if ((fl_count != '0) && fl_ended[0] && (fl_age[0] == AGE_W'(POST))) assume (sync_fire);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_count <= '0;
@@ -317,10 +335,12 @@ module crb_frc_replay_proof #(
         fl_ended[slot] <= 1'b0;
         fl_preempted[slot] <= 1'b0;
         fl_complete[slot] <= 1'b0;
+        fl_age[slot] <= '0;
       end
     end else begin
       logic [FLIGHT_W-1:0] count;
       count = fl_count;
+      for (int slot = 0; slot < FLIGHT; slot++) fl_age[slot] <= fl_age_next[slot];
       if (sync_done) begin
         for (int slot = 0; slot < FLIGHT - 1; slot++) begin
           fl_replay[slot] <= fl_replay[slot+1];
@@ -328,6 +348,7 @@ module crb_frc_replay_proof #(
           fl_ended[slot] <= fl_ended[slot+1];
           fl_preempted[slot] <= fl_preempted[slot+1];
           fl_complete[slot] <= fl_complete[slot+1];
+          fl_age[slot] <= fl_age_next[slot+1];
         end
         count = count - FLIGHT_W'(1);
       end
@@ -337,9 +358,13 @@ module crb_frc_replay_proof #(
         fl_ended[count] <= fe_eos;
         fl_preempted[count] <= preempt;
         fl_complete[count] <= 1'b0;
+        fl_age[count] <= AGE_W'(fe_eos);
         count = count + FLIGHT_W'(1);
       end else if (count != '0) begin
-        if (fe_eos) fl_ended[count-FLIGHT_W'(1)] <= 1'b1;
+        if (fe_eos) begin
+          fl_ended[count-FLIGHT_W'(1)] <= 1'b1;
+          fl_age[count-FLIGHT_W'(1)] <= AGE_W'(1);
+        end
         if (preempt) fl_preempted[count-FLIGHT_W'(1)] <= 1'b1;
         if (dec_pass_last) fl_complete[count-FLIGHT_W'(1)] <= 1'b1;
       end
@@ -359,6 +384,33 @@ module crb_frc_replay_proof #(
   assign itp_valid = itp_on;
   assign itp_sos = itp_on && itp_first;
   assign itp_eos = itp_on && itp_got_last && itp_end;
+
+  // In a pass it holds off raw beats in at most ITP_STALLS clocks, and its
+  // last beat comes at the latest ITP_TAIL clocks after its last raw beat.
+  localparam int STALL_W = $clog2(ITP_STALLS + 1);
+  localparam int TAIL_W = $clog2(ITP_TAIL + 1);
+
+  logic [STALL_W-1:0] itp_stalls;
+  logic [TAIL_W-1:0] itp_tail;
+
+  always_comb begin
+    if (itp_pass && !itp_got_last && (itp_stalls == STALL_W'(ITP_STALLS))) assume (itp_ready);
+    if (itp_pass && itp_got_last && (itp_tail == TAIL_W'(ITP_TAIL))) assume (itp_end);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itp_stalls <= '0;
+      itp_tail <= '0;
+    end else if (pass_start || pass_abort) begin
+      itp_stalls <= '0;
+      itp_tail <= '0;
+    end else begin
+      if (itp_pass && !itp_got_last && !itp_ready) itp_stalls <= itp_stalls + 1'b1;
+      if (raw_take && raw_last) itp_tail <= TAIL_W'(1);
+      else if (itp_got_last && itp_tail != TAIL_W'(ITP_TAIL)) itp_tail <= itp_tail + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,6 +714,37 @@ module crb_frc_replay_proof #(
     end
   end
 
+  // PASS PROGRESS
+  // A pass that starts in clock c posts its status, complete or aborted, by
+  // clock c + 3 + N + X + Q: three clocks to the first raw beat, one
+  // captured beat per clock, X = ITP_STALLS + ITP_TAIL to its last beat and
+  // one more to the front end, and Q = POST to the status.
+  localparam int PASS_FETCH = 3;
+  localparam int PASS_END = ITP_STALLS + ITP_TAIL;
+  localparam int LIMIT_W = $clog2(PASS_FETCH + BUF_BEATS + PASS_END + POST + 2);
+
+  logic pass_wait;
+  logic [LIMIT_W-1:0] pass_age;
+  logic [LIMIT_W-1:0] pass_limit;
+  logic pass_status;
+
+  assign pass_status = sync_done && sync_replay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_wait <= 1'b0;
+      pass_age <= '0;
+      pass_limit <= '0;
+    end else if (pass_start) begin
+      pass_wait <= 1'b1;
+      pass_age <= LIMIT_W'(1);
+      pass_limit <= LIMIT_W'(PASS_FETCH + PASS_END + POST) + LIMIT_W'(held_len);
+    end else if (pass_wait) begin
+      if (pass_status) pass_wait <= 1'b0;
+      if (pass_age <= pass_limit) pass_age <= pass_age + 1'b1;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n && !init) begin
@@ -712,6 +795,9 @@ module crb_frc_replay_proof #(
 
       // A capture starts only with capture enabled on an unlocked buffer
       assert (!capt_first || (capture_en && !tag_skip && !replaying));
+
+      // A pass that starts ends in its status within the bound
+      assert (!pass_wait || pass_age <= pass_limit);
     end
   end
 
