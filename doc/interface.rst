@@ -1089,6 +1089,37 @@ captured beats in order, or in a reported cancellation, and every partial
 pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
 ``dec_abort``.
 
+Pass duration
+~~~~~~~~~~~~~
+
+Every pass that starts also ends, within a bound. A pass that starts in
+clock *c* (the clock in which ``frc_pass_start`` is high) posts its sector
+status, complete or with ``ABORT`` set, by clock *c* + 3 + *N* + *X* + *Q*,
+where *N* is its number of captured beats (at most 5,120, the size of the
+buffer).
+
+- The first raw beat is offered in clock *c* + 3. The reader starts in
+  clock *c* + 1, reads the first word, and loads it into its two-word
+  prefetch in clock *c* + 2.
+- A raw beat is offered in every clock after that. A word holds five beats
+  and is read every five clocks, and the prefetch keeps the next word
+  ready, so with one beat taken per clock the last raw beat is offered in
+  clock *c* + 2 + *N*.
+- *X* is the number of clocks from there to the pass's last beat on
+  ``itp_data``: 5 in a held pass and 27 in a retimed pass. A held pass puts
+  beat *N* - 1 out in clock *c* + *N* + 7. A retimed pass first takes 16
+  raw beats, puts beat 0 out in clock *c* + 22 and beat *m* in clock
+  *c* + 22 + *m*, and its last beat has *m* <= *N* + 7 for a backward slip
+  of up to 70 samples (see Pass length and Slip bound).
+- That beat enters the front end in the next clock, and the status is
+  posted at the latest *Q* = 78 clocks after that. The beat passes the front
+  end (2 clocks), the equalizer (4), the main detector (68) and framing (3),
+  and the partial last beat of a short sector takes one clock more.
+
+For a full buffer this is *c* + 5,206 in a held pass and *c* + 5,228 in a
+retimed pass. A read gate that pre-empts the pass ends its stream in that
+clock, so a pre-empted pass posts its status earlier.
+
 Live phase record
 ~~~~~~~~~~~~~~~~~
 
@@ -1422,6 +1453,15 @@ captured samples. Its last beat is the first beat *m* with
 retimed pass has *N* - 1 beats, and each net slip of eight samples makes it
 one beat shorter (forward) or longer (back).
 
+A retimed pass therefore delivers up to 12 + *D* fewer symbols of the
+capture than the live pass did, for a net forward slip of *D* samples at
+its end. For every byte of a sector to come out of a retimed pass, the read
+gate must stay high after the sector's last data symbol for 82 symbols
+(11 beats) more than the live pass needs, which covers a forward slip of up
+to 70 samples (see Slip bound). The longest sector with a 1,024-symbol
+preamble has room for this in the buffer. With less pad the pass ends short
+(``SECT_STATUS.SHORT``) and its missing bits are erased.
+
 ``itp_sos`` is on beat 0. ``itp_valid`` is high in every clock from beat 0
 to the last beat and low outside a pass.
 
@@ -1447,6 +1487,61 @@ is high. A beat needed and not yet taken reads as zeros and the output of
 that pass is then invalid. With that supply the buffer headroom covers any
 backward slip and a net forward slip ``D[m]`` of up to 90 samples, which is
 about 2,200 ppm over the longest sector.
+
+Slip bound
+~~~~~~~~~~
+
+A retimed pass fills the interpolator's 16 raw beats before beat 0, and from
+then on the replay buffer refills one beat per clock while each output beat
+uses one. Every eight samples of net forward slip use one raw beat more than
+arrived, and the headroom covers 90 samples of it. A backward slip needs no
+headroom. The net slip follows ``phi[m] = h[m] - a[m]``, so it is bounded by
+the moves of the retimed loop's phase and of the de-rotation. In steps of
+1/128 sample, for the longest pass (5,120 captured beats and at most 5,127
+output beats):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 56 16
+
+   * - Source
+     - Largest move
+     - Steps
+   * - Retimed integrator
+     - *F* stays within 67,109 units of 2^-16 steps and enters *A* once per
+       clock: 5,127 x 67,109 / 65,536.
+     - 5,250.1
+   * - Retimed proportional path
+     - Every error adds ``e >> kp`` to *A* and ``e >> ki`` to *F*, and the
+       first is 2^(*ki* - *kp*) times the second plus less than
+       2^(*ki* - *kp*) units. While *F* stays inside its limit, the moves of
+       one gain set add up to 2^(*ki* - *kp*) times the change of *F*, at
+       most 2 x 67,109. With the reset alternate gains (2^8 in acquisition,
+       2^6 in tracking): (256 + 64) x 2 x 67,109 / 65,536, plus the
+       rounding of 48 acquisition errors (``TR_SWITCH`` 0x180) and 5,127
+       tracking errors, (48 x 255 + 5,127 x 63) / 65,536.
+     - 660.5
+   * - Zero-phase start of the pass
+     - Half a UI.
+     - 64
+   * - De-rotation
+     - ``a[m]`` follows the live word's move after the slew beat. A live
+       loop inside its limit of 33,554 moves the word by at most
+       5,120 x 33,554 / 65,536 through its integrator and, as above,
+       (256 + 64) x 2 x 33,554 / 65,536 + 5.1 through its proportional path
+       with the reset gains.
+     - 2,954.2
+   * - Total
+     - 69.8 samples either way, 20 below the headroom.
+     - 8,928.7
+
+The bound holds while neither integrator is held at its limit by errors of
+one sign, which is the case for offsets inside the two ranges (500 ppm live,
+1,000 ppm retimed). A live loop held at its limit, by a disk offset beyond
+500 ppm, can move the word further through its proportional path. A
+retimed pass of such a capture stays inside the headroom while the live
+word moves by less than 5,545 steps (43 samples, about 1,050 ppm of the
+longest pass) after the slew beat.
 
 ``frc_pass_abort`` empties the interpolator at once. ``itp_valid`` is low
 from the next clock until beat 0 of a later pass, a raw beat taken in the

@@ -107,6 +107,25 @@ module crb_itp_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       itp_go && !itp_last_seen |-> int'(itp_advance) <= int'(itp_level));
 
+  // Net forward slip D[m] of the pass, in samples, against the headroom that
+  // the raw buffer keeps for it. a_no_underrun flags the overrun itself.
+  localparam int SLIP_HEADROOM = 90;
+
+  int slip_net;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_net <= 0;
+    end else if (frc_pass_start) begin
+      slip_net <= 0;
+    end else if (itp_go) begin
+      slip_net <= slip_net + int'(itp_slip_up) - int'(itp_slip_down);
+    end
+  end
+
+  a_slip_headroom :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_net <= SLIP_HEADROOM);
+
   // SLIPS
   a_phase_step :
   assert property (@(posedge clk) disable iff (!rst_n)
