@@ -1293,6 +1293,10 @@ import gen_mutants  # noqa: E402
 
 gen_mutants.register(globals())
 
+import gen_slip  # noqa: E402
+
+gen_slip.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
