@@ -9,7 +9,8 @@ module crb_frc_replay_proof #(
     parameter int FLIGHT = 3,  // sectors between the front end and the framing stage
     parameter int ITP_STALLS = 2,  // clocks a pass's interpolator may hold off raw beats
     parameter int ITP_TAIL = 3,  // clocks from its last raw beat to its last beat
-    parameter int POST = 4  // clocks from a sector's end at the front end to its status
+    parameter int POST = 4,  // clocks from a sector's end at the front end to its status
+    parameter int PART = 0  // 0 all, 1 request and data, 2 progress lemmas, 3 pass bound
 ) (
     input logic clk,
     input logic rst_n,
@@ -311,8 +312,10 @@ module crb_frc_replay_proof #(
     assume (!(fe_sos && (fl_count == FLIGHT_W'(FLIGHT)) && !sync_done));
   end
 
-  // The oldest sector posts its status at the latest POST clocks after its
-  // end entered the front end. An age counts from 1 in the clock after.
+  // For the pass bound the oldest sector posts its status at the latest POST
+  // clocks after its end entered the front end. An age counts from 1 in the
+  // clock after. The request and data properties (PART 1) leave the time
+  // free.
   localparam int AGE_W = $clog2(POST + 1);
 
   logic [AGE_W-1:0] fl_age[FLIGHT];
@@ -323,7 +326,8 @@ module crb_frc_replay_proof #(
       fl_age_next[slot] = (fl_age[slot] != '0 && fl_age[slot] != AGE_W'(POST)) ?
           fl_age[slot] + 1'b1 : fl_age[slot];
     end
-    if ((fl_count != '0) && fl_ended[0] && (fl_age[0] == AGE_W'(POST))) assume (sync_fire);
+    if (PART != 1 && (fl_count != '0) && fl_ended[0] && (fl_age[0] == AGE_W'(POST)))
+      assume (sync_fire);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,8 +389,9 @@ module crb_frc_replay_proof #(
   assign itp_sos = itp_on && itp_first;
   assign itp_eos = itp_on && itp_got_last && itp_end;
 
-  // In a pass it holds off raw beats in at most ITP_STALLS clocks, and its
-  // last beat comes at the latest ITP_TAIL clocks after its last raw beat.
+  // For the pass bound it holds off raw beats in at most ITP_STALLS clocks of
+  // a pass, and its last beat comes at the latest ITP_TAIL clocks after its
+  // last raw beat.
   localparam int STALL_W = $clog2(ITP_STALLS + 1);
   localparam int TAIL_W = $clog2(ITP_TAIL + 1);
 
@@ -394,8 +399,9 @@ module crb_frc_replay_proof #(
   logic [TAIL_W-1:0] itp_tail;
 
   always_comb begin
-    if (itp_pass && !itp_got_last && (itp_stalls == STALL_W'(ITP_STALLS))) assume (itp_ready);
-    if (itp_pass && itp_got_last && (itp_tail == TAIL_W'(ITP_TAIL))) assume (itp_end);
+    if (PART != 1 && itp_pass && !itp_got_last && (itp_stalls == STALL_W'(ITP_STALLS)))
+      assume (itp_ready);
+    if (PART != 1 && itp_pass && itp_got_last && (itp_tail == TAIL_W'(ITP_TAIL))) assume (itp_end);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -747,7 +753,7 @@ module crb_frc_replay_proof #(
 
   // PROPERTIES
   always_comb begin
-    if (rst_n && !init) begin
+    if (rst_n && !init && PART <= 1) begin
       // Nothing is replayed without a request
       assert (!pass_start || req);
       assert (!(fe_valid && fe_replay) || pass_open || pass_abort);
@@ -795,9 +801,52 @@ module crb_frc_replay_proof #(
 
       // A capture starts only with capture enabled on an unlocked buffer
       assert (!capt_first || (capture_en && !tag_skip && !replaying));
+    end
+  end
+
+  // PROGRESS LEMMAS
+  // Each ties the age of a pass to how far it has got. Together they give
+  // the bound at once, so PART 2 proves them and PART 3 assumes them and
+  // proves the bound. PART 0 asserts all of them.
+  logic [6:0] lemma;
+
+  always_comb begin
+    // A waiting pass is being read, is ending at the front end, or waits
+    // for its status, and nothing else waits
+    lemma[0] = (!pass_wait || itp_pass || (fe_eos && fe_replay) || verdict_wait) &&
+        (pass_wait || (!itp_pass && !verdict_wait));
+
+    // While read, its bound is fixed by the held capture
+    lemma[1] = !itp_pass || (pass_read <= held_len &&
+        int'(pass_limit) == PASS_FETCH + PASS_END + POST + int'(held_len));
+
+    // The reader offers a beat in every clock from the third
+    lemma[2] = !(itp_pass && !itp_got_last && pass_age >= 3) || raw_valid;
+
+    // Clocks so far against raw beats taken, stalls and tail
+    lemma[3] = !(pass_wait && itp_pass && !itp_got_last) ||
+        int'(pass_age) <= PASS_FETCH + int'(pass_read) + int'(itp_stalls);
+    lemma[4] = !(pass_wait && itp_pass && itp_got_last) ||
+        int'(pass_age) <= PASS_FETCH - 1 + int'(pass_read) + int'(itp_stalls) + int'(itp_tail);
+
+    // The end at the front end, then the pass at the head of framing
+    lemma[5] = !(pass_wait && fe_eos && fe_replay) || int'(pass_age) + POST <= int'(pass_limit);
+    lemma[6] = !verdict_wait || (fl_count != '0 && fl_replay[0] && fl_ended[0] && fl_age[0] != '0 &&
+        int'(pass_age) + POST <= int'(pass_limit) + int'(fl_age[0]));
+
+    if (rst_n && !init) begin
+      if (PART == 3) begin
+        for (int index = 0; index < 7; index++) assume (lemma[index]);
+        assume (int'(itp_stalls) <= ITP_STALLS && int'(itp_tail) <= ITP_TAIL &&
+                int'(fl_age[0]) <= POST);
+      end else if (PART != 1) begin
+        for (int index = 0; index < 7; index++) assert (lemma[index]);
+        assert (int'(itp_stalls) <= ITP_STALLS && int'(itp_tail) <= ITP_TAIL &&
+                int'(fl_age[0]) <= POST);
+      end
 
       // A pass that starts ends in its status within the bound
-      assert (!pass_wait || pass_age <= pass_limit);
+      if (PART != 1 && PART != 2) assert (!pass_wait || pass_age <= pass_limit);
     end
   end
 
@@ -819,6 +868,7 @@ module crb_frc_replay_proof #(
       cover (buf_err[CRB_BUF_ERR_CANCELLED] && !buf_err[CRB_BUF_ERR_OVERFLOW]);
       cover (replay_done && pass_preempted && !rerun);
       cover (capt_tail && held_valid && freq_seed_valid);
+      cover (pass_wait && pass_status && pass_age == pass_limit);
       cover (raw_take && held_slew > track_first + 2 && held_slew < track_first + SLOTS &&
              raw_beat == track && held_track_seen);
     end
