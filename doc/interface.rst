@@ -1536,9 +1536,10 @@ output beats):
      - 8,928.7
 
 The bound holds while neither integrator is held at its limit by errors of
-one sign, which is the case for offsets inside the two ranges (500 ppm live,
-1,000 ppm retimed). A live loop held at its limit, by a disk offset beyond
-500 ppm, can move the word further through its proportional path. A
+one sign. We expect that for offsets inside the two ranges (500 ppm live,
+1,000 ppm retimed), but a transient at the limit is not excluded by it. A
+live loop held at its limit, by a disk offset beyond 500 ppm, can move the
+word further through its proportional path. A
 retimed pass of such a capture stays inside the headroom while the live
 word moves by less than 5,545 steps (43 samples, about 1,050 ppm of the
 longest pass) after the slew beat.
