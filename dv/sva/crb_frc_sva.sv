@@ -363,8 +363,9 @@ module crb_frc_sva (
           (sync_tag == held_tag) && |({sync_miss, flt_kinds} & regs_flt_autolock);
       req <= ((req && !frc_replay_done) || cmd_accept || (frc_replay_pending && auto_q)) &&
           !req_cancel && !req_dropped;
-      if (req_cap_set && !(capt_beat && eos)) req_cap <= 1'b1;
-      else if ((capt_beat && eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      // A REPLAY whose capture is discarded in its own clock never waits
+      if ((capt_beat && eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      else if (req_cap_set) req_cap <= 1'b1;
       if (frc_pass_start) begin
         pass_open <= 1'b1;
             pass_read <= 0;

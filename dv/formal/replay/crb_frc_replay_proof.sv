@@ -576,8 +576,9 @@ module crb_frc_replay_proof #(
       auto_q <= sync_done && !sync_replay && auto_retry && held_valid && (sync_tag == held_tag) &&
           |({sync_miss, flt_kinds} & flt_autolock);
       req <= ((req && !req_clear) || req_set) && !req_cancel && !req_dropped;
-      if (req_cap_set && !(capt_beat && fe_eos)) req_cap <= 1'b1;
-      else if ((capt_beat && fe_eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      // A REPLAY whose capture is discarded in its own clock never waits
+      if ((capt_beat && fe_eos) || req_dropped || req_cancel) req_cap <= 1'b0;
+      else if (req_cap_set) req_cap <= 1'b1;
       if (pass_start) begin
         pass_open <= 1'b1;
         pass_started <= 1'b0;
