@@ -1310,6 +1310,10 @@ import gen_lock  # noqa: E402
 
 gen_lock.register(globals())
 
+import gen_slip  # noqa: E402
+
+gen_slip.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
