@@ -412,3 +412,54 @@ before its fix.
        sectors through the closed-loop head model with every fault register
        at its reset value raise no fault, lock and deliver the written data;
        ``regmap_settings`` reads the reset values).
+   * - 31
+     - A replay pass that started had no stated end. The replay proof showed
+       only that a request never ends twice or silently, so a reader or
+       framing stage that stalled would hang the pass with no check
+       failing.
+     - Medium
+     - The specification bounds the pass: it posts its status by clock
+       *c* + 3 + *N* + *X* + *Q* after it starts (Pass duration).
+     - ``make formal-replay`` (tasks ``lemmas`` and ``bound`` prove the
+       bound by induction with abc pdr at the 10-beat buffer),
+       ``a_pass_progress`` of the replay checker at full size in every
+       ``make test-top`` test.
+   * - 32
+     - The interpolator's raw buffer has 90 samples of headroom for a
+       forward slip, but no bound on the slip of a pass was stated, so an
+       overrun could not be ruled out.
+     - Low (the bound is 69.8 samples)
+     - The specification derives the largest net slip of a pass from the
+       retimed integrator limit, the proportional path, the zero-phase start
+       and the de-rotation of a live loop inside its limit (Slip bound).
+     - ``a_slip_headroom`` of the interpolator checker, ``make test-top``
+       (``retimed_slip_limit``: 4,864-byte sectors at +1,000 and -1,000 ppm
+       with the live word turning at -500 and +500 ppm, net slips of 60
+       samples, every byte delivered).
+   * - 33
+     - A retimed pass that slips forward by *D* samples runs out of captured
+       samples up to 12 + *D* symbols before the end of its capture. With
+       the live pad of the tests (24 symbols) the last byte of such a pass
+       is lost, reported as a short sector with erased bits.
+     - Medium
+     - None in the RTL. The specification asks for 82 symbols of pad more
+       than a live pass needs on sectors that may be replayed retimed, which
+       the longest sector has room for in the buffer.
+     - ``make test-top`` (``retimed_slip_limit`` with a 112-symbol pad
+       passes; ``retimed_slip_short_pad``, with the live pad, is a listed
+       known failure).
+   * - 34
+     - A sector starting at +0.20 UI at -200 ppm kept its zero-phase-start
+       error of about 0.07 UI, plus drift, until the first acquisition
+       correction reached the samples at symbol 288 to 312. Its phase was
+       0.091 UI off after symbol 256, against the 0.1 UI tolerance.
+     - Medium (a lock margin of 0.009 UI)
+     - The second preamble DFT is added on its way into the CORDIC, the
+       CORDIC takes three rotations per stage, and the move enters the
+       phase accumulator with its angle. The first correction now reaches
+       the samples at symbol 240 to 264. The plan's 216 is not reachable
+       with the DFT, CORDIC and word registers and the 4-clock external
+       delay.
+     - ``make test-lock-many`` (202 sectors over -0.5 to +0.5 UI at +200 and
+       -200 ppm), ``make test-top`` (``lock_target``, ``retimed_lock``,
+       ``held_acquisition_limit``).

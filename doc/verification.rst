@@ -357,10 +357,33 @@ The cover task (depth 30) reaches a complete pass, a pre-emption, a
 pre-empted request completed by its rerun, a pre-empted pass that was
 already complete, an overflow with a cancelled command, a discarded
 capture with a cancelled command, a capture that kept a frequency seed and
-a raw beat of a word that keeps its slew beat's live phase. The proof is bounded and does not show
-that a request ends, only that it never ends twice and never silently. It
-also takes the interpolator as ending after the last raw beat, which a
-retimed pass need not do.
+a raw beat of a word that keeps its slew beat's live phase, a take of a
+capture that waited for the held sector's status, and a pass whose status
+comes exactly at its bound.
+
+Task ``prove`` checks the request and data properties above to depth 30 with
+the environment free. Tasks ``lemmas`` and ``bound`` prove by induction (abc
+pdr) that a pass that starts posts its status by *c* + 3 + *N* + *X* + *Q*,
+the bound of the Pass duration section of the specification, at the 10-beat
+buffer. Seven progress lemmas carry the induction: a waiting pass is being
+read, is ending at the front end or waits for its status and nothing else
+waits; its bound is fixed by the held capture while it is read; the reader
+offers a beat in every clock from the third; its age before and after the
+last raw beat is bounded by the beats taken, the stalls and the tail; Q
+clocks remain when its end enters the front end; and while it waits for its
+status it is the oldest sector in framing. They assume a framing stage that
+posts each sector within 4 clocks of its end and an interpolator that holds
+off at most 2 clocks and ends within 3 clocks of its last raw beat, so the
+full-size *X* and *Q* are checked only in simulation (``a_pass_progress``).
+Tightening *X* by one clock makes the proof fail at step 20.
+
+``make formal-replay-induct``, outside CI, tries the request and data
+properties by induction. It proves 28 of the 29 and fails on a 30-minute
+limit with the frequency seed at a pass start undecided (no counterexample
+up to pdr frame 61), so those properties stand as bounded to depth 30. Its
+first run found a counterexample of 47 clocks in the checker's request
+shadow (a REPLAY accepted in the clock its capture was discarded stayed
+marked as waiting), which was fixed in the harness and the bound checker.
 
 Replay and retry tests
 ----------------------
@@ -669,10 +692,105 @@ in a folder where those files were already written, with the same figures.
 folder, with four top-level tests at a time and side by side with
 ``make elab`` and the two proofs.
 
+Release tests
+-------------
+
+Each test below was written from the specification before its fix and
+failed on the RTL before it, except ``spans_follow_79`` and
+``retimed_slip_limit``, which passed there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``spans_follow_1``, ``spans_follow_8``, ``spans_follow_64``,
+       ``spans_follow_79``
+     - A 300-byte sector with a 24-beat dropout and auto-lock on dropout,
+       then a captured sector of 1, 8, 64 or 79 beats at the minimum gap.
+       The first sector auto-locks with ``SPAN_COUNT`` 1, the later capture
+       is discarded, and a held replay is bit-exact with the model and
+       erases from the span's lead. A captured follow-on of 69 beats or
+       fewer completes before the first sector's status on the old RTL, so
+       the 79-beat case passed there too.
+   * - ``spans_short_next``
+     - The same case with B of 1, 8 and 79 beats, and a fourth case with
+       dropout out of ``FLT_AUTOLOCK``, where B waits, becomes held with no
+       spans, A's REPLAY is rejected and B's replay flags nothing of A's
+       span.
+   * - ``random_spans``
+     - 16 rounds of a sector with up to five dropouts and a saturation run,
+       then a sector of 1 to 79 beats at the minimum gap, captured or not,
+       some with a dropout of their own. The held sector's state, tag,
+       ``SPAN_COUNT`` and ``SPAN_OVERFLOW`` follow its own spans and fault
+       kinds against a random ``FLT_AUTOLOCK``.
+   * - ``spans_asperity``
+     - Asperities of the specified model at ``FLT_TA`` 400/200. One 64-code
+       asperity whose fault flickers within the holdoff records one span,
+       two asperities 300 beats apart record two, and held replays are
+       bit-exact from the merged span's lead. The stimulus is drawn until
+       the fault flickers within the holdoff, so the test needs the merge.
+   * - ``adapt_start``
+     - ``ADAPT_START`` reset value, writable bits, strobes and commit with
+       the gate high. With a start at symbol 2,000 the gain, baseline and
+       coefficient readbacks keep their start values before beat 250 and
+       move afterwards while timing runs. A start of 0 adapts early, a start
+       past the sector's end moves nothing, and a held replay pass keeps the
+       same start.
+   * - ``eq_delay_long``
+     - 4,864-byte sectors at +200 and -200 ppm on the loop channel at 24 dB
+       with the reset adapt mask. The centroid of ``RB_COEF`` at beats 1,000
+       to 4,000 and after the sector stays within 0.25 tap of the table's,
+       the phase of the data symbols within 0.1 UI of its value at symbol
+       256, and the data are exact. The same sectors with every tap adapting
+       are reported and not judged. The old RTL failed only on the reset
+       value of the masks.
+   * - ``lms_source_reset``
+     - After a reset with ``EQ_LMS`` [5] set and adaptation off, two sectors
+       deliver the model's data and ``RB_COEF`` reads the reset table.
+   * - ``freeze_alignment``
+     - Saturation on beats 150 to 269. With a holdoff of 96 every readback
+       holds from beat 174 to past beat 293 and moves afterwards. With a
+       holdoff of 4, ``RB_GAIN`` 24 beats after the release stays within 4
+       LSB of its frozen value, and a control sector without the gain freeze
+       moves it by more.
+   * - ``loop_reset_faults``
+     - Two clean 4,096-byte sectors through the closed-loop head model with
+       every fault register at its reset value raise no fault, lock and
+       deliver the written data.
+   * - ``retimed_slip_limit``
+     - 4,864-byte sectors with a 1,024-symbol preamble and a 112-symbol pad
+       at +1,000 and -1,000 ppm, the live loop off and the word turning at
+       -500 and +500 ppm. The live pass misses an inverted mark and the
+       retimed replay delivers every byte with no erasure.
+   * - ``retimed_slip_short_pad``
+     - The same pass with the tests' usual 24-symbol pad. It fails (a listed
+       known failure): the pass slips forward and its last byte is lost.
+   * - ``lock_many`` (``make test-lock-many``)
+     - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
+       -200 ppm, each with its own noise seed and data, judged by the same
+       lock rule as ``lock_target``. It is not in the coverage and mutant
+       runs.
+
+Two bound checkers came with these fixes. ``crb_loop_freeze_sva`` numbers
+the beats at the front-end input, builds its own freeze from the detector
+flags, masks and holdoff, follows each beat by the latencies the
+specification gives, and checks that no loop takes an update from a frozen
+beat and that every offered update of an unfrozen beat is taken. It reads
+the loops' own update strobes, so it checks the freeze, not the schedule,
+and it has no cover points. ``crb_frc_span_sva`` checks that the held
+sector's span record arrives by its status and equals its own capture's
+record, and that a capture waits only on an undecided held sector.
+
 Open test plan
 --------------
 
 These cases have no test yet, although their features are built:
+
+- loops: the update of the beat before a fault (beat *k* - 1) at the top
+  level (the freeze checker covers it), and ``EQ_COEF`` written before the
+  first sector after reset with ``EQ_LMS`` [5] set;
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
