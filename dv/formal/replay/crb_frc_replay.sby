@@ -24,7 +24,7 @@ cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
-cover: read_slang -I . -G PART=0 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
+cover: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
 induct: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
 lemmas: read_slang -I . -G PART=2 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
 bound: read_slang -I . -G PART=3 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv

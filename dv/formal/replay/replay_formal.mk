@@ -14,7 +14,10 @@
 #   proves the progress lemmas and bound proves the bound from them.
 # - cover: a complete pass, a pre-emption with its rerun, an overflow with a
 #   cancellation, a kept frequency seed, a raw beat of a word that keeps its
-#   slew beat's live phase and a pass whose status comes at the bound.
+#   slew beat's live phase, a capture taken after it waited for the held
+#   sector's status and a pass whose status comes at the bound. The times of
+#   the framing stage and the interpolator are free here as in prove, since a
+#   capture can wait only when a status comes late.
 # - induct, outside CI (make formal-replay-induct): the request and data
 #   properties by induction (abc pdr), stopped after 30 minutes.
 REPLAY_FORMAL_DIR := $(BUILD)/formal/replay
