@@ -100,8 +100,13 @@ module tb_gls;
   reg released;
   reg in_pass;
   integer x_reports;
+  integer x_count[0:15];
+  integer x_first[0:15];
+  reg [8*16-1:0] x_name[0:15];
+  integer x_index;
 
   initial begin
+    for (x_index = 0; x_index < 16; x_index = x_index + 1) x_count[x_index] = 0;
     in_reset = 1'b0;
     released = 1'b0;
     in_pass = 1'b0;
@@ -124,6 +129,7 @@ module tb_gls;
   endtask
 
   task check_known;
+    input integer index;
     input [8*16-1:0] name;
     input [31:0] value;
     input integer width;
@@ -136,8 +142,12 @@ module tb_gls;
       if (unknown) begin
         errors = errors + 1;
         x_reports = x_reports + 1;
-        if (x_reports <= REPORT_LIMIT)
-        begin
+        if (x_count[index] == 0) begin
+          x_first[index] = cycle;
+          x_name[index] = name;
+        end
+        x_count[index] = x_count[index] + 1;
+        if (x_reports <= REPORT_LIMIT) begin
           make_bit_text(value, width);
           $display("[cycle %0d] ERROR %0s is %0s after the reset release", cycle, name, bit_text);
         end
@@ -184,19 +194,19 @@ module tb_gls;
         check_reset_value("pslverr", pslverr, 1);
         check_reset_value("prdata", prdata, 32);
       end else if (released) begin
-        check_known("dec_valid", dec_valid, 1);
-        check_known("dec_first", dec_first, 1);
-        check_known("dec_last", dec_last, 1);
-        check_known("dec_replay", dec_replay, 1);
-        check_known("dec_abort", dec_abort, 1);
-        check_known("dec_erasure", dec_erasure, 8);
-        check_known("phase_word", phase_word, 7);
-        check_known("irq", irq, 1);
-        check_known("pready", pready, 1);
-        check_known("pslverr", pslverr, 1);
+        check_known(0, "dec_valid", dec_valid, 1);
+        check_known(1, "dec_first", dec_first, 1);
+        check_known(2, "dec_last", dec_last, 1);
+        check_known(3, "dec_replay", dec_replay, 1);
+        check_known(4, "dec_abort", dec_abort, 1);
+        check_known(5, "dec_erasure", dec_erasure, 8);
+        check_known(6, "phase_word", phase_word, 7);
+        check_known(7, "irq", irq, 1);
+        check_known(8, "pready", pready, 1);
+        check_known(9, "pslverr", pslverr, 1);
         if (dec_valid === 1'b1) begin
-          check_known("dec_nrz", dec_nrz, 8);
-          check_known("dec_tag", dec_tag, 8);
+          check_known(10, "dec_nrz", dec_nrz, 8);
+          check_known(11, "dec_tag", dec_tag, 8);
         end
       end
     end
@@ -522,6 +532,10 @@ module tb_gls;
 
     repeat (4) @(posedge clk);
     if (queue_head != queue_tail) fail("expected decoder beats left at the end");
+    for (x_index = 0; x_index < 16; x_index = x_index + 1)
+      if (x_count[x_index] != 0)
+        $display("unknown output %0s: %0d sampled clocks, first at cycle %0d", x_name[x_index],
+                 x_count[x_index], x_first[x_index]);
     $display("[cycle %0d] %0d decoder beats checked, %0d errors", cycle, beats_seen, errors);
     if (errors == 0 && released) $display("GLS %0s PASS", test_name);
     else $display("GLS %0s FAIL (%0d errors)", test_name, errors);
