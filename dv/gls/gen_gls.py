@@ -50,6 +50,7 @@ BUF_LOCKED = 3
 BUF_MASK = 0xFF0F  # state, pending, tag
 SECT_SYNC_FOUND = 1 << 8
 SECT_REPLAY = 1 << 12
+SECT_RETIMED = 1 << 21
 IRQ_SECTOR_DONE = 1 << 0
 IRQ_REPLAY_DONE = 1 << 7
 IRQ_ALL = 0x1FF
@@ -226,6 +227,17 @@ def test_sector(stim, rng, count, replay):
     stim.read(BUF_STATUS, BUF_LOCKED, BUF_MASK)
     stim.add("Q 1")
     stim.read(IRQ_STATUS, IRQ_SECTOR_DONE | IRQ_REPLAY_DONE, IRQ_ALL)
+
+    stim.note("retimed replay of tag 0 through the interpolator")
+    stim.write(ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    stim.write(COMMIT, 1)
+    stim.poll(COMMIT, 0, 1, 100)
+    expect_data(stim, check.data, 0, True)
+    stim.write(BUF_CMD, OP_REPLAY)
+    stim.add("WD 1000", 500)
+    stim.poll(CNT_REPLAY, 2, ALL, 400)
+    check_sector(stim, check, 0, SECT_SYNC_FOUND | SECT_REPLAY | SECT_RETIMED, 3)
+    stim.read(BUF_STATUS, BUF_LOCKED, BUF_MASK)
 
 
 def main():

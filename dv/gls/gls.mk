@@ -9,13 +9,14 @@ GLS_BUILD := $(BUILD)/gls
 GLS_NETLIST ?= $(abspath $(BUILD))/syn/results/asap7/crb_rdc/base/1_2_yosys.v
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
-GLS_BYTES ?= 16
+GLS_BYTES ?= 64
+GLS_STIM := $(GLS_BUILD)/stim-$(GLS_BYTES)
 GLS_TB := dv/gls/tb_gls.v
 GLS_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(SIM_LIST))
 
-$(GLS_BUILD)/stim/stamp: dv/gls/gen_gls.py $(wildcard dv/model/*.py)
-	mkdir -p $(GLS_BUILD)/stim
-	python3 dv/gls/gen_gls.py --out $(GLS_BUILD)/stim --bytes $(GLS_BYTES)
+$(GLS_STIM)/stamp: dv/gls/gen_gls.py $(wildcard dv/model/*.py)
+	mkdir -p $(GLS_STIM)
+	python3 dv/gls/gen_gls.py --out $(GLS_STIM) --bytes $(GLS_BYTES)
 	touch $@
 
 $(GLS_BUILD)/rtl.vvp: $(GLS_TB) $(GLS_RTL) $(wildcard rtl/include/*.vh)
@@ -41,7 +42,7 @@ $(GLS_BUILD)/net.vvp: $(GLS_TB) dv/gls/fakeram7_256x256.v $(wildcard $(GLS_NETLI
 # missing line is a FAIL.
 define GLS_RUN
 	rm -f $(GLS_BUILD)/$(1).log
-	( /usr/bin/time -v vvp -n $(2) +test=$(3) +stim=$(GLS_BUILD)/stim/$(3).stim ) \
+	( /usr/bin/time -v vvp -n $(2) +test=$(3) +stim=$(GLS_STIM)/$(3).stim ) \
 	  > $(GLS_BUILD)/$(1).log 2>&1; true
 	grep -v "^\s*\(Command\|Average\|Exit\|File\|Involuntary\|Major\|Minor\|Page\|Signals\|Socket\|Swaps\|System\|Voluntary\|Percent\|Elapsed\|User\|Maximum\|Swap\)" \
 	  $(GLS_BUILD)/$(1).log | tail -n 40
@@ -50,14 +51,14 @@ define GLS_RUN
 	else echo "$(1): FAIL (log $(GLS_BUILD)/$(1).log)"; exit 1; fi
 endef
 
-gls-rtl-reset: $(GLS_BUILD)/rtl.vvp $(GLS_BUILD)/stim/stamp
+gls-rtl-reset: $(GLS_BUILD)/rtl.vvp $(GLS_STIM)/stamp
 	$(call GLS_RUN,rtl_reset,$(GLS_BUILD)/rtl.vvp,reset)
 
-gls-rtl-sector: $(GLS_BUILD)/rtl.vvp $(GLS_BUILD)/stim/stamp
+gls-rtl-sector: $(GLS_BUILD)/rtl.vvp $(GLS_STIM)/stamp
 	$(call GLS_RUN,rtl_sector,$(GLS_BUILD)/rtl.vvp,sector)
 
-gls-reset: $(GLS_BUILD)/net.vvp $(GLS_BUILD)/stim/stamp
+gls-reset: $(GLS_BUILD)/net.vvp $(GLS_STIM)/stamp
 	$(call GLS_RUN,net_reset,$(GLS_BUILD)/net.vvp,reset)
 
-gls-sector: $(GLS_BUILD)/net.vvp $(GLS_BUILD)/stim/stamp
+gls-sector: $(GLS_BUILD)/net.vvp $(GLS_STIM)/stamp
 	$(call GLS_RUN,net_sector,$(GLS_BUILD)/net.vvp,sector)
