@@ -23,10 +23,9 @@ $(GLS_BUILD)/rtl.vvp: $(GLS_TB) $(GLS_RTL) $(wildcard rtl/include/*.vh)
 	mkdir -p $(GLS_BUILD)
 	iverilog -g2012 -o $@ -I$(INC_DIR) -s tb_gls $(GLS_TB) $(GLS_RTL)
 
-# A missing netlist leaves the prerequisite out, so the recipe reports it as
-# a FAIL.
-# The cell models have edge-sensitive ifnone paths that Icarus does not
-# support, so those "sorry" lines are left out of the printed log.
+# A missing netlist drops out of the prerequisites and is reported as a FAIL
+# by the recipe. The cell models have edge-sensitive ifnone paths that Icarus
+# does not support, so those "sorry" lines are left out of the printed log.
 $(GLS_BUILD)/net.vvp: $(GLS_TB) dv/gls/fakeram7_256x256.v $(wildcard $(GLS_NETLIST))
 	mkdir -p $(GLS_BUILD)
 	@if [ ! -f "$(GLS_NETLIST)" ]; then echo "GLS FAIL (no netlist at $(GLS_NETLIST))"; exit 1; fi
@@ -45,7 +44,7 @@ define GLS_RUN
 	( /usr/bin/time -v vvp -n $(2) +test=$(3) +stim=$(GLS_STIM)/$(3).stim ) \
 	  > $(GLS_BUILD)/$(1).log 2>&1; true
 	grep -v "^\s*\(Command\|Average\|Exit\|File\|Involuntary\|Major\|Minor\|Page\|Signals\|Socket\|Swaps\|System\|Voluntary\|Percent\|Elapsed\|User\|Maximum\|Swap\)" \
-	  $(GLS_BUILD)/$(1).log | tail -n 40
+	  $(GLS_BUILD)/$(1).log | tail -n 40 || true
 	@grep -E "Elapsed|Maximum resident" $(GLS_BUILD)/$(1).log || true
 	@if grep -q "^GLS $(3) PASS" $(GLS_BUILD)/$(1).log; then echo "$(1): PASS"; \
 	else echo "$(1): FAIL (log $(GLS_BUILD)/$(1).log)"; exit 1; fi

@@ -392,6 +392,17 @@ module tb_gls;
   reg [31:0] arg_extra;
   reg [31:0] arg_tag;
 
+  task expect_fields;
+    input integer wanted;
+    begin
+      if (scanned != wanted) begin
+        $display("GLS %0s FAIL (stimulus line %0s has %0d fields, expected %0d)", test_name,
+                 command, scanned, wanted);
+        $finish;
+      end
+    end
+  endtask
+
   initial begin
     rst_n = 1'bx;
     adc_data = {48{1'bx}};
@@ -425,6 +436,7 @@ module tb_gls;
       case (command)
         "BUDGET": begin
           scanned = $fscanf(stim, "%h", budget);
+          expect_fields(1);
         end
         "NOTE": begin
           scanned = $fgets(line, stim);
@@ -433,24 +445,29 @@ module tb_gls;
         end
         "X": begin
           scanned = $fscanf(stim, "%h", count);
+          expect_fields(1);
           repeat (count) @(posedge clk);
         end
         "G": begin
           scanned = $fscanf(stim, "%h", arg_value);
+          expect_fields(1);
           gate_level = arg_value[0];
           @(negedge clk);
           drive_idle;
         end
         "RST": begin
           scanned = $fscanf(stim, "%h", count);
+          expect_fields(1);
           apply_reset(count);
         end
         "W": begin
           scanned = $fscanf(stim, "%h %h %h", arg_addr, arg_value, arg_mask);
+          expect_fields(3);
           apb_write(arg_addr[11:0], arg_value, arg_mask[3:0]);
         end
         "R": begin
           scanned = $fscanf(stim, "%h %h %h", arg_addr, arg_value, arg_mask);
+          expect_fields(3);
           apb_read(arg_addr[11:0]);
           if ((apb_rdata & arg_mask) !== (arg_value & arg_mask)) begin
             $sformat(message, "read 0x%h = 0x%h, expected 0x%h under mask 0x%h", arg_addr[11:0],
@@ -460,6 +477,7 @@ module tb_gls;
         end
         "P": begin
           scanned = $fscanf(stim, "%h %h %h %h", arg_addr, arg_value, arg_mask, arg_extra);
+          expect_fields(4);
           start = cycle;
           apb_read(arg_addr[11:0]);
           while ((apb_rdata & arg_mask) !== (arg_value & arg_mask) && cycle - start < arg_extra)
@@ -472,6 +490,7 @@ module tb_gls;
         end
         "I": begin
           scanned = $fscanf(stim, "%h", count);
+          expect_fields(1);
           repeat (count) begin
             @(negedge clk);
             read_gate = 1'b0;
@@ -482,16 +501,19 @@ module tb_gls;
         end
         "C": begin
           scanned = $fscanf(stim, "%h", count);
+          expect_fields(1);
           repeat (count) @(posedge clk);
         end
         "B": begin
           scanned = $fscanf(stim, "%h %h", arg_value, word);
+          expect_fields(2);
           @(negedge clk);
           read_gate = arg_value[0];
           adc_data = word;
         end
         "E": begin
           scanned = $fscanf(stim, "%h %h %h %h", arg_value, arg_mask, arg_extra, arg_tag);
+          expect_fields(4);
           if (queue_tail >= QUEUE_DEPTH) begin
             $display("GLS %0s FAIL (expected beat queue full)", test_name);
             $finish;
@@ -504,6 +526,7 @@ module tb_gls;
         end
         "WD": begin
           scanned = $fscanf(stim, "%h", count);
+          expect_fields(1);
           start = cycle;
           while (queue_head != queue_tail && cycle - start < count) @(posedge clk);
           if (queue_head != queue_tail) begin
@@ -514,6 +537,7 @@ module tb_gls;
         end
         "Q": begin
           scanned = $fscanf(stim, "%h", arg_value);
+          expect_fields(1);
           @(negedge clk);
           if (irq !== arg_value[0]) begin
             $sformat(message, "irq is %b, expected %b", irq, arg_value[0]);
