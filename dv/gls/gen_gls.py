@@ -32,6 +32,10 @@ SECT_BYTES = 0x02C
 CNT_SECTORS = 0x030
 CNT_FAULT = 0x040
 CNT_REPLAY = 0x044
+FE_AGC = 0x108
+FE_BLW = 0x10C
+EQ_LMS = 0x16C
+EQ_ADAPT_MASK = 0x170
 SYNC_PATTERN = 0x1D0
 SECTOR_BYTES = 0x1E0
 FLT_SAT = 0x200
@@ -238,6 +242,24 @@ def test_sector(stim, rng, count, replay):
     stim.poll(CNT_REPLAY, 2, ALL, 400)
     check_sector(stim, check, 0, SECT_SYNC_FOUND | SECT_REPLAY | SECT_RETIMED, 3)
     stim.read(BUF_STATUS, BUF_LOCKED, BUF_MASK)
+
+    # The loops adapt on a noiseless channel, so they must leave the data
+    # intact. The main tap stays out of the LMS loop, which the gain loop
+    # would otherwise fight.
+    stim.note("live sector with the gain, baseline and LMS loops on, tag 1")
+    second = make_sector(rng, count)
+    check_model(second, count)
+    stim.write(FE_AGC, 0x108)
+    stim.write(FE_BLW, 0x106)
+    stim.write(EQ_LMS, 0x18)
+    stim.write(EQ_ADAPT_MASK, 0x3F7)
+    stim.write(COMMIT, 1)
+    stim.poll(COMMIT, 0, 1, 100)
+    expect_data(stim, second.data, 1, False)
+    play(stim, second)
+    stim.add("WD 800", 400)
+    stim.poll(CNT_SECTORS, 4, ALL, 400)
+    check_sector(stim, second, 1, SECT_SYNC_FOUND, 4)
 
 
 def main():
