@@ -132,9 +132,11 @@ def check_model(sector, count):
     settings = cm.Settings()
     settings.sector_bytes = count
     results, _ = cm.main_path(codes, cm.sequence(gate).sideband(), settings)
+    if len(results) != 1:
+        raise cm.ModelError(f"the model finds {len(results)} sectors in the stream of one")
     frame = results[0].frame
     written = ch.bytes_to_bits(sector.data)
-    if (len(results) != 1 or frame.position != sector.mark_end + EQ_DELAY
+    if (frame.position != sector.mark_end + EQ_DELAY
             or frame.delivered_bits != len(written)
             or not np.array_equal(frame.nrz.reshape(-1)[: len(written)], written)
             or frame.erasure.reshape(-1)[: len(written)].any()):

@@ -107,14 +107,23 @@ module tb_gls;
 
   initial begin
     for (x_index = 0; x_index < 16; x_index = x_index + 1) x_count[x_index] = 0;
-    in_reset = 1'b0;
-    released = 1'b0;
-    in_pass = 1'b0;
+    in_reset  = 1'b0;
+    released  = 1'b0;
+    in_pass   = 1'b0;
     x_reports = 0;
   end
 
   // Bits of a value as text, most significant first
   reg [8*32-1:0] bit_text;
+
+  function [7:0] bit_char;
+    input value;
+    begin
+      if (value === 1'bx) bit_char = "x";
+      else if (value === 1'bz) bit_char = "z";
+      else bit_char = value ? "1" : "0";
+    end
+  endfunction
 
   task make_bit_text;
     input [31:0] value;
@@ -122,9 +131,9 @@ module tb_gls;
     integer bit_index;
     begin
       bit_text = "";
-      for (bit_index = width - 1; bit_index >= 0; bit_index = bit_index - 1)
-        bit_text = {bit_text[8*31-1:0], value[bit_index] === 1'bx ? "x" :
-                    value[bit_index] === 1'bz ? "z" : value[bit_index] ? "1" : "0"};
+      for (bit_index = width - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        bit_text = {bit_text[8*31-1:0], bit_char(value[bit_index])};
+      end
     end
   endtask
 
@@ -137,14 +146,15 @@ module tb_gls;
     reg unknown;
     begin
       unknown = 1'b0;
-      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1)
+      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
         if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) unknown = 1'b1;
+      end
       if (unknown) begin
         errors = errors + 1;
         x_reports = x_reports + 1;
         if (x_count[index] == 0) begin
           x_first[index] = cycle;
-          x_name[index] = name;
+          x_name[index]  = name;
         end
         x_count[index] = x_count[index] + 1;
         if (x_reports <= REPORT_LIMIT) begin
@@ -163,13 +173,13 @@ module tb_gls;
     reg wrong;
     begin
       wrong = 1'b0;
-      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1)
+      for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
         if (value[bit_index] !== 1'b0) wrong = 1'b1;
+      end
       if (wrong) begin
         errors = errors + 1;
         x_reports = x_reports + 1;
-        if (x_reports <= REPORT_LIMIT)
-        begin
+        if (x_reports <= REPORT_LIMIT) begin
           make_bit_text(value, width);
           $display("[cycle %0d] ERROR %0s is %0s in reset, expected 0", cycle, name, bit_text);
         end
@@ -241,8 +251,7 @@ module tb_gls;
       end else begin
         if (dec_nrz !== expect_nrz[queue_head] || dec_erasure !== expect_erasure[queue_head] ||
             flags !== expect_flags[queue_head] || dec_tag !== expect_tag[queue_head]) begin
-          $sformat(message,
-                   "beat %0d: nrz %h erasure %h flags %b tag %h, expected %h %h %b %h",
+          $sformat(message, "beat %0d: nrz %h erasure %h flags %b tag %h, expected %h %h %b %h",
                    queue_head, dec_nrz, dec_erasure, flags, dec_tag, expect_nrz[queue_head],
                    expect_erasure[queue_head], expect_flags[queue_head], expect_tag[queue_head]);
           fail(message);
@@ -287,7 +296,7 @@ module tb_gls;
       pwdata = write ? data : 32'h0;
       pstrb = write ? strb : 4'h0;
       @(negedge clk);
-      penable = 1'b1;
+      penable   = 1'b1;
       apb_waits = 0;
       while (pready !== 1'b1 && apb_waits < READY_LIMIT) begin
         @(negedge clk);
@@ -344,7 +353,7 @@ module tb_gls;
   task drive_idle;
     begin
       read_gate = gate_level;
-      adc_data = 48'h0;
+      adc_data  = 48'h0;
     end
   endtask
 
@@ -363,7 +372,7 @@ module tb_gls;
       pprot = 3'h0;
       drive_idle;
       in_reset = 1'b1;
-      in_pass = 1'b0;
+      in_pass  = 1'b0;
       #1;
       check_outputs;
       repeat (clocks) @(posedge clk);
@@ -481,7 +490,7 @@ module tb_gls;
           start = cycle;
           apb_read(arg_addr[11:0]);
           while ((apb_rdata & arg_mask) !== (arg_value & arg_mask) && cycle - start < arg_extra)
-            apb_read(arg_addr[11:0]);
+          apb_read(arg_addr[11:0]);
           if ((apb_rdata & arg_mask) !== (arg_value & arg_mask)) begin
             $sformat(message, "poll 0x%h = 0x%h, expected 0x%h under mask 0x%h after %0d clocks",
                      arg_addr[11:0], apb_rdata, arg_value, arg_mask, cycle - start);
@@ -494,7 +503,7 @@ module tb_gls;
           repeat (count) begin
             @(negedge clk);
             read_gate = 1'b0;
-            adc_data = 48'h0;
+            adc_data  = 48'h0;
           end
           @(negedge clk);
           drive_idle;
@@ -509,7 +518,7 @@ module tb_gls;
           expect_fields(2);
           @(negedge clk);
           read_gate = arg_value[0];
-          adc_data = word;
+          adc_data  = word;
         end
         "E": begin
           scanned = $fscanf(stim, "%h %h %h %h", arg_value, arg_mask, arg_extra, arg_tag);
@@ -556,10 +565,12 @@ module tb_gls;
 
     repeat (4) @(posedge clk);
     if (queue_head != queue_tail) fail("expected decoder beats left at the end");
-    for (x_index = 0; x_index < 16; x_index = x_index + 1)
-      if (x_count[x_index] != 0)
+    for (x_index = 0; x_index < 16; x_index = x_index + 1) begin
+      if (x_count[x_index] != 0) begin
         $display("unknown output %0s: %0d sampled clocks, first at cycle %0d", x_name[x_index],
                  x_count[x_index], x_first[x_index]);
+      end
+    end
     $display("[cycle %0d] %0d decoder beats checked, %0d errors", cycle, beats_seen, errors);
     if (errors == 0 && released) $display("GLS %0s PASS", test_name);
     else $display("GLS %0s FAIL (%0d errors)", test_name, errors);
