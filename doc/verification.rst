@@ -563,10 +563,10 @@ because the model has no loops.
    * - ``held_acquisition_limit``
      - held replays of clean captures with a lock threshold of 65,535, so
        that the lock comes with the eighth used error, and an acquisition
-       limit of beat 46: by the held schedule (acquisition from beat 20)
+       limit of beat 38: by the held schedule (acquisition from beat 16)
        neither the live nor the held pass may lose lock, and the held pass
        is bit-exact with ``LOCKED`` set. A pass on the retimed schedule
-       would acquire from beat 39 at the earliest and miss the limit.
+       would acquire from beat 31 at the earliest and miss the limit.
    * - ``fault_lock_lost``
      - closed loops, a 4 UI phase ramp over 400 symbols from data symbol
        1,000, loss of lock at its reset settings: the erased bits run from
@@ -840,10 +840,10 @@ the same known failures and stops at the first result that would fail
 Results
 ~~~~~~~
 
-The table holds 39 rows, 20 of them in control logic. ``make mutants`` on
-the current tree gave these results. It took 16 minutes 6 seconds with six
-jobs on the 8-core machine of the development flow, which a synthesis run
-and other jobs shared during the run.
+The table holds 37 rows, 19 of them in control logic. ``make mutants`` on
+the current tree gave these results. It took 14 minutes with three jobs on
+the 8-core machine of the development flow, which a layout run, a synthesis
+run and other jobs shared during the run.
 
 .. list-table::
    :header-rows: 1
@@ -864,9 +864,9 @@ and other jobs shared during the run.
      - 0
      - 0
    * - ``crb_eq``
-     - 3
-     - 1
-     - 3
+     - 2
+     - 0
+     - 2
      - 0
      - 0
      - 0
@@ -878,9 +878,9 @@ and other jobs shared during the run.
      - 1
      - 0
    * - ``crb_tr``
-     - 4
+     - 3
      - 2
-     - 4
+     - 3
      - 0
      - 0
      - 0
@@ -901,9 +901,9 @@ and other jobs shared during the run.
    * - ``crb_frc``
      - 6
      - 4
-     - 4
+     - 5
      - 1
-     - 1
+     - 0
      - 0
    * - ``crb_itp``
      - 4
@@ -927,11 +927,11 @@ and other jobs shared during the run.
      - 0
      - 0
    * - Total
-     - 39
-     - 20
-     - 35
+     - 37
+     - 19
+     - 34
      - 2
-     - 2
+     - 1
      - 0
 
 The rows that are not killed:
@@ -943,22 +943,17 @@ The rows that are not killed:
   (``crb_frc_fault_span``, ``>`` to ``>=`` in a subtraction clamped at 0)
   give the same value when the two operands are equal. ``eqy`` proves each
   equivalent to the unchanged unit (``sat`` strategy, depth 5) in every run.
-- M035 (``crb_frc_buf``, ``&&`` to ``||`` in the slew-beat capture) is
-  waived as equivalent in operation. ``tr_slew_done`` pulses once per live
-  sector and a capture takes a beat in every clock of its sector, so the
-  mutant marks the first captured beat, then takes the slew beat when the
-  pulse comes, and holds the same slew beat and slew-beat live phase at the
-  end of every capture. Its extra mark falls in slot 0 of the first word,
-  whose kept live phase slots 1 and 2 overwrite.
-  It cannot be proved with ``eqy``, which compares the unit with its inputs
-  unconstrained.
+- M035 (``crb_frc_buf``, ``&&`` to ``||`` in the slew-beat capture) was
+  waived as equivalent in operation while a capture always ended with its
+  sector. With a capture that waits for the held sector's status it is
+  killed by ``random_spans``, and its waiver is gone.
 - M040 (``crb_tr``, ``&`` to ``|`` in the retimed flag taken at the start of
   a sector) runs the retimed schedule inside ``crb_tr`` for a held replay
   pass while the replayed data stay bit-exact. ``held_acquisition_limit``
   kills it: with the lock threshold at its top value the lock comes with
   the eighth used error, and by the held schedule neither pass may miss the
-  acquisition limit at beat 46, while the retimed schedule acquires from
-  beat 39 at the earliest and declares loss of lock.
+  acquisition limit at beat 38, while the retimed schedule acquires from
+  beat 31 at the earliest and declares loss of lock.
 
 M014 (first flop of the reset synchronizer reset to 1) leaves reset one
 clock early, which no test saw. The bound checker ``crb_reset_sva`` now
@@ -968,8 +963,11 @@ specification gives, and it kills M014. A second new checker,
 ``crb_held_pass_sva``, asserts that ``tr_itp_phase`` is 0 on every beat of a
 held pass.
 
-Seven rows were removed, because their lines are gone from the files they
-name: M001 (``crb_eq.v``, the line moved to ``crb_eq_lms.v``), M006
+Nine rows were removed, because their lines are gone from the files they
+name: M041 (``crb_tr.v``, the second zero-phase-start sum, now formed on its
+way into the CORDIC; the same fault on the new line, applied to a copy, is
+killed by ``lock_target``), M044 (``crb_eq_lms.v``, the LMS freeze, now
+applied to the error of its own beat), M001 (``crb_eq.v``, the line moved to ``crb_eq_lms.v``), M006
 (``crb_frc.v``, the tied-off replay data), M017 (``crb_sfe.v``, the zero
 fraction bits of a live code) and M023 to M026 (``crb_tr.v``, rewritten
 with the detectors). No row failed to build. M020 (``crb_sync``, the
