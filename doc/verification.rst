@@ -635,20 +635,20 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,158
-     - 2,173
+     - 2,203
+     - 2,219
      - 99.3 %
      - 90 %
      - met
    * - Branches
-     - 1,019
-     - 1,043
-     - 97.7 %
+     - 1,072
+     - 1,101
+     - 97.4 %
      - 90 %
      - met
    * - Cover points
-     - 36
-     - 36
+     - 41
+     - 41
      - 100 %
      - all
      - met
@@ -677,20 +677,20 @@ The uncovered points fall into a few groups:
 - in ``crb_sync``, a zero ``SECTOR_BYTES`` and short sectors that end in
   particular lanes, and in ``crb_sync_search`` the beat count limit;
 - in ``crb_frc_buf``, a capture that ends in the clock its slew beat or
-  frequency seed is taken, and in ``crb_frc_seq`` a LOCK while the next tag
+  frequency seed is taken, a waiting capture whose span record arrives in
+  the clock it is taken, and the discard of a waiting capture that owns a
+  frequency seed; in ``crb_frc_fault_span``, a merge of a run whose first
+  beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one.
 
-From an empty build folder ``make coverage`` took 9 minutes 53 seconds on
-the 8-core machine of the development flow while other jobs shared it. The
-models are compiled at -O0 with two build jobs, and two top-level tests run
-at a time (``COV_JOBS``). About 4 minutes of it went into the stimulus,
-interpolator and FDTS case files, which ``make test`` also writes into the
-same folder. The Viterbi and FDTS testbenches add no covered point on the
-current tree, and ``make coverage COV_UNITS=itp`` took 3 minutes 43 seconds
-in a folder where those files were already written, with the same figures.
-``make ci`` runs ``make coverage`` after ``make test``, in the same build
-folder, with four top-level tests at a time and side by side with
-``make elab`` and the two proofs.
+The figures above come from ``make coverage JOBS=2`` on the merged tree,
+in a folder where ``make test`` had already written the stimulus and case
+files, on the 8-core machine of the development flow while a layout and a
+synthesis run shared it. The models are compiled at -O0 with two build
+jobs, and ``COV_JOBS`` top-level tests run at a time, by default as many as
+the machine has cores (``JOBS``). ``make ci`` runs ``make coverage`` after
+``make test``, in the same build folder, side by side with ``make elab``
+and the two proofs.
 
 Release tests
 -------------
