@@ -74,10 +74,24 @@ which runs `make lint` (Verilator and slang on both file lists), `make test`
 (Yosys reads the whole design and rejects latches, combinational loops and
 undriven or multiply driven nets), `make formal` (SymbiYosys proofs) and
 `make mutants` (the listed units' planted faults, each on a copy). After
-the tests, coverage, elaboration and the two proofs run side by side. `make
-synth` synthesizes and times the design on ASAP7 and needs
-OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
+the tests, coverage, elaboration and the two proofs run side by side. The
+top-level tests, the coverage runs and the mutants run as many jobs at a
+time as the machine has cores (`JOBS`). `.ci/run` installs SciPy and runs
 `make ci`. A single top-level test runs with `make test-top-<name>`.
+
+These targets run outside `make ci` and need OpenROAD-flow-scripts in
+`$FLOW_HOME`:
+
+- `make synth` synthesizes the whole design on ASAP7 and times it at the
+  slow corner before placement.
+- `make pnr` lays out the units one by one with the stock flow from
+  `syn/config.mk` and `syn/crb_rdc.sdc` (`make pnr-<unit>` runs one unit),
+  and `tools/pnr_report.py` fails a unit on any miss in the flow's reports.
+- `make gls-reset` and `make gls-sector` simulate the netlist of `make
+  synth` (same `BUILD`, or `GLS_NETLIST`) in Icarus Verilog with the ASAP7
+  cell models.
+- `make formal-replay-induct` tries the replay request and data properties
+  by induction, with a 30-minute limit.
 
 ## Layout of the repository
 
@@ -91,9 +105,10 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | `dv/sva/` | bound SVA checkers |
 | `dv/formal/` | SymbiYosys proofs of the FDTS lane and the replay controller |
 | `dv/mutants/` | mutant table (deliberate test bugs applied to copies) |
+| `dv/gls/` | gate-level testbench, its stimulus generator and a testbench model of the RAM macro |
 | `doc/` | `interface.rst` (ports, registers, behaviour), `architecture.rst`, `design_review.rst`, `verification.rst` |
 | `sw/` | C register header |
-| `syn/` | synthesis config, SDC and timing script |
+| `syn/` | flow config for synthesis and layout, SDC, timing script and make fragments |
 
 ## Measured results
 
@@ -105,18 +120,24 @@ OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs SciPy and runs
 | FDTS lane against nearest-neighbor search, 4-bit inputs, every context | proof | proved (SymbiYosys, k-induction) for {10, 4, -1}, {3, 6, 3} with the code and the random targets {2, 0, 3}, {9, 5, -4}, {4, 4, 4, 3} and {7, 4, 3, 2}, and at 6-bit inputs for the reset table {32, 13, -3, 0} | `make formal` |
 | Delaunay pairs for {1.0, 0.4, -0.1} | the documents' nine pairs | reproduced | `make test-fdts-model` |
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
-| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.075 UI, latest first correct symbol 177 | `make test-top-lock_target` |
-| Recovery after a thermal asperity (the specification's asperity model, 48 and 64 codes, at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6 recovered, worst phase excursion 0.060 UI, no tentative error | `make test-top-fault_recovery` |
-| Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
+| Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.072 UI, latest first correct symbol 143 | `make test-top-lock_target` |
+| Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
+| Recovery after a thermal asperity (the specification's asperity model, 48 and 64 codes, at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6 recovered, worst phase excursion 0.058 UI, no tentative error | `make test-top-fault_recovery` |
+| Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
+| Equalizer delay over 4,864-byte sectors at +200 and -200 ppm, reset adapt mask 0x3F7 | coefficient centroid within 0.25 tap of the table's, data phase within 0.1 UI of its value at symbol 256, error-free data | centroid within 0.009 tap, phase within 0.041 UI, no data error | `make test-top-eq_delay_long` |
+| Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on (latest first correct symbol 143) and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
+| Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 69.8 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 830 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
-| LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.361 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
+| LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
-| Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow and a discarded capture | `make formal-replay` |
+| Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
+| A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.3 % (2,158 of 2,173), branches 97.7 % (1,019 of 1,043), cover points 36 of 36 | `make coverage` |
-| Mutants, 39 rows over every unit (20 in control logic) | every mutant killed or proved equivalent, at most two waived | 35 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with reasons in `dv/mutants/waivers.tsv` (M004, M035), none survived, in 16 min 6 s with six jobs on a shared machine | `make mutants` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.3 % (2,203 of 2,219), branches 97.4 % (1,072 of 1,101), cover points 41 of 41 | `make coverage` |
+| Mutants, 37 rows over every unit (19 in control logic) | every mutant killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
+GLS_ROWS
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
