@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Check one unit's layout run from the flow's own reports and print its summary."""
 
 import json
 import re
