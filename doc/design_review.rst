@@ -463,3 +463,28 @@ before its fix.
      - ``make test-lock-many`` (202 sectors over -0.5 to +0.5 UI at +200 and
        -200 ppm), ``make test-top`` (``lock_target``, ``retimed_lock``,
        ``held_acquisition_limit``).
+   * - 35
+     - On a machine with two cores, ``.ci/run`` (pinned with ``taskset -c
+       0,1`` on a clean clone with an empty home folder, while other jobs
+       loaded the machine) failed: ``make mutants`` ran past the 1,800 s
+       limit of a CI step with 3 of its rows left, after 51 minutes in all.
+       The coverage runs and the mutants used fixed job counts (four and
+       six) whatever the core count.
+     - Medium (a failing CI run does not land)
+     - Every parallel run takes its job count from the core count
+       (``JOBS``), the top-level tests run side by side, and the mutant run
+       has a limit of its own (``MUTANTS_TIMEOUT``, 3,600 s).
+     - ``.ci/run`` pinned to two cores (the figure is in the README).
+   * - 36
+     - Laid out alone, ``crb_frc`` and the RAM wrapper ``crb_ram_sp`` fail
+       hold repair after the clock tree. Their inputs are constrained with a
+       minimum delay of 0 against the ideal clock, while the tree reaches
+       their flops and macros 200 to 370 ps late, so every registered input
+       needs that much delay. The repair stops at its buffer limit
+       (RSZ-0060) with -162.9 ps (``crb_frc``) and -310.5 ps
+       (``crb_ram_sp``) left.
+     - High for sign-off (no layout of these units)
+     - None yet. Raising the minimum input delays would relax the port
+       delays, which the sign-off rules forbid, so the fix has to come from
+       the RTL or from a layout of the units together.
+     - ``make pnr-crb_frc``, ``make pnr-crb_ram_sp`` (both fail).
