@@ -485,6 +485,5 @@ before its fix.
        (``crb_ram_sp``) left.
      - High for sign-off (no layout of these units)
      - None yet. Raising the minimum input delays would relax the port
-       delays, which the sign-off rules forbid, so the fix has to come from
-       the RTL or from a layout of the units together.
+       delays, which the sign-off rules forbid.
      - ``make pnr-crb_frc``, ``make pnr-crb_ram_sp`` (both fail).
