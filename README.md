@@ -33,7 +33,9 @@ checkers, and targets ASAP7 at 320 MHz.
   thermal asperities. Replayed samples enter with two fraction bits.
 - 10-tap eight-lane FIR equalizer with sign-error LMS adaptation toward the
   target, a per-tap adapt mask and a per-sector choice between the table and
-  the last adapted coefficients.
+  the last adapted coefficients. The gain, baseline and LMS loops start at a
+  programmed symbol of the sector (`ADAPT_START`), and every loop freezes on
+  the errors of flagged beats at its own pipeline stage.
 - Depth-2 signal-space FDTS/DF tentative detector built from the reference
   documents' construction: trit-weighted planes over shared multiplies, an
   AND/OR mapper and the in-clock lookahead over prior decisions. Tables are
@@ -137,57 +139,109 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.3 % (2,203 of 2,219), branches 97.4 % (1,072 of 1,101), cover points 41 of 41 | `make coverage` |
 | Mutants, 37 rows over every unit (19 in control logic) | every mutant killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
-GLS_ROWS
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this release.
+of this release (commit 2c0f1fd; later commits change no RTL).
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 247,409 | 70,000 |
-| `crb_fdts` | 208,245 | 90,000 |
-| `crb_eq` | 61,193 | 20,000 |
+| `crb_vit` | 248,404 | 70,000 |
+| `crb_fdts` | 203,172 | 90,000 |
+| `crb_eq` | 61,116 | 20,000 |
+| `crb_regs` | 25,140 | 12,000 |
 | `crb_itp` | 24,849 | 15,000 |
-| `crb_regs` | 24,806 | 12,000 |
-| `crb_tr` | 16,795 | |
-| `crb_sfe` | 13,949 | |
-| `crb_frc` | 9,469 | |
-| `crb_sync` | 4,129 | |
+| `crb_tr` | 16,423 | |
+| `crb_sfe` | 14,334 | |
+| `crb_frc` | 10,685 | |
+| `crb_sync` | 4,135 | |
 | `crb_ram_sp` | 1,981 and four `fakeram7_256x256` macros | |
-| Total | 612,830 | about 225,000 |
+| `crb_reset_sync` | 5 | |
+| Total | 610,244 | about 225,000 |
 
-The worst setup slack is +1,224.3 ps at 3,125 ps with 50 ps of uncertainty,
-on a path in `crb_tr` from the CORDIC angle register to the loss-of-lock
-flag. The run took 76 minutes with two jobs on a shared machine.
+The worst setup slack is +999.9 ps at 3,125 ps with 50 ps of uncertainty, on
+a path in `crb_tr` from the acquisition detector's I register into the first
+CORDIC stage. The run took 38 minutes with two jobs on a shared machine and
+peaked at 3.0 GB.
+
+### Layout
+
+`make pnr` lays out one unit at a time with the stock OpenROAD flow, one
+`syn/config.mk` (the unit chosen by `CRB_UNIT`) and one SDC
+(`syn/crb_rdc.sdc`: 3,125 ps, 50 ps of setup uncertainty, minimum and
+maximum delays on every port, no timing exception), at the WC and BC
+corners. The flow's finish report gives the worst path over both corners
+only, so a 20-line hook (`syn/pnr_corners.tcl`, run by the flow's own report
+step through `POST_FINAL_REPORT_TCL`) reports each corner again, and
+`tools/pnr_report.py` reads the reports and fails a unit on any miss. The
+RAM macros sit in `crb_ram_sp` at the top level, not in `crb_frc`, so they
+are laid out with the wrapper as a unit of their own on a fixed 160 x 110 um
+die. Slack is after routing, in ps, at WC and BC. Recovery and removal of
+the reset, checked after the clock tree, are met at both corners in both
+units.
+
+| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Make target | RTL commit |
+|---|---|---|---|---|---|---|---|---|---|
+| `crb_sync` | full | 4,041 / 5,333 | 2,071.34 | +1,409.47 / +46.47 | +1,823.71 / +8.43 | 0 | 0 of 5,027 | `make pnr-crb_sync` | e209a98 |
+| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 35,712 | 9,254.44 | +1,322.79 / +44.91 | +1,796.35 / +16.55 | 0 | 0 of 34,420 | `make pnr-crb_vit` | e209a98 |
+
+The RTL of `crb_sync` and `crb_vit` did not change after e209a98. The other
+units have no passing layout (see the known issues). `crb_sync` took 26
+minutes and `crb_vit` 1 hour 45 minutes with two cores each, the second
+peaking at 9.9 GB.
+
+### Gate-level simulation
+
+GLS_TEXT
+
+### CI time
+
+CI_TEXT
 
 Each BER point uses about a million bits. The SNR is the target energy over
-the noise variance at the Viterbi input. A full `.ci/run` (`make ci`) on a clean
-clone of this tree with an empty home folder took 27 minutes (1,626 s) on
-the 8-core machine of the development flow: lint 26 s, test 624 s, then
-coverage, elab and the two proofs side by side in 301 s (coverage 282 s,
-elab 43 s, formal-fdts 282 s, formal-replay 301 s) and mutants 672 s. In it
-`make coverage` met every measure (the figures above) and `make mutants`
-ran all 39 rows: 35 killed, 2 proved equivalent and 2 waived.
+the noise variance at the Viterbi input.
 
 ## Known issues
 
 Features and targets that are not met:
 
-- `make pnr` does not exist, so no layout has been run, and the synthesized
-  netlist has not been simulated.
+- `make pnr` passes for `crb_sync` and `crb_vit` (one engine) only.
+  `crb_frc` and `crb_ram_sp` stop in hold repair after the clock tree
+  (RSZ-0060, buffer limit reached, -162.9 and -310.5 ps left), because their
+  inputs have a minimum delay of 0 against the ideal clock while the tree
+  reaches their flops and macros 200 to 370 ps late. `crb_regs` (2,750
+  port bits) will likely meet the same limit. `crb_fdts` at the smallest
+  size (`LANES` = 3) synthesizes to 83,987 cells and `crb_eq`, which has no
+  size parameter, to 61,193, so neither fits the memory of this machine for
+  layout and neither was laid out. Layouts of `crb_itp`, `crb_sfe`,
+  `crb_regs` and `crb_tr` were started but had not finished when this tree
+  was committed.
+- `crb_vit` and `crb_fdts` are laid out, if at all, at reduced size, and the
+  whole design is only synthesized and timed before placement (`make
+  synth`), where hold is reported for reference only.
+- `retimed_slip_short_pad` fails and is listed as a known failure in
+  `dv/tb/top.mk`. A retimed pass that slips forward by *D* samples runs out
+  of captured samples up to 12 + *D* symbols before its capture ends, so a
+  sector replayed retimed with only the pad a live pass needs loses its last
+  byte (reported as a short sector with the missing bits erased). The
+  specification asks for 82 symbols of pad more than a live pass needs on
+  such sectors. The RTL does not capture past the read gate, so a sector
+  with less pad cannot be recovered in full by a retimed pass.
+- The plan's budget has the first acquisition correction reaching the ADC by
+  about symbol 216. It now arrives at symbol 240 to 264, because the DFT,
+  CORDIC and word registers and the 4-clock external delay add up to 14
+  clocks around the acquisition loop. The lock target itself is met
+  (`make test-lock-many`).
 
 Open points and weaknesses:
 
 - The live passes of `retimed_lost_lock` are flagged by saturation, whose
   live freeze mask (`FLT_MASK` 0x1E1F1F1E) leaves timing running, so the
-  flag never protects the live loop. A flag that comes late while the live
-  timing freeze is on cannot make this case. The freeze also drops the
-  detector errors still in flight (about 14 beats), so only a flag later
-  than that reaches the live loop, and then the span lead (at most 15
-  beats) cannot reach back to the defect's onset in the replay. Only
-  dropout and asperity spans move their first beat back.
+  flag never protects the live loop. A defect that the detectors flag with
+  the live timing freeze on is kept out of the live loop and does not make
+  this case. Only dropout and asperity spans move their first beat back,
+  and the span lead is at most 15 beats.
 - The live phase record keeps one value per buffer word (five beats), and
   the de-rotation applies the value of the beat read about one beat ahead
   of the output, slewed at 16 steps per beat. A fast live move can
@@ -210,59 +264,84 @@ Open points and weaknesses:
   it. A loop that comes out of a coast without settling again, or a quick
   slip whose error average peaks below the threshold, is not declared by
   it. The never-locked check at beat 256 does not judge a sector shorter
-  than that.
-- The replay proof is bounded (depth 30) and starts from reset only. It uses
-  a 10-beat buffer with 3-bit beats and 2-bit live phases and its own RAM
-  model, ties off the fault unit's span and lock records, and assumes the
-  interpolator ends a pass after the last raw beat, which a retimed pass
-  need not do. Its seed checks assume that timing recovery offers no seed
-  while drained or within 8 clocks of a replay beat. It shows that a
-  request never ends twice or silently, not that it ever ends.
-- The lock margin of the live loop is about 0.025 UI. The first acquisition
-  correction reaches the samples after symbol 256, so the lock target rests
-  on the zero-phase-start accuracy and the drift since its measurement. The
-  reset gains were tuned on the loop tests' {24, 24, -24, -24} channel, and
-  the tracking detector's slope depends on the target, so another target
-  needs its own tracking gains. `TR_SWITCH` must not exceed the preamble.
-  With the timing loop disabled, timing recovery never reports lock, so
-  every captured sector counts as never locked and the automatic mode
-  always retimes.
+  than that. A loss of lock freezes the adaptation loops only on the beats
+  that leave the front end after it is declared, so the errors already in
+  their pipelines still update the LMS, gain and baseline loops.
+- The request and data properties of the replay proof are bounded (depth
+  30 from reset). By induction (`make formal-replay-induct`, outside CI) 28
+  of the 29 are proved and the frequency seed at a pass start stays
+  undecided after 30 minutes. The pass bound is proved by induction under
+  the harness's contract (framing within 4 clocks of a sector's end, an
+  interpolator that holds off at most 2 clocks and ends within 3 clocks of
+  the last raw beat), so the full-size figures are checked only in
+  simulation. The harness uses a 10-beat buffer with 3-bit beats and 2-bit
+  live phases and its own RAM model, and ties off the fault unit's span and
+  lock records. Its seed checks assume that timing recovery offers no seed
+  while drained or within 8 clocks of a replay beat. It checks data and
+  order against the controller's own choice to take or discard a waiting
+  capture, not the choice itself, which only simulation checks.
+- The lock margin of the live loop is 0.023 UI over 202 sectors. The worst
+  sectors start at about +-0.2 to 0.4 UI, where the zero-phase start leaves
+  about 0.07 UI; the aliased third harmonic of the 2T preamble may bias the
+  DFT, which has not been checked. The reset gains were tuned on the loop
+  tests' {24, 24, -24, -24} channel, and the tracking detector's slope
+  depends on the target, so another target needs its own tracking gains.
+  On the head model's {1.0, 0.4, -0.1} symbol-response channel the samples
+  do not depend on the sampling phase, so timing cannot be measured there.
+  `TR_SWITCH` must not exceed the preamble. With the timing loop disabled,
+  timing recovery never reports lock, so every captured sector counts as
+  never locked and the automatic mode always retimes. The retimed
+  acquisition latency is 2 clocks shorter since the zero-phase-start change,
+  and the alternate gains were not retuned for it.
 - The loss-of-lock kind of a sector counts a declaration up to 16 clocks
   after the sector's last beat has left the front end, or until the next
   sector starts there. A later declaration is lost from its status.
 - A saturation window that reached its count keeps the fault raised through
   the whole next window, so up to two windows of beats after the last
-  full-scale code are flagged and frozen. The asperity measure spans two
-  beats only, so one asperity can record several spans.
-- The freeze is applied one clock after a beat leaves the front end. The LMS
-  and timing loops act on later pipeline stages, so they freeze about 10 to
-  12 beats early, and the holdoff must cover their tail.
-- The defect spans of a live sector reach the replay buffer only if no
-  later live sector has ended by the time its status is posted. A live
-  sector shorter than about 80 beats that follows at the minimum gap leaves
-  the earlier sector with no recorded spans and makes its auto-lock
-  impossible.
+  full-scale code are flagged and frozen.
+- Span merging uses `FLT_HOLDOFF`. One asperity can still record two or
+  three spans when its fault stays clear for longer than the holdoff on its
+  decaying tail (9 of 40 model draws of a 64-code asperity at `FLT_TA`
+  400/200 with the reset holdoff of 8), and merging every piece takes a
+  holdoff of about 32, which also freezes the loops longer.
+- A live sector that starts while a finished capture waits for the held
+  sector's status is not captured, so in a run of sectors shorter than
+  about 70 beats at the minimum gap only some can be replayed.
+- `CNT_FAULT` and `IRQ_STATUS.FAULT` count a replay pass that is flagged only
+  by its recorded spans. The specification does not say whether they
+  should.
 - If the replay buffer missed a clock while `crb_itp` is ready, the missing
   beat would be read as zeros. The buffer's reader keeps up by design and a
-  bound checker flags a gap. A forward slip of more than about 90 samples in
-  one pass overruns the interpolator's raw buffer.
+  bound checker flags a gap. The slip bound of the specification (69.8
+  samples against 90 of headroom) holds only while neither timing loop is
+  held at its integrator limit.
 - The interpolator's coefficient table (a Kaiser-windowed sinc, 10 bits)
   gives 0.21 codes RMS error on a PW50 2.0 read-back signal
   (`python3 dv/model/itp_coef.py --error`), and more on full-band signals.
 - The baseline loop is driven by the detector's error, which reaches it 15
-  clocks (120 symbols) after the sample, so it removes only slow wander. The
-  gain, baseline and LMS loops adapt from the first beat of a sector, also
-  on the errors of wrong tentative decisions in acquisition. The LMS and
-  timing loops can trade delay, because nothing pins the equalizer's delay.
-  Step sizes depend on the channel. With `EQ_LMS[5]` set, the first sector
-  after reset starts from all-zero coefficients.
-- Synthesized area is far over the plan's budget (612,830 cells against
+  clocks (120 symbols) after the sample, so it removes only slow wander.
+  Step sizes depend on the channel. The gain, baseline and LMS loops start
+  at `ADAPT_START` (reset 384 symbols). With that value a channel gain error
+  of a few dB is not taken out before the lock point or the sync mark of a
+  512-symbol preamble, so `loop_gain`, `loop_gain_channel` and
+  `loop_full_sector` program `ADAPT_START` = 0. The coefficients after reset
+  are the fixed reset table, so with `EQ_LMS[5]` set the first sector starts
+  from it even when firmware has committed another table.
+- The equalizer delay bound is measured on the loop channel with its own
+  least-squares table, whose tap 3 is a side tap. The same sectors with
+  every tap adapting also meet the bound, so `eq_delay_long` shows that the
+  bound holds, not that the reset adapt mask is needed on that channel.
+- The loop freeze checker reads the loops' own update strobes and the timing
+  schedule signals as the observed updates, so it checks the freeze and not
+  the schedule, and it has no cover points. No top-level test observes the
+  update of the beat before a fault.
+- Synthesized area is far over the plan's budget (610,244 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
   Viterbi engines.
-- `make synth` times the netlist before placement with ideal wires and
-  reports hold only for reference.
+- The adaptation start is counted by two copies of the same error-beat
+  counter, one in `crb_sfe` and one in `crb_eq_lms`.
 - The generated FDTS tables never use the two fraction bits of the base and
   feedback coefficients or the "must be 0" mapper code, so the unit testbench
   reaches those only through the model's `--flip-planes` option and directed
@@ -298,5 +377,10 @@ Open points and weaknesses:
   guard registers, but of their effects only those of `SYNC_WIN_START`,
   `VIT_CTRL` and `VIT_MASK`. The loop tests run the timing gains and switch
   point at their reset values.
-- `crb_frc_buf.v` is close to the split limit of the house rules (about
-  600 lines with its ports).
+- `crb_frc_buf.v` is past the split limit of the house rules (651 lines
+  with its ports and comments).
+- The gate-level runs simulate the netlist of `make synth` before placement,
+  with zero delays, an ideal clock and a testbench model of the RAM macro,
+  on an open-loop, noiseless stimulus at zero phase and frequency offset.
+  They do not cover the live timing loop, fault detection or erasures, and
+  `dec_nrz` and `dec_tag` are checked only while `dec_valid` is high.
