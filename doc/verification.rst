@@ -783,6 +783,57 @@ and it has no cover points. ``crb_frc_span_sva`` checks that the held
 sector's span record arrives by its status and equals its own capture's
 record, and that a capture waits only on an undecided held sector.
 
+Gate-level simulation
+---------------------
+
+We simulate the netlist of ``make synth`` (``1_2_yosys.v``, before
+placement) in Icarus Verilog 13 with the flow's ASAP7 RVT cell models and
+``empty.v``. No initial value is set, so every flop and RAM word starts
+unknown. The RAM macro is simulated by the testbench model
+``dv/gls/fakeram7_256x256.v``, which behaves like the bank in ``rtl/sim``.
+We do not use the platform's model, because it ORs every write into the old
+word. ``dv/gls/tb_gls.v`` plays a stimulus file that ``dv/gls/gen_gls.py``
+writes, and expected values come from the model's reset table and the
+written data. ``make gls-rtl-reset`` and ``make gls-rtl-sector`` run the
+same files on the simulation list.
+
+- ``gls-reset``: every input and ``rst_n`` are unknown for three clocks,
+  then reset is asserted with the read gate high. Every output must be 0
+  while reset is asserted. From the release on, ``dec_valid``,
+  ``dec_first``, ``dec_last``, ``dec_replay``, ``dec_abort``,
+  ``dec_erasure``, ``phase_word``, ``irq``, ``pready`` and ``pslverr`` must
+  be known in every clock, and ``dec_nrz`` and ``dec_tag`` with
+  ``dec_valid``. Three resets are each followed by a read in the first clock
+  after the release (``ID``, ``SYNC_PATTERN``, ``SECTOR_BYTES``), then every
+  register of the reset table is read.
+- ``gls-sector``: a sector of ``GLS_BYTES`` (64) random bytes with a
+  64-symbol preamble uses noiseless codes of the {1.0, 0.4, -0.1} channel at
+  zero offset. It runs live, held and retimed, and a second sector runs live
+  with the gain, baseline and LMS loops on. Every beat must carry the
+  written byte with no erasure and the right flags and tag, and the status,
+  counters, ``BUF_STATUS`` and ``irq`` are read after each pass.
+
+On the netlist of this tree's RTL (commit 2c0f1fd):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Target
+     - Result
+     - Run time
+   * - ``make gls-reset``
+     - pass, 333 clocks, no unknown control output
+     - 1 min 42 s, after a 49 s compile that peaks at 6.7 GB
+   * - ``make gls-sector``
+     - pass, 256 beats over 841 clocks, 0 errors
+     - 6 min 47 s
+
+A planted unknown on ``dec_abort``, a wrong expected byte, a missing
+netlist and a stimulus line with missing fields each made a run fail, on
+copies. The runs do not cover the live timing loop, fault detection or
+erasures, because the stimulus is open-loop and noiseless.
+
 Open test plan
 --------------
 
