@@ -204,7 +204,13 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-CI_TEXT
+A full `.ci/run` (`make ci`) on a clean clone of this tree (commit a4d745e;
+later commits change only documents) with an empty home folder, pinned to
+two cores with `taskset -c 0,1`, passed in 2,500 s (42 minutes): lint 20 s,
+test 332 s, then coverage, elab and the two proofs side by side in 542 s,
+and mutants 1,604 s. Layout runs were using the other six cores of the
+8-core machine during it. In it `make coverage` met every measure and `make
+mutants` ran all 37 rows: 34 killed, 2 proved equivalent and 1 waived.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input.
