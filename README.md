@@ -227,9 +227,9 @@ Features and targets that are not met:
   port bits) will likely meet the same limit. `crb_fdts` at the smallest
   size (`LANES` = 3) synthesizes to 83,987 cells and `crb_eq`, which has no
   size parameter, to 61,193, so neither fits the memory of this machine for
-  layout and neither was laid out. Layouts of `crb_itp`, `crb_sfe`,
-  `crb_regs` and `crb_tr` were started but had not finished when this tree
-  was committed.
+  layout and neither was laid out. The layouts of `crb_itp` and `crb_sfe`
+  had been started, and those of `crb_regs` and `crb_tr` queued, but none
+  had finished when this tree was committed.
 - `crb_vit` and `crb_fdts` are laid out, if at all, at reduced size, and the
   whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
