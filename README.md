@@ -208,8 +208,9 @@ A full `.ci/run` (`make ci`) on a clean clone of this tree (commit a4d745e;
 later commits change only documents) with an empty home folder, pinned to
 two cores with `taskset -c 0,1`, passed in 2,500 s (42 minutes): lint 20 s,
 test 332 s, then coverage, elab and the two proofs side by side in 542 s,
-and mutants 1,604 s. Layout runs were using the other six cores of the
-8-core machine during it. In it `make coverage` met every measure and `make
+and mutants 1,604 s. A gate-level simulation used one of the other six
+cores of the 8-core machine in its first minutes, and nothing else ran
+beside it. In it `make coverage` met every measure and `make
 mutants` ran all 37 rows: 34 killed, 2 proved equivalent and 1 waived.
 
 Each BER point uses about a million bits. The SNR is the target energy over
@@ -227,9 +228,10 @@ Features and targets that are not met:
   port bits) will likely meet the same limit. `crb_fdts` at the smallest
   size (`LANES` = 3) synthesizes to 83,987 cells and `crb_eq`, which has no
   size parameter, to 61,193, so neither fits the memory of this machine for
-  layout and neither was laid out. The layouts of `crb_itp` and `crb_sfe`
-  had been started, and those of `crb_regs` and `crb_tr` queued, but none
-  had finished when this tree was committed.
+  layout and neither was laid out. Runs of `crb_itp` and `crb_sfe` were
+  stopped before they finished (`crb_itp` in detailed routing, `crb_sfe` in
+  global placement), and `crb_regs` and `crb_tr` were not started, so these
+  four units have no layout result.
 - `crb_vit` and `crb_fdts` are laid out, if at all, at reduced size, and the
   whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
