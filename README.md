@@ -185,11 +185,13 @@ units.
 |---|---|---|---|---|---|---|---|---|---|
 | `crb_sync` | full | 4,041 / 5,333 | 2,071.34 | +1,409.47 / +46.47 | +1,823.71 / +8.43 | 0 | 0 of 5,027 | `make pnr-crb_sync` | e209a98 |
 | `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 35,712 | 9,254.44 | +1,322.79 / +44.91 | +1,796.35 / +16.55 | 0 | 0 of 34,420 | `make pnr-crb_vit` | e209a98 |
+| `crb_sfe` | full | 14,572 / 16,426 | 3,785.57 | +335.84 / +64.67 | +1,326.40 / +19.91 | 0 | 0 of 16,078 | `make pnr-crb_sfe` | 4004426 |
 
-The RTL of `crb_sync` and `crb_vit` did not change after e209a98. The other
-units have no passing layout (see the known issues). `crb_sync` took 26
-minutes and `crb_vit` 1 hour 45 minutes with two cores each, the second
-peaking at 9.9 GB.
+The RTL of `crb_sync` and `crb_vit` did not change after e209a98, and
+4004426 holds this tree's RTL. The other units have no passing layout (see
+the known issues). `crb_sync` took 26 minutes and `crb_vit` 1 hour 45
+minutes with two cores each, the second peaking at 9.9 GB, and `crb_sfe` 18
+minutes with four cores, peaking at 5.0 GB.
 
 ### Gate-level simulation
 
@@ -220,7 +222,8 @@ the noise variance at the Viterbi input.
 
 Features and targets that are not met:
 
-- `make pnr` passes for `crb_sync` and `crb_vit` (one engine) only.
+- `make pnr` passes for `crb_sync`, `crb_sfe` and `crb_vit` (one engine)
+  only.
   `crb_frc` and `crb_ram_sp` stop in hold repair after the clock tree
   (RSZ-0060, buffer limit reached, -162.9 and -310.5 ps left), because their
   inputs have a minimum delay of 0 against the ideal clock while the tree
@@ -228,10 +231,10 @@ Features and targets that are not met:
   port bits) will likely meet the same limit. `crb_fdts` at the smallest
   size (`LANES` = 3) synthesizes to 83,987 cells and `crb_eq`, which has no
   size parameter, to 61,193, so neither fits the memory of this machine for
-  layout and neither was laid out. Runs of `crb_itp` and `crb_sfe` were
-  stopped before they finished (`crb_itp` in detailed routing, `crb_sfe` in
-  global placement), and `crb_regs` and `crb_tr` were not started, so these
-  four units have no layout result.
+  layout and neither was laid out. A layout of `crb_itp` had not finished
+  detailed routing when this tree was committed (at global route its slack
+  was +726.91 ps setup and +22.18 ps hold), and `crb_regs` and `crb_tr` were
+  not laid out for lack of time.
 - `crb_vit` and `crb_fdts` are laid out, if at all, at reduced size, and the
   whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
