@@ -232,8 +232,8 @@ Features and targets that are not met:
   size (`LANES` = 3) synthesizes to 83,987 cells and `crb_eq`, which has no
   size parameter, to 61,193, so neither fits the memory of this machine for
   layout and neither was laid out. A layout of `crb_itp` had not finished
-  detailed routing when this tree was committed (at global route its slack
-  was +726.91 ps setup and +22.18 ps hold), and `crb_regs` and `crb_tr` were
+  detailed routing when this tree was committed (its worst setup slack over
+  both corners after global route was +726.91 ps), and `crb_regs` and `crb_tr` were
   not laid out for lack of time.
 - `crb_vit` and `crb_fdts` are laid out, if at all, at reduced size, and the
   whole design is only synthesized and timed before placement (`make
