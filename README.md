@@ -186,12 +186,14 @@ units.
 | `crb_sync` | full | 4,041 / 5,333 | 2,071.34 | +1,409.47 / +46.47 | +1,823.71 / +8.43 | 0 | 0 of 5,027 | `make pnr-crb_sync` | e209a98 |
 | `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 35,712 | 9,254.44 | +1,322.79 / +44.91 | +1,796.35 / +16.55 | 0 | 0 of 34,420 | `make pnr-crb_vit` | e209a98 |
 | `crb_sfe` | full | 14,572 / 16,426 | 3,785.57 | +335.84 / +64.67 | +1,326.40 / +19.91 | 0 | 0 of 16,078 | `make pnr-crb_sfe` | 4004426 |
+| `crb_itp` | full | 24,735 / 26,265 | 6,681.10 | +760.37 / +64.62 | +1,514.09 / +27.59 | 0 | 0 of 25,342 | `make pnr-crb_itp` | 4004426 |
 
 The RTL of `crb_sync` and `crb_vit` did not change after e209a98, and
 4004426 holds this tree's RTL. The other units have no passing layout (see
 the known issues). `crb_sync` took 26 minutes and `crb_vit` 1 hour 45
-minutes with two cores each, the second peaking at 9.9 GB, and `crb_sfe` 18
-minutes with four cores, peaking at 5.0 GB.
+minutes with two cores each, the second peaking at 9.9 GB, and `crb_sfe`
+and `crb_itp` 18 and 33 minutes with four cores each, peaking at 5.0 and
+7.8 GB.
 
 ### Gate-level simulation
 
@@ -222,8 +224,8 @@ the noise variance at the Viterbi input.
 
 Features and targets that are not met:
 
-- `make pnr` passes for `crb_sync`, `crb_sfe` and `crb_vit` (one engine)
-  only.
+- `make pnr` passes for `crb_sync`, `crb_sfe`, `crb_itp` and `crb_vit`
+  (one engine) only.
   `crb_frc` and `crb_ram_sp` stop in hold repair after the clock tree
   (RSZ-0060, buffer limit reached, -162.9 and -310.5 ps left), because their
   inputs have a minimum delay of 0 against the ideal clock while the tree
@@ -231,10 +233,8 @@ Features and targets that are not met:
   port bits) will likely meet the same limit. `crb_fdts` at the smallest
   size (`LANES` = 3) synthesizes to 83,987 cells and `crb_eq`, which has no
   size parameter, to 61,193, so neither fits the memory of this machine for
-  layout and neither was laid out. A layout of `crb_itp` had not finished
-  detailed routing when this tree was committed (its worst setup slack over
-  both corners after global route was +726.91 ps), and `crb_regs` and `crb_tr` were
-  not laid out for lack of time.
+  layout and neither was laid out. `crb_regs` and `crb_tr` were not laid
+  out for lack of time.
 - `crb_vit` and `crb_fdts` are laid out, if at all, at reduced size, and the
   whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
