@@ -178,8 +178,8 @@ step through `POST_FINAL_REPORT_TCL`) reports each corner again, and
 RAM macros sit in `crb_ram_sp` at the top level, not in `crb_frc`, so they
 are laid out with the wrapper as a unit of their own on a fixed 160 x 110 um
 die. Slack is after routing, in ps, at WC and BC. Recovery and removal of
-the reset, checked after the clock tree, are met at both corners in both
-units.
+the reset, checked after the clock tree, are met at both corners in every
+unit of the table.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Make target | RTL commit |
 |---|---|---|---|---|---|---|---|---|---|
