@@ -72,7 +72,9 @@ run_target() { # directory target log
 
 # BASELINE
 # Each catching test must pass on the unchanged copy, or its kills mean
-# nothing. The baselines run side by side, and a passing baseline keeps its
+# nothing. The baselines run side by side, MUTANT_JOBS at a time, because a
+# row can name a single top-level test and each such test has a baseline of
+# its own. A passing baseline keeps its
 # build folder, which seeds every mutant of that test. Make then rebuilds
 # only what depends on the mutated file, which is newer than every output,
 # so the stimulus and model vectors are made once. The folder stays in
@@ -89,6 +91,7 @@ baseline_one() { # target
 }
 targets=$(printf '%s\n' "$rows" | cut -f6 | sort -u | grep -v '^-$' || true)
 for target in $targets; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 2; done
   baseline_one "$target" &
 done
 

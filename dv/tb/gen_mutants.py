@@ -1,3 +1,5 @@
+import numpy as np
+
 import gen_retry as gr
 
 # gen_top's namespace, filled by register()
@@ -42,8 +44,119 @@ def test_held_lock(stim, rng):
         gr.command(stim, gr.RELEASE, tag)
 
 
+# WAITING CAPTURE WITH A SPAN OF ITS OWN
+WAIT_BYTES = 120
+WAIT_DROP_FIRST = 30  # data beat where A's dropout starts
+WAIT_B_DROP_FIRST = 20  # data beat where B's dropout starts
+WAIT_DROP_BEATS = 20
+WAIT_B_BEATS = 79  # B ends before A's status is posted
+WAIT_GAP_IDLE = 7  # minimum gap
+WAIT_REPLAY_IDLE = 600
+
+
+def test_spans_wait_own(stim, rng):
+    """A capture that waits for the held sector's status keeps its own span record.
+
+    A and B each have a dropout, and dropouts do not auto-lock. B follows A
+    at the minimum gap and ends before A's status is posted, so B's capture
+    waits and B's span record arrives while it waits. Once A's status is
+    posted, B is held with exactly one span, and its replay erases and
+    freezes from B's own span and nothing of A's.
+    """
+    top = gr.top
+    fm = gr.fm
+    gr.fault_setup(stim, WAIT_BYTES, drop=0x00040010)
+    stim.write(gr.FLT_AUTOLOCK, 0x10)
+    stim.commit()
+    start = 64 + 32
+
+    def dropout(first):
+        return (start + 8 * first, start + 8 * (first + WAIT_DROP_BEATS), 0.05)
+
+    a_sector = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES), scale=dropout(WAIT_DROP_FIRST))
+    b_codes = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES),
+                              scale=dropout(WAIT_B_DROP_FIRST)).codes[:WAIT_B_BEATS]
+    a_tag = stim.next_tag
+    b_tag = (a_tag + 1) % gr.cm.TAG_MOD
+    stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+    _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
+    _, b_faults = gr.expect_faulty(stim, b_codes, b_tag, False)
+    b_spans = list(b_faults.spans)
+    if len(a_faults.spans) != 1 or len(b_spans) != 1 or not b_spans[0][2] & (1 << fm.DROP):
+        raise gr.cm.ModelError("spans_wait_own: A and B must each have one dropout span")
+    if b_spans == list(a_faults.spans):
+        raise gr.cm.ModelError("spans_wait_own: A's and B's spans must differ")
+
+    stim.note(f"A with a dropout, then B of {WAIT_B_BEATS} beats with its own at the minimum gap")
+    gr.zero_beats(stim, gr.LEAD)
+    gr.emit_beats(stim, a_sector.codes, 1)
+    gr.zero_beats(stim, WAIT_GAP_IDLE)
+    gr.emit_beats(stim, b_codes, 1)
+    gr.zero_beats(stim, WAIT_REPLAY_IDLE)
+    stim.wait_sectors()
+    stim.read(top.BUF_STATUS, gr.HELD | (b_tag << 8) | (1 << gr.cm.BUF_SPAN_COUNT_LSB),
+              gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | gr.cm.BUF_SPAN_COUNT_MASK
+              | gr.cm.BUF_SPAN_OVERFLOW)
+
+    stim.note(f"the replay of B flags beats {b_spans[0][0]} to {b_spans[0][1]} and the lead only")
+    stim.live_spans = b_spans
+    gr.expect_faulty(stim, b_codes, b_tag, True)
+    gr.command(stim, gr.REPLAY, b_tag)
+    gr.wait_replays(stim)
+    gr.check_faulty(stim)
+    gr.command(stim, gr.RELEASE, b_tag)
+    gr.buffer_is(stim, gr.HELD, b_tag)
+    stim.wait(WAIT_REPLAY_IDLE)
+
+
+# TIMING FREEZE DURING ACQUISITION
+# Beats 26 to 30 are flagged and the holdoff covers beats 31 to 33, all
+# within the acquisition errors of the reset TR_SWITCH (beats 20 to 47).
+ACQ_OVERDRIVE = (26, 29)
+ACQ_HOLDOFF = 3
+
+
+def test_freeze_acquisition(stim, rng):
+    """Timing freeze on saturation flagged on preamble beats while the timing
+    loop acquires. The bound freeze checker compares every acquisition error
+    with the freeze of its own beat, so both ends of the frozen run are
+    checked at the acquisition stage. The sector then finds its sync mark
+    and posts the saturation fault."""
+    import gen_adapt as ga
+    import gen_loops as gl
+
+    g = top_space
+    cm = gr.cm
+    delay = gl.program_loops(g, stim, data_bytes=ga.FREEZE_BYTES)
+    stim.write(gl.FLT_SAT, ga.SATURATION)
+    stim.write(ga.FLT_HOLDOFF, ACQ_HOLDOFF)
+    stim.write(ga.FLT_MASK, ga.SAT_MASK)
+    stim.commit()
+    first, last = ACQ_OVERDRIVE
+    events = [(gl.EVENT_GAIN, cm.LANES * first, cm.LANES * last + cm.LANES - 1, ga.OVERDRIVE, 0.0)]
+    channel = gl.Channel(phase=0.3, ppm=150.0, seed=int(rng.integers(1, 1 << 30)), events=events)
+    sector = gl.loop_sector(rng, "freeze_acquisition", g["random_data"](rng, ga.FREEZE_BYTES),
+                            channel)
+
+    # The replica, at its held phase, must flag exactly those beats and the one after.
+    codes, _ = gl.replica(sector).codes(sector.beats)
+    full = ((codes == 31) | (codes == -32)).any(axis=1)
+    flagged = np.flatnonzero(full | np.concatenate(([False], full[:-1])))
+    if list(flagged) != list(range(first, last + 2)):
+        raise cm.ModelError(f"freeze_acquisition: the replica flags beats {flagged.tolist()}")
+    if (last + 1 + ACQ_HOLDOFF) * cm.LANES >= cm.reset_value("TR_SWITCH"):
+        raise cm.ModelError("freeze_acquisition: the holdoff reaches the tracking errors")
+
+    stim.note(f"saturation on preamble beats {first} to {last + 1}, every loop frozen, "
+              f"holdoff {ACQ_HOLDOFF} beats")
+    gl.play(stim, [sector], delay, loose=True)
+    ga.sector_done(g, stim)
+
+
 MUTANT_TESTS = {
     "held_lock": test_held_lock,
+    "spans_wait_own": test_spans_wait_own,
+    "freeze_acquisition": test_freeze_acquisition,
 }
 
 
