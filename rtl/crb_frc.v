@@ -20,6 +20,8 @@ module crb_frc (
     regs_flt_autolock,
     regs_flt_ta_comp,
     regs_alt_flt_ta_comp,
+    regs_flt_span_merge,
+    regs_capt_tail,
     regs_alt_tr_mode,
     regs_alt_span,
     sfe_sb,
@@ -119,6 +121,8 @@ module crb_frc (
   input wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   input wire regs_flt_ta_comp;
   input wire regs_alt_flt_ta_comp;
+  input wire [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
+  input wire [CRB_CAPT_TAIL_W-1:0] regs_capt_tail;
   input wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
   input wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
   input wire [CRB_SB_W-1:0] sfe_sb;

@@ -119,6 +119,8 @@ module crb_rdc (
   wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   wire regs_flt_ta_comp;
   wire regs_alt_flt_ta_comp;
+  wire [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
+  wire [CRB_CAPT_TAIL_W-1:0] regs_capt_tail;
 
   // SEQUENCER AND REPLAY CONTROL
   wire [CRB_ADC_BUS_W-1:0] frc_adc_data;
@@ -308,6 +310,8 @@ module crb_rdc (
       .regs_flt_autolock(regs_flt_autolock),
       .regs_flt_ta_comp(regs_flt_ta_comp),
       .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_flt_span_merge(regs_flt_span_merge),
+      .regs_capt_tail(regs_capt_tail),
       .frc_drained(frc_drained),
       .frc_replaying(frc_replaying),
       .frc_late_event(frc_late_event),
@@ -366,6 +370,8 @@ module crb_rdc (
       .regs_flt_autolock(regs_flt_autolock),
       .regs_flt_ta_comp(regs_flt_ta_comp),
       .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_flt_span_merge(regs_flt_span_merge),
+      .regs_capt_tail(regs_capt_tail),
       .regs_alt_tr_mode(regs_alt_tr_mode),
       .regs_alt_span(regs_alt_span),
       .sfe_sb(sfe_sb),

@@ -73,6 +73,8 @@ module crb_regs (
     regs_flt_autolock,
     regs_flt_ta_comp,
     regs_alt_flt_ta_comp,
+    regs_flt_span_merge,
+    regs_capt_tail,
     frc_drained,
     frc_replaying,
     frc_late_event,
@@ -197,6 +199,8 @@ module crb_regs (
   output wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   output wire regs_flt_ta_comp;
   output wire regs_alt_flt_ta_comp;
+  output wire [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
+  output wire [CRB_CAPT_TAIL_W-1:0] regs_capt_tail;
 
   // SEQUENCER, BUFFER AND SECTOR STATUS
   input wire frc_drained;
@@ -441,7 +445,9 @@ module crb_regs (
       .regs_flt_holdoff      (regs_flt_holdoff),
       .regs_flt_autolock     (regs_flt_autolock),
       .regs_flt_ta_comp      (regs_flt_ta_comp),
-      .regs_alt_flt_ta_comp  (regs_alt_flt_ta_comp)
+      .regs_alt_flt_ta_comp  (regs_alt_flt_ta_comp),
+      .regs_flt_span_merge   (regs_flt_span_merge),
+      .regs_capt_tail        (regs_capt_tail)
   );
 
   // DETECTOR TABLES

@@ -56,7 +56,9 @@ module crb_regs_set (
     regs_flt_holdoff,
     regs_flt_autolock,
     regs_flt_ta_comp,
-    regs_alt_flt_ta_comp
+    regs_alt_flt_ta_comp,
+    regs_flt_span_merge,
+    regs_capt_tail
 );
 
   `include "crb_defs.vh"
@@ -134,6 +136,8 @@ module crb_regs_set (
   output reg [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   output reg regs_flt_ta_comp;
   output reg regs_alt_flt_ta_comp;
+  output reg [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
+  output reg [CRB_CAPT_TAIL_W-1:0] regs_capt_tail;
 
   // SHADOW COPY
   reg [CRB_FE_GAIN_W-1:0] regs_fe_gain_shadow;
@@ -184,6 +188,8 @@ module crb_regs_set (
   reg [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock_shadow;
   reg regs_flt_ta_comp_shadow;
   reg regs_alt_flt_ta_comp_shadow;
+  reg [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge_shadow;
+  reg [CRB_CAPT_TAIL_W-1:0] regs_capt_tail_shadow;
 
   // COEFFICIENT WORDS
   // The ten coefficient words are decoded by their index inside the block.
@@ -212,7 +218,7 @@ module crb_regs_set (
       CRB_REG_SYNC_WIN_LEN, CRB_REG_SECTOR_BYTES, CRB_REG_ERASE_GUARD,
       CRB_REG_FLT_SAT, CRB_REG_FLT_TA, CRB_REG_FLT_DROP, CRB_REG_FLT_LOL,
       CRB_REG_FLT_MASK, CRB_REG_FLT_HOLDOFF, CRB_REG_FLT_AUTOLOCK,
-      CRB_REG_FLT_TA_COMP,
+      CRB_REG_FLT_TA_COMP, CRB_REG_FLT_SPAN_MERGE, CRB_REG_CAPT_TAIL,
       CRB_REG_ALT_FE_GAIN, CRB_REG_ALT_FE_OFFSET, CRB_REG_ALT_FE_AGC,
       CRB_REG_ALT_FE_BLW, CRB_REG_ALT_FLT_TA, CRB_REG_ALT_FLT_TA_COMP,
       CRB_REG_ALT_EQ_LMS, CRB_REG_ALT_EQ_ADAPT_MASK, CRB_REG_ALT_SYNC_TOL,
@@ -262,6 +268,8 @@ module crb_regs_set (
       CRB_REG_FLT_HOLDOFF: regs_set_rdata[CRB_FLT_HOLDOFF_W-1:0] = regs_flt_holdoff_shadow;
       CRB_REG_FLT_AUTOLOCK: regs_set_rdata[CRB_FLT_AUTOLOCK_W-1:0] = regs_flt_autolock_shadow;
       CRB_REG_FLT_TA_COMP: regs_set_rdata[0] = regs_flt_ta_comp_shadow;
+      CRB_REG_FLT_SPAN_MERGE: regs_set_rdata[CRB_FLT_MERGE_W-1:0] = regs_flt_span_merge_shadow;
+      CRB_REG_CAPT_TAIL: regs_set_rdata[CRB_CAPT_TAIL_W-1:0] = regs_capt_tail_shadow;
       CRB_REG_ALT_FE_GAIN: regs_set_rdata[CRB_FE_GAIN_W-1:0] = regs_alt_fe_gain_shadow;
       CRB_REG_ALT_FE_OFFSET: regs_set_rdata[CRB_FE_OFFSET_W-1:0] = regs_alt_fe_offset_shadow;
       CRB_REG_ALT_FE_AGC: regs_set_rdata[CRB_FE_LOOP_W-1:0] = regs_alt_fe_agc_shadow;
@@ -341,6 +349,8 @@ module crb_regs_set (
       regs_flt_autolock_shadow <= CRB_DEF_FLT_AUTOLOCK;
       regs_flt_ta_comp_shadow <= CRB_DEF_FLT_TA_COMP;
       regs_alt_flt_ta_comp_shadow <= CRB_DEF_FLT_TA_COMP;
+      regs_flt_span_merge_shadow <= CRB_DEF_FLT_SPAN_MERGE;
+      regs_capt_tail_shadow <= CRB_DEF_CAPT_TAIL;
     end else if (regs_wr_fire) begin
       case (regs_addr)
         CRB_REG_FE_GAIN: regs_fe_gain_shadow <= regs_wr_word[CRB_FE_GAIN_W-1:0];
@@ -380,6 +390,8 @@ module crb_regs_set (
         CRB_REG_FLT_HOLDOFF: regs_flt_holdoff_shadow <= regs_wr_word[CRB_FLT_HOLDOFF_W-1:0];
         CRB_REG_FLT_AUTOLOCK: regs_flt_autolock_shadow <= regs_wr_word[CRB_FLT_AUTOLOCK_W-1:0];
         CRB_REG_FLT_TA_COMP: regs_flt_ta_comp_shadow <= regs_wr_word[0];
+        CRB_REG_FLT_SPAN_MERGE: regs_flt_span_merge_shadow <= regs_wr_word[CRB_FLT_MERGE_W-1:0];
+        CRB_REG_CAPT_TAIL: regs_capt_tail_shadow <= regs_wr_word[CRB_CAPT_TAIL_W-1:0];
         CRB_REG_ALT_FE_GAIN: regs_alt_fe_gain_shadow <= regs_wr_word[CRB_FE_GAIN_W-1:0];
         CRB_REG_ALT_FE_OFFSET: regs_alt_fe_offset_shadow <= regs_wr_word[CRB_FE_OFFSET_W-1:0];
         CRB_REG_ALT_FE_AGC: regs_alt_fe_agc_shadow <= regs_wr_word[CRB_FE_LOOP_W-1:0] & LOOP_MASK;
@@ -457,6 +469,8 @@ module crb_regs_set (
       regs_flt_autolock <= CRB_DEF_FLT_AUTOLOCK;
       regs_flt_ta_comp <= CRB_DEF_FLT_TA_COMP;
       regs_alt_flt_ta_comp <= CRB_DEF_FLT_TA_COMP;
+      regs_flt_span_merge <= CRB_DEF_FLT_SPAN_MERGE;
+      regs_capt_tail <= CRB_DEF_CAPT_TAIL;
     end else if (regs_commit_apply) begin
       regs_fe_gain <= regs_fe_gain_shadow;
       regs_fe_offset <= regs_fe_offset_shadow;
@@ -506,6 +520,8 @@ module crb_regs_set (
       regs_flt_autolock <= regs_flt_autolock_shadow;
       regs_flt_ta_comp <= regs_flt_ta_comp_shadow;
       regs_alt_flt_ta_comp <= regs_alt_flt_ta_comp_shadow;
+      regs_flt_span_merge <= regs_flt_span_merge_shadow;
+      regs_capt_tail <= regs_capt_tail_shadow;
     end
   end
 

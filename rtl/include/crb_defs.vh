@@ -141,6 +141,7 @@ localparam CRB_FLT_MASK_ERASE = 4;
 localparam CRB_FLT_REG_W      = 32;
 localparam CRB_FLT_SAT_W      = 16;
 localparam CRB_FLT_HOLDOFF_W  = 8;
+localparam CRB_FLT_MERGE_W    = 8;                       // span merge distance, beats
 localparam CRB_FLT_AUTOLOCK_W = 5;
 localparam CRB_TR_LOL_TAIL    = 16;                      // clocks tr_lol may follow a sector end
 
@@ -154,6 +155,7 @@ localparam CRB_MACRO_WORDS    = 256;
 localparam CRB_RAM_BEATS      = CRB_RAM_WORDS * CRB_RAM_BEATS_PER_WORD;
 localparam CRB_CMD_OP_W       = 3;
 localparam CRB_BUF_STATE_W    = 3;
+localparam CRB_CAPT_TAIL_W    = 5;                       // capture tail, beats
 
 // APB
 localparam CRB_APB_ADDR_W     = 12;
