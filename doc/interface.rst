@@ -965,14 +965,17 @@ baseline measure covers two beats, the first beat is moved back:
 but never before beat 0 and never onto the previous span, so that it is at
 least the beat after that span's last beat.
 
-One defect can leave gaps of a few clean beats (the asperity measure covers
-two beats and hovers near its thresholds), so a run that starts close to the
-previous span is merged into it. Let *P* be the previous span of the sector
-with last beat *L* and kinds *K*, and let a new run of defect beats start on
-beat *n* with first beat *f* (moved back as above). With holdoff *H*
-(``FLT_HOLDOFF``), the run is merged into *P* when both hold:
+One defect can leave gaps of clean beats. The asperity measure hovers near
+its thresholds while an asperity decays, and its fault can stay clear for
+tens of beats before it rises again. A run that starts close to the
+previous span is therefore merged into it. The merge distance *D*
+(``FLT_SPAN_MERGE``) is a setting of its own, and ``FLT_HOLDOFF`` plays no
+part in it. Let *P* be the previous span of the sector with last beat *L*
+and kinds *K*, and let a new run of defect beats start on beat *n* with
+first beat *f* (moved back as above). The run is merged into *P* when both
+hold:
 
-- *f* <= *L* + *H*, that is, the run starts on one of the *H* beats after
+- *f* <= *L* + *D*, that is, the run starts on one of the *D* beats after
   *P* ends,
 - at least one fault active on beat *n* is one of the kinds *K*.
 
@@ -980,8 +983,9 @@ A merged run extends *P*. Its last beat becomes the run's last beat, its
 kinds become *K* together with every kind active on the run, and its first
 beat stays. The next run is then compared with the extended span. A run
 whose faults on beat *n* share no kind with *K* starts a new span even
-inside the holdoff (an asperity span followed by a saturation run, for
-example). With *H* = 0 no run is merged.
+within *D* beats (an asperity span followed by a saturation run, for
+example). With *D* = 0 no run is merged. Live sectors and replay passes
+both use the active ``FLT_SPAN_MERGE``, which has no alternate copy.
 
 Spans are kept in order. The first four spans of a sector are recorded. A
 fifth and every later span is dropped and the sector's span overflow is set.
@@ -1943,6 +1947,10 @@ replay pass uses.
      - 0x1
      - [0] thermal-asperity mode of the baseline loop during an asperity
        fault. *alt*
+   * - 0x220
+     - ``FLT_SPAN_MERGE``
+     - 0x28
+     - [7:0] span merge distance in beats (see Defect spans).
 
 The alternate copies are at 0x280 onward, in this order: ``ALT_FE_GAIN``
 (0x280), ``ALT_FE_OFFSET`` (0x284), ``ALT_FE_AGC`` (0x288), ``ALT_FE_BLW``

@@ -247,6 +247,7 @@ module crb_frc (
       .regs_flt_drop(regs_flt_drop),
       .regs_flt_mask(regs_flt_mask),
       .regs_flt_holdoff(regs_flt_holdoff),
+      .regs_flt_span_merge(regs_flt_span_merge),
       .regs_flt_ta_comp(regs_flt_ta_comp),
       .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
       .regs_alt_span(regs_alt_span),

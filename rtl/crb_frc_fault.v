@@ -8,6 +8,7 @@ module crb_frc_fault (
     regs_flt_drop,
     regs_flt_mask,
     regs_flt_holdoff,
+    regs_flt_span_merge,
     regs_flt_ta_comp,
     regs_alt_flt_ta_comp,
     regs_alt_span,
@@ -80,6 +81,7 @@ module crb_frc_fault (
   input wire [CRB_FLT_REG_W-1:0] regs_flt_mask;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
+  input wire [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
   input wire regs_flt_ta_comp;
   input wire regs_alt_flt_ta_comp;
   input wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
@@ -354,7 +356,7 @@ module crb_frc_fault (
       .frc_flt_eos(frc_flt_eos),
       .frc_flt_replay(frc_flt_replay),
       .frc_flt_tag(sfe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
-      .frc_span_holdoff(regs_flt_holdoff),
+      .frc_span_distance(regs_flt_span_merge),
       .frc_span_kinds(frc_flt_active[CRB_SPAN_KINDS_W-1:0]),
       .frc_span_ta_raise(frc_ta_raise),
       .frc_span_drop_raise(frc_drop_raise),

@@ -7,7 +7,7 @@ module crb_frc_fault_span (
     frc_flt_eos,
     frc_flt_replay,
     frc_flt_tag,
-    frc_span_holdoff,
+    frc_span_distance,
     frc_span_kinds,
     frc_span_ta_raise,
     frc_span_drop_raise,
@@ -37,7 +37,7 @@ module crb_frc_fault_span (
   input wire frc_flt_eos;
   input wire frc_flt_replay;
   input wire [CRB_TAG_W-1:0] frc_flt_tag;
-  input wire [CRB_FLT_HOLDOFF_W-1:0] frc_span_holdoff;
+  input wire [CRB_FLT_MERGE_W-1:0] frc_span_distance;  // merge distance in beats
   input wire [CRB_SPAN_KINDS_W-1:0] frc_span_kinds;  // faults active on the beat
   input wire frc_span_ta_raise;
   input wire frc_span_drop_raise;
@@ -107,10 +107,10 @@ module crb_frc_fault_span (
       (frc_span_ta_raise ? frc_span_from_ta : frc_span_idx);
 
   // MERGE
-  // A defect that starts within the holdoff after the last span and shares
-  // a kind with it continues that span, recorded or dropped. The reach is
-  // the last span's last beat plus the holdoff, so a holdoff of 0 never
-  // merges.
+  // A defect that starts within the merge distance after the last span and
+  // shares a kind with it continues that span, recorded or dropped. The
+  // reach is the last span's last beat plus the distance, so a distance of 0
+  // never merges.
   wire frc_span_near_drop = {1'b0, frc_span_from_drop} <= frc_span_reach_q;
   wire frc_span_near_ta = {1'b0, frc_span_from_ta} <= frc_span_reach_q;
   wire frc_span_near_both = {1'b0, frc_span_from_both} <= frc_span_reach_q;
@@ -126,7 +126,7 @@ module crb_frc_fault_span (
   wire frc_span_new = frc_span_start & frc_span_room;
   wire frc_span_extend = frc_span_defect & (frc_span_open_prev | frc_span_merge) & frc_span_kept_q;
   wire [CRB_BEAT_IDX_W:0] frc_span_reach = {1'b0, frc_span_idx} +
-      {{(CRB_BEAT_IDX_W + 1 - CRB_FLT_HOLDOFF_W) {1'b0}}, frc_span_holdoff} - {{CRB_BEAT_IDX_W{1'b0}}, 1'b1};
+      {{(CRB_BEAT_IDX_W + 1 - CRB_FLT_MERGE_W) {1'b0}}, frc_span_distance} - {{CRB_BEAT_IDX_W{1'b0}}, 1'b1};
 
   assign frc_span_overflow_now = frc_span_overflow_base | (frc_span_start & ~frc_span_room);
 

@@ -66,6 +66,7 @@
 #define CRB_REG_FLT_HOLDOFF    0x214u
 #define CRB_REG_FLT_AUTOLOCK   0x218u
 #define CRB_REG_FLT_TA_COMP    0x21Cu
+#define CRB_REG_FLT_SPAN_MERGE 0x220u
 
 /* Alternate settings used by a replay pass */
 #define CRB_REG_ALT_FE_GAIN       0x280u
@@ -290,6 +291,7 @@
 #define CRB_FLT_AUTOLOCK_LOL       (1u << 3)
 #define CRB_FLT_AUTOLOCK_SYNC_MISS (1u << 4)
 #define CRB_FLT_TA_COMP_MODE       (1u << 0)
+#define CRB_FLT_SPAN_MERGE_MASK    0xFFu
 
 /* RESET VALUES OF THE SHADOWED SETTINGS */
 #define CRB_RESET_FE_GAIN         0x00000100u
@@ -325,6 +327,7 @@
 #define CRB_RESET_FLT_HOLDOFF     0x00000008u
 #define CRB_RESET_FLT_AUTOLOCK    0x0000001Eu
 #define CRB_RESET_FLT_TA_COMP     0x00000001u
+#define CRB_RESET_FLT_SPAN_MERGE  0x00000028u
 /* Every other ALT_ register resets to the value of its normal copy. */
 #define CRB_RESET_ALT_TR_MODE     0x00000002u
 #define CRB_RESET_ALT_TR_GAIN_ACQ 0x00000C04u

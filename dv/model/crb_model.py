@@ -92,6 +92,7 @@ RESET_TABLE = (
     ("FLT_HOLDOFF", 0x214, 0x8),
     ("FLT_AUTOLOCK", 0x218, 0x1E),
     ("FLT_TA_COMP", 0x21C, 0x1),
+    ("FLT_SPAN_MERGE", 0x220, 0x28),
     ("ALT_FE_GAIN", 0x280, 0x100),
     ("ALT_FE_OFFSET", 0x284, 0x0),
     ("ALT_FE_AGC", 0x288, 0x8),

@@ -23,6 +23,7 @@ class FaultSettings:
     flt_drop: int = 0x00100008
     flt_mask: int = 0x1E1F1F1F
     flt_holdoff: int = 0x8
+    flt_span_merge: int = cm.reset_value("FLT_SPAN_MERGE")
 
 
 @dataclass
@@ -84,7 +85,7 @@ def detect(fullscale, envelope, baseline, replay, settings):
 def spans_of(active, settings):
     """Defect spans with the first beat moved back and nearby spans of a shared kind merged."""
     need = (settings.flt_drop >> 16) & 0xFF or 1
-    holdoff = settings.flt_holdoff & 0xFF
+    distance = settings.flt_span_merge & 0xFF
     spans = []
     n = 0
     beats = len(active)
@@ -107,7 +108,7 @@ def spans_of(active, settings):
         floor = spans[-1][1] + 1 if spans else 0
         first = max(first, floor, 0)
         start_kinds = sum(1 << kind for kind in range(3) if active[start, kind])
-        if spans and first <= spans[-1][1] + holdoff and start_kinds & spans[-1][2]:
+        if spans and first <= spans[-1][1] + distance and start_kinds & spans[-1][2]:
             spans[-1] = (spans[-1][0], n - 1, spans[-1][2] | kinds)
         else:
             spans.append((first, n - 1, kinds))

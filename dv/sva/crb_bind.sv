@@ -102,6 +102,7 @@ bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
     .rst_n(rst_n),
     .regs_flt_mask(regs_flt_mask),
     .regs_flt_holdoff(regs_flt_holdoff),
+    .regs_flt_span_merge(regs_flt_span_merge),
     .regs_span_freeze(regs_alt_span[CRB_ALT_SPAN_FREEZE_LSB+:CRB_FREEZE_W]),
     .frc_sb(frc_sb),
     .sfe_sb(sfe_sb),

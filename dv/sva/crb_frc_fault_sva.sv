@@ -4,6 +4,7 @@ module crb_frc_fault_sva (
     rst_n,
     regs_flt_mask,
     regs_flt_holdoff,
+    regs_flt_span_merge,
     regs_span_freeze,
     frc_sb,
     sfe_sb,
@@ -34,6 +35,7 @@ module crb_frc_fault_sva (
   input logic rst_n;
   input logic [CRB_FLT_REG_W-1:0] regs_flt_mask;
   input logic [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
+  input logic [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
   input logic [CRB_FREEZE_W-1:0] regs_span_freeze;
   input logic [CRB_SB_W-1:0] frc_sb;
   input logic [CRB_SB_W-1:0] sfe_sb;
@@ -184,10 +186,10 @@ module crb_frc_fault_sva (
   endgenerate
 
   // SPAN MERGE
-  // A defect run whose first active beat lies within FLT_HOLDOFF beats of
-  // the last defect beat, and shares a kind with the span before, continues
-  // that span. Its moved-back first beat is no later, so it merges by the
-  // rule on the first beat too, and the count must not grow.
+  // A defect run whose first active beat lies within FLT_SPAN_MERGE beats
+  // of the last defect beat, and shares a kind with the span before,
+  // continues that span. Its moved-back first beat is no later, so it
+  // merges by the rule on the first beat too, and the count must not grow.
   logic [CRB_BEAT_IDX_W:0] merge_idx_q;
   logic [CRB_BEAT_IDX_W:0] merge_last_q;  // last defect beat of the sector
   logic [CRB_SPAN_KINDS_W-1:0] merge_kinds_q;  // kinds of the span it belongs to
@@ -200,7 +202,7 @@ module crb_frc_fault_sva (
   wire merge_seen = merge_seen_q && !sos;
   wire merge_prev = merge_prev_q && !sos;
   wire merge_due = beat_defect && !merge_prev && merge_seen &&
-      ({1'b0, merge_idx} <= {1'b0, merge_last_q} + (CRB_BEAT_IDX_W + 2)'(regs_flt_holdoff)) &&
+      ({1'b0, merge_idx} <= {1'b0, merge_last_q} + (CRB_BEAT_IDX_W + 2)'(regs_flt_span_merge)) &&
       (|(beat_kinds & merge_kinds_q));
 
   always_ff @(posedge clk or negedge rst_n) begin

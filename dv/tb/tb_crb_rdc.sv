@@ -1151,13 +1151,14 @@ module tb_crb_rdc;
   // spans follow from the played codes by the saturation rule: windows of
   // W beats from beat 0, the fault active on a beat once its window holds C
   // full-scale codes up to that beat or the window before it ended with C.
-  // A run that starts within the holdoff after the last span continues it.
+  // A run that starts within the merge distance after the last span
+  // continues it.
   int retry_span_first[$];
   int retry_span_last[$];
   int retry_span_total;
 
   function automatic void retry_model_spans(crb_head_pkg::head_sector sector, int count,
-                                            int window, int holdoff);
+                                            int window, int distance);
     int in_window;
     int previous;
     bit active;
@@ -1184,7 +1185,7 @@ module tb_crb_rdc;
         if (code == -32 || code == 31) in_window++;
       end
       active = count != 0 && (in_window >= count || previous >= count);
-      if (active && !was_active && !(any_span && k <= tail_last + holdoff)) begin
+      if (active && !was_active && !(any_span && k <= tail_last + distance)) begin
         retry_span_total++;
         if (retry_span_total <= 4) begin
           retry_span_first.push_back(k);
@@ -1240,9 +1241,9 @@ module tb_crb_rdc;
     end
     sector = u_head.sectors[u_head.sectors.size()-1];
 
-    // The merge follows FLT_HOLDOFF, read back here as the test left it.
-    u_apb.read(12'h214, data, error);
-    if (error) fail_command("FLT_HOLDOFF read for the span check");
+    // The merge follows FLT_SPAN_MERGE, read back here as the test left it.
+    u_apb.read(12'h220, data, error);
+    if (error) fail_command("FLT_SPAN_MERGE read for the span check");
     retry_model_spans(sector, count, window, int'(data[7:0]));
     recorded = retry_span_total > 4 ? 4 : retry_span_total;
     u_apb.read(12'h01C, data, error);
