@@ -152,8 +152,8 @@ the model, as above.
    * - ``regmap_settings``
      - ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
        ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``,
-       ``ALT_FE_BLW``, ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK`` and
-       ``ALT_ERASE_GUARD``: reset value, writable bits, each byte strobe
+       ``ALT_FE_BLW``, ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK``,
+       ``ALT_ERASE_GUARD`` and ``FLT_SPAN_MERGE``: reset value, writable bits, each byte strobe
        alone and in pairs, a zero strobe, and read-back of the shadow copy
        before and after COMMIT. A ``SYNC_WIN_START`` past the mark, written
        with a COMMIT while a sector is in flight, reads back at once, leaves
@@ -546,7 +546,8 @@ because the model has no loops.
        ``retimed_lost_lock`` with loss of lock out of reach, so the live
        pass only has to report ``LOCK_LOST``
    * - ``retimed_six_defects``
-     - six dropouts, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
+     - six dropouts of 12 beats, 50 beats apart, with ``FLT_SPAN_MERGE`` at
+       8 so that none merge, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
        spans, erasures of the live and the retimed pass only within 48
        symbols of the six defects. Wrong bits that are not erased are
        allowed, because the replay's own detector flags the two unrecorded
@@ -724,13 +725,18 @@ failed on the RTL before it, except ``spans_follow_79`` and
        then a sector of 1 to 79 beats at the minimum gap, captured or not,
        some with a dropout of their own. The held sector's state, tag,
        ``SPAN_COUNT`` and ``SPAN_OVERFLOW`` follow its own spans and fault
-       kinds against a random ``FLT_AUTOLOCK``.
+       kinds against a random ``FLT_AUTOLOCK``, with ``FLT_SPAN_MERGE``
+       drawn from 0, 8 and its reset value in each round.
    * - ``spans_asperity``
-     - Asperities of the specified model at ``FLT_TA`` 400/200. One 64-code
-       asperity whose fault flickers within the holdoff records one span,
-       two asperities 300 beats apart record two, and held replays are
-       bit-exact from the merged span's lead. The stimulus is drawn until
-       the fault flickers within the holdoff, so the test needs the merge.
+     - Asperities of the specified model at ``FLT_TA`` 400/200 and the reset
+       ``FLT_SPAN_MERGE``. Forty sectors that raise no fault by themselves
+       each get one 64-code asperity, and each must record exactly the one
+       span of the model. The model needs a merge distance of 40 for one of
+       them, and 3 of the 40 record two spans at 8 (the note at the head of
+       the test's stimulus, written by ``gen_top.py``). Two pairs of a 64-code
+       and a 48-code asperity, whose spans lie 52 and 28 beats apart,
+       record two spans and one. Held replays of the 40-beat case and both
+       pairs are bit-exact from the recorded spans' lead.
    * - ``adapt_start``
      - ``ADAPT_START`` reset value, writable bits, strobes and commit with
        the gate high. With a start at symbol 2,000 the gain, baseline and

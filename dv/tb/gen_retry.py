@@ -773,6 +773,7 @@ FLT_LOL = 0x20C
 FLT_MASK = 0x210
 ALT_FLT_TA = 0x290
 FLT_TA_COMP = 0x21C
+FLT_SPAN_MERGE = 0x220
 ALT_FLT_TA_COMP = 0x294
 IRQ_FAULT = 1 << 4
 SECT_FAULT = 1 << 13
@@ -1310,6 +1311,9 @@ def test_retimed_six_defects(stim, rng):
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
     # Only the dropouts may erase here, so loss of lock stays out of reach.
     stim.write(FLT_LOL, 0xFFFFFFFF)
+    # The dropouts start 50 beats apart and last 12, inside the reset merge
+    # distance, so the distance is cut to keep them six spans.
+    stim.write(FLT_SPAN_MERGE, 8)
     stim.commit()
     stim.write(top.CTRL, CAPTURE_EN)
     defects = [(600 + 400 * k, 600 + 400 * k + 96) for k in range(6)]

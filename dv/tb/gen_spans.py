@@ -1,3 +1,5 @@
+import dataclasses
+
 import numpy as np
 
 import channel as ch
@@ -6,7 +8,7 @@ import fault_model as fm
 import gen_retry as gr
 
 # SETTINGS
-HOLDOFF = 8  # FLT_HOLDOFF at reset
+MERGE = cm.reset_value("FLT_SPAN_MERGE")
 SPAN_BYTES = 300
 FOLLOW_GAP = 7  # low clocks, so the next sector enters 8 clocks after the last beat
 DROP_T4 = 0x00040010  # envelope below 16 for 4 beats
@@ -36,12 +38,12 @@ def fault_runs(active):
     return runs
 
 
-def merged_spans(active, settings, holdoff, reach=0, moved=False):
-    """Defect spans with a run of a shared kind that starts within the holdoff merged.
+def merged_spans(active, settings, distance, reach=0, moved=False):
+    """Defect spans with a run of a shared kind that starts within distance beats merged.
 
     The first beat of a run is moved back as the specification rules. The
     run is merged into the span before it when its first active beat, or
-    with moved its moved-back first beat, is at most holdoff + reach beats
+    with moved its moved-back first beat, is at most distance + reach beats
     after that span's last beat.
     """
     need = (settings.flt_drop >> 16) & 0xFF or 1
@@ -55,22 +57,24 @@ def merged_spans(active, settings, holdoff, reach=0, moved=False):
         first = max(first, spans[-1][1] + 1 if spans else 0, 0)
         starting = sum(1 << kind for kind in range(3) if active[start, kind])
         begin = first if moved else start
-        if spans and spans[-1][2] & starting and begin <= spans[-1][1] + holdoff + reach:
+        if spans and spans[-1][2] & starting and begin <= spans[-1][1] + distance + reach:
             spans[-1] = (spans[-1][0], last, spans[-1][2] | kinds)
         else:
             spans.append((first, last, kinds))
     return spans
 
 
-def robust_spans(faults, settings, holdoff=HOLDOFF):
-    """Merged spans, or None when a run starts near the holdoff's edge.
+def robust_spans(faults, settings, margin=1):
+    """Merged spans, or None when a run starts near the edge of the merge distance.
 
     The merge is judged on the moved-back first beat of the run. The cases
     are kept away from the edge, so that counting from its first active
-    beat, one beat either way, gives the same spans.
+    beat, margin beats either way, gives the same spans.
     """
-    readings = [merged_spans(faults.active, settings, holdoff, reach) for reach in (-1, 0, 1)]
-    readings.append(merged_spans(faults.active, settings, holdoff, moved=True))
+    distance = settings.flt_span_merge
+    readings = [merged_spans(faults.active, settings, distance, reach)
+                for reach in range(-margin, margin + 1)]
+    readings.append(merged_spans(faults.active, settings, distance, moved=True))
     if any(reading != readings[-1] for reading in readings):
         return None
     return readings[-1]
@@ -215,6 +219,7 @@ def test_spans_follow_79(stim, rng):
 
 RANDOM_ROUNDS = 16
 AUTOLOCK_CHOICES = (0x04, 0x01, 0x05, 0x07, 0x00)
+MERGE_CHOICES = (0, 8, MERGE)
 
 
 def random_span_sector(rng):
@@ -245,13 +250,17 @@ def test_random_spans(stim, rng):
     status is posted waits for it, so the first sector's auto-lock wins,
     and otherwise it becomes held. Either way the held sector must show
     its own span count and overflow, and be locked exactly when its own
-    fault kinds match FLT_AUTOLOCK.
+    fault kinds match FLT_AUTOLOCK. Each round draws FLT_SPAN_MERGE from 0
+    (no merge), 8 and the reset value.
     """
     gr.fault_setup(stim, SPAN_BYTES, sat=SAT_WINDOW, drop=DROP_T4)
     for round_index in range(RANDOM_ROUNDS):
         autolock = AUTOLOCK_CHOICES[int(rng.integers(0, len(AUTOLOCK_CHOICES)))]
+        distance = MERGE_CHOICES[int(rng.integers(0, len(MERGE_CHOICES)))]
         stim.write(gr.FLT_AUTOLOCK, autolock)
+        stim.write(gr.FLT_SPAN_MERGE, distance)
         stim.commit()
+        stim.faults = dataclasses.replace(stim.faults, flt_span_merge=distance)
         for _ in range(100):
             first = random_span_sector(rng)
             second_beats = int(rng.integers(1, 80))
@@ -265,11 +274,12 @@ def test_random_spans(stim, rng):
             if all(robust_spans(f, stim.faults) == f.spans for f in (first_faults, second_faults)):
                 break
         else:
-            raise cm.ModelError("random_spans: no draw keeps its spans apart from the holdoff")
+            raise cm.ModelError("random_spans: no draw keeps its spans apart from the merge distance")
         capture = "captured" if capture_second else "no capture"
         stim.note(f"round {round_index}: {len(first_faults.spans)} spans, kinds "
                   f"{first_faults.kinds:x}, then {second_beats} beats with "
-                  f"{len(second_faults.spans)} spans, {capture}, FLT_AUTOLOCK 0x{autolock:02x}")
+                  f"{len(second_faults.spans)} spans, {capture}, FLT_AUTOLOCK 0x{autolock:02x}, "
+                  f"FLT_SPAN_MERGE {distance}")
         tags, faults = play_follow_on(stim, first, second, capture_second)
         first_locks = faults[0].kinds & autolock & AUTOLOCK_KINDS
         held = 1 if capture_second and not first_locks else 0
@@ -283,60 +293,133 @@ def test_random_spans(stim, rng):
 
 
 ASPERITY_BYTES = 600
-ASPERITY_DRAWS = 400
+ASPERITY_BEAT = 60  # data beat where the asperity of the single cases starts
+ASPERITY_CODES = 64.0
+ASPERITY_SECTORS = 40
+PAIR_BEAT = 40  # data beat of the first asperity of a pair
+PAIR_CODES = 48.0  # the second asperity of a pair
+PAIR_MARGIN = 12  # beats beyond or short of the merge distance
+PAIR_EDGE = 4  # beats that the pair's gap keeps from the merge distance
+DRAWS = 100
 
 
-def asperity_case(stim, rng, events, want):
-    """Draw a sector with asperities until it records want spans, and more unmerged.
+def asperity_start(beat):
+    return DATA_START + cm.LANES * beat
 
-    events is a list of (data beat, amplitude in codes). Only asperity can
-    raise a span here. Each asperity flickers off and on as it decays,
-    which the draw keeps only where every gap inside one asperity is
-    shorter than the holdoff and the asperities lie farther apart.
+
+def clean_sector(stim, rng):
+    """A sector on which no fault is active by itself, and the number of sectors redrawn."""
+    for redrawn in range(DRAWS):
+        sector = gr.fault_sector(rng, gr.top.random_data(rng, ASPERITY_BYTES))
+        if not sector_faults(stim, sector.codes).kinds:
+            return sector, redrawn
+    raise cm.ModelError("spans_asperity: no clean sector drawn")
+
+
+def distance_needed(faults, settings):
+    """Smallest merge distance that leaves one span, or None past the field."""
+    for distance in range(1 << 8):
+        if len(merged_spans(faults.active, settings, distance, moved=True)) <= 1:
+            return distance
+    return None
+
+
+def held_replay(stim, sector, tag, spans):
+    stim.note("held replay with the recorded spans")
+    stim.live_spans = spans
+    gr.zero_beats(stim, 1200)
+    gr.expect_faulty(stim, sector.codes, tag, True)
+    gr.command(stim, gr.REPLAY, tag)
+    gr.wait_replays(stim)
+    gr.check_faulty(stim)
+
+
+def single_asperities(stim, rng):
+    """ASPERITY_SECTORS clean sectors, each with one asperity, and their faults."""
+    draws = []
+    redrawn = 0
+    while len(draws) < ASPERITY_SECTORS:
+        sector, skipped = clean_sector(stim, rng)
+        redrawn += skipped
+        codes = asperity_codes(sector.codes, asperity_start(ASPERITY_BEAT), ASPERITY_CODES)
+        draws.append((with_codes(sector, codes), sector_faults(stim, codes)))
+    return draws, redrawn
+
+
+def asperity_pair(stim, rng, offset):
+    """A sector whose second asperity starts its span about offset beats after the first span ends.
+
+    The first asperity must record one span by itself, and the gap to the
+    second span must keep PAIR_EDGE beats from the merge distance, so that
+    the case does not rest on the edge.
     """
-    for _ in range(ASPERITY_DRAWS):
-        data = gr.top.random_data(rng, ASPERITY_BYTES)
-        sector = gr.fault_sector(rng, data)
-        codes = sector.codes
-        for beat, amplitude in events:
-            codes = asperity_codes(codes, DATA_START + cm.LANES * beat, amplitude)
+    for _ in range(DRAWS):
+        sector, _ = clean_sector(stim, rng)
+        codes = asperity_codes(sector.codes, asperity_start(PAIR_BEAT), ASPERITY_CODES)
+        alone = sector_faults(stim, codes)
+        if len(fault_runs(alone.active)) != 1:
+            continue
+        last = alone.spans[0][1]
+        codes = asperity_codes(codes, cm.LANES * (last + offset), PAIR_CODES)
         faults = sector_faults(stim, codes)
-        spans = robust_spans(faults, stim.faults)
-        # Up to four runs, so the status has no span overflow either way.
-        runs = len(fault_runs(faults.active))
-        if spans is not None and len(spans) == want and want < runs <= cm.SPANS:
-            return with_codes(sector, codes), faults, spans
-    raise cm.ModelError(f"spans_asperity: no draw of {events} records {want} merged spans")
+        spans = robust_spans(faults, stim.faults, PAIR_EDGE)
+        runs = fault_runs(faults.active)
+        if spans is None or len(runs) != 2 or runs[0][1] != last:
+            continue
+        return with_codes(sector, codes), faults, runs[1][0] - 1 - last
+    raise cm.ModelError(f"spans_asperity: no pair drawn {offset} beats apart")
 
 
 def test_spans_asperity(stim, rng):
-    """One asperity records one span, two asperities far apart record two.
+    """Every one of 40 asperities records one span, and a pair records one or two.
 
+    Each asperity of the specification's model is added to a sector that
+    raises no fault by itself. Its fault clears and rises again as the
+    asperity decays, and the model must merge every piece into one span at
+    the reset FLT_SPAN_MERGE. A pair of asperities whose spans lie farther
+    apart than the merge distance records two spans, and a closer pair one.
     The replay judges asperities by the same thresholds, so its status has
     the asperity kind of its own, and the recorded span adds the moved-back
     first beat and the lead ahead of it.
     """
     gr.fault_setup(stim, ASPERITY_BYTES, ta=ASPERITY_TA, alt_ta=ASPERITY_TA)
-    cases = (
-        ("one asperity of 64 codes", [(60, 64.0)], 1),
-        ("asperities of 64 and 48 codes 300 beats apart", [(40, 64.0), (340, 48.0)], 2),
-    )
-    for text, events, want in cases:
-        sector, faults, spans = asperity_case(stim, rng, events, want)
-        stim.note(f"{text}: {len(fault_runs(faults.active))} runs before merging, spans {spans}")
+    draws, redrawn = single_asperities(stim, rng)
+    needed = [distance_needed(faults, stim.faults) for _, faults in draws]
+    if None in needed or any(len(faults.spans) != 1 for _, faults in draws):
+        raise cm.ModelError(f"spans_asperity: FLT_SPAN_MERGE {MERGE} leaves an asperity in "
+                            f"more than one span (distances needed {needed})")
+    stim.note(f"{ASPERITY_SECTORS} sectors with one asperity of {ASPERITY_CODES:.0f} codes "
+              f"({redrawn} clean sectors redrawn): more than one span in "
+              f"{sum(n > 8 for n in needed)} with a merge distance of 8 and in "
+              f"{sum(n > 32 for n in needed)} with 32, largest distance needed {max(needed)}")
+    pieces = [len(fault_runs(faults.active)) for _, faults in draws]
+    replayed = max(range(len(draws)), key=lambda k: (needed[k], pieces[k]))
+    for index, (sector, faults) in enumerate(draws):
+        stim.note(f"asperity {index}: {pieces[index]} runs, distance needed {needed[index]}, "
+                  f"span {faults.spans[0][:2]}")
         tag = stim.next_tag
         gr.live_faulty(stim, sector)
         stim.wait_sectors()
         gr.check_faulty(stim)
-        buffer_shows(stim, gr.LOCKED, tag, spans)
+        buffer_shows(stim, gr.LOCKED, tag, faults.spans)
+        if index == replayed:
+            held_replay(stim, sector, tag, faults.spans)
+        gr.command(stim, gr.RELEASE, tag)
+        stim.add("WQ", 0)
 
-        stim.note("held replay with the recorded spans")
-        stim.live_spans = spans
-        gr.zero_beats(stim, 1200)
-        gr.expect_faulty(stim, sector.codes, tag, True)
-        gr.command(stim, gr.REPLAY, tag)
-        gr.wait_replays(stim)
+    for offset, want in ((MERGE + PAIR_MARGIN, 2), (MERGE - PAIR_MARGIN, 1)):
+        sector, faults, gap = asperity_pair(stim, rng, offset)
+        if len(faults.spans) != want:
+            raise cm.ModelError(f"spans_asperity: a pair {gap} beats apart records "
+                                f"{len(faults.spans)} spans")
+        stim.note(f"asperities of {ASPERITY_CODES:.0f} and {PAIR_CODES:.0f} codes, the second "
+                  f"span starting {gap} beats after the first ends: spans {faults.spans}")
+        tag = stim.next_tag
+        gr.live_faulty(stim, sector)
+        stim.wait_sectors()
         gr.check_faulty(stim)
+        buffer_shows(stim, gr.LOCKED, tag, faults.spans)
+        held_replay(stim, sector, tag, faults.spans)
         gr.command(stim, gr.RELEASE, tag)
         stim.add("WQ", 0)
 
