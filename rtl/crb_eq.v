@@ -6,6 +6,7 @@ module crb_eq (
     sfe_sb,
     frc_beat_fault,
     regs_eq_coef,
+    regs_eq_reload,
     regs_eq_target,
     regs_eq_lms,
     regs_alt_eq_lms,
@@ -42,6 +43,7 @@ module crb_eq (
   input wire [CRB_SB_W-1:0] sfe_sb;
   input wire frc_beat_fault;
   input wire [COEF_BUS_W-1:0] regs_eq_coef;
+  input wire regs_eq_reload;
   // The target acts through the detector's error only.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TARGET_BUS_W-1:0] regs_eq_target;
@@ -95,6 +97,7 @@ module crb_eq (
       .sfe_data(sfe_data),
       .sfe_sb(sfe_sb),
       .regs_eq_coef(regs_eq_coef),
+      .regs_eq_reload(regs_eq_reload),
       .regs_eq_lms(regs_eq_lms),
       .regs_alt_eq_lms(regs_alt_eq_lms),
       .regs_eq_adapt_mask(regs_eq_adapt_mask),

@@ -5,6 +5,7 @@ module crb_eq_lms (
     sfe_data,
     sfe_sb,
     regs_eq_coef,
+    regs_eq_reload,
     regs_eq_lms,
     regs_alt_eq_lms,
     regs_eq_adapt_mask,
@@ -42,6 +43,7 @@ module crb_eq_lms (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_SB_W-1:0] sfe_sb;
   input wire [COEF_BUS_W-1:0] regs_eq_coef;
+  input wire regs_eq_reload;
   input wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   input wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   input wire [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
@@ -58,9 +60,21 @@ module crb_eq_lms (
   genvar lane;
 
   // SECTOR START
+  // A commit that took a written table makes the next sector start, live or
+  // replayed, load that table whatever its coefficient source.
+  reg eq_reload_q;
+  wire eq_reload = eq_reload_q || regs_eq_reload;
   wire eq_sos = sfe_sb[CRB_SB_VALID] & sfe_sb[CRB_SB_SOS];
   wire [CRB_EQ_LMS_W-1:0] eq_sos_lms = sfe_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
-  wire eq_from_table = eq_sos && !eq_sos_lms[CRB_EQ_LMS_SOURCE];
+  wire eq_from_table = eq_sos && (eq_reload || !eq_sos_lms[CRB_EQ_LMS_SOURCE]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_reload_q <= 1'b0;
+    end else begin
+      eq_reload_q <= eq_reload && !eq_sos;
+    end
+  end
 
   // ERROR BEAT SELECTION
   // Errors count only from the first error beat of the sector now entering,
@@ -190,7 +204,8 @@ module crb_eq_lms (
   // COEFFICIENT ACCUMULATORS
   // A sector start loads the table or keeps the adapted values, and drops
   // the update in flight from the sector before. Reset loads the reset
-  // table, so a first sector that keeps the adapted values starts from it.
+  // table, so a first sector that keeps the adapted values starts from it
+  // unless a table was committed since.
   wire eq_apply = eq_upd_s1 && !eq_sos;
   reg [CRB_FIR_TAPS*ACC_W-1:0] eq_acc_q;
 

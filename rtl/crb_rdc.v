@@ -75,6 +75,7 @@ module crb_rdc (
   wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
   wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   wire [CRB_FIR_TAPS*CRB_FIR_COEF_W-1:0] regs_eq_coef;
+  wire regs_eq_reload;
   wire [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target;
   wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
@@ -264,6 +265,7 @@ module crb_rdc (
       .regs_alt_fe_agc(regs_alt_fe_agc),
       .regs_alt_fe_blw(regs_alt_fe_blw),
       .regs_eq_coef(regs_eq_coef),
+      .regs_eq_reload(regs_eq_reload),
       .regs_eq_target(regs_eq_target),
       .regs_eq_lms(regs_eq_lms),
       .regs_alt_eq_lms(regs_alt_eq_lms),
@@ -507,6 +509,7 @@ module crb_rdc (
       .sfe_sb(sfe_sb),
       .frc_beat_fault(frc_beat_fault),
       .regs_eq_coef(regs_eq_coef),
+      .regs_eq_reload(regs_eq_reload),
       .regs_eq_target(regs_eq_target),
       .regs_eq_lms(regs_eq_lms),
       .regs_alt_eq_lms(regs_alt_eq_lms),

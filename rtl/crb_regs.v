@@ -29,6 +29,7 @@ module crb_regs (
     regs_alt_fe_agc,
     regs_alt_fe_blw,
     regs_eq_coef,
+    regs_eq_reload,
     regs_eq_target,
     regs_eq_lms,
     regs_alt_eq_lms,
@@ -153,6 +154,7 @@ module crb_regs (
   output wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
   output wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   output wire [CRB_FIR_TAPS*CRB_FIR_COEF_W-1:0] regs_eq_coef;
+  output wire regs_eq_reload;
   output wire [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target;
   output wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   output wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
@@ -403,6 +405,7 @@ module crb_regs (
       .regs_alt_fe_agc       (regs_alt_fe_agc),
       .regs_alt_fe_blw       (regs_alt_fe_blw),
       .regs_eq_coef          (regs_eq_coef),
+      .regs_eq_reload        (regs_eq_reload),
       .regs_eq_target        (regs_eq_target),
       .regs_eq_lms           (regs_eq_lms),
       .regs_alt_eq_lms       (regs_alt_eq_lms),

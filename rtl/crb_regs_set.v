@@ -18,6 +18,7 @@ module crb_regs_set (
     regs_alt_fe_agc,
     regs_alt_fe_blw,
     regs_eq_coef,
+    regs_eq_reload,
     regs_eq_target,
     regs_eq_lms,
     regs_alt_eq_lms,
@@ -95,6 +96,7 @@ module crb_regs_set (
   output reg [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
   output reg [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   output reg [COEF_BUS_W-1:0] regs_eq_coef;
+  output reg regs_eq_reload;  // the commit just applied took a written table
   output reg [TARGET_BUS_W-1:0] regs_eq_target;
   output reg [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   output reg [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
@@ -403,6 +405,29 @@ module crb_regs_set (
           end
         end
       endcase
+    end
+  end
+
+  // TABLE WRITTEN SINCE THE LAST COMMIT
+  // A coefficient write in the clock of a commit belongs to the next commit,
+  // as its value does.
+  reg regs_eq_coef_written;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_eq_coef_written <= 1'b0;
+    end else if (regs_wr_fire && regs_coef_hit) begin
+      regs_eq_coef_written <= 1'b1;
+    end else if (regs_commit_apply) begin
+      regs_eq_coef_written <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_eq_reload <= 1'b0;
+    end else begin
+      regs_eq_reload <= regs_commit_apply && regs_eq_coef_written;
     end
   end
 

@@ -6,6 +6,7 @@ module crb_eq_sva (
     sfe_sb,
     frc_beat_fault,
     regs_eq_coef,
+    regs_eq_reload,
     regs_eq_lms,
     regs_alt_eq_lms,
     regs_eq_adapt_mask,
@@ -36,6 +37,7 @@ module crb_eq_sva (
   input logic [CRB_SB_W-1:0] sfe_sb;
   input logic frc_beat_fault;
   input logic [COEF_BUS_W-1:0] regs_eq_coef;
+  input logic regs_eq_reload;
   input logic [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   input logic [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
   input logic [CRB_FIR_TAPS-1:0] regs_eq_adapt_mask;
@@ -66,9 +68,19 @@ module crb_eq_sva (
   wire [CRB_SB_W-1:0] entering = sfe_sb | ({{(CRB_SB_W - 1) {1'b0}}, frc_beat_fault} << CRB_SB_FAULT);
 
   // SECTOR START SETTINGS
+  // A committed table is owed to the next sector start from the clock the
+  // register block reports it.
+  logic reload_owed_q;
   wire in_sos = sfe_sb[CRB_SB_VALID] && sfe_sb[CRB_SB_SOS];
   wire [CRB_EQ_LMS_W-1:0] in_lms = sfe_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
-  wire in_from_table = in_sos && !in_lms[CRB_EQ_LMS_SOURCE];
+  wire reload_owed = reload_owed_q || regs_eq_reload;
+  wire in_from_table = in_sos && (reload_owed || !in_lms[CRB_EQ_LMS_SOURCE]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reload_owed_q <= 1'b0;
+    else if (in_sos) reload_owed_q <= 1'b0;
+    else if (regs_eq_reload) reload_owed_q <= 1'b1;
+  end
 
   // UPDATES ALLOWED
   // The error beat's own settings decide, alternate ones on a replay beat.
@@ -219,6 +231,15 @@ module crb_eq_sva (
   // RESET TABLE
   a_reset_table :
   assert property (@(posedge clk) disable iff (!rst_n) first_q |-> eq_acc_q == RESET_ACC);
+
+  // COMMITTED TABLE OVER THE ADAPTED VALUES
+  c_reload_over_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  in_sos && reload_owed && in_lms[CRB_EQ_LMS_SOURCE]);
+
+  c_keep_after_reload :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  in_sos && !reload_owed && in_lms[CRB_EQ_LMS_SOURCE] && !first_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

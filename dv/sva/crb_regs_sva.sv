@@ -16,6 +16,7 @@ module crb_regs_sva #(
     irq,
     regs_cmd_valid,
     regs_commit_pending,
+    regs_eq_reload,
     regs_alt_tr_mode,
     frc_drained,
     frc_replaying,
@@ -44,6 +45,7 @@ module crb_regs_sva #(
   input logic irq;
   input logic regs_cmd_valid;
   input logic regs_commit_pending;
+  input logic regs_eq_reload;
   input logic [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
   input logic frc_drained;
   input logic frc_replaying;
@@ -68,6 +70,18 @@ module crb_regs_sva #(
   wire commit_write = write_done && (word_addr == CRB_REG_COMMIT) && byte0_strobe && commit_bit;
   wire cmd_write = write_done && (word_addr == CRB_REG_BUF_CMD) && byte0_strobe;
   wire commit_ready = regs_commit_pending && frc_drained && !frc_replaying;
+  wire coef_write = write_done && (word_addr >= CRB_REG_EQ_COEF0) &&
+      (word_addr < CRB_REG_EQ_COEF0 + CRB_APB_STRB_W * CRB_FIR_TAPS);
+
+  // Coefficient words written since the last commit. A write in the clock
+  // of a commit counts for the next one.
+  logic coef_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) coef_written_q <= 1'b0;
+    else if (coef_write) coef_written_q <= 1'b1;
+    else if (commit_ready) coef_written_q <= 1'b0;
+  end
 
   // The assertions are disabled by rst_n, which the lint takes for a
   // synchronous use of that reset.
@@ -130,6 +144,15 @@ module crb_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !regs_commit_pending && !commit_write |=> !regs_commit_pending);
 
+  // TABLE RELOAD
+  ap_reload_after_written_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_ready && coef_written_q |=> regs_eq_reload);
+
+  ap_reload_only_after_written_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_eq_reload |-> $past(commit_ready && coef_written_q));
+
   // REPLAY TIMING MODE
   // Code 3 is never stored, so the sequencer sees only held, retimed or
   // automatic.
@@ -142,6 +165,9 @@ module crb_regs_sva #(
 
   cp_commit_during_apply :
   cover property (@(posedge clk) disable iff (!rst_n) commit_ready && commit_write);
+
+  cp_commit_without_table :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_ready && !coef_written_q);
 
   cp_commit_held_off :
   cover property (@(posedge clk) disable iff (!rst_n) regs_commit_pending && frc_replaying);
