@@ -1,3 +1,4 @@
+import dataclasses
 import os
 import sys
 
@@ -251,34 +252,143 @@ def test_eq_delay_long(g, stim, rng):
             delay_sector(g, stim, rng, delay, name, ppm, phase, reference, check)
 
 
-# LMS SOURCE AFTER RESET
+# LMS SOURCE AFTER RESET AND AFTER A COMMITTED TABLE
+SHAPED_TABLE = (3, -5, 8, 98, -7, 4, -2, 1, -1, 2)  # decodes the main-path channel
+RELOAD_BYTES = 512
+RELOAD_READ_BEAT = 16  # well before ADAPT_START
+
+
+def read_coef(stim, coef):
+    for tap, value in enumerate(coef):
+        stim.read(gl.RB_COEF0 + 4 * tap, value & 0x3FF, 0x3FF)
+
+
 def test_lms_source_reset(g, stim, rng):
     """With EQ_LMS [5] set after a reset, the first sector starts from the
-    reset table: it delivers the model's data and RB_COEF reads the table,
-    with the LMS loop disabled and then enabled with an empty adapt mask."""
-    table = cm.Settings().eq_coef
-    for lms, mask in ((cm.reset_value("EQ_LMS") | SOURCE_LAST, None),
-                      (cm.reset_value("EQ_LMS") | SOURCE_LAST | gl.LMS_ENABLE, 0)):
-        stim.reset()
-        stim.note(f"after reset: EQ_LMS 0x{lms:02x}, adapt mask "
-                  f"{'at reset' if mask is None else hex(mask)}")
-        for addr, value in g["QUIET_FAULTS"]:
-            stim.write(addr, value)
-        stim.write(gl.EQ_LMS, lms)
-        if mask is not None:
-            stim.write(EQ_ADAPT_MASK, mask)
-        g["set_bytes"](stim, 200)
+    reset table, or from the table committed before it: it delivers the
+    model's data and RB_COEF reads that table, with the LMS loop disabled and
+    then enabled with an empty adapt mask. With adaptation running, the first
+    sector after a committed table starts from it, and the next sectors go
+    on from the adapted values, after no commit and after a commit that
+    leaves the table unwritten."""
+    cases = ((cm.reset_value("EQ_LMS") | SOURCE_LAST, None),
+             (cm.reset_value("EQ_LMS") | SOURCE_LAST | gl.LMS_ENABLE, 0))
+    for lms, mask in cases:
+        for committed in (False, True):
+            stim.reset()
+            stim.note(f"after reset: EQ_LMS 0x{lms:02x}, adapt mask "
+                      f"{'at reset' if mask is None else hex(mask)}, "
+                      f"{'another table committed' if committed else 'reset table'}")
+            for addr, value in g["QUIET_FAULTS"]:
+                stim.write(addr, value)
+            stim.write(gl.EQ_LMS, lms)
+            if mask is not None:
+                stim.write(EQ_ADAPT_MASK, mask)
+            if committed:
+                for tap, value in enumerate(SHAPED_TABLE):
+                    stim.write(g["EQ_COEF0"] + 4 * tap, value & 0x3FF)
+            g["set_bytes"](stim, 200)
+            table = stim.active.eq_coef
 
-        # The coefficients are read before the decoder wait, so a sector
-        # that misses its mark still shows what it ran with.
-        for _ in range(2):
-            stim.segment([g["make_sector"](rng, g["random_data"](rng, 200))])
-            stim.wait(300)
-            for tap, value in enumerate(table):
-                stim.read(gl.RB_COEF0 + 4 * tap, value & 0x3FF, 0x3FF)
-            stim.wait_sectors(2000)
-            stim.check_status()
-            stim.check_irq()
+            # The coefficients are read before the decoder wait, so a sector
+            # that misses its mark still shows what it ran with.
+            for _ in range(2):
+                stim.segment([g["make_sector"](rng, g["random_data"](rng, 200))])
+                stim.wait(300)
+                read_coef(stim, table)
+                stim.wait_sectors(2000)
+                stim.check_status()
+                stim.check_irq()
+
+    stim.reset()
+    coef = detuned_table()
+    delay = gl.program_loops(g, stim, coef=coef, lms=True, data_bytes=RELOAD_BYTES,
+                             adapt_start=START_SYMBOL)
+    stim.write(gl.EQ_LMS, cm.reset_value("EQ_LMS") | gl.LMS_ENABLE | SOURCE_LAST)
+    stim.commit()
+    coef_readbacks = LOOP_READBACKS[2:]
+    seed = int(rng.integers(1, 1 << 30))
+    for index, note in enumerate((
+            "first sector after the committed table starts from it",
+            "no commit: the next sector starts from the adapted values",
+            "a commit without a table write keeps the adapted values")):
+        stim.note(f"adapting, EQ_LMS [5] set: {note}")
+        if index == 2:
+            stim.write(gl.FE_GAIN, cm.reset_value("FE_GAIN"))
+            stim.commit()
+        channel = gl.Channel(phase=0.25, ppm=150.0, seed=seed + index)
+        sector = gl.loop_sector(rng, f"reload_{index}", g["random_data"](rng, RELOAD_BYTES),
+                                channel)
+        gl.play(stim, [sector], delay, loose=True)
+        at_beat(stim, RELOAD_READ_BEAT)
+        if index == 0:
+            read_coef(stim, coef)
+            snapshot(stim, coef_readbacks, "RS")
+        else:
+            snapshot(stim, coef_readbacks, "RSAME")
+        gl.wait_loop_sectors(stim)
+        gl.check_loop_status(stim)
+        stim.check_irq()
+
+        # Each sector must move the coefficients, or the next start could
+        # not tell the adapted values from the table.
+        stim.add(f"XRDIFFANY {gl.RB_COEF0:03x} a", 40)
+        snapshot(stim, coef_readbacks, "RS")
+
+
+# LMS SOURCE OF A REPLAY PASS AFTER A COMMITTED TABLE
+SECOND_TABLE = (0, 2, -6, 100, 5, -3, 1, 0, 0, -1)  # decodes the main-path channel
+
+
+def test_lms_source_replay(g, stim, rng):
+    """With EQ_LMS [5] and ALT_EQ_LMS [5] set and the LMS loop disabled, a
+    table committed while a replay is pending is applied first and the pass
+    starts from it. A table committed while a pass runs waits for the pass,
+    which keeps its coefficients, and the next live sector starts from it.
+    Each sector and pass delivers the model's data."""
+    source = cm.reset_value("EQ_LMS") | SOURCE_LAST
+    stim.write(gl.EQ_LMS, source)
+    stim.write(ALT_EQ_LMS, source)
+    retry.setup(stim, 300)
+
+    stim.note("a table committed while a replay waits for the capture to drain")
+    first = retry.sector(stim, rng, 300)
+    [(captured, codes)] = retry.live(stim, first)
+    stim.wait(60)
+    retry.command(stim, retry.REPLAY, captured.tag)
+    for tap, value in enumerate(SHAPED_TABLE):
+        stim.write(g["EQ_COEF0"] + 4 * tap, value & 0x3FF)
+    stim.write(g["COMMIT"], 1)
+    stim.read(g["COMMIT"], 1)
+    stim.active = dataclasses.replace(stim.shadow)
+    retry.replay_pass(stim, codes, captured.tag, first.data)
+    retry.wait_replays(stim)
+    stim.add("XCOMMIT")
+    read_coef(stim, SHAPED_TABLE)
+    retry.buffer_is(stim, retry.LOCKED, captured.tag)
+    retry.check_all(stim)
+
+    stim.note("a table committed while the pass runs waits for the next live sector")
+    retry.replay_pass(stim, codes, captured.tag, first.data)
+    retry.command(stim, retry.REPLAY, captured.tag)
+    stim.add("WRPL 4000", 200)
+    for tap, value in enumerate(SECOND_TABLE):
+        stim.write(g["EQ_COEF0"] + 4 * tap, value & 0x3FF)
+    stim.write(g["COMMIT"], 1)
+    pending = 0x1 | retry.STATUS_REPLAYING
+    stim.read(g["STATUS"], pending, pending)
+    read_coef(stim, SHAPED_TABLE)
+    retry.wait_replays(stim)
+    stim.poll(g["COMMIT"], 0, 1)
+    stim.active = dataclasses.replace(stim.shadow)
+    read_coef(stim, SHAPED_TABLE)
+    retry.check_all(stim)
+    retry.command(stim, retry.RELEASE, captured.tag)
+    second = retry.sector(stim, rng, 300)
+    retry.live(stim, second)
+    stim.wait_sectors()
+    read_coef(stim, SECOND_TABLE)
+    retry.check_all(stim)
 
 
 # FREEZE ALIGNMENT
@@ -389,6 +499,7 @@ TESTS = {
     "adapt_start": test_adapt_start,
     "eq_delay_long": test_eq_delay_long,
     "lms_source_reset": test_lms_source_reset,
+    "lms_source_replay": test_lms_source_replay,
     "freeze_alignment": test_freeze_alignment,
 }
 
