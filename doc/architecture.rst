@@ -260,7 +260,7 @@ were made with.
      - 12
      - about 16
      - holds, restarts from the table or keeps the adapted values
-       (``EQ_LMS`` [5])
+       (``EQ_LMS`` [5]), restarts from a newly committed table
 
 The 6 clocks from the front-end output to the timing accumulator are the
 preamble DFT (1), the three-stage CORDIC, the proportional and integral

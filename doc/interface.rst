@@ -323,7 +323,24 @@ fraction.
 - At the first beat of a sector, with ``EQ_LMS`` [5] = 0, every ``A_k`` is
   loaded with ``EQ_COEF_k`` and zero fraction, and that beat already uses the
   table. With ``EQ_LMS`` [5] = 1 the accumulators keep the values the last
-  sector left, so the first sector after reset starts from the reset table.
+  sector left, so the first sector after reset starts from the reset table
+  unless a new table was committed before it.
+- A commit makes the table new when any of ``EQ_COEF0`` to ``EQ_COEF9`` was
+  written since the commit before it was applied. Any write counts, whatever
+  its value and byte strobes, so rewriting a word with its own value and
+  committing restarts the adaptation from the table. A write in the clock a
+  commit is applied counts for the next commit, as its value does. The next
+  sector start, of a live sector or a replay pass, loads a new table as
+  above whatever ``EQ_LMS`` [5] or ``ALT_EQ_LMS`` [5] says, and the table is
+  then no longer new. Later sectors with [5] = 1 go on from the adapted
+  values, and a commit without a coefficient write does not reload them.
+  Until that sector start ``RB_COEF`` reads the values the last sector left.
+- A commit is applied only while the data path is drained and no pass runs,
+  so the sector start that loads a new table is that of the first sector or
+  pass to run with the commit's settings. A commit applied while a replay is
+  pending goes first, and the pass starts from the new table. A commit
+  written while a pass runs waits for it, the pass runs on as it started,
+  and the sector or pass after it starts from the new table.
 - With ``EQ_LMS`` [4] set, the error beat of samples ``n0`` to ``n0+7``
   updates every tap *k* whose ``EQ_ADAPT_MASK`` bit is set (sign-error LMS):
 
@@ -1656,6 +1673,8 @@ Control and status
      - RW
      - 0
      - Write [0] = 1 requests a commit. Read [0] is ``COMMIT_PENDING``.
+       A commit after an ``EQ_COEF`` write also reloads the adapted
+       coefficients at the next sector start (see Equalizer).
    * - 0x00C
      - ``STATUS``
      - RO
@@ -1829,7 +1848,8 @@ replay pass uses.
      - ``EQ_LMS``
      - 0x8
      - [3:0] LMS step shift, [4] enable, [5] coefficient source (0 table,
-       1 last adapted values). *alt*
+       1 last adapted values, except at the first sector start after a
+       committed ``EQ_COEF`` write, which loads the table). *alt*
    * - 0x170
      - ``EQ_ADAPT_MASK``
      - 0x3F7

@@ -747,8 +747,25 @@ failed on the RTL before it, except ``spans_follow_79`` and
        are reported and not judged. The old RTL failed only on the reset
        value of the masks.
    * - ``lms_source_reset``
-     - After a reset with ``EQ_LMS`` [5] set and adaptation off, two sectors
-       deliver the model's data and ``RB_COEF`` reads the reset table.
+     - After a reset with ``EQ_LMS`` [5] set and adaptation off (disabled,
+       or enabled with an empty mask), two sectors deliver the model's data
+       and ``RB_COEF`` reads the reset table, or the table committed before
+       the first sector. With adaptation running on the loop channel, the
+       first sector after a committed table reads that table at beat 16,
+       and the next sector, after no commit and then after a commit without
+       a coefficient write, reads at beat 16 the values the sector before
+       left. Each sector moves at least one coefficient, so the adapted
+       values differ from the table at least after the first sector. The
+       old RTL read the reset table after every committed table and missed
+       the mark of the adapting sectors.
+   * - ``lms_source_replay``
+     - ``EQ_LMS`` [5] and ``ALT_EQ_LMS`` [5] set, adaptation off. A table
+       committed while a replay waits for the capture to drain is applied
+       before the pass, and ``RB_COEF`` reads it after the pass. A table
+       committed during a pass leaves the pass and ``RB_COEF`` on the old
+       table until the pass ends, and the next live sector starts from the
+       new one. Decoder beats come from the model with the active table.
+       The old RTL read the reset table after both commits.
    * - ``freeze_alignment``
      - Saturation on beats 150 to 269. With a holdoff of 96 every readback
        holds from beat 174 to past beat 293 and moves afterwards. With a
@@ -840,8 +857,9 @@ Open test plan
 These cases have no test yet, although their features are built:
 
 - loops: the update of the beat before a fault (beat *k* - 1) at the top
-  level (the freeze checker covers it), and ``EQ_COEF`` written before the
-  first sector after reset with ``EQ_LMS`` [5] set;
+  level (the freeze checker covers it), and a coefficient write in the
+  clock a commit is applied (the register checker follows the reload rule
+  in every test, but no test places a write in that clock);
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
