@@ -116,21 +116,35 @@ def reset_value(name):
     return _RESET_BY_NAME[name]
 
 
+# REGISTER OFFSETS
+# Every register of the table is also a module constant of its own name
+# (CTRL is 0x004), so the stimulus generators import offsets by name and
+# the table stays their only source.
+OFFSETS = {name: addr for name, addr, _ in RESET_TABLE}
+globals().update(OFFSETS)
+
+# Fault detector settings that no sector of the generated tests can reach.
+# The main path here has no fault detectors, so every test that compares
+# erasures and statuses with it keeps them out of the way.
+QUIET_FAULTS = (
+    (OFFSETS["FLT_SAT"], 0x01FF),  # 255 full-scale codes within one beat
+    (OFFSETS["FLT_TA"], 0x01F001FF),  # baseline measure of a beat pair stays within 16 x 31
+    (OFFSETS["FLT_DROP"], 0x00FF0000),  # envelope below 0
+    (OFFSETS["FLT_LOL"], 0xFFFFFFFF),
+    (OFFSETS["ALT_FLT_TA"], 0x01F001FF),  # the same for replay passes
+)
+
+
 # REGISTERS FOR REPLAY TIMING AND SPANS
 # Offset, reset value and the bits that hold a value.
-TR_LOCK = 0x19C
-ALT_TR_MODE = 0x2A8
-ALT_TR_GAIN_ACQ = 0x2AC
-ALT_TR_GAIN_TRK = 0x2B0
-ALT_SPAN = 0x2B4
 TIMING_REGISTERS = tuple(
-    (addr, reset_value(name), bits)
-    for name, addr, bits in (
-        ("TR_LOCK", TR_LOCK, 0xFFFFFF),
-        ("ALT_TR_MODE", ALT_TR_MODE, 0x3),
-        ("ALT_TR_GAIN_ACQ", ALT_TR_GAIN_ACQ, 0x1F1F),
-        ("ALT_TR_GAIN_TRK", ALT_TR_GAIN_TRK, 0x1F1F),
-        ("ALT_SPAN", ALT_SPAN, 0xFF1),
+    (OFFSETS[name], reset_value(name), bits)
+    for name, bits in (
+        ("TR_LOCK", 0xFFFFFF),
+        ("ALT_TR_MODE", 0x3),
+        ("ALT_TR_GAIN_ACQ", 0x1F1F),
+        ("ALT_TR_GAIN_TRK", 0x1F1F),
+        ("ALT_SPAN", 0xFF1),
     )
 )
 SPANS = 4
