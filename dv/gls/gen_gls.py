@@ -9,6 +9,11 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import channel as ch  # noqa: E402
 import crb_model as cm  # noqa: E402
+from crb_model import (  # noqa: E402
+    ALT_TR_MODE, BUF_CMD, BUF_STATUS, CNT_FAULT, CNT_REPLAY, CNT_SECTORS, COMMIT, CTRL, EQ_ADAPT_MASK,
+    EQ_LMS, FE_AGC, FE_BLW, ID, IRQ_ENABLE, IRQ_STATUS, QUIET_FAULTS, SECT_BYTES, SECT_REPLAY,
+    SECT_RETIMED, SECT_STATUS, SECT_SYNC_POS, SECTOR_BYTES, STATUS, SYNC_PATTERN,
+)
 
 # CHANNEL
 RESPONSE = (1.0, 0.4, -0.1)
@@ -16,34 +21,6 @@ EQ_DELAY = 3  # symbols, reset equalizer table
 PREAMBLE = 64
 PAD = 24
 SEED = 20261221
-
-# REGISTER OFFSETS
-ID = 0x000
-CTRL = 0x004
-COMMIT = 0x008
-STATUS = 0x00C
-IRQ_STATUS = 0x010
-IRQ_ENABLE = 0x014
-BUF_CMD = 0x018
-BUF_STATUS = 0x01C
-SECT_STATUS = 0x024
-SECT_SYNC_POS = 0x028
-SECT_BYTES = 0x02C
-CNT_SECTORS = 0x030
-CNT_FAULT = 0x040
-CNT_REPLAY = 0x044
-FE_AGC = 0x108
-FE_BLW = 0x10C
-EQ_LMS = 0x16C
-EQ_ADAPT_MASK = 0x170
-SYNC_PATTERN = 0x1D0
-SECTOR_BYTES = 0x1E0
-FLT_SAT = 0x200
-FLT_TA = 0x204
-FLT_DROP = 0x208
-FLT_LOL = 0x20C
-ALT_FLT_TA = 0x290
-ALT_TR_MODE = 0x2A8
 
 # FIELDS
 ALL = 0xFFFFFFFF
@@ -53,24 +30,12 @@ BUF_HELD = 2
 BUF_LOCKED = 3
 BUF_MASK = 0xFF0F  # state, pending, tag
 SECT_SYNC_FOUND = 1 << 8
-SECT_REPLAY = 1 << 12
-SECT_RETIMED = 1 << 21
 IRQ_SECTOR_DONE = 1 << 0
 IRQ_REPLAY_DONE = 1 << 7
 IRQ_ALL = 0x1FF
 FLAG_FIRST = 1
 FLAG_LAST = 2
 FLAG_REPLAY = 4
-
-# Fault settings that no sector here can reach, so every expected erasure
-# and fault kind is zero.
-QUIET_FAULTS = (
-    (FLT_SAT, 0x01FF),
-    (FLT_TA, 0x01F001FF),
-    (FLT_DROP, 0x00FF0000),
-    (FLT_LOL, 0xFFFFFFFF),
-    (ALT_FLT_TA, 0x01F001FF),
-)
 
 
 class Stim:
@@ -185,7 +150,7 @@ def test_reset(stim, rng):
     stim.read(SECTOR_BYTES, cm.reset_value("SECTOR_BYTES"))
     stim.note("every register of the reset table, read gate still high")
     for _, addr, value in cm.RESET_TABLE:
-        if addr == 0x018:  # BUF_CMD is write-only
+        if addr == BUF_CMD:  # write-only
             continue
         stim.read(addr, value)
     stim.add("G 0")

@@ -6,24 +6,20 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 import crb_model as cm  # noqa: E402
+from crb_model import (  # noqa: E402
+    ADAPT_START, ALT_EQ_ADAPT_MASK, ALT_EQ_LMS, ALT_FE_AGC, ALT_FE_BLW, EQ_ADAPT_MASK, FLT_HOLDOFF,
+    FLT_MASK, QUIET_FAULTS,
+)
 import gen_loops as gl  # noqa: E402
 import gen_retry as retry  # noqa: E402
 
 # REGISTERS
-ADAPT_START = 0x174
-ADAPT_START_RESET = 0x180
+ADAPT_START_RESET = cm.reset_value("ADAPT_START")
 ADAPT_START_BITS = 0x7FF
-EQ_ADAPT_MASK = 0x170
-ALT_EQ_ADAPT_MASK = 0x29C
-ADAPT_MASK_RESET = 0x3F7  # main tap 3 held
+ADAPT_MASK_RESET = cm.reset_value("EQ_ADAPT_MASK")  # main tap 3 held
 ADAPT_MASK_ALL = 0x3FF
-FLT_MASK = 0x210
-ALT_FE_AGC = 0x288
-ALT_FE_BLW = 0x28C
-ALT_EQ_LMS = 0x298
-FLT_HOLDOFF = 0x214
 SOURCE_LAST = 1 << 5  # EQ_LMS, coefficients from the last adapted values
-LOOP_READBACKS = [gl.RB_GAIN, gl.RB_BASELINE] + [gl.RB_COEF0 + 4 * k for k in range(10)]
+LOOP_READBACKS = [cm.RB_GAIN, cm.RB_BASELINE] + [cm.RB_COEF0 + 4 * k for k in range(10)]
 SECT_FAULT = 1 << 13
 SECT_SATURATION = 1 << 16
 
@@ -36,10 +32,10 @@ def centroid(coef):
 def start_values(stim, coef, gain):
     """Readbacks at the values a sector starts from: the programmed gain, no
     baseline and the table."""
-    stim.read(gl.RB_GAIN, gain, 0x3FF)
-    stim.read(gl.RB_BASELINE, 0, 0x3FF)
+    stim.read(cm.RB_GAIN, gain, 0x3FF)
+    stim.read(cm.RB_BASELINE, 0, 0x3FF)
     for tap, value in enumerate(coef):
-        stim.read(gl.RB_COEF0 + 4 * tap, value & 0x3FF, 0x3FF)
+        stim.read(cm.RB_COEF0 + 4 * tap, value & 0x3FF, 0x3FF)
 
 
 def snapshot(stim, addresses, check):
@@ -87,7 +83,7 @@ def test_adapt_start(g, stim, rng):
     coef = detuned_table()
     delay = gl.program_loops(g, stim, coef=coef, lms=True, agc=True, blw=True,
                              data_bytes=START_BYTES)
-    stim.write(gl.FE_GAIN, START_GAIN)
+    stim.write(cm.FE_GAIN, START_GAIN)
     stim.write(ADAPT_START, START_SYMBOL)
     stim.commit()
     first_beat = -(-START_SYMBOL // cm.LANES)
@@ -98,7 +94,7 @@ def test_adapt_start(g, stim, rng):
     gl.play(stim, [sector], delay, loose=True)
     at_beat(stim, 16)
     start_values(stim, coef, START_GAIN)
-    snapshot(stim, LOOP_READBACKS + [gl.RB_FREQ], "RS")
+    snapshot(stim, LOOP_READBACKS + [cm.RB_FREQ], "RS")
 
     # A new start written and committed with the gate high waits for the
     # drained clock, and the sector in flight keeps its own.
@@ -108,11 +104,11 @@ def test_adapt_start(g, stim, rng):
     stim.read(ADAPT_START, 0)
     at_beat(stim, first_beat - 80)
     snapshot(stim, LOOP_READBACKS, "RSAME")
-    stim.add(f"RDIFF {gl.RB_FREQ:03x}", 4)
+    stim.add(f"RDIFF {cm.RB_FREQ:03x}", 4)
     at_beat(stim, first_beat + 200)
-    stim.add(f"RDIFF {gl.RB_GAIN:03x}", 4)
-    stim.add(f"RDIFF {gl.RB_BASELINE:03x}", 4)
-    stim.add(f"XRDIFFANY {gl.RB_COEF0:03x} a", 40)
+    stim.add(f"RDIFF {cm.RB_GAIN:03x}", 4)
+    stim.add(f"RDIFF {cm.RB_BASELINE:03x}", 4)
+    stim.add(f"XRDIFFANY {cm.RB_COEF0:03x} a", 40)
     gl.wait_loop_sectors(stim)
     stim.poll(g["COMMIT"], 0, 1)
     gl.check_loop_status(stim)
@@ -122,16 +118,16 @@ def test_adapt_start(g, stim, rng):
     sector = gl.loop_sector(rng, "start_0", g["random_data"](rng, START_BYTES), channel)
     gl.play(stim, [sector], delay, loose=True)
     at_beat(stim, 2)
-    stim.add(f"RS {gl.RB_GAIN:03x}", 4)
+    stim.add(f"RS {cm.RB_GAIN:03x}", 4)
     at_beat(stim, 100)
-    stim.add(f"RDIFF {gl.RB_GAIN:03x}", 4)
+    stim.add(f"RDIFF {cm.RB_GAIN:03x}", 4)
     gl.wait_loop_sectors(stim)
     gl.check_loop_status(stim)
     stim.check_irq()
 
     stim.note(f"ADAPT_START {ADAPT_START_BITS} past the end of a {SHORT_BYTES}-byte sector")
     stim.write(ADAPT_START, ADAPT_START_BITS)
-    stim.write(gl.SECTOR_BYTES, SHORT_BYTES)
+    stim.write(cm.SECTOR_BYTES, SHORT_BYTES)
     stim.commit()
     sector = gl.loop_sector(rng, "start_past_end", g["random_data"](rng, SHORT_BYTES), channel)
     if len(sector.bits) > ADAPT_START_BITS:
@@ -148,10 +144,10 @@ def test_adapt_start(g, stim, rng):
     # start has no alternate copy.
     stim.note(f"a held replay pass holds its loops until symbol {START_SYMBOL} too")
     stim.write(ADAPT_START, START_SYMBOL)
-    stim.write(gl.SECTOR_BYTES, START_BYTES)
-    stim.write(retry.ALT_FLT_TA, 0x01F001FF)
+    stim.write(cm.SECTOR_BYTES, START_BYTES)
+    stim.write(cm.ALT_FLT_TA, retry.QUIET[cm.ALT_FLT_TA])
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
-    stim.write(retry.ALT_FE_GAIN, START_GAIN)
+    stim.write(cm.ALT_FE_GAIN, START_GAIN)
     stim.write(ALT_FE_AGC, 0x8 | gl.LOOP_ENABLE)
     stim.write(ALT_FE_BLW, 0x8 | gl.LOOP_ENABLE)
     stim.write(ALT_EQ_LMS, 0x8 | gl.LMS_ENABLE)
@@ -172,9 +168,9 @@ def test_adapt_start(g, stim, rng):
     stim.wait(60)
     start_values(stim, coef, START_GAIN)
     stim.wait(150)
-    stim.add(f"RDIFF {gl.RB_GAIN:03x}", 4)
-    stim.add(f"RDIFF {gl.RB_BASELINE:03x}", 4)
-    stim.add(f"XRDIFFANY {gl.RB_COEF0:03x} a", 40)
+    stim.add(f"RDIFF {cm.RB_GAIN:03x}", 4)
+    stim.add(f"RDIFF {cm.RB_BASELINE:03x}", 4)
+    stim.add(f"XRDIFFANY {cm.RB_COEF0:03x} a", 40)
     stim.add("WXW 8000", 8000)
     stim.add("XWCHK 0 0 0")
     stim.counts["sectors"] += 1
@@ -262,9 +258,9 @@ def test_lms_source_reset(g, stim, rng):
         stim.reset()
         stim.note(f"after reset: EQ_LMS 0x{lms:02x}, adapt mask "
                   f"{'at reset' if mask is None else hex(mask)}")
-        for addr, value in g["QUIET_FAULTS"]:
+        for addr, value in QUIET_FAULTS:
             stim.write(addr, value)
-        stim.write(gl.EQ_LMS, lms)
+        stim.write(cm.EQ_LMS, lms)
         if mask is not None:
             stim.write(EQ_ADAPT_MASK, mask)
         g["set_bytes"](stim, 200)
@@ -275,7 +271,7 @@ def test_lms_source_reset(g, stim, rng):
             stim.segment([g["make_sector"](rng, g["random_data"](rng, 200))])
             stim.wait(300)
             for tap, value in enumerate(table):
-                stim.read(gl.RB_COEF0 + 4 * tap, value & 0x3FF, 0x3FF)
+                stim.read(cm.RB_COEF0 + 4 * tap, value & 0x3FF, 0x3FF)
             stim.wait_sectors(2000)
             stim.check_status()
             stim.check_irq()
@@ -331,7 +327,7 @@ def play_overdrive(g, stim, rng, delay, name, holdoff, mask=SAT_MASK, bump_beat=
 def sector_done(g, stim):
     gl.wait_loop_sectors(stim)
     tag, _ = stim.loop_last
-    stim.read(gl.SECT_STATUS, tag | gl.SECT_SYNC_FOUND | SECT_FAULT | SECT_SATURATION,
+    stim.read(cm.SECT_STATUS, tag | gl.SECT_SYNC_FOUND | SECT_FAULT | SECT_SATURATION,
               0xFF | gl.SECT_SYNC_FOUND | SECT_FAULT | (0xF << 16))
     stim.irq |= g["IRQ_FAULT"]
     stim.check_irq()
@@ -348,8 +344,8 @@ def test_freeze_alignment(g, stim, rng):
     without the gain freeze shows that a few of those errors move the gain
     by more than that."""
     delay = gl.program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=FREEZE_BYTES)
-    stim.write(gl.FLT_SAT, SATURATION)
-    every = LOOP_READBACKS + [gl.RB_FREQ]
+    stim.write(cm.FLT_SAT, SATURATION)
+    every = LOOP_READBACKS + [cm.RB_FREQ]
 
     holdoff = 96
     bump = OVERDRIVE_LAST + 1 + holdoff + BUMP_LAG
@@ -359,29 +355,29 @@ def test_freeze_alignment(g, stim, rng):
     at_beat(stim, last + READ_LAG)
     snapshot(stim, every, "RSAME")
     at_beat(stim, bump + BUMP_READ)
-    stim.add(f"RDIFF {gl.RB_BASELINE:03x}", 4)
+    stim.add(f"RDIFF {cm.RB_BASELINE:03x}", 4)
     at_beat(stim, last + holdoff + MOVE_LAG)
-    stim.add(f"RDIFF {gl.RB_GAIN:03x}", 4)
-    stim.add(f"RDIFF {gl.RB_FREQ:03x}", 4)
-    stim.add(f"XRDIFFANY {gl.RB_COEF0:03x} a", 40)
+    stim.add(f"RDIFF {cm.RB_GAIN:03x}", 4)
+    stim.add(f"RDIFF {cm.RB_FREQ:03x}", 4)
+    stim.add(f"XRDIFFANY {cm.RB_COEF0:03x} a", 40)
     sector_done(g, stim)
 
     holdoff = 4
     first, last = play_overdrive(g, stim, rng, delay, "freeze_release", holdoff)
     at_beat(stim, first + READ_LAG)
-    snapshot(stim, [gl.RB_GAIN], "RS")
+    snapshot(stim, [cm.RB_GAIN], "RS")
     at_beat(stim, last)
-    snapshot(stim, [gl.RB_GAIN], "RSAME")
+    snapshot(stim, [cm.RB_GAIN], "RSAME")
     at_beat(stim, last + holdoff + READ_LAG)
-    stim.add(f"RNEAR {gl.RB_GAIN:03x} {RELEASE_LIMIT:x} 3ff", 4)
+    stim.add(f"RNEAR {cm.RB_GAIN:03x} {RELEASE_LIMIT:x} 3ff", 4)
     sector_done(g, stim)
 
     first, last = play_overdrive(g, stim, rng, delay, "gain_not_frozen", holdoff,
                                  SAT_MASK_GAIN_FREE)
     at_beat(stim, first)
-    stim.add(f"RS {gl.RB_GAIN:03x}", 4)
+    stim.add(f"RS {cm.RB_GAIN:03x}", 4)
     at_beat(stim, first + READ_LAG)
-    stim.add(f"RFAR {gl.RB_GAIN:03x} {RELEASE_LIMIT:x} 3ff", 4)
+    stim.add(f"RFAR {cm.RB_GAIN:03x} {RELEASE_LIMIT:x} 3ff", 4)
     sector_done(g, stim)
 
 

@@ -9,6 +9,11 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import channel as ch  # noqa: E402
 import crb_model as cm  # noqa: E402
+from crb_model import (  # noqa: E402
+    ADAPT_START, CNT_FAULT, CNT_SECTORS, CNT_SYNC_MISS, EQ_ADAPT_MASK, EQ_COEF0, EQ_LMS, FE_AGC,
+    FE_BLW, FE_GAIN, FLT_HOLDOFF, FLT_MASK, FLT_SAT, QUIET_FAULTS, RB_BASELINE, RB_COEF0, RB_FREQ,
+    RB_GAIN, SECTOR_BYTES, SECT_BYTES, SECT_STATUS, TR_CTRL, TR_FREQ, TR_PHASE, TR_ZPS_TARGET,
+)
 import head_channel as hc  # noqa: E402
 
 # LOOP CHANNEL
@@ -27,29 +32,7 @@ EVENT_GAIN = 0
 EVENT_PHASE = 1
 EVENT_ASPERITY = 2
 
-# REGISTERS
-FE_GAIN = 0x100
-FE_AGC = 0x108
-FE_BLW = 0x10C
-EQ_COEF0 = 0x140
-EQ_LMS = 0x16C
-EQ_ADAPT_MASK = 0x170
-ADAPT_START = 0x174
-TR_CTRL = 0x180
-TR_PHASE = 0x184
-TR_FREQ = 0x188
-TR_ZPS_TARGET = 0x198
-SECTOR_BYTES = 0x1E0
-SECT_STATUS = 0x024
-SECT_BYTES = 0x02C
-CNT_SECTORS = 0x030
-CNT_SYNC_MISS = 0x034
-CNT_FAULT = 0x040
-RB_GAIN = 0x060
-RB_FREQ = 0x064
-RB_BASELINE = 0x06C
-RB_COEF0 = 0x080
-
+# REGISTER FIELDS
 TR_LOOP_EN = 1 << 0
 TR_ZPS_EN = 1 << 1
 LOOP_ENABLE = 1 << 8  # FE_AGC and FE_BLW
@@ -260,7 +243,7 @@ def program_loops(g, stim, target=LOOP_TARGET, coef=None, timing=True, lms=False
                   blw=False, data_bytes=128, adapt_start=None):
     """Quiet faults, the target's FDTS tables, the FIR table and the loop enables.
     ADAPT_START keeps its reset value unless adapt_start is given."""
-    for addr, value in g["QUIET_FAULTS"]:
+    for addr, value in QUIET_FAULTS:
         stim.write(addr, value)
     for addr, value in fdts_image(target):
         stim.write(addr, value)
@@ -452,9 +435,6 @@ def test_loop_baseline_offset(g, stim, rng):
         stim.check_irq()
 
 
-FLT_SAT = 0x200
-FLT_MASK = 0x210
-FLT_HOLDOFF = 0x214
 OVERDRIVE_FIRST = 1600  # symbols
 OVERDRIVE_LAST = 4799
 OVERDRIVE = 3.0
@@ -535,7 +515,7 @@ def test_loop_full_sector(g, stim, rng):
 # computed on the very samples the block sees.
 def program_held(g, stim, data_bytes, target=LOOP_TARGET, coef=None, agc=0x8, blw=0x8,
                  lms=0x8, gain=0x100, adapt_start=None):
-    for addr, value in g["QUIET_FAULTS"]:
+    for addr, value in QUIET_FAULTS:
         stim.write(addr, value)
     for addr, value in fdts_image(target):
         stim.write(addr, value)
@@ -720,7 +700,7 @@ def test_loop_reset_faults(g, stim, rng):
     no fault may be raised and the written data are delivered."""
     delay = program_loops(g, stim, lms=True, data_bytes=4096)
     for name in ("FLT_SAT", "FLT_TA", "FLT_DROP", "FLT_LOL", "FLT_MASK", "ALT_FLT_TA"):
-        stim.write(g[name], cm.reset_value(name))
+        stim.write(cm.OFFSETS[name], cm.reset_value(name))
     stim.commit()
     for index, (phase, ppm) in enumerate(((0.2, 150.0), (-0.4, -180.0))):
         channel = Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))

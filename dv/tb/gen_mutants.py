@@ -1,3 +1,4 @@
+import crb_model as cm
 import gen_retry as gr
 
 # gen_top's namespace, filled by register()
@@ -16,7 +17,7 @@ def test_held_lock(stim, rng):
 
     delay = gr.retimed_setup(stim, gr.RETIMED_BYTES)
     stim.write(gr.cm.ALT_TR_MODE, gr.cm.TR_MODE_HELD)
-    stim.write(gr.FLT_LOL, 0xFFFFFFFF)
+    stim.write(cm.FLT_LOL, gr.QUIET[cm.FLT_LOL])
     stim.commit()
     stim.write(gr.top.CTRL, gr.CAPTURE_EN)
     for phase in (-0.5, 0.25):

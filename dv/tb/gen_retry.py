@@ -5,6 +5,10 @@ import numpy as np
 
 import channel as ch
 import crb_model as cm
+from crb_model import (
+    ALT_FE_GAIN, ALT_FE_OFFSET, ALT_FLT_TA, ALT_FLT_TA_COMP, ALT_SYNC_TOL, FLT_AUTOLOCK, FLT_DROP,
+    FLT_LOL, FLT_MASK, FLT_SAT, FLT_TA, FLT_TA_COMP,
+)
 import fault_model as fm
 
 # gen_top's namespace, filled by register()
@@ -33,10 +37,7 @@ IRQ_OVERFLOW = 1 << 6
 IRQ_REPLAY_DONE = 1 << 7
 BUF_STATE_MASK = 0x7
 BUF_TAG_MASK = 0xFF00
-ALT_FE_GAIN = 0x280
-ALT_FE_OFFSET = 0x284
-ALT_SYNC_TOL = 0x2A0
-FLT_AUTOLOCK = 0x218
+QUIET = dict(cm.QUIET_FAULTS)  # quiet setting by offset
 CAPTURE_EN = 0x1
 AUTO_RETRY = 0x2
 AUTO_RELEASE = 0x4
@@ -72,7 +73,7 @@ def buffer_is(stim, state, tag=None, pending=False):
 def setup(stim, count, ctrl=CAPTURE_EN):
     # Replay passes judge asperities by ALT_FLT_TA, which the main-path quiet
     # settings leave at its reset value, so it is quieted here too.
-    stim.write(ALT_FLT_TA, 0x01F001FF)
+    stim.write(ALT_FLT_TA, QUIET[ALT_FLT_TA])
     stim.quiet_faults()
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
     stim.shadow.alt_tr_mode = cm.TR_MODE_HELD
@@ -766,14 +767,6 @@ def test_regmap_timing(stim, rng):
 
 
 # FAULT SECTORS
-FLT_SAT = 0x200
-FLT_TA = 0x204
-FLT_DROP = 0x208
-FLT_LOL = 0x20C
-FLT_MASK = 0x210
-ALT_FLT_TA = 0x290
-FLT_TA_COMP = 0x21C
-ALT_FLT_TA_COMP = 0x294
 IRQ_FAULT = 1 << 4
 SECT_FAULT = 1 << 13
 PREAMBLE_PEAK = 1.5  # response units, 2T preamble through {1.0, 0.4, -0.1}
@@ -781,8 +774,8 @@ ASPERITY_RISE = 8  # symbols
 ASPERITY_TAU = 500.0
 
 
-def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=0x01FF, ta=0x01F001FF, alt_ta=0x01F001FF,
-                drop=0x00FF0000, mask=0x1E1F1F1F):
+def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=QUIET[FLT_SAT], ta=QUIET[FLT_TA],
+                alt_ta=QUIET[ALT_FLT_TA], drop=QUIET[FLT_DROP], mask=cm.reset_value("FLT_MASK")):
     """Loops off, loss of lock out of reach, the other detectors as given."""
     setup(stim, count, ctrl)
     stim.faults = fm.FaultSettings(sat, ta, alt_ta, drop, mask)
@@ -791,7 +784,7 @@ def fault_setup(stim, count, ctrl=CAPTURE_EN, sat=0x01FF, ta=0x01F001FF, alt_ta=
     stim.live_spans = []
     # The model has no asperity mode of the baseline estimate, so it is off.
     for addr, value in ((FLT_SAT, sat), (FLT_TA, ta), (ALT_FLT_TA, alt_ta), (FLT_DROP, drop),
-                        (FLT_MASK, mask), (FLT_LOL, 0xFFFFFFFF), (FLT_TA_COMP, 0),
+                        (FLT_MASK, mask), (FLT_LOL, QUIET[FLT_LOL]), (FLT_TA_COMP, 0),
                         (ALT_FLT_TA_COMP, 0)):
         stim.write(addr, value)
     stim.commit()
@@ -1149,8 +1142,8 @@ def corruption_setup(stim, lol=None):
     stim.lost_lock_lol = lol
     stim.write(FLT_LOL, lol)
     stim.write(FLT_SAT, LOST_LOCK_SAT)
-    stim.write(FLT_DROP, 0x00FF0000)
-    stim.write(FLT_TA, 0x01F001FF)
+    stim.write(FLT_DROP, QUIET[FLT_DROP])
+    stim.write(FLT_TA, QUIET[FLT_TA])
     stim.write(FLT_MASK, 0x1E1F1F1E)
     stim.write(FLT_AUTOLOCK, 0x1F)
     stim.write(cm.ALT_SPAN, 0xF01 | LOST_LOCK_LEAD << 4)
@@ -1309,7 +1302,7 @@ def test_retimed_six_defects(stim, rng):
     delay = retimed_setup(stim, RETIMED_BYTES, drop=0x00040010)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
     # Only the dropouts may erase here, so loss of lock stays out of reach.
-    stim.write(FLT_LOL, 0xFFFFFFFF)
+    stim.write(FLT_LOL, QUIET[FLT_LOL])
     stim.commit()
     stim.write(top.CTRL, CAPTURE_EN)
     defects = [(600 + 400 * k, 600 + 400 * k + 96) for k in range(6)]
@@ -1381,7 +1374,7 @@ def test_retimed_preempt(stim, rng):
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
     # The pass itself is judged here, so loss of lock stays out of reach and
     # erases nothing.
-    stim.write(FLT_LOL, 0xFFFFFFFF)
+    stim.write(FLT_LOL, QUIET[FLT_LOL])
     stim.commit()
     stim.write(top.CTRL, CAPTURE_EN)
     channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
@@ -1456,7 +1449,7 @@ def test_retimed_lock(stim, rng):
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
     # The pass itself is judged here, so loss of lock stays out of reach and
     # erases nothing.
-    stim.write(FLT_LOL, 0xFFFFFFFF)
+    stim.write(FLT_LOL, QUIET[FLT_LOL])
     stim.commit()
     stim.write(top.CTRL, CAPTURE_EN)
     for phase in (-0.5, -0.25, 0.0, 0.25, 0.5):
@@ -1637,7 +1630,7 @@ def test_fault_dropout_loops(stim, rng):
     # Ordinary beats of this channel reach an envelope of about 28, so a
     # threshold of 6 for 2 beats flags only the dropout.
     delay = retimed_setup(stim, RETIMED_BYTES, drop=0x00020006)
-    stim.write(FLT_LOL, 0xFFFFFFFF)
+    stim.write(FLT_LOL, QUIET[FLT_LOL])
     stim.write(top.CTRL, CAPTURE_EN)
     stim.commit()
     for position in (600, 1800):

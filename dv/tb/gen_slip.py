@@ -31,8 +31,8 @@ def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
               f"pad {pad}")
 
     # Live pass
-    stim.write(gl.TR_CTRL, gl.TR_ZPS_EN)
-    stim.write(gl.TR_FREQ, live_freq & 0xFFFFF)
+    stim.write(cm.TR_CTRL, gl.TR_ZPS_EN)
+    stim.write(cm.TR_FREQ, live_freq & 0xFFFFF)
     stim.write(gr.top.SYNC_PATTERN, ~MARK & 0xFFFFFFFF)
     stim.commit()
     gr.play_closed(stim, sector, delay)
@@ -41,8 +41,8 @@ def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
     gr.buffer_is(stim, gr.HELD, tag)
 
     # Retimed replay
-    stim.write(gl.TR_CTRL, gl.TR_LOOP_EN | gl.TR_ZPS_EN)
-    stim.write(gl.TR_FREQ, 0)
+    stim.write(cm.TR_CTRL, gl.TR_LOOP_EN | gl.TR_ZPS_EN)
+    stim.write(cm.TR_FREQ, 0)
     stim.write(gr.top.SYNC_PATTERN, MARK)
     stim.commit()
     stim.add("XWCLR")
@@ -59,8 +59,8 @@ def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
 def slip_setup(stim, count):
     delay = gr.retimed_setup(stim, count)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
-    stim.write(gr.FLT_LOL, 0xFFFFFFFF)
-    stim.write(gr.FLT_AUTOLOCK, 0)
+    stim.write(cm.FLT_LOL, gr.QUIET[cm.FLT_LOL])
+    stim.write(cm.FLT_AUTOLOCK, 0)
     stim.write(cm.ALT_SPAN, 0)
     stim.write(gr.top.CTRL, gr.CAPTURE_EN | gr.AUTO_RELEASE)
     stim.commit()

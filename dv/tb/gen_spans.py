@@ -163,7 +163,7 @@ def follow_on_case(stim, rng, second_beats):
     replay's own detector, 4 beats late, does not reach.
     """
     gr.fault_setup(stim, SPAN_BYTES, drop=DROP_T4)
-    stim.write(gr.FLT_AUTOLOCK, 0x04)
+    stim.write(cm.FLT_AUTOLOCK, 0x04)
     stim.commit()
     data = gr.top.random_data(rng, SPAN_BYTES)
     drop_beat = DATA_START // cm.LANES + 150
@@ -250,7 +250,7 @@ def test_random_spans(stim, rng):
     gr.fault_setup(stim, SPAN_BYTES, sat=SAT_WINDOW, drop=DROP_T4)
     for round_index in range(RANDOM_ROUNDS):
         autolock = AUTOLOCK_CHOICES[int(rng.integers(0, len(AUTOLOCK_CHOICES)))]
-        stim.write(gr.FLT_AUTOLOCK, autolock)
+        stim.write(cm.FLT_AUTOLOCK, autolock)
         stim.commit()
         for _ in range(100):
             first = random_span_sector(rng)

@@ -1,3 +1,4 @@
+import crb_model as cm
 import gen_retry as gr
 
 # gen_top's namespace, filled by register()
@@ -71,7 +72,7 @@ def test_spans_short_next(stim, rng):
     # With dropout out of FLT_AUTOLOCK, A is not locked, so B takes the
     # buffer once A's status is posted. B must keep its own empty record.
     stim.note("A's dropout does not auto-lock: B waits, then is held with no spans")
-    stim.write(gr.FLT_AUTOLOCK, 0x10)
+    stim.write(cm.FLT_AUTOLOCK, 0x10)
     stim.write(top.CTRL, gr.CAPTURE_EN)
     stim.commit()
     data = top.random_data(rng, SPAN_BYTES)

@@ -9,6 +9,15 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import channel as ch  # noqa: E402
 import crb_model as cm  # noqa: E402
+from crb_model import (  # noqa: E402
+    ALT_ERASE_GUARD, ALT_FE_GAIN, ALT_FE_OFFSET, ALT_SYNC_TOL, BUF_CMD, BUF_ERR, BUF_STATUS,
+    CNT_CMD_ERR, CNT_FAULT, CNT_LATE_START, CNT_REPLAY, CNT_SECTORS, CNT_SHORT, CNT_SYNC_MISS,
+    COMMIT, CTRL, EQ_COEF0, EQ_TARGET, ERASE_GUARD, FE_GAIN, FE_OFFSET, FLT_AUTOLOCK, FLT_MASK,
+    FLT_SAT, ID, IRQ_ENABLE, IRQ_STATUS, QUIET_FAULTS, RB_BASELINE, RB_COEF0, RB_FREQ, RB_GAIN,
+    RB_PHASE, SECTOR_BYTES, SECT_BYTES, SECT_STATUS, SECT_SYNC_POS, STATUS, SYNC_CTRL, SYNC_PATTERN,
+    SYNC_WIN_LEN, SYNC_WIN_START, TR_CTRL, TR_FREQ, TR_GAIN_ACQ, TR_PHASE, TR_SWITCH, TR_ZPS_TARGET,
+    VIT_CTRL, VIT_MASK,
+)
 
 # CHANNEL
 RESPONSE = (1.0, 0.4, -0.1)
@@ -17,71 +26,26 @@ EQ_DELAY = 3  # symbols, reset FIR
 SEED = 20261220
 TAG_WRAP_SECTORS = 260
 
-# REGISTER OFFSETS
-ID = 0x000
-CTRL = 0x004
-COMMIT = 0x008
-STATUS = 0x00C
-IRQ_STATUS = 0x010
-IRQ_ENABLE = 0x014
-BUF_CMD = 0x018
-BUF_STATUS = 0x01C
-BUF_ERR = 0x020
-SECT_STATUS = 0x024
-SECT_SYNC_POS = 0x028
-SECT_BYTES = 0x02C
-CNT_SECTORS = 0x030
-CNT_SYNC_MISS = 0x034
-CNT_SHORT = 0x038
-CNT_LATE_START = 0x03C
-CNT_FAULT = 0x040
-CNT_REPLAY = 0x044
-CNT_CMD_ERR = 0x048
-RB_GAIN = 0x060
-RB_FREQ = 0x064
-RB_PHASE = 0x068
-RB_BASELINE = 0x06C
-RB_COEF0 = 0x080
-FE_GAIN = 0x100
-FE_OFFSET = 0x104
-EQ_COEF0 = 0x140
-EQ_TARGET = 0x168
-TR_CTRL = 0x180
-TR_PHASE = 0x184
-TR_FREQ = 0x188
-TR_ZPS_TARGET = 0x198
-TR_GAIN_ACQ = 0x18C
-TR_SWITCH = 0x194
+# TR_CTRL FIELDS
 TR_LOOP_EN = 1 << 0
 TR_ZPS_EN = 1 << 1
-SYNC_PATTERN = 0x1D0
-SYNC_CTRL = 0x1D4
-SYNC_WIN_LEN = 0x1DC
-SECTOR_BYTES = 0x1E0
-FLT_SAT = 0x200
-FLT_TA = 0x204
-FLT_DROP = 0x208
-FLT_LOL = 0x20C
-FLT_MASK = 0x210
-ALT_FE_GAIN = 0x280
-ALT_FLT_TA = 0x290
 
 # Register fields of the main path, as model settings.
 SETTING_FIELDS = {
-    0x100: lambda s, v: setattr(s, "fe_gain", v & 0x3FF),
-    0x104: lambda s, v: setattr(s, "fe_offset", v & 0x3FF),
-    0x168: lambda s, v: setattr(s, "target", cm.target_from_word(v)),
-    0x1C0: lambda s, v: setattr(s, "vit_mask", v & 0xFFFF),
-    0x1C4: lambda s, v: setattr(s, "vit_bm_shift", v & 0x7),
-    0x1D0: lambda s, v: setattr(s, "sync_pattern", v),
-    0x1D8: lambda s, v: setattr(s, "sync_win_start", v & 0xFFFF),
-    0x1DC: lambda s, v: setattr(s, "sync_win_len", v & 0xFFFF),
-    0x1E0: lambda s, v: setattr(s, "sector_bytes", v & 0x1FFF),
-    0x1E4: lambda s, v: setattr(s, "erase_guard", v & 0xF),
-    0x280: lambda s, v: setattr(s, "alt_fe_gain", v & 0x3FF),
-    0x284: lambda s, v: setattr(s, "alt_fe_offset", v & 0x3FF),
-    0x2A0: lambda s, v: setattr(s, "alt_sync_tol", v & 0x7),
-    0x2A4: lambda s, v: setattr(s, "alt_erase_guard", v & 0xF),
+    FE_GAIN: lambda s, v: setattr(s, "fe_gain", v & 0x3FF),
+    FE_OFFSET: lambda s, v: setattr(s, "fe_offset", v & 0x3FF),
+    EQ_TARGET: lambda s, v: setattr(s, "target", cm.target_from_word(v)),
+    VIT_MASK: lambda s, v: setattr(s, "vit_mask", v & 0xFFFF),
+    VIT_CTRL: lambda s, v: setattr(s, "vit_bm_shift", v & 0x7),
+    SYNC_PATTERN: lambda s, v: setattr(s, "sync_pattern", v),
+    SYNC_WIN_START: lambda s, v: setattr(s, "sync_win_start", v & 0xFFFF),
+    SYNC_WIN_LEN: lambda s, v: setattr(s, "sync_win_len", v & 0xFFFF),
+    SECTOR_BYTES: lambda s, v: setattr(s, "sector_bytes", v & 0x1FFF),
+    ERASE_GUARD: lambda s, v: setattr(s, "erase_guard", v & 0xF),
+    ALT_FE_GAIN: lambda s, v: setattr(s, "alt_fe_gain", v & 0x3FF),
+    ALT_FE_OFFSET: lambda s, v: setattr(s, "alt_fe_offset", v & 0x3FF),
+    ALT_SYNC_TOL: lambda s, v: setattr(s, "alt_sync_tol", v & 0x7),
+    ALT_ERASE_GUARD: lambda s, v: setattr(s, "alt_erase_guard", v & 0xF),
 }
 
 
@@ -96,7 +60,7 @@ def set_coef(settings, tap, value):
     settings.eq_coef = tuple(coef)
 
 
-SETTING_FIELDS[0x1D4] = set_sync_ctrl
+SETTING_FIELDS[SYNC_CTRL] = set_sync_ctrl
 for _tap in range(10):
     SETTING_FIELDS[EQ_COEF0 + 4 * _tap] = lambda s, v, t=_tap: set_coef(s, t, v)
 
@@ -114,17 +78,6 @@ IRQ_FAULT = 1 << 4
 IRQ_LOCK_LOST = 1 << 8
 IRQ_ALL = 0x1FF
 ALL = 0xFFFFFFFF
-
-# Fault detector settings that no sector of these tests can reach. The
-# model has no fault detectors, so every test that compares erasures and
-# statuses with it keeps them out of the way.
-QUIET_FAULTS = [
-    (FLT_SAT, 0x01FF),  # 255 full-scale codes within one beat
-    (FLT_TA, 0x01F001FF),  # baseline measure of a beat pair stays within 16 x 31
-    (FLT_DROP, 0x00FF0000),  # envelope below 0
-    (FLT_LOL, 0xFFFFFFFF),
-    (ALT_FLT_TA, 0x01F001FF),  # the same for replay passes
-]
 
 
 # SECTORS
@@ -849,7 +802,7 @@ def test_fdts_clean(stim, rng):
 def test_tags(stim, rng):
     # Auto-lock would hold the missed sector in the replay buffer, and the
     # tag counter skips a locked tag, so it is turned off for a plain count.
-    stim.write(0x218, 0)
+    stim.write(FLT_AUTOLOCK, 0)
     stim.quiet_faults()
     set_bytes(stim, 40)
     stim.read(STATUS, 0x0002, 0xFF02)
@@ -891,7 +844,6 @@ def test_tags(stim, rng):
 LOCK_GAP_BURST = 32 * cm.LANES  # preamble symbols, no mark
 LOCK_GAP_BYTES = 256
 LOCK_GAP_TR_LOCK = 0x0010FFFF
-FLT_AUTOLOCK = 0x218
 
 
 def test_lock_status_gap(stim, rng):
@@ -956,10 +908,6 @@ SETTINGS_BITS = (
 )
 
 
-def register_offset(name):
-    return next(addr for entry, addr, _ in cm.RESET_TABLE if entry == name)
-
-
 def merge_bytes(old, value, strb):
     lanes = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
     return (old & ~lanes) | (value & lanes)
@@ -970,7 +918,7 @@ def test_regmap_settings(stim, rng):
 
     stim.note("reset values, writable bits and byte strobes")
     for name, bits in SETTINGS_BITS:
-        addr = register_offset(name)
+        addr = cm.OFFSETS[name]
         reset = cm.reset_value(name)
         stim.read(addr, reset)
         stim.write(addr, ALL)
@@ -989,16 +937,16 @@ def test_regmap_settings(stim, rng):
     stim.note("shadow values read back before and after COMMIT")
     values = {name: int(rng.integers(0, 1 << 32)) & bits for name, bits in SETTINGS_BITS}
     for name, value in values.items():
-        stim.write(register_offset(name), value)
+        stim.write(cm.OFFSETS[name], value)
     stim.read(COMMIT, 0)
     for name, value in values.items():
-        stim.read(register_offset(name), value)
+        stim.read(cm.OFFSETS[name], value)
     stim.write(COMMIT, 1)
     stim.poll(COMMIT, 0, 1)
     for name, value in values.items():
-        stim.read(register_offset(name), value)
+        stim.read(cm.OFFSETS[name], value)
     for name, _ in SETTINGS_BITS:
-        stim.write(register_offset(name), cm.reset_value(name))
+        stim.write(cm.OFFSETS[name], cm.reset_value(name))
     stim.commit()
 
     stim.note("a window start written during a sector acts only after COMMIT")
@@ -1008,10 +956,10 @@ def test_regmap_settings(stim, rng):
     stim.segment([sector])
     stim.wait(40)
     late_start = sector.mark_end + EQ_DELAY + 8
-    stim.write(register_offset("SYNC_WIN_START"), late_start)
+    stim.write(SYNC_WIN_START, late_start)
     stim.write(COMMIT, 1)
     stim.read(COMMIT, 1)
-    stim.read(register_offset("SYNC_WIN_START"), late_start)
+    stim.read(SYNC_WIN_START, late_start)
     stim.wait_sectors()
     stim.poll(COMMIT, 0, 1)
     stim.check_status()
@@ -1025,12 +973,12 @@ def test_regmap_settings(stim, rng):
     stim.check_irq()
 
     stim.note("detector settings through a noisy sector")
-    stim.write(register_offset("SYNC_WIN_START"), cm.reset_value("SYNC_WIN_START"))
-    stim.write(register_offset("VIT_CTRL"), 0x2)
-    stim.write(register_offset("ERASE_GUARD"), 0x5)
+    stim.write(SYNC_WIN_START, cm.reset_value("SYNC_WIN_START"))
+    stim.write(VIT_CTRL, 0x2)
+    stim.write(ERASE_GUARD, 0x5)
     stim.commit()
     one_sector(stim, make_sector(rng, random_data(rng, 80), snr_db=10.0, check_data=False))
-    stim.write(register_offset("VIT_MASK"), 0x7BDE)
+    stim.write(VIT_MASK, 0x7BDE)
     stim.commit()
     one_sector(stim, make_sector(rng, random_data(rng, 80), snr_db=12.0, check_data=False))
 
@@ -1211,7 +1159,7 @@ def test_late_seed(stim, rng):
     stim.write(TR_CTRL, TR_LOOP_EN)
     stim.write(TR_GAIN_ACQ, 0x1F10)
     stim.write(TR_SWITCH, 0x7FF)
-    stim.write(retry.FLT_AUTOLOCK, 0)
+    stim.write(cm.FLT_AUTOLOCK, 0)
 
     # Every beat carries the same 2T preamble, and the target sits a quarter
     # UI above its phase, so every acquisition error is positive and an
