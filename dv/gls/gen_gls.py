@@ -119,10 +119,7 @@ def expect_data(stim, data, tag, replay):
 def play(stim, sector, lead=10, tail=12):
     stim.add(f"I {lead:x}", lead)
     for beat in sector.codes:
-        word = 0
-        for lane in range(ch.LANES):
-            word |= (int(beat[lane]) & 0x3F) << (6 * lane)
-        stim.add(f"B 1 {word:012x}", 1)
+        stim.add(f"B 1 {cm.adc_word(beat):012x}", 1)
     stim.add(f"I {tail:x}", tail)
 
 

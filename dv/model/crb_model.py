@@ -174,6 +174,11 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def adc_word(codes):
+    """Port word of one beat of ADC codes, lane 0 in the low six bits."""
+    return sum((int(code) & 0x3F) << (6 * lane) for lane, code in enumerate(codes))
+
+
 def target_word(target):
     taps = taps4(target)
     return sum((t & 0xFF) << (8 * k) for k, t in enumerate(taps))

@@ -183,7 +183,7 @@ def emit_sector(stim, sector, delay, hook=None, target=LOOP_TARGET, expect=None)
     if expect is not None:
         codes, near = expect
         for beat in range(len(codes)):
-            word = sum((int(codes[beat, lane]) & 0x3F) << (6 * lane) for lane in range(cm.LANES))
+            word = cm.adc_word(codes[beat])
             skip = sum(int(near[beat, lane]) << lane for lane in range(cm.LANES))
             stim.add(f"HX {word:012x} {skip:02x}")
     if hook is not None:

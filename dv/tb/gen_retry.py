@@ -166,11 +166,7 @@ def live_late(stim, sector, drop, emit_lead=True):
     stim.irq |= top.IRQ_LATE_START
     if emit_lead:
         stim.add(f"I {LEAD:x}", LEAD)
-    for beat in sector.codes:
-        word = 0
-        for lane in range(cm.LANES):
-            word |= (int(beat[lane]) & 0x3F) << (6 * lane)
-        stim.add(f"B 1 {word:012x}", 1)
+    emit_beats(stim, sector.codes, 1)
     stim.add("I c", 12)
     return result
 
@@ -829,10 +825,7 @@ def fault_sector(rng, data, preamble=64, scale=None, ta=None, snr_db=None):
 
 def emit_beats(stim, codes, gate):
     for beat in codes:
-        word = 0
-        for lane in range(cm.LANES):
-            word |= (int(beat[lane]) & 0x3F) << (6 * lane)
-        stim.add(f"B {gate:x} {word:012x}", 1)
+        stim.add(f"B {gate:x} {cm.adc_word(beat):012x}", 1)
 
 
 def zero_beats(stim, count):

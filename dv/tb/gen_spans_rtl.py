@@ -11,6 +11,29 @@ GAP_IDLE = 7  # idle clocks between two sectors at the minimum gap
 REPLAY_IDLE = 600
 
 
+# SECTOR PAIRS
+def dropout_pair(stim, rng, start, b_beats):
+    """Sector A with a dropout and the first beats of a clean sector B, with their tags."""
+    top = gr.top
+    data = top.random_data(rng, SPAN_BYTES)
+    scale = (start + 8 * DROP_FIRST, start + 8 * (DROP_FIRST + DROP_BEATS), 0.05)
+    a_sector = gr.fault_sector(rng, data, scale=scale)
+    b_codes = gr.fault_sector(rng, top.random_data(rng, SPAN_BYTES)).codes[:b_beats]
+    a_tag = stim.next_tag
+    b_tag = (a_tag + 1) % gr.cm.TAG_MOD
+    stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+    return a_sector, b_codes, a_tag, b_tag
+
+
+def play_pair(stim, a_codes, b_codes):
+    gr.zero_beats(stim, gr.LEAD)
+    gr.emit_beats(stim, a_codes, 1)
+    gr.zero_beats(stim, GAP_IDLE)
+    gr.emit_beats(stim, b_codes, 1)
+    gr.zero_beats(stim, REPLAY_IDLE)
+
+
+# TESTS
 def test_spans_short_next(stim, rng):
     """A short live sector at the minimum gap must not take the spans or the auto-lock of the one before.
 
@@ -30,14 +53,7 @@ def test_spans_short_next(stim, rng):
     lead = (stim.alt_span >> 4) & 0xF
     for b_beats in (1, 8, 79):
         stim.note(f"A with a dropout, then B of {b_beats} beats at the minimum gap")
-        data = top.random_data(rng, SPAN_BYTES)
-        scale = (start + 8 * DROP_FIRST, start + 8 * (DROP_FIRST + DROP_BEATS), 0.05)
-        a_sector = gr.fault_sector(rng, data, scale=scale)
-        b_codes = gr.fault_sector(rng, top.random_data(rng, SPAN_BYTES)).codes[:b_beats]
-
-        a_tag = stim.next_tag
-        b_tag = (a_tag + 1) % gr.cm.TAG_MOD
-        stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+        a_sector, b_codes, a_tag, b_tag = dropout_pair(stim, rng, start, b_beats)
         _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
         a_spans = list(a_faults.spans)
         if len(a_spans) != 1 or not a_spans[0][2] & (1 << fm.DROP):
@@ -49,11 +65,7 @@ def test_spans_short_next(stim, rng):
         if b_faults.kinds:
             raise gr.cm.ModelError("spans_short_next: B must be clean")
 
-        gr.zero_beats(stim, gr.LEAD)
-        gr.emit_beats(stim, a_sector.codes, 1)
-        gr.zero_beats(stim, GAP_IDLE)
-        gr.emit_beats(stim, b_codes, 1)
-        gr.zero_beats(stim, REPLAY_IDLE)
+        play_pair(stim, a_sector.codes, b_codes)
 
         stim.note(f"A auto-locks and its replay flags beats {a_spans[0][0] - lead} to {a_spans[0][1]}")
         stim.live_spans = a_spans
@@ -75,22 +87,12 @@ def test_spans_short_next(stim, rng):
     stim.write(cm.FLT_AUTOLOCK, 0x10)
     stim.write(top.CTRL, gr.CAPTURE_EN)
     stim.commit()
-    data = top.random_data(rng, SPAN_BYTES)
-    scale = (start + 8 * DROP_FIRST, start + 8 * (DROP_FIRST + DROP_BEATS), 0.05)
-    a_sector = gr.fault_sector(rng, data, scale=scale)
-    b_codes = gr.fault_sector(rng, top.random_data(rng, SPAN_BYTES)).codes[:8]
-    a_tag = stim.next_tag
-    b_tag = (a_tag + 1) % gr.cm.TAG_MOD
-    stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+    a_sector, b_codes, a_tag, b_tag = dropout_pair(stim, rng, start, 8)
     _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
     b_result, b_faults = gr.expect_faulty(stim, b_codes, b_tag, False)
     if not a_faults.spans or b_faults.kinds or not b_result.frame.miss:
         raise gr.cm.ModelError("spans_short_next: A needs a span, B must be a clean sync miss")
-    gr.zero_beats(stim, gr.LEAD)
-    gr.emit_beats(stim, a_sector.codes, 1)
-    gr.zero_beats(stim, GAP_IDLE)
-    gr.emit_beats(stim, b_codes, 1)
-    gr.zero_beats(stim, REPLAY_IDLE)
+    play_pair(stim, a_sector.codes, b_codes)
     stim.wait_sectors()
     stim.read(top.BUF_STATUS, gr.LOCKED | (b_tag << 8),
               gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | gr.cm.BUF_SPAN_COUNT_MASK

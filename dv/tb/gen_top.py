@@ -248,10 +248,7 @@ class Stim:
         if emit_lead:
             self.add(f"I {lead:x}", lead)
         for clock in range(lead, len(gate) - tail):
-            word = 0
-            for lane in range(cm.LANES):
-                word |= (int(codes[clock, lane]) & 0x3F) << (6 * lane)
-            self.add(f"B {int(gate[clock]):x} {word:012x}", 1)
+            self.add(f"B {int(gate[clock]):x} {cm.adc_word(codes[clock]):012x}", 1)
         self.add(f"I {tail:x}", tail)
         self.counts["late"] += len(sequence.late_events)
         if sequence.late_events:
