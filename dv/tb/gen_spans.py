@@ -167,7 +167,7 @@ def follow_on_case(stim, rng, second_beats):
     replay's own detector, 4 beats late, does not reach.
     """
     gr.fault_setup(stim, SPAN_BYTES, drop=DROP_T4)
-    stim.write(gr.FLT_AUTOLOCK, 0x04)
+    stim.write(cm.FLT_AUTOLOCK, 0x04)
     stim.commit()
     data = gr.top.random_data(rng, SPAN_BYTES)
     drop_beat = DATA_START // cm.LANES + 150
@@ -257,8 +257,8 @@ def test_random_spans(stim, rng):
     for round_index in range(RANDOM_ROUNDS):
         autolock = AUTOLOCK_CHOICES[int(rng.integers(0, len(AUTOLOCK_CHOICES)))]
         distance = MERGE_CHOICES[int(rng.integers(0, len(MERGE_CHOICES)))]
-        stim.write(gr.FLT_AUTOLOCK, autolock)
-        stim.write(gr.FLT_SPAN_MERGE, distance)
+        stim.write(cm.FLT_AUTOLOCK, autolock)
+        stim.write(cm.FLT_SPAN_MERGE, distance)
         stim.commit()
         stim.faults = dataclasses.replace(stim.faults, flt_span_merge=distance)
         for _ in range(100):
