@@ -16,3 +16,15 @@ foreach corner $::env(CORNERS) {
       -fields {slew cap fanout} -digits 2 >> $corner_report
   }
 }
+
+# CLOCK ARRIVAL
+# The input delays of the SDC assume the earliest and latest clock arrival
+# of the laid-out units, so each unit's own arrival is reported beside them.
+set latency_report $::env(REPORTS_DIR)/6_finish_latency.rpt
+close [open $latency_report w]
+foreach corner $::env(CORNERS) {
+  set report_channel [open $latency_report a]
+  puts $report_channel "\nCRB_LATENCY $corner"
+  close $report_channel
+  report_clock_latency -scenes $corner -digits 2 >> $latency_report
+}

@@ -45,6 +45,23 @@ def corner_slacks(text):
     return slacks
 
 
+def clock_latency(text):
+    """Earliest and latest clock arrival per corner over both edges."""
+    latency = {}
+    corner = None
+    for line in text.splitlines():
+        heading = re.match(r"CRB_LATENCY (\S+)$", line)
+        if heading:
+            corner = heading.group(1)
+            continue
+        total = re.match(r"\s*(-?\d+\.\d+)\s+(-?\d+\.\d+) latency$", line)
+        if total and corner is not None:
+            low, high = float(total.group(1)), float(total.group(2))
+            old = latency.get(corner, (low, high))
+            latency[corner] = (min(old[0], low), max(old[1], high))
+    return latency
+
+
 def unrouted_nets(def_text):
     """Signal nets with two or more connections and no routed wire in the final DEF."""
     nets = re.search(r"^NETS \d+ ;\n(.*?)^END NETS", def_text, flags=re.M | re.S)
@@ -80,6 +97,7 @@ def main():
         route_log = read(logs / "5_2_route.log")
         read(reports / "5_route_drc.rpt")
         slacks = corner_slacks(read(reports / "6_finish_corners.rpt"))
+        latency = clock_latency(read(reports / "6_finish_latency.rpt"))
         unrouted, nets = unrouted_nets(read(results / "6_final.def"))
         synth_cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", read(reports / "synth_stat.txt"), flags=re.M)
     except (OSError, ValueError) as error:
@@ -114,6 +132,10 @@ def main():
                              ("min", "asynchronous"): "removal"}[(delay, group)]
                     status |= fail(f"{check} slack {slacks[key]:.2f} ps at {corner}")
 
+    for corner in CORNERS:
+        if corner not in latency:
+            status |= fail(f"no clock latency reported at {corner}")
+
     # SUMMARY
     def figure(key):
         value = finish.get(key)
@@ -135,6 +157,9 @@ def main():
                                                    ("recovery", "max", "asynchronous"),
                                                    ("removal", "min", "asynchronous")))
         print(f"{corner} {row}")
+    for corner in CORNERS:
+        if corner in latency:
+            print(f"{corner} clock_latency {latency[corner][0]:.2f} {latency[corner][1]:.2f}")
     print(f"drc {drc} unrouted {len(unrouted)} of {nets} nets")
     print("PASS" if status == 0 else "FAIL")
     return status
