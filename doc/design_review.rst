@@ -348,11 +348,11 @@ before its fix.
        measure hovers near the thresholds, so it records several spans and
        can fill all four slots and set the overflow.
      - Medium
-     - A new defect run that starts within ``FLT_HOLDOFF`` beats of the
+     - A new defect run that starts within ``FLT_SPAN_MERGE`` beats of the
        previous span's last beat and shares a fault kind with it is merged
-       into that span. A merged run never counts towards the four spans.
-     - ``make test-top`` (``spans_asperity``: one asperity records one span,
-       two asperities 300 beats apart record two), the ``a_span_merged``
+       into that span (row 38). A merged run never counts towards the four
+       spans.
+     - ``make test-top`` (``spans_asperity``), the ``a_span_merged``
        property of the fault checker.
    * - 26
      - A fault flagged on beats k to m froze every loop one clock after the
@@ -487,3 +487,32 @@ before its fix.
      - None yet. Raising the minimum input delays would relax the port
        delays, which the sign-off rules forbid.
      - ``make pnr-crb_frc``, ``make pnr-crb_ram_sp`` (both fail).
+   * - 37
+     - With ``EQ_LMS`` [5] set, a coefficient table committed by firmware
+       was never used. The adapted set held the reset table after reset,
+       so the first sector, and every later one, started from the reset
+       table or from the adapted values.
+     - Medium (firmware cannot choose where adaptation starts)
+     - A commit that follows a write to any of ``EQ_COEF0`` to
+       ``EQ_COEF9`` since the previous commit makes the next sector start,
+       live or replayed, load the table whatever its source setting. Later
+       sectors go on from the adapted values, and a commit without a
+       coefficient write does not reload. Any write counts, so firmware that
+       rewrites the whole register set before each commit restarts
+       adaptation each time.
+     - ``make test-top`` (``lms_source_reset``, ``lms_source_replay``), the
+       reload properties of the register and equalizer checkers.
+   * - 38
+     - A 64-code asperity at ``FLT_TA`` 400/200 recorded two spans when its
+       fault stayed clear for longer than ``FLT_HOLDOFF`` (8 beats) on its
+       decaying tail (3 of the 40 sectors of ``spans_asperity``). Merging
+       them by a longer holdoff would freeze the loops for as long.
+     - Medium
+     - Span merging has its own distance, ``FLT_SPAN_MERGE`` (0x220, reset
+       40 beats, the smallest that merges every one of the 40 sectors), and
+       ``FLT_HOLDOFF`` keeps only the loop release. Live sectors and replay
+       passes use the active value. Spans of separate defects up to 40
+       beats apart are now joined (listed in the README).
+     - ``make test-top`` (``spans_asperity``: 40 sectors with one span each,
+       pairs 52 and 28 beats apart recording two and one span;
+       ``random_spans`` with distances 0, 8 and 40), ``a_span_merged``.
