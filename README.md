@@ -317,11 +317,14 @@ Open points and weaknesses:
 - A saturation window that reached its count keeps the fault raised through
   the whole next window, so up to two windows of beats after the last
   full-scale code are flagged and frozen.
-- Span merging uses `FLT_HOLDOFF`. One asperity can still record two or
-  three spans when its fault stays clear for longer than the holdoff on its
-  decaying tail (9 of 40 model draws of a 64-code asperity at `FLT_TA`
-  400/200 with the reset holdoff of 8), and merging every piece takes a
-  holdoff of about 32, which also freezes the loops longer.
+- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), which merges every
+  piece of the 40 asperity sectors of `spans_asperity`. Over 400 model draws
+  of the same 64-code asperity at `FLT_TA` 400/200, 20 still record two
+  spans at 40 and 5 at 64, and all merge at 134. A distance of 40 also
+  joins defects whose spans lie up to 40 beats apart, so their replay
+  erases and freezes the clean beats between them. In the model, 3 of 403
+  clean noise-free 600-byte sectors raise the asperity fault at the reset
+  `FLT_TA`; the test redraws those sectors.
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
@@ -342,9 +345,11 @@ Open points and weaknesses:
   at `ADAPT_START` (reset 384 symbols). With that value a channel gain error
   of a few dB is not taken out before the lock point or the sync mark of a
   512-symbol preamble, so `loop_gain`, `loop_gain_channel` and
-  `loop_full_sector` program `ADAPT_START` = 0. The coefficients after reset
-  are the fixed reset table, so with `EQ_LMS[5]` set the first sector starts
-  from it even when firmware has committed another table.
+  `loop_full_sector` program `ADAPT_START` = 0. A commit reloads the
+  adapted coefficients from the table after any write to it, so firmware
+  that rewrites every register before each commit restarts adaptation each
+  time. No test writes a coefficient in the clock a commit is applied (the
+  register checker checks the rule in every test).
 - The equalizer delay bound is measured on the loop channel with its own
   least-squares table, whose tap 3 is a side tap. The same sectors with
   every tap adapting also meet the bound, so `eq_delay_long` shows that the
