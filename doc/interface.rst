@@ -323,7 +323,24 @@ fraction.
 - At the first beat of a sector, with ``EQ_LMS`` [5] = 0, every ``A_k`` is
   loaded with ``EQ_COEF_k`` and zero fraction, and that beat already uses the
   table. With ``EQ_LMS`` [5] = 1 the accumulators keep the values the last
-  sector left, so the first sector after reset starts from the reset table.
+  sector left, so the first sector after reset starts from the reset table
+  unless a new table was committed before it.
+- A commit makes the table new when any of ``EQ_COEF0`` to ``EQ_COEF9`` was
+  written since the commit before it was applied. Any write counts, whatever
+  its value and byte strobes, so rewriting a word with its own value and
+  committing restarts the adaptation from the table. A write in the clock a
+  commit is applied counts for the next commit, as its value does. The next
+  sector start, of a live sector or a replay pass, loads a new table as
+  above whatever ``EQ_LMS`` [5] or ``ALT_EQ_LMS`` [5] says, and the table is
+  then no longer new. Later sectors with [5] = 1 go on from the adapted
+  values, and a commit without a coefficient write does not reload them.
+  Until that sector start ``RB_COEF`` reads the values the last sector left.
+- A commit is applied only while the data path is drained and no pass runs,
+  so the sector start that loads a new table is that of the first sector or
+  pass to run with the commit's settings. A commit applied while a replay is
+  pending goes first, and the pass starts from the new table. A commit
+  written while a pass runs waits for it, the pass runs on as it started,
+  and the sector or pass after it starts from the new table.
 - With ``EQ_LMS`` [4] set, the error beat of samples ``n0`` to ``n0+7``
   updates every tap *k* whose ``EQ_ADAPT_MASK`` bit is set (sign-error LMS):
 
@@ -965,14 +982,17 @@ baseline measure covers two beats, the first beat is moved back:
 but never before beat 0 and never onto the previous span, so that it is at
 least the beat after that span's last beat.
 
-One defect can leave gaps of a few clean beats (the asperity measure covers
-two beats and hovers near its thresholds), so a run that starts close to the
-previous span is merged into it. Let *P* be the previous span of the sector
-with last beat *L* and kinds *K*, and let a new run of defect beats start on
-beat *n* with first beat *f* (moved back as above). With holdoff *H*
-(``FLT_HOLDOFF``), the run is merged into *P* when both hold:
+One defect can leave gaps of clean beats. The asperity measure hovers near
+its thresholds while an asperity decays, and its fault can stay clear for
+tens of beats before it rises again. A run that starts close to the
+previous span is therefore merged into it. The merge distance *D*
+(``FLT_SPAN_MERGE``) is a setting of its own, and ``FLT_HOLDOFF`` plays no
+part in it. Let *P* be the previous span of the sector with last beat *L*
+and kinds *K*, and let a new run of defect beats start on beat *n* with
+first beat *f* (moved back as above). The run is merged into *P* when both
+hold:
 
-- *f* <= *L* + *H*, that is, the run starts on one of the *H* beats after
+- *f* <= *L* + *D*, that is, the run starts on one of the *D* beats after
   *P* ends,
 - at least one fault active on beat *n* is one of the kinds *K*.
 
@@ -980,8 +1000,9 @@ A merged run extends *P*. Its last beat becomes the run's last beat, its
 kinds become *K* together with every kind active on the run, and its first
 beat stays. The next run is then compared with the extended span. A run
 whose faults on beat *n* share no kind with *K* starts a new span even
-inside the holdoff (an asperity span followed by a saturation run, for
-example). With *H* = 0 no run is merged.
+within *D* beats (an asperity span followed by a saturation run, for
+example). With *D* = 0 no run is merged. Live sectors and replay passes
+both use the active ``FLT_SPAN_MERGE``, which has no alternate copy.
 
 Spans are kept in order. The first four spans of a sector are recorded. A
 fifth and every later span is dropped and the sector's span overflow is set.
@@ -1656,6 +1677,8 @@ Control and status
      - RW
      - 0
      - Write [0] = 1 requests a commit. Read [0] is ``COMMIT_PENDING``.
+       A commit after an ``EQ_COEF`` write also reloads the adapted
+       coefficients at the next sector start (see Equalizer).
    * - 0x00C
      - ``STATUS``
      - RO
@@ -1829,7 +1852,8 @@ replay pass uses.
      - ``EQ_LMS``
      - 0x8
      - [3:0] LMS step shift, [4] enable, [5] coefficient source (0 table,
-       1 last adapted values). *alt*
+       1 last adapted values, except at the first sector start after a
+       committed ``EQ_COEF`` write, which loads the table). *alt*
    * - 0x170
      - ``EQ_ADAPT_MASK``
      - 0x3F7
@@ -1943,6 +1967,10 @@ replay pass uses.
      - 0x1
      - [0] thermal-asperity mode of the baseline loop during an asperity
        fault. *alt*
+   * - 0x220
+     - ``FLT_SPAN_MERGE``
+     - 0x28
+     - [7:0] span merge distance in beats (see Defect spans).
 
 The alternate copies are at 0x280 onward, in this order: ``ALT_FE_GAIN``
 (0x280), ``ALT_FE_OFFSET`` (0x284), ``ALT_FE_AGC`` (0x288), ``ALT_FE_BLW``

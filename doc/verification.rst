@@ -152,8 +152,8 @@ the model, as above.
    * - ``regmap_settings``
      - ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
        ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``,
-       ``ALT_FE_BLW``, ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK`` and
-       ``ALT_ERASE_GUARD``: reset value, writable bits, each byte strobe
+       ``ALT_FE_BLW``, ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK``,
+       ``ALT_ERASE_GUARD`` and ``FLT_SPAN_MERGE``: reset value, writable bits, each byte strobe
        alone and in pairs, a zero strobe, and read-back of the shadow copy
        before and after COMMIT. A ``SYNC_WIN_START`` past the mark, written
        with a COMMIT while a sector is in flight, reads back at once, leaves
@@ -546,7 +546,8 @@ because the model has no loops.
        ``retimed_lost_lock`` with loss of lock out of reach, so the live
        pass only has to report ``LOCK_LOST``
    * - ``retimed_six_defects``
-     - six dropouts, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
+     - six dropouts of 12 beats, 50 beats apart, with ``FLT_SPAN_MERGE`` at
+       8 so that none merge, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
        spans, erasures of the live and the retimed pass only within 48
        symbols of the six defects. Wrong bits that are not erased are
        allowed, because the replay's own detector flags the two unrecorded
@@ -724,13 +725,18 @@ failed on the RTL before it, except ``spans_follow_79`` and
        then a sector of 1 to 79 beats at the minimum gap, captured or not,
        some with a dropout of their own. The held sector's state, tag,
        ``SPAN_COUNT`` and ``SPAN_OVERFLOW`` follow its own spans and fault
-       kinds against a random ``FLT_AUTOLOCK``.
+       kinds against a random ``FLT_AUTOLOCK``, with ``FLT_SPAN_MERGE``
+       drawn from 0, 8 and its reset value in each round.
    * - ``spans_asperity``
-     - Asperities of the specified model at ``FLT_TA`` 400/200. One 64-code
-       asperity whose fault flickers within the holdoff records one span,
-       two asperities 300 beats apart record two, and held replays are
-       bit-exact from the merged span's lead. The stimulus is drawn until
-       the fault flickers within the holdoff, so the test needs the merge.
+     - Asperities of the specified model at ``FLT_TA`` 400/200 and the reset
+       ``FLT_SPAN_MERGE``. Forty sectors that raise no fault by themselves
+       each get one 64-code asperity, and each must record exactly the one
+       span of the model. The model needs a merge distance of 40 for one of
+       them, and 3 of the 40 record two spans at 8 (the note at the head of
+       the test's stimulus, written by ``gen_top.py``). Two pairs of a 64-code
+       and a 48-code asperity, whose spans lie 52 and 28 beats apart,
+       record two spans and one. Held replays of the 40-beat case and both
+       pairs are bit-exact from the recorded spans' lead.
    * - ``adapt_start``
      - ``ADAPT_START`` reset value, writable bits, strobes and commit with
        the gate high. With a start at symbol 2,000 the gain, baseline and
@@ -747,8 +753,25 @@ failed on the RTL before it, except ``spans_follow_79`` and
        are reported and not judged. The old RTL failed only on the reset
        value of the masks.
    * - ``lms_source_reset``
-     - After a reset with ``EQ_LMS`` [5] set and adaptation off, two sectors
-       deliver the model's data and ``RB_COEF`` reads the reset table.
+     - After a reset with ``EQ_LMS`` [5] set and adaptation off (disabled,
+       or enabled with an empty mask), two sectors deliver the model's data
+       and ``RB_COEF`` reads the reset table, or the table committed before
+       the first sector. With adaptation running on the loop channel, the
+       first sector after a committed table reads that table at beat 16,
+       and the next sector, after no commit and then after a commit without
+       a coefficient write, reads at beat 16 the values the sector before
+       left. Each sector moves at least one coefficient, so the adapted
+       values differ from the table at least after the first sector. The
+       old RTL read the reset table after every committed table and missed
+       the mark of the adapting sectors.
+   * - ``lms_source_replay``
+     - ``EQ_LMS`` [5] and ``ALT_EQ_LMS`` [5] set, adaptation off. A table
+       committed while a replay waits for the capture to drain is applied
+       before the pass, and ``RB_COEF`` reads it after the pass. A table
+       committed during a pass leaves the pass and ``RB_COEF`` on the old
+       table until the pass ends, and the next live sector starts from the
+       new one. Decoder beats come from the model with the active table.
+       The old RTL read the reset table after both commits.
    * - ``freeze_alignment``
      - Saturation on beats 150 to 269. With a holdoff of 96 every readback
        holds from beat 174 to past beat 293 and moves afterwards. With a
@@ -840,8 +863,9 @@ Open test plan
 These cases have no test yet, although their features are built:
 
 - loops: the update of the beat before a fault (beat *k* - 1) at the top
-  level (the freeze checker covers it), and ``EQ_COEF`` written before the
-  first sector after reset with ``EQ_LMS`` [5] set;
+  level (the freeze checker covers it), and a coefficient write in the
+  clock a commit is applied (the register checker follows the reload rule
+  in every test, but no test places a write in that clock);
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture

@@ -75,6 +75,7 @@ module crb_rdc (
   wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
   wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   wire [CRB_FIR_TAPS*CRB_FIR_COEF_W-1:0] regs_eq_coef;
+  wire regs_eq_reload;
   wire [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target;
   wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
@@ -119,6 +120,8 @@ module crb_rdc (
   wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   wire regs_flt_ta_comp;
   wire regs_alt_flt_ta_comp;
+  wire [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
+  wire [CRB_CAPT_TAIL_W-1:0] regs_capt_tail;
 
   // SEQUENCER AND REPLAY CONTROL
   wire [CRB_ADC_BUS_W-1:0] frc_adc_data;
@@ -264,6 +267,7 @@ module crb_rdc (
       .regs_alt_fe_agc(regs_alt_fe_agc),
       .regs_alt_fe_blw(regs_alt_fe_blw),
       .regs_eq_coef(regs_eq_coef),
+      .regs_eq_reload(regs_eq_reload),
       .regs_eq_target(regs_eq_target),
       .regs_eq_lms(regs_eq_lms),
       .regs_alt_eq_lms(regs_alt_eq_lms),
@@ -308,6 +312,8 @@ module crb_rdc (
       .regs_flt_autolock(regs_flt_autolock),
       .regs_flt_ta_comp(regs_flt_ta_comp),
       .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_flt_span_merge(regs_flt_span_merge),
+      .regs_capt_tail(regs_capt_tail),
       .frc_drained(frc_drained),
       .frc_replaying(frc_replaying),
       .frc_late_event(frc_late_event),
@@ -366,6 +372,8 @@ module crb_rdc (
       .regs_flt_autolock(regs_flt_autolock),
       .regs_flt_ta_comp(regs_flt_ta_comp),
       .regs_alt_flt_ta_comp(regs_alt_flt_ta_comp),
+      .regs_flt_span_merge(regs_flt_span_merge),
+      .regs_capt_tail(regs_capt_tail),
       .regs_alt_tr_mode(regs_alt_tr_mode),
       .regs_alt_span(regs_alt_span),
       .sfe_sb(sfe_sb),
@@ -507,6 +515,7 @@ module crb_rdc (
       .sfe_sb(sfe_sb),
       .frc_beat_fault(frc_beat_fault),
       .regs_eq_coef(regs_eq_coef),
+      .regs_eq_reload(regs_eq_reload),
       .regs_eq_target(regs_eq_target),
       .regs_eq_lms(regs_eq_lms),
       .regs_alt_eq_lms(regs_alt_eq_lms),

@@ -29,6 +29,7 @@ module crb_regs (
     regs_alt_fe_agc,
     regs_alt_fe_blw,
     regs_eq_coef,
+    regs_eq_reload,
     regs_eq_target,
     regs_eq_lms,
     regs_alt_eq_lms,
@@ -73,6 +74,8 @@ module crb_regs (
     regs_flt_autolock,
     regs_flt_ta_comp,
     regs_alt_flt_ta_comp,
+    regs_flt_span_merge,
+    regs_capt_tail,
     frc_drained,
     frc_replaying,
     frc_late_event,
@@ -153,6 +156,7 @@ module crb_regs (
   output wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_agc;
   output wire [CRB_FE_LOOP_W-1:0] regs_alt_fe_blw;
   output wire [CRB_FIR_TAPS*CRB_FIR_COEF_W-1:0] regs_eq_coef;
+  output wire regs_eq_reload;
   output wire [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target;
   output wire [CRB_EQ_LMS_W-1:0] regs_eq_lms;
   output wire [CRB_EQ_LMS_W-1:0] regs_alt_eq_lms;
@@ -197,6 +201,8 @@ module crb_regs (
   output wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   output wire regs_flt_ta_comp;
   output wire regs_alt_flt_ta_comp;
+  output wire [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
+  output wire [CRB_CAPT_TAIL_W-1:0] regs_capt_tail;
 
   // SEQUENCER, BUFFER AND SECTOR STATUS
   input wire frc_drained;
@@ -403,6 +409,7 @@ module crb_regs (
       .regs_alt_fe_agc       (regs_alt_fe_agc),
       .regs_alt_fe_blw       (regs_alt_fe_blw),
       .regs_eq_coef          (regs_eq_coef),
+      .regs_eq_reload        (regs_eq_reload),
       .regs_eq_target        (regs_eq_target),
       .regs_eq_lms           (regs_eq_lms),
       .regs_alt_eq_lms       (regs_alt_eq_lms),
@@ -441,7 +448,9 @@ module crb_regs (
       .regs_flt_holdoff      (regs_flt_holdoff),
       .regs_flt_autolock     (regs_flt_autolock),
       .regs_flt_ta_comp      (regs_flt_ta_comp),
-      .regs_alt_flt_ta_comp  (regs_alt_flt_ta_comp)
+      .regs_alt_flt_ta_comp  (regs_alt_flt_ta_comp),
+      .regs_flt_span_merge   (regs_flt_span_merge),
+      .regs_capt_tail        (regs_capt_tail)
   );
 
   // DETECTOR TABLES

@@ -1,5 +1,6 @@
 import numpy as np
 
+import crb_model as cm
 import gen_retry as gr
 
 # gen_top's namespace, filled by register()
@@ -18,7 +19,7 @@ def test_held_lock(stim, rng):
 
     delay = gr.retimed_setup(stim, gr.RETIMED_BYTES)
     stim.write(gr.cm.ALT_TR_MODE, gr.cm.TR_MODE_HELD)
-    stim.write(gr.FLT_LOL, 0xFFFFFFFF)
+    stim.write(cm.FLT_LOL, gr.QUIET[cm.FLT_LOL])
     stim.commit()
     stim.write(gr.top.CTRL, gr.CAPTURE_EN)
     for phase in (-0.5, 0.25):
@@ -66,7 +67,7 @@ def test_spans_wait_own(stim, rng):
     top = gr.top
     fm = gr.fm
     gr.fault_setup(stim, WAIT_BYTES, drop=0x00040010)
-    stim.write(gr.FLT_AUTOLOCK, 0x10)
+    stim.write(cm.FLT_AUTOLOCK, 0x10)
     stim.commit()
     start = 64 + 32
 
@@ -77,15 +78,15 @@ def test_spans_wait_own(stim, rng):
     b_codes = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES),
                               scale=dropout(WAIT_B_DROP_FIRST)).codes[:WAIT_B_BEATS]
     a_tag = stim.next_tag
-    b_tag = (a_tag + 1) % gr.cm.TAG_MOD
-    stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+    b_tag = (a_tag + 1) % cm.TAG_MOD
+    stim.next_tag = (a_tag + 2) % cm.TAG_MOD
     _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
     _, b_faults = gr.expect_faulty(stim, b_codes, b_tag, False)
     b_spans = list(b_faults.spans)
     if len(a_faults.spans) != 1 or len(b_spans) != 1 or not b_spans[0][2] & (1 << fm.DROP):
-        raise gr.cm.ModelError("spans_wait_own: A and B must each have one dropout span")
+        raise cm.ModelError("spans_wait_own: A and B must each have one dropout span")
     if b_spans == list(a_faults.spans):
-        raise gr.cm.ModelError("spans_wait_own: A's and B's spans must differ")
+        raise cm.ModelError("spans_wait_own: A's and B's spans must differ")
 
     stim.note(f"A with a dropout, then B of {WAIT_B_BEATS} beats with its own at the minimum gap")
     gr.zero_beats(stim, gr.LEAD)
@@ -94,9 +95,9 @@ def test_spans_wait_own(stim, rng):
     gr.emit_beats(stim, b_codes, 1)
     gr.zero_beats(stim, WAIT_REPLAY_IDLE)
     stim.wait_sectors()
-    stim.read(top.BUF_STATUS, gr.HELD | (b_tag << 8) | (1 << gr.cm.BUF_SPAN_COUNT_LSB),
-              gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | gr.cm.BUF_SPAN_COUNT_MASK
-              | gr.cm.BUF_SPAN_OVERFLOW)
+    stim.read(top.BUF_STATUS, gr.HELD | (b_tag << 8) | (1 << cm.BUF_SPAN_COUNT_LSB),
+              gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | cm.BUF_SPAN_COUNT_MASK
+              | cm.BUF_SPAN_OVERFLOW)
 
     stim.note(f"the replay of B flags beats {b_spans[0][0]} to {b_spans[0][1]} and the lead only")
     stim.live_spans = b_spans
@@ -126,11 +127,10 @@ def test_freeze_acquisition(stim, rng):
     import gen_loops as gl
 
     g = top_space
-    cm = gr.cm
     delay = gl.program_loops(g, stim, data_bytes=ga.FREEZE_BYTES)
-    stim.write(gl.FLT_SAT, ga.SATURATION)
-    stim.write(ga.FLT_HOLDOFF, ACQ_HOLDOFF)
-    stim.write(ga.FLT_MASK, ga.SAT_MASK)
+    stim.write(cm.FLT_SAT, ga.SATURATION)
+    stim.write(cm.FLT_HOLDOFF, ACQ_HOLDOFF)
+    stim.write(cm.FLT_MASK, ga.SAT_MASK)
     stim.commit()
     first, last = ACQ_OVERDRIVE
     events = [(gl.EVENT_GAIN, cm.LANES * first, cm.LANES * last + cm.LANES - 1, ga.OVERDRIVE, 0.0)]
