@@ -138,8 +138,9 @@ if [ ! -f "$table" ]; then
   {
     echo "# Deliberate test bugs. tools/mutants_run.sh applies each row to its own copy of the"
     echo "# repository and runs the catching test there; the product RTL is never changed."
-    echo "# Rows are added by tools/mutants_draw.sh and never rewritten by it. A row leaves only"
-    echo "# when its mutant does not build or its line is gone."
+    echo "# Rows are added by tools/mutants_draw.sh, or by hand under a comment line that says"
+    echo "# so, and are never rewritten by the tool. A row leaves only when its mutant does not"
+    echo "# build or its line is gone."
     printf 'id\tfile\tline\told\tnew\ttest\tunit\tclass\n'
   } >"$table"
 fi

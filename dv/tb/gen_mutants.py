@@ -1,3 +1,5 @@
+import dataclasses
+
 import numpy as np
 
 import crb_model as cm
@@ -47,10 +49,9 @@ def test_held_lock(stim, rng):
 
 # WAITING CAPTURE WITH A SPAN OF ITS OWN
 WAIT_BYTES = 120
-WAIT_DROP_FIRST = 30  # data beat where A's dropout starts
-WAIT_B_DROP_FIRST = 20  # data beat where B's dropout starts
-WAIT_DROP_BEATS = 20
-WAIT_B_BEATS = 79  # B ends before A's status is posted
+WAIT_A_DROPOUT = (30, 20)  # data beat and length of A's dropout
+WAIT_B_DROPOUT = (4, 12)  # the same for B
+WAIT_B_BEATS = 40  # B's record comes before A's status, while B waits
 WAIT_GAP_IDLE = 7  # minimum gap
 WAIT_REPLAY_IDLE = 600
 
@@ -71,12 +72,12 @@ def test_spans_wait_own(stim, rng):
     stim.commit()
     start = 64 + 32
 
-    def dropout(first):
-        return (start + 8 * first, start + 8 * (first + WAIT_DROP_BEATS), 0.05)
+    def dropout(first, beats):
+        return (start + 8 * first, start + 8 * (first + beats), 0.05)
 
-    a_sector = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES), scale=dropout(WAIT_DROP_FIRST))
+    a_sector = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES), scale=dropout(*WAIT_A_DROPOUT))
     b_codes = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES),
-                              scale=dropout(WAIT_B_DROP_FIRST)).codes[:WAIT_B_BEATS]
+                              scale=dropout(*WAIT_B_DROPOUT)).codes[:WAIT_B_BEATS]
     a_tag = stim.next_tag
     b_tag = (a_tag + 1) % cm.TAG_MOD
     stim.next_tag = (a_tag + 2) % cm.TAG_MOD
@@ -153,10 +154,109 @@ def test_freeze_acquisition(stim, rng):
     ga.sector_done(g, stim)
 
 
+# LOCK STATE OF EACH CAPTURE
+def test_capture_lock_state(stim, rng):
+    """The lock state kept with a capture is that capture's own.
+
+    Sectors alternate between the timing loop open, where tr_lock stays low
+    and the capture is held with BUF_STATUS lock lost set, and the loop
+    closed, where the sector locks and its capture is held with lock lost
+    clear. Each capture replaces the one before, which did not lock.
+    """
+    import gen_loops as gl
+
+    top = gr.top
+    delay = gr.retimed_setup(stim, gr.RETIMED_BYTES)
+    stim.write(cm.FLT_LOL, gr.QUIET[cm.FLT_LOL])
+    stim.write(cm.TR_PHASE, 0)
+    stim.write(cm.TR_FREQ, 0)
+    stim.commit()
+    stim.write(top.CTRL, gr.CAPTURE_EN)
+    for closed in (False, True, False, True):
+        stim.write(cm.TR_CTRL, (gl.TR_LOOP_EN | gl.TR_ZPS_EN) if closed else 0)
+        stim.commit()
+        # The open loop samples at word 0, so its channel has no phase or
+        # frequency offset.
+        phase, ppm = (0.25, 150.0) if closed else (0.0, 0.0)
+        channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
+        data, sector_bits = gr.closed_sector(stim, rng, f"lock_state_{int(closed)}", channel,
+                                             check_lock=closed)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        stim.note(f"timing loop {'closed' if closed else 'open'}: lock lost "
+                  f"{'clear' if closed else 'set'} in BUF_STATUS")
+        stim.add("XWCLR")
+        gr.expect_written(stim, data, tag, False, gr.CLEAN)
+        gr.play_closed(stim, sector_bits, delay)
+        stim.add("WXW 8000", 8000)
+        stim.add("XWCHK 0 0 0")
+        stim.poll(top.SECT_STATUS, tag | (top.SECT_LOCKED if closed else 0),
+                  0xFF | cm.SECT_REPLAY | top.SECT_LOCKED)
+        stim.read(top.BUF_STATUS, (0 if closed else cm.BUF_LOCK_LOST) | gr.HELD | (tag << 8),
+                  cm.BUF_LOCK_LOST | gr.BUF_STATE_MASK | gr.BUF_TAG_MASK)
+
+
+# SPAN MERGE AT THE EDGE OF THE DISTANCE
+EDGE_BYTES = 120
+EDGE_DROPOUTS = ((20, 8), (42, 8))  # data beat and length of each dropout
+
+
+def test_spans_merge_edge(stim, rng):
+    """Two dropouts merge exactly when the second run's first beat is within
+    FLT_SPAN_MERGE beats of the first span's last beat.
+
+    The model gives the gap G from the first span's last beat to the second
+    run's moved-back first beat with no merge. The same sector then runs
+    with FLT_SPAN_MERGE at G, which must give one span, and at G - 1, which
+    must give two. Each capture is held with its span count, and its replay
+    flags from the recorded spans.
+    """
+    import gen_spans as gs
+
+    top = gr.top
+    gr.fault_setup(stim, EDGE_BYTES, drop=gs.DROP_T4)
+    stim.write(cm.FLT_AUTOLOCK, 0)
+    stim.commit()
+    codes = gr.fault_sector(rng, top.random_data(rng, EDGE_BYTES)).codes
+    for beat, beats in EDGE_DROPOUTS:
+        codes = gs.dropout_codes(codes, gs.DATA_START // cm.LANES + beat, beats)
+    stim.faults = dataclasses.replace(stim.faults, flt_span_merge=0)
+    apart = gs.sector_faults(stim, codes).spans
+    if len(apart) != 2:
+        raise cm.ModelError(f"spans_merge_edge: the dropouts give spans {apart} with no merge")
+    gap = apart[1][0] - apart[0][1]
+    for distance, want in ((gap, 1), (gap - 1, 2)):
+        stim.write(cm.FLT_SPAN_MERGE, distance)
+        stim.commit()
+        stim.faults = dataclasses.replace(stim.faults, flt_span_merge=distance)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        _, faults = gr.expect_faulty(stim, codes, tag, False)
+        spans = list(faults.spans)
+        if len(spans) != want:
+            raise cm.ModelError(f"spans_merge_edge: FLT_SPAN_MERGE {distance} gives spans {spans}")
+        stim.note(f"FLT_SPAN_MERGE {distance}, {gap} beats from the first span to the second run: "
+                  f"{want} span{'s' if want > 1 else ''}")
+        gr.zero_beats(stim, gr.LEAD)
+        gr.emit_beats(stim, codes, 1)
+        gr.zero_beats(stim, WAIT_REPLAY_IDLE)
+        stim.wait_sectors()
+        gs.buffer_shows(stim, gr.HELD, tag, spans)
+        stim.live_spans = spans
+        gr.expect_faulty(stim, codes, tag, True)
+        gr.command(stim, gr.REPLAY, tag)
+        gr.wait_replays(stim)
+        gr.check_faulty(stim)
+        gr.command(stim, gr.RELEASE, tag)
+    stim.wait(WAIT_REPLAY_IDLE)
+
+
 MUTANT_TESTS = {
     "held_lock": test_held_lock,
     "spans_wait_own": test_spans_wait_own,
     "freeze_acquisition": test_freeze_acquisition,
+    "capture_lock_state": test_capture_lock_state,
+    "spans_merge_edge": test_spans_merge_edge,
 }
 
 
