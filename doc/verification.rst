@@ -884,9 +884,13 @@ changed.
 ``tools/mutants_draw.sh`` draws the lines with ``shuf`` from a named seed,
 half in control logic and half in the datapath, round robin over the units
 it is given, and picks each line's fault from a fixed list of operators. A
-later draw only appends rows. A row leaves the table only when its mutant
-does not build or its line is gone. ``dv/mutants/units.txt`` lists the units
-whose rows run in CI. Every unit is listed.
+later draw only appends rows. Rows can also be chosen by hand on new logic,
+in the same format under a comment line that says so. We do this where the
+draw cannot reach, because its operators never touch index expressions and
+it skips parameters, which is where an off-by-one in a delay line lives. A
+row leaves the table only when its mutant does not build or its line is
+gone. ``dv/mutants/units.txt`` lists the units whose rows run in CI. Every
+unit is listed.
 
 We classify a row as follows:
 
@@ -910,15 +914,18 @@ model is rebuilt per mutant. Mutant builds and their baselines compile the
 model's C++ at ``-O0``. A row whose test is ``test-top`` runs
 ``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the same tests with
 the same known failures and stops at the first result that would fail
-``test-top``. ``MUTANT_JOBS`` (6) mutants run at a time.
+``test-top``. A row can instead name one top-level test
+(``test-top-<name>``), which has a baseline of its own. ``MUTANT_JOBS`` (6)
+baselines, and then mutants, run at a time.
 
 Results
 ~~~~~~~
 
-The table holds 37 rows, 19 of them in control logic. ``make mutants`` on
-the current tree gave these results. It took 14 minutes with three jobs on
-the 8-core machine of the development flow, which a layout run, a synthesis
-run and other jobs shared during the run.
+The table holds 57 rows, 34 of them in control logic. The 37 drawn rows,
+19 of them in control logic, gave these results in the last ``make
+mutants`` run, made before the rows chosen by hand were added. It took 14
+minutes with three jobs on the 8-core machine of the development flow,
+which a layout run, a synthesis run and other jobs shared during the run.
 
 .. list-table::
    :header-rows: 1
@@ -1051,3 +1058,163 @@ existed. It is now killed by ``replay_preempt`` and its waiver is gone.
 Rows M035 to M042 (seed ``crb-mutants-2``, ``crb_tr`` and ``crb_frc``) and
 M043 to M046 (seed ``crb-mutants-3``, ``crb_eq`` and ``crb_sfe``) were
 drawn and committed before their first run.
+
+Rows chosen by hand
+~~~~~~~~~~~~~~~~~~~
+
+Rows M047 to M066 were chosen by hand on the logic added since the last
+draw: the per-stage freeze delay lines of the front end, the LMS loop and
+timing recovery, the ``ADAPT_START`` compare in ``crb_sfe`` and
+``crb_eq_lms``, the capture wait and release in ``crb_frc_buf``, and the span
+merge distance in ``crb_frc_fault_span``. Fifteen of them are in control
+logic by the draw's rule. Each names the one top-level test that kills it
+in seconds.
+
+They ran with ``MUTANT_ROWS``, ``MUTANT_UNITS=all`` and ``MUTANT_JOBS=2``.
+On the tree they ran on, ``crb_frc.v`` did not yet read
+``regs_capt_tail``, so the Verilator build stopped on an unused-signal
+warning, and ``pslverr`` failed because ``CAPT_TAIL`` (0x1E8) is mapped
+while the test still counts it as unmapped. The runs therefore used a copy
+with a lint waiver for that one input, which changes no logic, and no row
+names ``test-top`` or ``pslverr``. The last run of each row gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 18 18
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - M047
+     - ``crb_eq_lms.v`` 32
+     - LMS freeze delay one clock long
+     - ``freeze_alignment``
+     - killed, ``a_lms_frozen_beat``
+   * - M048
+     - ``crb_eq_lms.v`` 34
+     - error beat counted as 4 symbols, not 8
+     - ``adapt_start``
+     - killed, ``a_lms_released``
+   * - M049
+     - ``crb_eq_lms.v`` 101
+     - ``>=`` to ``>`` in the adaptation start
+     - ``adapt_start``
+     - killed, ``a_lms_released``
+   * - M050
+     - ``crb_eq_lms.v`` 122
+     - LMS freeze line fed from the gain freeze bit
+     - ``freeze_alignment``
+     - killed, ``a_lms_frozen_beat``
+   * - M051
+     - ``crb_frc_buf.v`` 269
+     - ``&&`` to ``||``, the capture takes beats after its last one
+     - ``spans_short_next``
+     - killed, ``a_locked_not_written``
+   * - M052
+     - ``crb_frc_buf.v`` 276
+     - a capture waits only in the clock of the status, so never
+     - ``spans_short_next``
+     - killed, ``a_held_until_status``
+   * - M053
+     - ``crb_frc_buf.v`` 280
+     - beat count of a released capture one short
+     - ``spans_short_next``
+     - killed, ``a_raw_last``
+   * - M054
+     - ``crb_frc_buf.v`` 285
+     - ``==`` to ``!=`` on the tag of a waiting capture's span record
+     - ``spans_wait_own``
+     - killed, ``a_held_spans_own``
+   * - M055
+     - ``crb_frc_buf.v`` 534
+     - lock state of a released and of an ending capture swapped
+     - ``capture_lock_state``
+     - killed, ``BUF_STATUS`` reads
+   * - M056
+     - ``crb_sfe.v`` 215
+     - ``>=`` to ``>`` in the adaptation start
+     - ``adapt_start``
+     - killed, ``a_gain_released``
+   * - M057
+     - ``crb_sfe.v`` 221
+     - error beat count wraps at beat 512 instead of holding
+     - ``loop_freeze``
+     - killed, ``a_gain_released``
+   * - M058
+     - ``crb_sfe.v`` 231
+     - gain and baseline freeze bits swapped
+     - ``freeze_alignment``
+     - killed, ``a_blw_frozen_beat``
+   * - M059
+     - ``crb_sfe.v`` 55
+     - front-end freeze delay one clock short
+     - ``freeze_alignment``
+     - killed, ``a_gain_released``
+   * - M060
+     - ``crb_tr.v`` 47
+     - acquisition freeze delay one clock long
+     - ``freeze_acquisition``
+     - killed, ``a_timing_frozen_error``
+   * - M061
+     - ``crb_tr.v`` 48
+     - tracking freeze delay one clock short
+     - ``freeze_alignment``
+     - killed, ``a_timing_released``
+   * - M062
+     - ``crb_tr.v`` 388
+     - acquisition and tracking freeze taps swapped
+     - ``freeze_alignment``
+     - killed, ``a_timing_released``
+   * - M063
+     - ``crb_frc_fault_span.v`` 114
+     - ``<=`` to ``<`` in the reach of a dropout run
+     - ``spans_merge_edge``
+     - killed, ``BUF_STATUS`` read and replay flags
+   * - M064
+     - ``crb_frc_fault_span.v`` 121
+     - ``&`` to ``|`` in the shared-kind rule
+     - ``spans_merge_kinds``
+     - killed, ``BUF_STATUS`` read and replay flags
+   * - M065
+     - ``crb_frc_fault_span.v`` 123
+     - ``!=`` to ``==`` on the span count in the merge
+     - ``spans_asperity``
+     - killed, ``BUF_STATUS`` reads and replay flags
+   * - M066
+     - ``crb_frc_fault_span.v`` 129
+     - merge reach one beat long
+     - ``spans_merge_edge``
+     - killed, ``BUF_STATUS`` read and replay flags
+
+Four rows survived their first runs, and each got a test in
+``dv/tb/gen_mutants.py`` (``dv/tb/mutants.mk``):
+
+- ``spans_wait_own`` for M054, which passed ``spans_short_next`` and every
+  other top-level test. No test had a waiting capture whose own span
+  record arrives while it waits. A and B each have a dropout that does not
+  auto-lock, B (40 beats) follows at the minimum gap, and B must be held
+  with one span and replay from it.
+- ``capture_lock_state`` for M055, which also passed every top-level test.
+  Sectors alternate between the timing loop open and closed, and each
+  capture must be held with its own lock-lost bit in ``BUF_STATUS``.
+- ``freeze_acquisition`` for M060, which also passed every top-level test,
+  because no test froze timing while it acquires. Saturation flags
+  preamble beats 26 to 30 with a holdoff of 3, and the freeze checker
+  compares every acquisition error with its own beat's freeze.
+- ``spans_merge_kinds`` for M064, which passed ``random_spans``. At the
+  reset merge distance, a dropout followed 12 beats later by a saturation
+  run records two spans, and by a second dropout one.
+
+``spans_merge_edge`` was written with M063 and M066, because the span tests
+keep their cases far enough from the edge of the merge distance that
+moving the reach by one beat (``random_spans``) or four
+(``spans_asperity``) either way gives the same spans. Those two rows were
+not run against the other tests. With no merge the model gives the gap
+*G* from the first dropout span's last beat to the second run's first beat
+(15 beats), and the same sector then records one span at
+``FLT_SPAN_MERGE`` *G* and two at *G* - 1.
+
+The run of the 20 rows with their 10 baselines took 23 min 28 s. The later
+runs of M054 and M064 took 3 min 30 s and 3 min 7 s.

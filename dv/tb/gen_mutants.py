@@ -75,7 +75,8 @@ def test_spans_wait_own(stim, rng):
     def dropout(first, beats):
         return (start + 8 * first, start + 8 * (first + beats), 0.05)
 
-    a_sector = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES), scale=dropout(*WAIT_A_DROPOUT))
+    a_sector = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES),
+                               scale=dropout(*WAIT_A_DROPOUT))
     b_codes = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES),
                               scale=dropout(*WAIT_B_DROPOUT)).codes[:WAIT_B_BEATS]
     a_tag = stim.next_tag
@@ -251,12 +252,72 @@ def test_spans_merge_edge(stim, rng):
     stim.wait(WAIT_REPLAY_IDLE)
 
 
+# SPAN MERGE OF UNLIKE KINDS
+KINDS_BYTES = 120
+KINDS_DROPOUT = (20, 8)  # data beat and length of the first dropout
+KINDS_GAP = 12  # data beats from the end of the first dropout to the second run
+KINDS_SECOND = 16  # beats of the second run
+
+
+def test_spans_merge_kinds(stim, rng):
+    """A run within the merge distance of a span joins it only when it shares a kind.
+
+    At the reset FLT_SPAN_MERGE, a dropout followed a few beats later by a
+    saturation run records two spans, and the same dropout followed by a
+    second dropout at the same place records one. Each capture is held with
+    its span count, and its replay flags from the recorded spans.
+    """
+    import gen_spans as gs
+
+    top = gr.top
+    fm = gr.fm
+    gr.fault_setup(stim, KINDS_BYTES, sat=gs.SAT_WINDOW, drop=gs.DROP_T4)
+    stim.write(cm.FLT_AUTOLOCK, 0)
+    stim.commit()
+    data_beat = gs.DATA_START // cm.LANES
+    first, beats = KINDS_DROPOUT
+    second = data_beat + first + beats + KINDS_GAP
+    for kind, want in ((fm.SAT, 2), (fm.DROP, 1)):
+        scale = None
+        if kind == fm.SAT:
+            scale = (cm.LANES * second, cm.LANES * (second + KINDS_SECOND), 1.6)
+        codes = gr.fault_sector(rng, top.random_data(rng, KINDS_BYTES), scale=scale).codes
+        codes = gs.dropout_codes(codes, data_beat + first, beats)
+        if kind == fm.DROP:
+            codes = gs.dropout_codes(codes, second, KINDS_SECOND)
+        faults = gs.sector_faults(stim, codes)
+        spans = gs.robust_spans(faults, stim.faults, gs.PAIR_EDGE)
+        kinds = [span[2] for span in faults.spans]
+        if spans is None or len(spans) != want or len(gs.fault_runs(faults.active)) != 2:
+            raise cm.ModelError(f"spans_merge_kinds: runs give spans {faults.spans}")
+        if kind == fm.SAT and kinds != [1 << fm.DROP, 1 << fm.SAT]:
+            raise cm.ModelError(f"spans_merge_kinds: the spans have kinds {kinds}")
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        gr.expect_faulty(stim, codes, tag, False)
+        stim.note(f"a dropout, then a {'saturation' if kind == fm.SAT else 'dropout'} run "
+                  f"{KINDS_GAP} beats later: {want} span{'s' if want > 1 else ''}")
+        gr.zero_beats(stim, gr.LEAD)
+        gr.emit_beats(stim, codes, 1)
+        gr.zero_beats(stim, WAIT_REPLAY_IDLE)
+        stim.wait_sectors()
+        gs.buffer_shows(stim, gr.HELD, tag, spans)
+        stim.live_spans = spans
+        gr.expect_faulty(stim, codes, tag, True)
+        gr.command(stim, gr.REPLAY, tag)
+        gr.wait_replays(stim)
+        gr.check_faulty(stim)
+        gr.command(stim, gr.RELEASE, tag)
+    stim.wait(WAIT_REPLAY_IDLE)
+
+
 MUTANT_TESTS = {
     "held_lock": test_held_lock,
     "spans_wait_own": test_spans_wait_own,
     "freeze_acquisition": test_freeze_acquisition,
     "capture_lock_state": test_capture_lock_state,
     "spans_merge_edge": test_spans_merge_edge,
+    "spans_merge_kinds": test_spans_merge_kinds,
 }
 
 
