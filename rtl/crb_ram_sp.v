@@ -20,11 +20,29 @@ module crb_ram_sp (
   input wire [CRB_RAM_DATA_W-1:0] ram_wdata;
   output reg [CRB_RAM_DATA_W-1:0] ram_rdata;
 
-  wire [BANK_SEL_W-1:0] ram_bank_sel = ram_addr[CRB_RAM_ADDR_W-1-:BANK_SEL_W];
+  reg ram_ce_half;
+  reg ram_we_half;
+  reg [CRB_RAM_ADDR_W-1:0] ram_addr_half;
+  reg [CRB_RAM_DATA_W-1:0] ram_wdata_half;
+  wire [BANK_SEL_W-1:0] ram_bank_sel = ram_addr_half[CRB_RAM_ADDR_W-1-:BANK_SEL_W];
   wire [CRB_RAM_DATA_W-1:0] ram_bank_rdata[0:CRB_RAM_MACROS-1];
   reg [BANK_SEL_W-1:0] ram_bank_sel_s1;
 
   genvar bank;
+
+  // MACRO INPUTS
+  // The request is taken on the falling edge and reaches the macros half a
+  // clock after the controller launched it, still inside the same clock.
+  // The macros' clock pins sit late on the tree, up to 300 ps after the
+  // earliest flop that can launch a request, and no hold buffering of 268
+  // inputs covers that. No reset is needed, because ram_ce is low through
+  // reset and each falling edge then takes it.
+  always @(negedge clk) begin
+    ram_ce_half <= ram_ce;
+    ram_we_half <= ram_we;
+    ram_addr_half <= ram_addr;
+    ram_wdata_half <= ram_wdata;
+  end
 
   // BANKS
   generate
@@ -33,10 +51,10 @@ module crb_ram_sp (
 
       crb_ram_bank u_bank (
           .clk(clk),
-          .bank_ce(ram_ce && (ram_bank_sel == BANK_INDEX)),
-          .bank_we(ram_we),
-          .bank_addr(ram_addr[BANK_ADDR_W-1:0]),
-          .bank_wdata(ram_wdata),
+          .bank_ce(ram_ce_half && (ram_bank_sel == BANK_INDEX)),
+          .bank_we(ram_we_half),
+          .bank_addr(ram_addr_half[BANK_ADDR_W-1:0]),
+          .bank_wdata(ram_wdata_half),
           .bank_rdata(ram_bank_rdata[bank])
       );
     end
@@ -46,7 +64,7 @@ module crb_ram_sp (
   // The select is written by every read and used only in the clock after
   // one, so it goes without reset like the read data it steers.
   always @(posedge clk) begin
-    if (ram_ce && !ram_we) begin
+    if (ram_ce_half && !ram_we_half) begin
       ram_bank_sel_s1 <= ram_bank_sel;
     end
   end
