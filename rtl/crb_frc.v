@@ -71,6 +71,7 @@ module crb_frc (
     frc_fault_kinds,
     frc_span_overflow,
     frc_sect_retimed,
+    frc_sect_beats,
     frc_capt_lock_lost,
     frc_capt_span_overflow,
     frc_span_count,
@@ -172,6 +173,7 @@ module crb_frc (
   output wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
   output wire frc_span_overflow;
   output wire frc_sect_retimed;
+  output wire [CRB_BEAT_IDX_W-1:0] frc_sect_beats;
   output wire frc_capt_lock_lost;
   output wire frc_capt_span_overflow;
   output wire [CRB_SPAN_COUNT_W-1:0] frc_span_count;
@@ -205,8 +207,10 @@ module crb_frc (
   wire rpl_busy;
   wire [CRB_TAG_W-1:0] rpl_tag;
   wire rpl_sos;
-  wire capt_beat;
+  wire capt_write;
   wire capt_first;
+  wire capt_last;
+  wire [2:0] capt_slot;
   wire [CRB_RAM_ADDR_W-1:0] capt_start_addr;
   wire capt_kill;
   wire capt_slew;
@@ -217,6 +221,7 @@ module crb_frc (
   wire read_start;
   wire read_stop;
   wire [CRB_RAM_ADDR_W-1:0] read_start_addr;
+  wire [2:0] read_start_slot;
   wire [CRB_BEAT_IDX_W-1:0] read_beats;
   wire read_re;
   wire [CRB_RAM_ADDR_W-1:0] read_addr;
@@ -339,7 +344,8 @@ module crb_frc (
       .ADDR_W(CRB_RAM_ADDR_W),
       .IDX_W(CRB_BEAT_IDX_W),
       .LIVE_W(CRB_LIVE_PHASE_W),
-      .FREQ_W(CRB_FREQ_W)
+      .FREQ_W(CRB_FREQ_W),
+      .TAIL_W(CRB_CAPT_TAIL_W)
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -352,6 +358,7 @@ module crb_frc (
       .regs_commit_pending(regs_commit_pending),
       .regs_flt_autolock(regs_flt_autolock),
       .regs_alt_tr_mode(regs_alt_tr_mode),
+      .regs_capt_tail(regs_capt_tail),
       .read_gate(read_gate),
       .seq_beat(seq_beat),
       .seq_first(frc_sb[CRB_SB_SOS]),
@@ -384,14 +391,17 @@ module crb_frc (
       .dec_pass_last(dec_last && dec_replay && !dec_abort),
       .capt_open_word(capt_open_word),
       .capt_open_addr(capt_open_addr),
-      .capt_beat(capt_beat),
+      .capt_slot(capt_slot),
+      .capt_write(capt_write),
       .capt_first(capt_first),
+      .capt_last(capt_last),
       .capt_start_addr(capt_start_addr),
       .capt_kill(capt_kill),
       .capt_slew(capt_slew),
       .read_start(read_start),
       .read_stop(read_stop),
       .read_start_addr(read_start_addr),
+      .read_start_slot(read_start_slot),
       .read_beats(read_beats),
       .rpl_beat(rpl_beat),
       .rpl_sos(rpl_sos),
@@ -411,6 +421,7 @@ module crb_frc (
       .frc_buf_err(frc_buf_err),
       .frc_replay_done(frc_replay_done),
       .frc_sect_retimed(frc_sect_retimed),
+      .frc_sect_beats(frc_sect_beats),
       .frc_slew_beat(frc_slew_beat),
       .frc_slew_live(frc_slew_live),
       .frc_freq_seed(frc_freq_seed),
@@ -432,9 +443,9 @@ module crb_frc (
   ) u_capt (
       .clk(clk),
       .rst_n(rst_n),
-      .capt_beat(capt_beat),
+      .capt_beat(capt_write),
       .capt_first(capt_first),
-      .capt_last(frc_sb[CRB_SB_EOS]),
+      .capt_last(capt_last),
       .capt_data(frc_adc_data),
       .capt_live(live_phase_q),
       .capt_slew(capt_slew),
@@ -442,6 +453,7 @@ module crb_frc (
       .capt_kill(capt_kill),
       .capt_open_word(capt_open_word),
       .capt_open_addr(capt_open_addr),
+      .capt_slot_now(capt_slot),
       .capt_we(capt_we),
       .capt_addr(capt_addr),
       .capt_wdata(ram_wdata)
@@ -460,6 +472,7 @@ module crb_frc (
       .read_start(read_start),
       .read_stop(read_stop),
       .read_start_addr(read_start_addr),
+      .read_start_slot(read_start_slot),
       .read_beats(read_beats),
       .ram_rdata(ram_rdata),
       .itp_raw_ready(itp_raw_ready),
@@ -473,8 +486,8 @@ module crb_frc (
   );
 
   // RAM PORT
-  // Capture and replay never overlap, because a capture needs an unlocked
-  // buffer and a pass needs a locked one.
+  // Capture and replay never overlap. A capture needs an unlocked buffer, a
+  // pass needs a locked one, and a pass waits until no tail is written.
   assign ram_ce   = capt_we || read_re;
   assign ram_we   = capt_we;
   assign ram_addr = capt_we ? capt_addr : read_addr;

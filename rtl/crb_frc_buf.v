@@ -4,7 +4,8 @@ module crb_frc_buf #(
     parameter ADDR_W = 10,
     parameter IDX_W = 13,
     parameter LIVE_W = 16,
-    parameter FREQ_W = 20
+    parameter FREQ_W = 20,
+    parameter TAIL_W = 5  // narrower than IDX_W
 ) (
     clk,
     rst_n,
@@ -17,6 +18,7 @@ module crb_frc_buf #(
     regs_commit_pending,
     regs_flt_autolock,
     regs_alt_tr_mode,
+    regs_capt_tail,
     read_gate,
     seq_beat,
     seq_first,
@@ -49,14 +51,17 @@ module crb_frc_buf #(
     dec_pass_last,
     capt_open_word,
     capt_open_addr,
-    capt_beat,
+    capt_slot,
+    capt_write,
     capt_first,
+    capt_last,
     capt_start_addr,
     capt_kill,
     capt_slew,
     read_start,
     read_stop,
     read_start_addr,
+    read_start_slot,
     read_beats,
     rpl_beat,
     rpl_sos,
@@ -76,6 +81,7 @@ module crb_frc_buf #(
     frc_buf_err,
     frc_replay_done,
     frc_sect_retimed,
+    frc_sect_beats,
     frc_slew_beat,
     frc_slew_live,
     frc_freq_seed,
@@ -96,9 +102,7 @@ module crb_frc_buf #(
   localparam [ADDR_W-1:0] ADDR_ONE = 1;
   localparam SPAN_BUS_W = CRB_SPANS * CRB_BEAT_IDX_W;
   localparam SLEW_DELAY = CRB_LIVE_PHASE_DELAY;
-  localparam SEED_AGE_W = 4;
-  localparam [SEED_AGE_W-1:0] SEED_AGE = 8;
-  localparam [SEED_AGE_W-1:0] SEED_AGE_ONE = 1;
+  localparam SLOT_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -111,6 +115,7 @@ module crb_frc_buf #(
   input wire regs_commit_pending;
   input wire [CRB_FLT_AUTOLOCK_W-1:0] regs_flt_autolock;
   input wire [CRB_TR_MODE_W-1:0] regs_alt_tr_mode;
+  input wire [TAIL_W-1:0] regs_capt_tail;
   input wire read_gate;
   input wire seq_beat;  // live beat entering the front end
   input wire seq_first;
@@ -143,14 +148,17 @@ module crb_frc_buf #(
   input wire dec_pass_last;  // the pass's last data beat leaves the framing stage
   input wire capt_open_word;
   input wire [ADDR_W-1:0] capt_open_addr;
-  output wire capt_beat;
+  input wire [SLOT_W-1:0] capt_slot;  // slot of the beat on frc_adc_data
+  output wire capt_write;  // the packer writes the beat, sector or tail
   output wire capt_first;
-  output wire [ADDR_W-1:0] capt_start_addr;
+  output wire capt_last;
   output wire capt_kill;
+  output wire [ADDR_W-1:0] capt_start_addr;
   output wire capt_slew;
   output wire read_start;
   output wire read_stop;
   output wire [ADDR_W-1:0] read_start_addr;
+  output wire [SLOT_W-1:0] read_start_slot;
   output wire [IDX_W-1:0] read_beats;
   output wire rpl_beat;  // replay output beat taken this clock
   output wire rpl_sos;
@@ -170,6 +178,7 @@ module crb_frc_buf #(
   output reg [CRB_BUF_ERR_W-1:0] frc_buf_err;  // events of this clock
   output wire frc_replay_done;
   output wire frc_sect_retimed;
+  output wire [IDX_W-1:0] frc_sect_beats;
   output wire [IDX_W-1:0] frc_slew_beat;
   output wire [LIVE_W-1:0] frc_slew_live;
   output wire [FREQ_W-1:0] frc_freq_seed;
@@ -186,7 +195,10 @@ module crb_frc_buf #(
   reg cap_done;  // all beats written, waiting for the held sector's status
   reg [CRB_TAG_W-1:0] cap_tag;
   reg [ADDR_W-1:0] cap_start;
+  reg [SLOT_W-1:0] cap_start_slot;
+  reg [IDX_W-1:0] cap_limit;  // sector beats that fit from the start slot
   reg [IDX_W-1:0] cap_count;  // beats captured so far
+  reg [IDX_W-1:0] cap_tail;  // tail beats granted
   reg cap_lock_req;  // LOCK or REPLAY accepted for this capture
   reg cap_rpl_req;  // REPLAY accepted for this capture
   reg cap_lol;  // loss of lock seen during the capture
@@ -208,7 +220,9 @@ module crb_frc_buf #(
   reg buf_invalid;  // the last capture overflowed
   reg [CRB_TAG_W-1:0] held_tag;
   reg [ADDR_W-1:0] held_start;
+  reg [SLOT_W-1:0] held_start_slot;
   reg [IDX_W-1:0] held_count;
+  reg [IDX_W-1:0] held_tail;
   reg [IDX_W-1:0] held_slew;
   reg [LIVE_W-1:0] held_slew_live;
   reg [FREQ_W-1:0] held_seed;
@@ -267,9 +281,10 @@ module crb_frc_buf #(
   wire cap_start_now = live_first && regs_capture_en && !held_locked && !rpl_run && !held_lock_now &&
       !cap_active;
   wire cap_on = cap_start_now || (cap_active && !cap_done);
+  wire capt_beat;  // the capture takes the sector beat on frc_sb
   wire cap_in = seq_beat && cap_on;
   wire [IDX_W-1:0] cap_index = cap_start_now ? {IDX_W{1'b0}} : cap_count;
-  wire cap_overflow = cap_in && (cap_index == BUF_BEATS);
+  wire cap_overflow = cap_in && !cap_start_now && (cap_count == cap_limit);
   wire cap_discard = cap_active && held_lock_now;
   wire cap_stop = cap_overflow || cap_discard;
   wire cap_last = cap_in && seq_last && !cap_stop;
@@ -285,13 +300,40 @@ module crb_frc_buf #(
   wire rec_cap = flt_rec_done && cap_active && cap_done && (flt_rec_tag == cap_tag);
   wire rec_held = flt_rec_done && held_valid && !held_decided && (flt_rec_tag == held_tag);
 
-  // A capture's first write to the held sector's first word overwrites it
-  wire held_overwrite = held_valid && capt_beat && capt_open_word && (capt_open_addr == held_start);
+  // TAIL
+  // A sector that starts while the tail of the sector before is written
+  // starts in the slot the tail has reached, and both share those beats.
+  wire tail_on;
+  wire [IDX_W-1:0] tail_beats;
+  wire [SLOT_W-1:0] cap_slot_now = cap_start_now ? (tail_on ? capt_slot : {SLOT_W{1'b0}}) : cap_start_slot;
+  wire [IDX_W-1:0] cap_limit_now = cap_start_now ? BUF_BEATS - {{(IDX_W - SLOT_W) {1'b0}}, cap_slot_now} : cap_limit;
+  wire [IDX_W-1:0] cap_room = cap_limit_now - cap_index - IDX_ONE;
+
+  crb_frc_buf_tail #(
+      .IDX_W (IDX_W),
+      .TAIL_W(TAIL_W)
+  ) u_tail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_capt_tail(regs_capt_tail),
+      .cap_beat(capt_beat),
+      .cap_last(cap_last),
+      .cap_room(cap_room),
+      .cap_stop(cap_stop),
+      .cap_done(cap_done),
+      .tail_on(tail_on),
+      .tail_beats(tail_beats),
+      .str_beat(capt_write),
+      .str_last(capt_last),
+      .str_kill(capt_kill)
+  );
+
+  // Any write that opens the held sector's first word overwrites it
+  wire held_overwrite = held_valid && capt_write && capt_open_word && (capt_open_addr == held_start);
 
   assign capt_beat = cap_in && !cap_stop;
-  assign capt_first = cap_start_now;
+  assign capt_first = cap_start_now && !tail_on;
   assign capt_start_addr = cap_next;
-  assign capt_kill = cap_stop;
 
   // SLEW BEAT
   // The first beat sampled with the word of the slew end is on frc_sb a
@@ -303,46 +345,22 @@ module crb_frc_buf #(
   assign capt_slew = slew_hit;
 
   // FREQUENCY SEED
-  // Timing recovery sees a sector a few clocks after it enters here and can
-  // offer its seed after its last beat. A take therefore belongs to the
-  // latest live sector once that has run for SEED_AGE clocks, and to the
-  // live sector before it until then.
-  reg [SEED_AGE_W-1:0] seed_age;  // clocks since the latest live sector started
-  reg seed_latest_cap;  // the latest live sector is captured and not discarded
-  reg seed_earlier_cap;  // the live sector before it is captured and not discarded
+  wire seed_hit;
+  wire seed_late;
 
-  wire [SEED_AGE_W-1:0] seed_age_now = live_first ? {SEED_AGE_W{1'b0}} : seed_age;
-  wire seed_to_latest = (seed_age_now == SEED_AGE);
-  wire seed_earlier_now = live_first ? seed_latest_cap : seed_earlier_cap;
-  wire seed_latest_now = live_first ? cap_start_now : seed_latest_cap;
-  wire seed_earlier_in_cap = cap_active && !seed_latest_now;  // the earlier sector's capture waits
-  wire seed_hit = tr_seed_take && cap_active &&
-      (seed_to_latest ? seed_latest_cap : seed_earlier_now && seed_earlier_in_cap);
-  wire seed_late = tr_seed_take && held_valid &&
-      (seed_to_latest ? seed_latest_cap && !cap_active : seed_earlier_now && !seed_earlier_in_cap);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seed_age <= SEED_AGE;
-      seed_latest_cap <= 1'b0;
-      seed_earlier_cap <= 1'b0;
-    end else begin
-      seed_age <= seed_to_latest ? SEED_AGE : seed_age_now + SEED_AGE_ONE;
-      if (live_first) begin
-        seed_latest_cap  <= cap_start_now;
-        seed_earlier_cap <= seed_latest_cap;
-      end
-      if (cap_stop && seed_latest_now) begin
-        seed_latest_cap <= 1'b0;
-      end
-      if (cap_stop && !seed_latest_now) begin
-        seed_earlier_cap <= 1'b0;
-      end
-      if (cap_end && seed_latest_now) begin
-        seed_earlier_cap <= 1'b0;
-      end
-    end
-  end
+  crb_frc_buf_seed u_seed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live_first(live_first),
+      .cap_start_now(cap_start_now),
+      .cap_stop(cap_stop),
+      .cap_end(cap_end),
+      .cap_active(cap_active),
+      .held_valid(held_valid),
+      .tr_seed_take(tr_seed_take),
+      .seed_hit(seed_hit),
+      .seed_late(seed_late)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,7 +374,7 @@ module crb_frc_buf #(
   // A pass that is pre-empted before its first beat still sends one beat
   // with start and end, so that every pass posts exactly one status.
   wire pass_go = rpl_pend && !rpl_run && !rpl_wait && held_valid && held_locked && !cap_active &&
-      seq_drained && seq_gap_met && !read_gate && !regs_commit_pending && !cmd_cancel;
+      !tail_on && seq_drained && seq_gap_met && !read_gate && !regs_commit_pending && !cmd_cancel;
   wire pass_preempt = rpl_run && read_gate;
   wire pass_out = rpl_run && itp_valid;
   wire pass_sos = pass_out && itp_sos;
@@ -389,7 +407,10 @@ module crb_frc_buf #(
       cap_done <= 1'b0;
       cap_tag <= {CRB_TAG_W{1'b0}};
       cap_start <= {ADDR_W{1'b0}};
+      cap_start_slot <= {SLOT_W{1'b0}};
+      cap_limit <= BUF_BEATS;
       cap_count <= {IDX_W{1'b0}};
+      cap_tail <= {IDX_W{1'b0}};
       cap_lock_req <= 1'b0;
       cap_rpl_req <= 1'b0;
       cap_lol <= 1'b0;
@@ -409,7 +430,9 @@ module crb_frc_buf #(
       buf_invalid <= 1'b0;
       held_tag <= {CRB_TAG_W{1'b0}};
       held_start <= {ADDR_W{1'b0}};
+      held_start_slot <= {SLOT_W{1'b0}};
       held_count <= {IDX_W{1'b0}};
+      held_tail <= {IDX_W{1'b0}};
       held_slew <= {IDX_W{1'b0}};
       held_slew_live <= {LIVE_W{1'b0}};
       held_seed <= {FREQ_W{1'b0}};
@@ -436,7 +459,10 @@ module crb_frc_buf #(
         cap_active <= 1'b1;
         cap_done <= 1'b0;
         cap_tag <= seq_tag;
-        cap_start <= cap_next;
+        cap_start <= capt_open_addr;
+        cap_start_slot <= cap_slot_now;
+        cap_limit <= cap_limit_now;
+        cap_tail <= {IDX_W{1'b0}};
         cap_lock_req <= 1'b0;
         cap_rpl_req <= 1'b0;
         cap_lol <= 1'b0;
@@ -455,6 +481,8 @@ module crb_frc_buf #(
         if (tr_lol) begin
           cap_lol <= 1'b1;
         end
+      end
+      if (capt_write) begin
         cap_next <= capt_open_addr + ADDR_ONE;
       end
       if (slew_hit) begin
@@ -469,6 +497,7 @@ module crb_frc_buf #(
       if (cap_last) begin
         cap_done <= 1'b1;
         cap_lock_lost <= cap_lock_lost_now;
+        cap_tail <= tail_beats;
       end
       if (rec_cap) begin
         cap_span_first <= flt_rec_first;
@@ -525,8 +554,10 @@ module crb_frc_buf #(
         held_locked <= cap_lock_req || lock_cap || replay_cap;
         held_decided <= 1'b0;
         held_tag <= cap_start_now ? seq_tag : cap_tag;
-        held_start <= cap_start_now ? cap_next : cap_start;
+        held_start <= cap_start_now ? capt_open_addr : cap_start;
+        held_start_slot <= cap_slot_now;
         held_count <= cap_total;
+        held_tail <= cap_last ? tail_beats : cap_tail;
         held_slew <= slew_hit ? cap_index : cap_slew_now;
         held_slew_live <= slew_hit ? seq_live : cap_slew_live_now;
         held_seed <= seed_hit ? tr_freq : cap_start_now ? {FREQ_W{1'b0}} : cap_seed;
@@ -593,7 +624,8 @@ module crb_frc_buf #(
   assign read_start = frc_pass_start;
   assign read_stop = pass_stop;
   assign read_start_addr = held_start;
-  assign read_beats = held_count;
+  assign read_start_slot = held_start_slot;
+  assign read_beats = frc_pass_retimed ? held_count + held_tail : held_count;
 
   // BUFFER STATUS
   always @(*) begin
@@ -637,6 +669,7 @@ module crb_frc_buf #(
   assign frc_replay_pending = rpl_pend || cap_rpl_req;
   assign frc_buf_tag = cap_active ? cap_tag : held_tag;
   assign frc_sect_retimed = sync_replay && frc_pass_retimed;
+  assign frc_sect_beats = held_count;
   assign frc_slew_beat = held_slew;
   assign frc_slew_live = held_slew_live;
   assign frc_freq_seed = held_seed;

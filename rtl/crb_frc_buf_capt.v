@@ -17,6 +17,7 @@ module crb_frc_buf_capt #(
     capt_kill,
     capt_open_word,
     capt_open_addr,
+    capt_slot_now,
     capt_we,
     capt_addr,
     capt_wdata
@@ -34,9 +35,9 @@ module crb_frc_buf_capt #(
 
   input wire clk;
   input wire rst_n;
-  input wire capt_beat;  // a beat of the capture is on frc_sb
-  input wire capt_first;
-  input wire capt_last;
+  input wire capt_beat;  // a beat of the capture or its tail is on frc_adc_data
+  input wire capt_first;  // the beat opens a new word at capt_start_addr
+  input wire capt_last;  // the beat is the last one written
   input wire [BEAT_W-1:0] capt_data;
   input wire [LIVE_W-1:0] capt_live;  // live phase of the beat
   input wire capt_slew;  // the beat is the capture's slew beat
@@ -44,6 +45,7 @@ module crb_frc_buf_capt #(
   input wire capt_kill;  // drop the word being written
   output wire capt_open_word;  // this beat is the first of its word
   output wire [ADDR_W-1:0] capt_open_addr;  // word of this beat
+  output wire [SLOT_W-1:0] capt_slot_now;  // slot of this beat
   output wire capt_we;
   output reg [ADDR_W-1:0] capt_addr;
   output wire [WORD_W-1:0] capt_wdata;
@@ -55,7 +57,7 @@ module crb_frc_buf_capt #(
   reg [ADDR_W-1:0] capt_word_addr;  // word that the next beat goes to
   reg capt_we_q;
 
-  wire [SLOT_W-1:0] capt_slot_now = capt_first ? {SLOT_W{1'b0}} : capt_slot;
+  assign capt_slot_now = capt_first ? {SLOT_W{1'b0}} : capt_slot;
   wire [ADDR_W-1:0] capt_addr_now = capt_first ? capt_start_addr : capt_word_addr;
   assign capt_open_word = capt_beat && (capt_slot_now == {SLOT_W{1'b0}});
   assign capt_open_addr = capt_addr_now;

@@ -11,6 +11,7 @@ module crb_frc_buf_read #(
     read_start,
     read_stop,
     read_start_addr,
+    read_start_slot,
     read_beats,
     ram_rdata,
     itp_raw_ready,
@@ -41,7 +42,8 @@ module crb_frc_buf_read #(
   input wire read_start;  // first clock of a pass
   input wire read_stop;  // the pass ended or was pre-empted
   input wire [ADDR_W-1:0] read_start_addr;  // stable during the pass
-  input wire [IDX_W-1:0] read_beats;  // captured beats, stable during the pass
+  input wire [SLOT_W-1:0] read_start_slot;  // slot of beat 0 in its word, stable during the pass
+  input wire [IDX_W-1:0] read_beats;  // beats to read, stable during the pass
   input wire [WORD_W-1:0] ram_rdata;
   input wire itp_raw_ready;
   output wire read_re;
@@ -54,7 +56,7 @@ module crb_frc_buf_read #(
 
   // PASS STATE
   reg read_active;
-  reg [IDX_W-1:0] read_fetch_beat;  // first beat of the next word to fetch
+  reg [IDX_W-1:0] read_fetch_beat;  // slot 0 of the next word to fetch, counted from the first word
   reg [ADDR_W-1:0] read_fetch_addr;
   reg read_pending;  // a word read is in flight
   reg [IDX_W-1:0] read_beat;  // next beat offered
@@ -70,7 +72,8 @@ module crb_frc_buf_read #(
 
   wire read_take = frc_raw_valid && itp_raw_ready;
   wire read_word_done = read_take && ((read_slot == SLOT_LAST) || frc_raw_last);
-  wire read_more = read_active && (read_fetch_beat < read_beats);
+  wire [IDX_W-1:0] read_end = read_beats + {{(IDX_W - SLOT_W) {1'b0}}, read_start_slot};
+  wire read_more = read_active && (read_fetch_beat < read_end);
   wire [COUNT_W-1:0] read_held = read_count + (read_pending ? COUNT_ONE : {COUNT_W{1'b0}});
 
   assign read_re   = read_more && !read_stop && (read_held < COUNT_FULL);
@@ -94,7 +97,7 @@ module crb_frc_buf_read #(
       read_beat <= {IDX_W{1'b0}};
       read_head <= 1'b0;
       read_count <= {COUNT_W{1'b0}};
-      read_slot <= {SLOT_W{1'b0}};
+      read_slot <= read_start_slot;
     end else begin
       read_pending <= read_re;
       if (read_re) begin

@@ -7,6 +7,7 @@ module crb_itp (
     frc_raw_beat,
     frc_raw_last,
     frc_raw_live,
+    frc_sect_beats,
     frc_pass_start,
     frc_pass_retimed,
     frc_pass_abort,
@@ -82,6 +83,7 @@ module crb_itp (
   input wire [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
   input wire frc_raw_last;
   input wire [CRB_LIVE_PHASE_W-1:0] frc_raw_live;
+  input wire [CRB_BEAT_IDX_W-1:0] frc_sect_beats;  // captured beats of the sector, without the tail
   input wire frc_pass_start;
   input wire frc_pass_retimed;
   input wire frc_pass_abort;
@@ -349,19 +351,24 @@ module crb_itp (
     itp_full_s1 <= itp_full_now;
   end
 
+  // COVERED BEATS
+  // Captured beats covered by the beat in stage 1: q0 from its lane 0 and q1
+  // from its lane 7, the window holding beats popped - 3 to popped - 1.
+  wire [POS_W-1:0] itp_cover_first = itp_popped_s1 - POS_THREE + {{(POS_W - 1) {1'b0}}, (itp_offset_s1 >= OFFSET_FIRST_NEXT)};
+
   // END OF PASS
   // The beat in stage 1 is the last when the next one would reach past the
-  // capture. Stage 1 is refilled in the same clock, so the stop squashes it.
+  // raw beats read, or in a retimed pass when its lane 0 lies in the
+  // sector's last captured beat or later. Stage 1 is refilled in the same
+  // clock, so the stop squashes it.
   wire [POS_W-1:0] itp_last_pos = {1'b0, itp_last_beat};
   wire itp_offset_zero = itp_offset_s1 == {OFFSET_W{1'b0}};
   wire [POS_W-1:0] itp_end_pos = itp_retimed ? (itp_popped_s1 - POS_ONE - {{(POS_W - 1) {1'b0}}, itp_offset_zero}) :
       (itp_popped_s1 - POS_TWO);
-  assign itp_stop = itp_valid_s1 && itp_last_seen && (itp_end_pos >= itp_last_pos);
+  wire itp_sect_end = itp_retimed && ((itp_cover_first + POS_ONE) >= {1'b0, frc_sect_beats});
+  assign itp_stop = itp_valid_s1 && ((itp_last_seen && (itp_end_pos >= itp_last_pos)) || itp_sect_end);
 
   // SPANS
-  // Captured beats covered by the beat in stage 1: q0 from its lane 0 and q1
-  // from its lane 7, the window holding beats popped - 3 to popped - 1.
-  wire [POS_W-1:0] itp_cover_first = itp_popped_s1 - POS_THREE + {{(POS_W - 1) {1'b0}}, (itp_offset_s1 >= OFFSET_FIRST_NEXT)};
   wire [POS_W-1:0] itp_cover_last = itp_popped_s1 - POS_TWO + {{(POS_W - 1) {1'b0}}, (itp_offset_s1 >= OFFSET_LAST_NEXT)};
   wire [CRB_SPAN_LEAD_W-1:0] itp_lead = regs_alt_span[CRB_ALT_SPAN_LEAD_LSB+:CRB_SPAN_LEAD_W];
   wire [POS_W-1:0] itp_cover_lead = itp_cover_last + {{(POS_W - CRB_SPAN_LEAD_W) {1'b0}}, itp_lead};

@@ -13,6 +13,8 @@ rtl/crb_frc_fault_span.v
 rtl/crb_frc_seq.v
 rtl/crb_frc_buf.v
 rtl/crb_frc_buf_capt.v
+rtl/crb_frc_buf_seed.v
+rtl/crb_frc_buf_tail.v
 rtl/crb_frc_buf_read.v
 rtl/crb_sfe.v
 rtl/crb_eq.v

@@ -128,6 +128,7 @@ module crb_rdc (
   wire [CRB_LANES-1:0] frc_rpl_fullscale;
   wire frc_rpl_retimed;
   wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  wire [CRB_BEAT_IDX_W-1:0] frc_sect_beats;
   wire [CRB_LIVE_PHASE_W-1:0] frc_slew_live;
   wire [CRB_SB_W-1:0] frc_sb;
   wire frc_beat_fault;
@@ -421,6 +422,7 @@ module crb_rdc (
       .frc_fault_kinds(frc_fault_kinds),
       .frc_span_overflow(frc_span_overflow),
       .frc_sect_retimed(frc_sect_retimed),
+      .frc_sect_beats(frc_sect_beats),
       .frc_capt_lock_lost(frc_capt_lock_lost),
       .frc_capt_span_overflow(frc_capt_span_overflow),
       .frc_span_count(frc_span_count),
@@ -455,6 +457,7 @@ module crb_rdc (
       .frc_raw_beat(frc_raw_beat),
       .frc_raw_last(frc_raw_last),
       .frc_raw_live(frc_raw_live),
+      .frc_sect_beats(frc_sect_beats),
       .frc_pass_start(frc_pass_start),
       .frc_pass_retimed(frc_pass_retimed),
       .frc_pass_abort(frc_pass_abort),

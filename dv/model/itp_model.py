@@ -135,12 +135,17 @@ def clamp(value, limit):
     return max(-limit, min(limit, value))
 
 
-def plan_pass(n_beats, retimed, phases, targets=None):
+def plan_pass(n_beats, retimed, phases, targets=None, sector_beats=None):
     """Beat count, base sample, phase and de-rotation of every output beat.
 
     phases are the tr_itp_phase values of the output beats and targets the
-    e[k] of the captured beats (all 0 without a live record).
+    e[k] of the captured beats (all 0 without a live record). n_beats are
+    the raw beats read and sector_beats those of the sector ahead of its
+    tail (all of them by default). A retimed pass ends at the sector's last
+    beat or where the raw beats run out, whichever comes first.
     """
+    if sector_beats is None:
+        sector_beats = n_beats
     if not retimed:
         zero = [0] * n_beats
         return {"count": n_beats, "base": [8 * m for m in range(n_beats)], "phi": zero,
@@ -174,7 +179,7 @@ def plan_pass(n_beats, retimed, phases, targets=None):
         rotation.append(signed_live(applied))
         target.append(goal)
         source.append(-1 if q is None else q)
-        if 8 * m + total + END_MARGIN >= 8 * n_beats:
+        if 8 * m + total + END_MARGIN >= 8 * n_beats or (8 * m + total) >> 3 >= sector_beats - 1:
             return {"count": m + 1, "base": base, "phi": phi, "slip": slip, "rotation": rotation,
                     "target": target, "source": source}
     raise ItpError("too few phases for the retimed pass")
@@ -206,12 +211,13 @@ def output_clock(n_beats, retimed, delay, m):
 
 
 def run_pass(raw, phases, retimed, alt_span, span_first, span_last, span_valid, delay=1,
-             abort=None, live=None, slew_beat=0, slew_live=0, trace=None):
+             abort=None, live=None, slew_beat=0, slew_live=0, trace=None, sector_beats=None):
     """Expected output beats of one pass.
 
-    raw holds the N captured beats (eight codes each), phases the
+    raw holds the captured beats read (eight codes each), phases the
     tr_itp_phase of each output beat in order and live the frc_raw_live of
-    each captured beat. A held pass ignores phases and the live record.
+    each captured beat. sector_beats (frc_sect_beats) is the number of
+    sector beats among them, the rest being the capture's tail. A held pass ignores phases and the live record.
     Beats presented after an abort clock are left out. A dict passed as
     trace receives the pass plan.
     """
@@ -229,7 +235,9 @@ def run_pass(raw, phases, retimed, alt_span, span_first, span_last, span_valid, 
     targets = None
     if retimed and live is not None:
         targets = derotation_targets(live, slew_beat, slew_live)
-    plan = plan_pass(n_beats, retimed, phases, targets)
+    if sector_beats is not None and not 1 <= sector_beats <= n_beats:
+        raise ItpError("the sector has at least one beat and no more than are read")
+    plan = plan_pass(n_beats, retimed, phases, targets, sector_beats)
     if trace is not None:
         trace.update(plan)
     count = plan["count"]

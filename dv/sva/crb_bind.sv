@@ -88,7 +88,7 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .frc_freq_seed_valid(frc_freq_seed_valid),
     .rpl_beat(rpl_beat),
     .rpl_sos(rpl_sos),
-    .capt_beat(capt_beat),
+    .capt_beat(u_buf.capt_beat),
     .capt_first(capt_first),
     .capt_kill(capt_kill),
     .capt_we(capt_we),

@@ -23,11 +23,11 @@ induct: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
-cover: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
-induct: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
-lemmas: read_slang -I . -G PART=2 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
-bound: read_slang -I . -G PART=3 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_replay_proof.sv
+prove: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_buf_seed.v crb_frc_buf_tail.v crb_frc_replay_proof.sv
+cover: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_buf_seed.v crb_frc_buf_tail.v crb_frc_replay_proof.sv
+induct: read_slang -I . -G PART=1 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_buf_seed.v crb_frc_buf_tail.v crb_frc_replay_proof.sv
+lemmas: read_slang -I . -G PART=2 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_buf_seed.v crb_frc_buf_tail.v crb_frc_replay_proof.sv
+bound: read_slang -I . -G PART=3 --top crb_frc_replay_proof crb_frc_seq.v crb_frc_buf.v crb_frc_buf_capt.v crb_frc_buf_read.v crb_frc_buf_seed.v crb_frc_buf_tail.v crb_frc_replay_proof.sv
 prep -top crb_frc_replay_proof
 # The AIGER model that pdr reads takes no undefined bits, and out-of-range
 # array reads give some. Each becomes a free input in every clock, which
@@ -43,4 +43,6 @@ rtl/crb_frc_seq.v
 rtl/crb_frc_buf.v
 rtl/crb_frc_buf_capt.v
 rtl/crb_frc_buf_read.v
+rtl/crb_frc_buf_seed.v
+rtl/crb_frc_buf_tail.v
 dv/formal/replay/crb_frc_replay_proof.sv

@@ -24,7 +24,7 @@ REPLAY_FORMAL_DIR := $(BUILD)/formal/replay
 REPLAY_FORMAL_SBY := dv/formal/replay/crb_frc_replay.sby
 REPLAY_FORMAL_SOURCES := $(REPLAY_FORMAL_SBY) dv/formal/replay/crb_frc_replay_proof.sv \
 	rtl/include/crb_defs.vh rtl/include/crb_regmap.vh rtl/crb_frc_seq.v rtl/crb_frc_buf.v \
-	rtl/crb_frc_buf_capt.v rtl/crb_frc_buf_read.v
+	rtl/crb_frc_buf_capt.v rtl/crb_frc_buf_read.v rtl/crb_frc_buf_seed.v rtl/crb_frc_buf_tail.v
 REPLAY_FORMAL_TASKS := prove lemmas bound cover
 REPLAY_FORMAL_ALL := $(REPLAY_FORMAL_TASKS) induct
 

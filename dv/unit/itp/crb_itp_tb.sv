@@ -28,6 +28,7 @@ module crb_itp_tb;
   reg [CRB_BEAT_IDX_W-1:0] frc_raw_beat;
   reg frc_raw_last;
   reg [CRB_LIVE_PHASE_W-1:0] frc_raw_live;
+  reg [CRB_BEAT_IDX_W-1:0] frc_sect_beats;
   reg frc_pass_start;
   reg frc_pass_retimed;
   reg frc_pass_abort;
@@ -54,6 +55,7 @@ module crb_itp_tb;
       .frc_raw_beat(frc_raw_beat),
       .frc_raw_last(frc_raw_last),
       .frc_raw_live(frc_raw_live),
+      .frc_sect_beats(frc_sect_beats),
       .frc_pass_start(frc_pass_start),
       .frc_pass_retimed(frc_pass_retimed),
       .frc_pass_abort(frc_pass_abort),
@@ -94,6 +96,7 @@ module crb_itp_tb;
   integer pass_delay;
   integer pass_abort;
   integer pass_slew_beat;
+  integer pass_sect;  // sector beats ahead of the tail, or -1 for all raw beats
   reg [CRB_LIVE_PHASE_W-1:0] pass_slew_live;
   integer pass_cut;  // how the pass is cut short other than by an abort
   integer pass_cut_clock;
@@ -144,6 +147,7 @@ module crb_itp_tb;
       regs_alt_span = pass_alt_span;
       frc_pass_retimed = pass_retimed[0];
       frc_slew_beat = pass_slew_beat[CRB_BEAT_IDX_W-1:0];
+      frc_sect_beats = (pass_sect < 0) ? raw_count[CRB_BEAT_IDX_W-1:0] : pass_sect[CRB_BEAT_IDX_W-1:0];
       frc_slew_live = pass_slew_live;
 
       clock = 0;
@@ -283,6 +287,7 @@ module crb_itp_tb;
             have_pass = 1'b1;
             pass_cut = CUT_NONE;
             pass_cut_clock = -1;
+            pass_sect = -1;
             raw_count = 0;
             phase_count = 0;
             exp_count = 0;
@@ -308,6 +313,12 @@ module crb_itp_tb;
             status = $sscanf(line, "C %d %d", pass_cut, pass_cut_clock);
             if (status != 2 || pass_cut < CUT_RESET || pass_cut > CUT_RESTART || pass_cut_clock < 1) begin
               $display("itp unit: bad C line in %0s", path);
+              $fatal(1);
+            end
+          end else if (kind == "S") begin
+            status = $sscanf(line, "S %d", pass_sect);
+            if (status != 1 || pass_sect < 1 || pass_sect >= 2 ** CRB_BEAT_IDX_W) begin
+              $display("itp unit: bad S line in %0s", path);
               $fatal(1);
             end
           end else if (kind == "O") begin
@@ -348,6 +359,7 @@ module crb_itp_tb;
     frc_raw_last = 1'b0;
     frc_raw_live = {CRB_LIVE_PHASE_W{1'b0}};
     frc_slew_beat = {CRB_BEAT_IDX_W{1'b0}};
+    frc_sect_beats = {CRB_BEAT_IDX_W{1'b0}};
     frc_slew_live = {CRB_LIVE_PHASE_W{1'b0}};
     frc_pass_start = 1'b0;
     frc_pass_retimed = 1'b0;

@@ -116,12 +116,13 @@ CUTS = {"reset": 1, "restart": 2}
 
 
 def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=NO_ABORT, cut=None, live=None,
-               slew_beat=None, slew_live=None):
+               slew_beat=None, slew_live=None, sector=None):
     """One pass: P line, raw beats, phases and the model's expected beats.
 
     An abort, a reset (cut=("reset", clock)) or the next pass's start
     (cut=("restart", clock)) in clock c of the pass keeps the beats presented
-    up to and including clock c. Without a live record the pass gets a random
+    up to and including clock c. sector gives frc_sect_beats when the raw
+    beats end in a capture tail. Without a live record the pass gets a random
     one and a slew beat past its end, so it is not de-rotated.
     """
     if live is None:
@@ -143,12 +144,14 @@ def pass_lines(rng, raw, phases, retimed, alt_span=0, spans=(), delay=1, abort=N
     stop = cut[1] if cut else abort
     expected = itp_model.run_pass(raw, phases, retimed, alt_span, first, last, valid,
                                   delay=delay, abort=None if stop == NO_ABORT else stop, live=live,
-                                  slew_beat=slew_beat, slew_live=slew_live)
+                                  slew_beat=slew_beat, slew_live=slew_live, sector_beats=sector)
     lines = ["P %d %03X %X %s %d %d %d %04X" % (int(retimed), alt_span, valid,
                                                " ".join(f"{a} {b}" for a, b in zip(first, last)), delay, abort,
                                                slew_beat, slew_live)]
     if cut:
         lines.append(f"C {CUTS[cut[0]]} {cut[1]}")
+    if sector is not None:
+        lines.append(f"S {sector}")
     for index, beat in enumerate(raw):
         word = 0
         for lane, code in enumerate(beat):
@@ -279,6 +282,22 @@ def cases(rng):
         derot.append(pass_lines(rng, channel_codes(rng, 60), walk_phases(rng, 90), True,
                                 live=live_walk(rng, 60, jumps=2), slew_beat=2))
     table["derot_abort_spans"] = derot
+
+    # Captures with a tail: a retimed pass ends at the sector's last beat
+    # whatever the slip, or earlier when the tail is too short for its reach,
+    # and a held pass reads no tail
+    tails = []
+    for beats, tail, ppm in ((300, 12, 30000), (300, 12, -30000), (300, 2, -3000), (300, 1, 3000),
+                             (40, 12, 0), (1, 12, 0), (20, 31, 8000), (20, 31, -8000)):
+        tails.append(pass_lines(rng, channel_codes(rng, beats + tail), offset_phases(rng, beats + 60, ppm), True,
+                                live=live_walk(rng, beats + tail, jumps=2), slew_beat=min(5, beats - 1),
+                                sector=beats))
+    tails.append(pass_lines(rng, channel_codes(rng, 112), offset_phases(rng, 160, -4000), True,
+                            live=live_walk(rng, 112, jumps=2), slew_beat=4, sector=100, abort=60))
+    tails.append(pass_lines(rng, channel_codes(rng, 112), offset_phases(rng, 160, 4000), True,
+                            live=live_walk(rng, 112, jumps=2), slew_beat=4, sector=100,
+                            cut=("restart", 110)))
+    table["tail"] = tails
     return table
 
 
