@@ -140,6 +140,7 @@ module crb_itp (
   reg [WIN_W-1:0] itp_win;  // three raw beats, oldest in the low bits
   reg [OFFSET_W-1:0] itp_offset;  // first tap sample of lane 0 in the window
   reg [POS_W-1:0] itp_popped;  // raw beats moved into the window
+  reg [CRB_BEAT_IDX_W-1:0] itp_count;  // output beats formed
   reg [CRB_PHASE_W-1:0] itp_phase_prev;
   reg [TARGET_WIN_W-1:0] itp_win_target;  // de-rotation targets of the window beats
   reg [CRB_LIVE_PHASE_W-1:0] itp_derot;  // a[m] of the beat formed in this clock
@@ -267,6 +268,7 @@ module crb_itp (
       itp_raw_ready <= 1'b0;
       itp_offset <= OFFSET_START;
       itp_popped <= {POS_W{1'b0}};
+      itp_count <= {CRB_BEAT_IDX_W{1'b0}};
       itp_phase_prev <= {CRB_PHASE_W{1'b0}};
       itp_derot <= {CRB_LIVE_PHASE_W{1'b0}};
     end else if (itp_clear) begin
@@ -279,6 +281,7 @@ module crb_itp (
       itp_raw_ready <= frc_pass_start;
       itp_offset <= OFFSET_START;
       itp_popped <= {POS_W{1'b0}};
+      itp_count <= {CRB_BEAT_IDX_W{1'b0}};
       itp_derot <= {CRB_LIVE_PHASE_W{1'b0}};
     end else begin
       if (itp_push) begin
@@ -302,6 +305,7 @@ module crb_itp (
       if (itp_go) begin
         itp_offset <= itp_offset_next;
         itp_popped <= itp_popped + {{(POS_W - ADVANCE_W) {1'b0}}, itp_advance};
+        itp_count <= itp_count + {{(CRB_BEAT_IDX_W - 1) {1'b0}}, 1'b1};
         itp_phase_prev <= itp_phase;
         if (itp_retimed) begin
           itp_derot <= itp_derot_next;
@@ -325,6 +329,7 @@ module crb_itp (
   reg itp_sos_s1;
   reg [OFFSET_W-1:0] itp_offset_s1;
   reg [POS_W-1:0] itp_popped_s1;
+  reg itp_sect_last_s1;  // the beat is the sector's last
   reg [TAP_BUS_W-1:0] itp_taps_s1;
   reg [ROW_W-1:0] itp_coef_s1;
   reg [CRB_LANES-1:0] itp_full_s1;
@@ -335,8 +340,10 @@ module crb_itp (
       itp_sos_s1 <= 1'b0;
       itp_offset_s1 <= {OFFSET_W{1'b0}};
       itp_popped_s1 <= {POS_W{1'b0}};
+      itp_sect_last_s1 <= 1'b0;
     end else begin
       itp_valid_s1 <= itp_go;
+      itp_sect_last_s1 <= itp_go && (itp_count == frc_sect_beats - {{(CRB_BEAT_IDX_W - 1) {1'b0}}, 1'b1});
       itp_sos_s1   <= itp_go && itp_first;
       if (itp_go) begin
         itp_offset_s1 <= itp_offset_next;
@@ -351,24 +358,20 @@ module crb_itp (
     itp_full_s1 <= itp_full_now;
   end
 
-  // COVERED BEATS
-  // Captured beats covered by the beat in stage 1: q0 from its lane 0 and q1
-  // from its lane 7, the window holding beats popped - 3 to popped - 1.
-  wire [POS_W-1:0] itp_cover_first = itp_popped_s1 - POS_THREE + {{(POS_W - 1) {1'b0}}, (itp_offset_s1 >= OFFSET_FIRST_NEXT)};
-
   // END OF PASS
   // The beat in stage 1 is the last when the next one would reach past the
-  // raw beats read, or in a retimed pass when its lane 0 lies in the
-  // sector's last captured beat or later. Stage 1 is refilled in the same
-  // clock, so the stop squashes it.
+  // raw beats read, or in a retimed pass when it is the sector's last beat.
+  // Stage 1 is refilled in the same clock, so the stop squashes it.
   wire [POS_W-1:0] itp_last_pos = {1'b0, itp_last_beat};
   wire itp_offset_zero = itp_offset_s1 == {OFFSET_W{1'b0}};
   wire [POS_W-1:0] itp_end_pos = itp_retimed ? (itp_popped_s1 - POS_ONE - {{(POS_W - 1) {1'b0}}, itp_offset_zero}) :
       (itp_popped_s1 - POS_TWO);
-  wire itp_sect_end = itp_retimed && ((itp_cover_first + POS_ONE) >= {1'b0, frc_sect_beats});
-  assign itp_stop = itp_valid_s1 && ((itp_last_seen && (itp_end_pos >= itp_last_pos)) || itp_sect_end);
+  assign itp_stop = itp_valid_s1 && ((itp_last_seen && (itp_end_pos >= itp_last_pos)) || (itp_retimed && itp_sect_last_s1));
 
   // SPANS
+  // Captured beats covered by the beat in stage 1: q0 from its lane 0 and q1
+  // from its lane 7, the window holding beats popped - 3 to popped - 1.
+  wire [POS_W-1:0] itp_cover_first = itp_popped_s1 - POS_THREE + {{(POS_W - 1) {1'b0}}, (itp_offset_s1 >= OFFSET_FIRST_NEXT)};
   wire [POS_W-1:0] itp_cover_last = itp_popped_s1 - POS_TWO + {{(POS_W - 1) {1'b0}}, (itp_offset_s1 >= OFFSET_LAST_NEXT)};
   wire [CRB_SPAN_LEAD_W-1:0] itp_lead = regs_alt_span[CRB_ALT_SPAN_LEAD_LSB+:CRB_SPAN_LEAD_W];
   wire [POS_W-1:0] itp_cover_lead = itp_cover_last + {{(POS_W - CRB_SPAN_LEAD_W) {1'b0}}, itp_lead};

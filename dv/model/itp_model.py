@@ -141,8 +141,8 @@ def plan_pass(n_beats, retimed, phases, targets=None, sector_beats=None):
     phases are the tr_itp_phase values of the output beats and targets the
     e[k] of the captured beats (all 0 without a live record). n_beats are
     the raw beats read and sector_beats those of the sector ahead of its
-    tail (all of them by default). A retimed pass ends at the sector's last
-    beat or where the raw beats run out, whichever comes first.
+    tail (all of them by default). A retimed pass ends with beat
+    sector_beats - 1 or where the raw beats run out, whichever comes first.
     """
     if sector_beats is None:
         sector_beats = n_beats
@@ -179,7 +179,7 @@ def plan_pass(n_beats, retimed, phases, targets=None, sector_beats=None):
         rotation.append(signed_live(applied))
         target.append(goal)
         source.append(-1 if q is None else q)
-        if 8 * m + total + END_MARGIN >= 8 * n_beats or (8 * m + total) >> 3 >= sector_beats - 1:
+        if 8 * m + total + END_MARGIN >= 8 * n_beats or m == sector_beats - 1:
             return {"count": m + 1, "base": base, "phi": phi, "slip": slip, "rotation": rotation,
                     "target": target, "source": source}
     raise ItpError("too few phases for the retimed pass")

@@ -5,6 +5,7 @@ module crb_frc_sva (
     input logic [47:0] adc_data,
     input logic read_gate,
     input logic regs_capture_en,
+    input logic [4:0] regs_capt_tail,
     input logic regs_auto_retry,
     input logic regs_cmd_valid,
     input logic [2:0] regs_cmd_op,
@@ -57,9 +58,11 @@ module crb_frc_sva (
     input logic frc_freq_seed_valid,
     input logic rpl_beat,
     input logic rpl_sos,
-    input logic capt_beat,
-    input logic capt_first,
-    input logic capt_kill,
+    input logic capt_beat,  // the capture takes the sector beat on frc_sb
+    input logic capt_first,  // first beat of a capture
+    input logic capt_kill,  // the capture is discarded or overflows
+    input logic capt_write,  // the packer writes the beat on frc_adc_data
+    input logic [12:0] frc_sect_beats,
     input logic capt_we,
     input logic read_re,
     input logic held_take  // a completed capture becomes the held sector
@@ -172,10 +175,11 @@ module crb_frc_sva (
 
   // SHADOW OF THE CAPTURES
   // Every beat of the capture in progress and of the held sector, from the
-  // live beats the buffer chose to capture, with their live phases. A
-  // capture that ends before the held sector's status is posted becomes held
-  // when the buffer takes it, and the capture's own beats stay in cap_beats
-  // until then, since no capture starts in between.
+  // live beats the buffer chose to capture, with their live phases, and the
+  // beats of their tails. A capture that ends before the held sector's
+  // status is posted becomes held when the buffer takes it, and the
+  // capture's own beats stay in cap_beats until then, since no capture
+  // starts in between.
   logic [CRB_ADC_BUS_W-1:0] cap_beats[CRB_RAM_BEATS];
   logic [CRB_ADC_BUS_W-1:0] held_beats[CRB_RAM_BEATS];
   logic [15:0] cap_live[CRB_RAM_BEATS];
@@ -186,13 +190,64 @@ module crb_frc_sva (
   logic held_valid;
   int unsigned held_len;
   logic [CRB_TAG_W-1:0] held_tag;
-  logic capt_tail;
-  logic take_tail;
+  logic capt_closed;  // the clock after a capture's last sector beat
+  logic tail_after;  // the clock after a tail beat
+  logic take_after;
   logic cap_waiting;  // the last capture ended and is not taken or dropped
   logic take_now;
 
   assign cap_index = capt_first ? 0 : cap_len;
   assign take_now  = held_take && !(capt_beat && eos);
+
+  // CAPTURE TAILS
+  // After its last sector beat a capture writes the next CAPT_TAIL beats,
+  // fewer where that would wrap onto its own first word. A capture that
+  // starts while a tail is written starts in the slot the tail has reached,
+  // and a capture dropped while it waits loses its tail. The tail owed to the
+  // held sector and the one owed to a waiting capture run side by side.
+  int unsigned held_tail_left;  // tail beats still to come, held sector
+  int unsigned held_rec;  // beats recorded for the held sector, tail included
+  int unsigned held_tail;  // tail granted to the held sector
+  int unsigned held_slot;  // slot of its first beat
+  logic held_joined;  // a later capture continued the held sector's stream
+  int unsigned cap_tail_left;
+  int unsigned cap_rec;
+  int unsigned cap_tail;
+  int unsigned cap_slot;
+  int unsigned stream_slot;  // slot of the next beat written
+  logic tail_cut;
+  logic tail_running;
+  logic held_tail_beat;
+  logic cap_tail_beat;
+  logic stream_expected;
+  int unsigned start_slot;  // slot of the beat in this clock when it opens a capture
+  int unsigned slot_now;
+  int unsigned granted;
+
+  assign tail_cut = capt_kill && cap_waiting;
+  assign held_tail_beat = held_tail_left != 0;
+  assign cap_tail_beat = cap_tail_left != 0 && !tail_cut;
+  assign tail_running = held_tail_left != 0 || cap_tail_left != 0;
+  assign stream_expected = capt_beat || held_tail_beat || cap_tail_beat;
+  assign start_slot = tail_running ? stream_slot : 0;
+  assign slot_now = (capt_beat && capt_first) ? start_slot : stream_slot;
+  assign granted = ((capt_first ? start_slot : cap_slot) + cap_index + 1 + 32'(regs_capt_tail) > CRB_RAM_BEATS) ?
+      CRB_RAM_BEATS - (capt_first ? start_slot : cap_slot) - cap_index - 1 : 32'(regs_capt_tail);
+
+  a_stream_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) capt_write == stream_expected);
+
+  a_sector_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> 32'(frc_sect_beats) == held_len);
+
+  a_held_tail_done_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) held_take |-> held_tail_left == 0);
+
+  c_tail_cut_short :
+  cover property (@(posedge clk) disable iff (!rst_n) capt_beat && eos && granted < 32'(regs_capt_tail));
+
+  c_start_in_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) capt_beat && capt_first && tail_running);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,12 +256,24 @@ module crb_frc_sva (
       held_valid <= 1'b0;
       held_len <= 0;
       held_tag <= '0;
-      capt_tail <= 1'b0;
-      take_tail <= 1'b0;
+      capt_closed <= 1'b0;
+      tail_after <= 1'b0;
+      take_after <= 1'b0;
       cap_waiting <= 1'b0;
+      held_tail_left <= 0;
+      held_rec <= 0;
+      held_tail <= 0;
+      held_slot <= 0;
+      held_joined <= 1'b0;
+      cap_tail_left <= 0;
+      cap_rec <= 0;
+      cap_tail <= 0;
+      cap_slot <= 0;
+      stream_slot <= 0;
     end else begin
-      capt_tail <= capt_beat && eos;
-      take_tail <= held_take;
+      capt_closed <= capt_beat && eos;
+      tail_after <= held_tail_beat || cap_tail_beat;
+      take_after <= held_take;
       if (capt_beat) begin
         cap_len <= cap_index + 1;
         if (capt_first) cap_tag <= tag;
@@ -225,6 +292,48 @@ module crb_frc_sva (
           held_beats[beat] <= (capt_beat && beat == cap_index) ? frc_adc_data : cap_beats[beat];
           held_live[beat]  <= (capt_beat && beat == cap_index) ? beat_live : cap_live[beat];
         end
+      end
+
+      // Tails, after the copy so that a tail beat of this clock lands
+      if (stream_expected) stream_slot <= (slot_now + 1) % CRB_RAM_BEATS_PER_WORD;
+      if (capt_beat && capt_first) begin
+        cap_slot <= start_slot;
+        if (held_tail_left != 0) held_joined <= 1'b1;
+      end
+      if (held_tail_beat) begin
+        held_tail_left <= held_tail_left - 1;
+        held_rec <= held_rec + 1;
+        if (held_rec < CRB_RAM_BEATS) begin
+          held_beats[held_rec] <= frc_adc_data;
+          held_live[held_rec]  <= beat_live;
+        end
+      end
+      if (cap_tail_beat) begin
+        cap_tail_left <= cap_tail_left - 1;
+        cap_rec <= cap_rec + 1;
+        if (cap_rec < CRB_RAM_BEATS) begin
+          cap_beats[cap_rec] <= frc_adc_data;
+          cap_live[cap_rec]  <= beat_live;
+          if (held_take) begin
+            held_beats[cap_rec] <= frc_adc_data;
+            held_live[cap_rec]  <= beat_live;
+          end
+        end
+      end
+      if (tail_cut) cap_tail_left <= 0;
+      if (capt_beat && eos && !held_take) begin
+        cap_tail_left <= granted;
+        cap_tail <= granted;
+        cap_rec <= cap_index + 1;
+      end
+      // A capture taken while its tail runs hands the rest of the tail to the held sector
+      if (held_take) begin
+        held_tail_left <= (capt_beat && eos) ? granted : cap_tail_beat ? cap_tail_left - 1 : cap_tail_left;
+        held_rec <= (capt_beat && eos) ? cap_index + 1 : cap_tail_beat ? cap_rec + 1 : cap_rec;
+        held_tail <= (capt_beat && eos) ? granted : cap_tail;
+        held_slot <= (capt_beat && capt_first) ? start_slot : cap_slot;
+        held_joined <= 1'b0;
+        cap_tail_left <= 0;
       end
     end
   end
@@ -255,7 +364,7 @@ module crb_frc_sva (
       slew_index <= 0;
       held_slew <= 0;
     end else begin
-      if (take_tail) held_slew <= slew_seen ? slew_index : 0;
+      if (take_after) held_slew <= slew_seen ? slew_index : 0;
       slew_line <= {slew_line[LIVE_DELAY-2:0], tr_slew_done};
       if (capt_beat && capt_first) begin
         slew_seen  <= slew_line[LIVE_DELAY-1];
@@ -352,15 +461,23 @@ module crb_frc_sva (
   logic req_dropped;
   logic req_cancel;
   logic [15:0] pass_live;  // live phase of the last raw beat taken
-  int unsigned live_word_first;
-  logic [CRB_BEAT_IDX_W-1:0] live_kept;  // beat whose live phase its word keeps
+  int live_word_first;  // beat in slot 0 of the word, below 0 in a word shared with the tail before
+  int live_slot_beat;
+  int live_kept;  // beat whose live phase its word keeps
+  logic live_known;  // that beat is in the shadow's record
+  int unsigned read_len;  // raw beats a pass reads
 
-  // Slot 2, or the last beat of a short word, or the slew beat in a later slot
-  assign live_word_first = (pass_read / CRB_RAM_BEATS_PER_WORD) * CRB_RAM_BEATS_PER_WORD;
-  assign live_kept = CRB_BEAT_IDX_W'((held_slew > live_word_first + CRB_LIVE_PHASE_SLOT &&
-      held_slew < live_word_first + CRB_RAM_BEATS_PER_WORD) ? held_slew :
-      (live_word_first + CRB_LIVE_PHASE_SLOT < held_len) ?
-      live_word_first + CRB_LIVE_PHASE_SLOT : held_len - 1);
+  // Slot 2, or the last beat written when the word ends before it, or the
+  // slew beat in a later slot. A slot 2 beat ahead of the sector or past the
+  // beats of a stream that a later capture continued is not in the record.
+  assign live_word_first = int'(((pass_read + held_slot) / CRB_RAM_BEATS_PER_WORD) * CRB_RAM_BEATS_PER_WORD) -
+      int'(held_slot);
+  assign live_slot_beat = live_word_first + CRB_LIVE_PHASE_SLOT;
+  assign live_kept = (int'(held_slew) > live_slot_beat && int'(held_slew) < live_word_first + CRB_RAM_BEATS_PER_WORD) ?
+      int'(held_slew) : (live_slot_beat < int'(held_rec)) ? live_slot_beat : int'(held_rec) - 1;
+  assign live_known = live_kept >= 0 && live_kept < CRB_RAM_BEATS &&
+      (live_kept != int'(held_rec) - 1 || live_slot_beat < int'(held_rec) || !held_joined);
+  assign read_len = held_len + (frc_pass_retimed ? held_tail : 0);
 
   assign raw_take = frc_raw_valid && itp_raw_ready;
   assign in_flight = verdict_wait || (valid && replay && eos);
@@ -399,7 +516,7 @@ module crb_frc_sva (
       if (raw_take) begin
         pass_read <= pass_read + 1;
         pass_live <= frc_raw_live;
-        if (frc_raw_last) pass_all <= (pass_read + 1 == held_len);
+        if (pass_read + 1 == held_len) pass_all <= 1'b1;
       end
       if (frc_pass_start) pass_framed <= 1'b0;
       else if (dec_last && dec_replay && !dec_abort && pass_open) pass_framed <= 1'b1;
@@ -440,11 +557,11 @@ module crb_frc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) raw_take |-> 32'(frc_raw_beat) == pass_read);
 
   a_raw_in_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) raw_take |-> pass_read < held_len);
+  assert property (@(posedge clk) disable iff (!rst_n) raw_take |-> pass_read < read_len && pass_read < held_rec);
 
   a_raw_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      raw_take |-> frc_raw_last == (pass_read + 1 == held_len));
+      raw_take |-> frc_raw_last == (pass_read + 1 == read_len));
 
   a_raw_data :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -452,11 +569,12 @@ module crb_frc_sva (
 
   a_raw_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      raw_take && pass_read < CRB_RAM_BEATS |-> frc_raw_live == held_live[live_kept]);
+      raw_take && live_known |-> frc_raw_live == held_live[live_kept]);
 
   a_raw_live_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      raw_take && (pass_read % CRB_RAM_BEATS_PER_WORD != 0) |-> frc_raw_live == pass_live);
+      raw_take && ((pass_read + held_slot) % CRB_RAM_BEATS_PER_WORD != 0) && pass_read != 0 |->
+      frc_raw_live == pass_live);
 
   a_replay_beat_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -481,7 +599,7 @@ module crb_frc_sva (
 
   // BUFFER PORT
   a_locked_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) capt_we |-> !frc_tag_skip || capt_tail);
+  assert property (@(posedge clk) disable iff (!rst_n) capt_we |-> !frc_tag_skip || capt_closed || tail_after);
 
   a_port_one_side :
   assert property (@(posedge clk) disable iff (!rst_n) !(capt_we && read_re));
@@ -506,11 +624,11 @@ module crb_frc_sva (
 
   a_slew_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_tail && held_valid |-> 32'(frc_slew_beat) == (slew_seen ? slew_index : 0));
+      take_after && held_valid |-> 32'(frc_slew_beat) == (slew_seen ? slew_index : 0));
 
   a_slew_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_tail && held_valid |-> frc_slew_live == held_live[slew_seen ? slew_index : 0]);
+      take_after && held_valid |-> frc_slew_live == held_live[slew_seen ? slew_index : 0]);
 
   a_slew_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -531,7 +649,7 @@ module crb_frc_sva (
   // to the status.
   localparam int PASS_FETCH = 3;
   localparam int PASS_END_HELD = 5;
-  localparam int PASS_END_RETIMED = 27;
+  localparam int PASS_END_RETIMED = 28;
   localparam int PASS_POST = 78;
 
   logic pass_wait;

@@ -30,6 +30,15 @@ module crb_head_model (
 
   beat_t beats[$];
   int unsigned driven;
+
+  // TRACK AFTER THE GATE
+  // A sector with run_on set goes on reading its track, which holds the
+  // preamble pattern past its bits, in that many idle beats after its last
+  // beat. A slow disk leaves the last written symbols of such a sector
+  // outside its gate.
+  head_sector run_sector;
+  int run_index;
+  int run_left;
   int driven_sector;  // last modelled beat driven
   int driven_index;
 
@@ -86,6 +95,7 @@ module crb_head_model (
       "target1": building.target[1] = value;
       "target2": building.target[2] = value;
       "target3": building.target[3] = value;
+      "run_on": building.run_on = int'(value);
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -162,6 +172,9 @@ module crb_head_model (
     phase_moves = 0;
     clocks = 0;
     building = null;
+    run_sector = null;
+    run_index = 0;
+    run_left = 0;
     for (int k = 0; k < INTERP_DELAY - 1; k++) word_delay[k] = '0;
   end
 
@@ -198,10 +211,18 @@ module crb_head_model (
           driven_index = int'(beat.index);
           codes = sector.beat(int'(beat.index), applied_steps);
           adc_data <= codes;
+          run_sector = sector;
+          run_index = int'(beat.index) + 1;
+          run_left = (run_index == sector.beats) ? sector.run_on : 0;
           gated_codes.push_back(codes);
           gated_steps.push_back(applied_steps);
           gated_clock.push_back(clocks);
+        end else if (!beat.gate && run_left > 0) begin
+          adc_data <= run_sector.beat(run_index, applied_steps);
+          run_index++;
+          run_left--;
         end else begin
+          run_left = 0;
           adc_data <= beat.codes;
           if (beat.gate) begin
             gated_codes.push_back(beat.codes);

@@ -41,6 +41,7 @@ package crb_head_pkg;
     real ta_floor;  // asperity ends below this baseline, codes
     real taps[4];  // symbol response instead of the Lorentzian when any is nonzero
     real target[4];  // target of the equalized samples, for the error checks
+    int run_on;  // idle beats after the sector that still read its track
     longint unsigned noise_state;
     bit bits[$];
     int event_kind[$];
@@ -106,6 +107,7 @@ package crb_head_pkg;
       start_steps = 0;
       lowpass = 0.0;
       ta_end = -1;
+      run_on = 0;
     endfunction
 
     // Written symbol k as +-1. Outside the sector the 2T preamble pattern

@@ -78,6 +78,7 @@ class Channel:
     events: list = dataclasses.field(default_factory=list)  # (kind, first, last, a, b)
     taps: tuple = None  # symbol response instead of the Lorentzian, response units
     unit: float = None  # codes for a response of 1.0 with taps, ADC_SCALE when None
+    run_on: int = 0  # idle beats after the gate that still read the sector's track
 
 
 @dataclasses.dataclass
@@ -163,6 +164,8 @@ def channel_values(channel):
                   seed=c.seed, ta_tau=ASPERITY_TAU, ta_floor=ASPERITY_END * peak * gain)
     for j, tap in enumerate(c.taps or ()):
         values[f"tap{j}"] = float(tap)
+    if c.run_on:
+        values["run_on"] = c.run_on
     return values
 
 

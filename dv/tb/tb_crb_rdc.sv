@@ -1527,7 +1527,11 @@ module tb_crb_rdc;
   // Each raw beat offered to the interpolator carries the live phase kept by
   // its buffer word: the value of the word's slot-2 beat, of the capture's
   // last beat when the word holds fewer than three, or of the slew beat when
-  // that lies in slot 3 or 4 of the word. Its difference from the
+  // that lies in slot 3 or 4 of the word. Words are counted from the slot in
+  // which the capture started (the design's held_start_slot), and a beat
+  // whose word keeps a beat ahead of the sector or in its tail is not
+  // checked, because the head model records only gated beats. Tail beats
+  // themselves are not checked either. Its difference from the
   // recorded slew live phase must equal the difference of the head model's
   // steps between those two beats. The captured sector is found in the head
   // model's record by its codes, and a pass whose codes fit several places
@@ -1546,17 +1550,21 @@ module tb_crb_rdc;
   logic live_pass_abort;
   logic live_raw_valid;
   logic live_raw_ready;
-  logic live_raw_last;
   logic [47:0] live_raw_data;
   logic [LIVE_BEAT_W-1:0] live_raw_beat;
   logic [LIVE_W-1:0] live_raw_live;
   logic [LIVE_BEAT_W-1:0] live_slew_beat;
   logic [LIVE_W-1:0] live_slew_live;
+  logic [LIVE_BEAT_W-1:0] live_sect_beats;
+  logic [2:0] live_start_slot;
+  logic live_has_tail;
+  assign live_sect_beats = dut.frc_sect_beats;
+  assign live_start_slot = dut.u_frc.u_buf.held_start_slot;
+  assign live_has_tail = dut.u_frc.u_buf.held_tail != 0;
   assign live_pass_start = dut.frc_pass_start;
   assign live_pass_abort = dut.frc_pass_abort;
   assign live_raw_valid = dut.frc_raw_valid;
   assign live_raw_ready = dut.itp_raw_ready;
-  assign live_raw_last = dut.frc_raw_last;
   assign live_raw_data = dut.frc_raw_data;
   assign live_raw_beat = dut.frc_raw_beat;
   assign live_raw_live = dut.frc_raw_live;
@@ -1574,6 +1582,9 @@ module tb_crb_rdc;
   logic [LIVE_W-1:0] live_offer_value[$];
   logic [LIVE_BEAT_W-1:0] live_pass_slew_beat;
   logic [LIVE_W-1:0] live_pass_slew_live;
+  logic [LIVE_BEAT_W-1:0] live_pass_sect;
+  logic [2:0] live_pass_start_slot;
+  logic live_pass_tail;
   int unsigned live_passes;
   int unsigned live_passes_checked;
   int unsigned live_beats_checked;
@@ -1633,11 +1644,14 @@ module tb_crb_rdc;
   // Beat whose live phase word k keeps, or -1 while the pass has not shown it
   function automatic int live_kept_beat(input int k, input int count, input bit complete,
                                         input int slew);
+    int first;
     int slot;
-    slot = k - k % LIVE_WORD_BEATS + LIVE_SLOT;
-    if (slew > slot && slew < k - k % LIVE_WORD_BEATS + LIVE_WORD_BEATS) slot = slew;
+    first = k - (k + int'(live_pass_start_slot)) % LIVE_WORD_BEATS;
+    slot = first + LIVE_SLOT;
+    if (slew > slot && slew < first + LIVE_WORD_BEATS) slot = slew;
+    if (slot < 0) return -1;
     if (slot < count) return slot;
-    return complete ? count - 1 : -1;
+    return (complete && !live_pass_tail) ? count - 1 : -1;
   endfunction
 
   task automatic live_check_pass();
@@ -1776,8 +1790,11 @@ module tb_crb_rdc;
       if (live_pass_start) begin
         live_close();
         live_open = 1'b1;
+        live_pass_sect = live_sect_beats;
+        live_pass_start_slot = live_start_slot;
+        live_pass_tail = live_has_tail;
       end
-      if (live_open && live_raw_valid) begin
+      if (live_open && live_raw_valid && live_raw_beat < live_pass_sect) begin
         if (!live_have_slew) begin
           live_pass_slew_beat = live_slew_beat;
           live_pass_slew_live = live_slew_live;
@@ -1792,7 +1809,7 @@ module tb_crb_rdc;
         live_offer_beat.push_back(int'(live_raw_beat));
         live_offer_data.push_back(live_raw_data);
         live_offer_value.push_back(live_raw_live);
-        if (live_raw_last && live_raw_ready) begin
+        if (live_raw_beat == live_pass_sect - 1 && live_raw_ready) begin
           live_complete = 1'b1;
           live_close();
         end

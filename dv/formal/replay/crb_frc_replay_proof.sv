@@ -10,6 +10,7 @@ module crb_frc_replay_proof #(
     parameter int ITP_STALLS = 2,  // clocks a pass's interpolator may hold off raw beats
     parameter int ITP_TAIL = 3,  // clocks from its last raw beat to its last beat
     parameter int POST = 4,  // clocks from a sector's end at the front end to its status
+    parameter int CAPT_TAIL_W = 2,  // capture tail setting, held at 0
     parameter int PART = 0  // 0 all, 1 request and data, 2 progress lemmas, 3 pass bound
 ) (
     input logic clk,
@@ -73,6 +74,8 @@ module crb_frc_replay_proof #(
   assign cmd_tag = next_tag - CRB_TAG_W'(3) + CRB_TAG_W'(cmd_tag_low);
 
   // DESIGN UNDER PROOF
+  // The capture tail is off, so every capture writes only its sector's
+  // beats and starts in slot 0 of its first word.
   logic [CRB_ADC_BUS_W-1:0] adc_data;
   logic [CRB_ADC_BUS_W-1:0] fe_data;
   logic [CRB_SB_W-1:0] fe_sb;
@@ -116,7 +119,11 @@ module crb_frc_replay_proof #(
   assign fe_eos    = fe_valid && fe_sb[CRB_SB_EOS];
   assign fe_replay = fe_sb[CRB_SB_REPLAY];
 
-  logic capt_open_word, capt_beat, capt_first, capt_kill, capt_slew, capt_we;
+  logic capt_open_word, capt_beat, capt_write, capt_first, capt_last, capt_kill, capt_slew, capt_we;
+  logic [2:0] capt_slot, read_start_slot;
+  logic [IDX_W-1:0] sect_beats;
+
+  assign capt_beat = u_buf.capt_beat;
   logic [ADDR_W-1:0] capt_open_addr, capt_start_addr, capt_addr;
   logic [WORD_W-1:0] capt_wdata;
   logic read_start, read_stop, read_re;
@@ -141,7 +148,8 @@ module crb_frc_replay_proof #(
       .ADDR_W(ADDR_W),
       .IDX_W(IDX_W),
       .LIVE_W(LIVE_W),
-      .FREQ_W(FREQ_W)
+      .FREQ_W(FREQ_W),
+      .TAIL_W(CAPT_TAIL_W)
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -154,6 +162,7 @@ module crb_frc_replay_proof #(
       .regs_commit_pending(commit_pending),
       .regs_flt_autolock(flt_autolock),
       .regs_alt_tr_mode(alt_tr_mode),
+      .regs_capt_tail('0),
       .read_gate(read_gate),
       .seq_beat(fe_valid && !fe_replay),
       .seq_first(fe_sb[CRB_SB_SOS]),
@@ -186,14 +195,17 @@ module crb_frc_replay_proof #(
       .dec_pass_last(dec_pass_last),
       .capt_open_word(capt_open_word),
       .capt_open_addr(capt_open_addr),
-      .capt_beat(capt_beat),
+      .capt_slot(capt_slot),
+      .capt_write(capt_write),
       .capt_first(capt_first),
+      .capt_last(capt_last),
       .capt_start_addr(capt_start_addr),
       .capt_kill(capt_kill),
       .capt_slew(capt_slew),
       .read_start(read_start),
       .read_stop(read_stop),
       .read_start_addr(read_start_addr),
+      .read_start_slot(read_start_slot),
       .read_beats(read_beats),
       .rpl_beat(rpl_beat),
       .rpl_sos(rpl_sos),
@@ -213,6 +225,7 @@ module crb_frc_replay_proof #(
       .frc_buf_err(buf_err),
       .frc_replay_done(replay_done),
       .frc_sect_retimed(sect_retimed),
+      .frc_sect_beats(sect_beats),
       .frc_slew_beat(slew_beat),
       .frc_slew_live(slew_live),
       .frc_freq_seed(freq_seed),
@@ -233,9 +246,9 @@ module crb_frc_replay_proof #(
   ) u_capt (
       .clk(clk),
       .rst_n(rst_n),
-      .capt_beat(capt_beat),
+      .capt_beat(capt_write),
       .capt_first(capt_first),
-      .capt_last(fe_sb[CRB_SB_EOS]),
+      .capt_last(capt_last),
       .capt_data(fe_data[BEAT_W-1:0]),
       .capt_live(live_in),
       .capt_slew(capt_slew),
@@ -243,6 +256,7 @@ module crb_frc_replay_proof #(
       .capt_kill(capt_kill),
       .capt_open_word(capt_open_word),
       .capt_open_addr(capt_open_addr),
+      .capt_slot_now(capt_slot),
       .capt_we(capt_we),
       .capt_addr(capt_addr),
       .capt_wdata(capt_wdata)
@@ -266,6 +280,7 @@ module crb_frc_replay_proof #(
       .read_start(read_start),
       .read_stop(read_stop),
       .read_start_addr(read_start_addr),
+      .read_start_slot(read_start_slot),
       .read_beats(read_beats),
       .ram_rdata(ram_rdata),
       .itp_raw_ready(raw_ready),
@@ -814,6 +829,10 @@ module crb_frc_replay_proof #(
       assert (!pass_start || (freq_seed == done_seed && freq_seed_valid == done_seed_valid));
       assert (!pass_open || pass_start ||
               (freq_seed == freq_seed_q && freq_seed_valid == freq_seed_valid_q));
+
+      // With the tail off a pass reads exactly its sector from slot 0
+      assert (read_start_slot == '0);
+      assert (!pass_start || ((IDX_W + 1)'(sect_beats) == held_len));
 
       // A capture starts only with capture enabled on an unlocked buffer
       assert (!capt_first || (capture_en && !tag_skip && !replaying));

@@ -288,7 +288,7 @@ def cases(rng):
     # and a held pass reads no tail
     tails = []
     for beats, tail, ppm in ((300, 12, 30000), (300, 12, -30000), (300, 2, -3000), (300, 1, 3000),
-                             (40, 12, 0), (1, 12, 0), (20, 31, 8000), (20, 31, -8000)):
+                             (300, 4, 30000), (40, 12, 0), (1, 12, 0), (20, 31, 8000), (20, 31, -8000)):
         tails.append(pass_lines(rng, channel_codes(rng, beats + tail), offset_phases(rng, beats + 60, ppm), True,
                                 live=live_walk(rng, beats + tail, jumps=2), slew_beat=min(5, beats - 1),
                                 sector=beats))
