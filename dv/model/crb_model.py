@@ -84,6 +84,7 @@ RESET_TABLE = (
     ("SYNC_WIN_LEN", 0x1DC, 0x800),
     ("SECTOR_BYTES", 0x1E0, 0x1000),
     ("ERASE_GUARD", 0x1E4, 0x2),
+    ("CAPT_TAIL", 0x1E8, 12),
     ("FLT_SAT", 0x200, 0x1008),
     ("FLT_TA", 0x204, 0x00C80190),
     ("FLT_DROP", 0x208, 0x00100008),

@@ -41,6 +41,7 @@ CAPTURE_EN = 0x1
 AUTO_RETRY = 0x2
 AUTO_RELEASE = 0x4
 LEAD = 10  # idle clocks ahead of a segment
+CLOSED_IDLE = 40  # idle beats after a closed-loop sector
 BUFFER_BEATS = 5120
 
 
@@ -1192,11 +1193,18 @@ def closed_sector(stim, rng, name, channel, check_lock=False):
 
 
 def play_closed(stim, sector_bits, delay):
+    """Play one modelled sector between idle beats.
+
+    The track goes on under the head after the gate, so the idle beats that
+    follow hold its continuation, which a retimed pass of a slipped capture
+    reads through the capture's tail.
+    """
     import gen_loops as gl
 
     stim.add(f"I {LEAD:x}", LEAD)
+    sector_bits.channel.run_on = CLOSED_IDLE
     gl.emit_sector(stim, sector_bits, delay)
-    stim.add("I 28", 40)
+    stim.add(f"I {CLOSED_IDLE:x}", CLOSED_IDLE)
 
 
 def defect_allowed(sector_bits, defects, margin=DEFECT_MARGIN):

@@ -7,7 +7,6 @@ SLIP_PREAMBLE = 1024  # the longest preamble, so the capture comes close to 5,12
 SLIP_PAD = 24 + 88  # the live pad and 11 beats more
 SHORT_PAD_BYTES = 2048
 LIVE_PAD = 24
-RUN_ON = 40  # idle beats after the gate that still read the track
 LIVE_LIMIT = 33554  # live integrator limit, 500 ppm
 MARK = 0xDDE14975
 
@@ -17,16 +16,16 @@ def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
 
     The live loop is off and the word turns at live_freq, so the buffered
     samples drift against the symbols by the disk offset minus the live
-    frequency, the largest net slip the two limits allow. The track goes on
-    under the head after the gate, so written symbols that a slow disk
-    leaves past the gate reach the capture's tail. The live pass looks for
+    frequency, the largest net slip the two limits allow. Written symbols
+    that the slip leaves past the gate reach the capture's tail, because the
+    track goes on under the head (play_closed). The live pass looks for
     the inverted mark and misses it, so it delivers nothing. The replay runs
     with the loop on and the right mark and must deliver every written byte
     with no erasure.
     """
     name = f"slip_{int(ppm):+d}"
     data = gr.top.random_data(rng, count)
-    channel = gl.Channel(phase=0.25, ppm=ppm, seed=int(rng.integers(1, 1 << 30)), run_on=RUN_ON)
+    channel = gl.Channel(phase=0.25, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
     sector = gl.loop_sector(rng, name, data, channel, preamble=SLIP_PREAMBLE, pad=pad)
     tag = stim.next_tag
     stim.next_tag = (tag + 1) % cm.TAG_MOD

@@ -948,6 +948,7 @@ SETTINGS_BITS = (
     ("VIT_CTRL", 0x7),
     ("SYNC_WIN_START", 0xFFFF),
     ("ERASE_GUARD", 0xF),
+    ("CAPT_TAIL", 0x1F),
     ("ALT_FE_AGC", 0x11F),
     ("ALT_FE_BLW", 0x11F),
     ("ALT_EQ_LMS", 0x3F),

@@ -19,9 +19,7 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-# retimed_slip_short_pad: a retimed pass that slips forward ends early, and
-# the live pad leaves its last bytes out of the capture.
-TOP_KNOWN_FAIL := retimed_slip_short_pad
+TOP_KNOWN_FAIL :=
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
