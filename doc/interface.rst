@@ -1015,6 +1015,18 @@ each word of a single-port RAM. A capture records the beats as they enter the
 front end, starting with the first beat of the sector as captured beat 0.
 With every word it also records the live sampling phase, so that a retimed
 pass can take the live loop's moves back out (see Live phase record).
+
+After the sector's last beat the capture goes on writing the ADC beats of
+the next ``CAPT_TAIL`` clocks, whatever they hold (gap or the first beats of
+the next sector). These tail beats follow the sector's beats as captured
+beats *N* to *N* + *T* - 1, where *N* is the number of sector beats and *T*
+the tail length. A retimed pass reads them as look-ahead, because a slipped
+capture can leave the last written symbols of the sector outside its gate
+(see Pass length). A held pass never reads them. The tail is shorter than
+``CAPT_TAIL`` only where it would wrap onto the capture's own first word,
+so *N* + *T* plus the start slot (see Captures and overflow) never exceeds
+5,120.
+
 Its state and the rules for the commands follow.
 
 .. list-table::
@@ -1037,8 +1049,9 @@ Its state and the rules for the commands follow.
    * - Held
      - a capture completes
      - a new capture completes (only after this sector's status is posted)
-       or reaches its first word, or a LOCK, an accepted REPLAY or auto-lock
-       when the sector's status is posted (to Locked)
+       or a later write, tail included, reaches its first word, or a LOCK,
+       an accepted REPLAY or auto-lock when the sector's status is posted
+       (to Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
      - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pre-empted
@@ -1100,9 +1113,15 @@ so a read that follows the write sees them.
 Captures and overflow
 ~~~~~~~~~~~~~~~~~~~~~
 
-- A capture starts at the word after the previous capture and wraps. The
-  earlier sector stays held, and LOCK or REPLAY for its tag are accepted,
-  until the new capture completes or writes the earlier sector's first word.
+- A capture starts at the word after the previous capture's last word,
+  tail included, and wraps. The earlier sector stays held, and LOCK or
+  REPLAY for its tag are accepted, until the new capture completes or a
+  write reaches the earlier sector's first word.
+- A live sector that starts while the tail of the sector before is written
+  is captured by the usual rules. Its capture starts in the slot of the
+  word that the tail has reached (its start slot, 0 otherwise), so the
+  beats they share are written once and belong to both. The tail runs to
+  its end whatever the later capture does.
 - Auto-lock and auto-retry are decided when the sector's end leaves the
   framing stage, where its faults and sync result are known. With sectors of
   the specified length this comes before the next capture, which follows at
@@ -1117,11 +1136,32 @@ Captures and overflow
 - If the earlier sector locks while a later capture runs or waits, the later
   capture is discarded, and a LOCK or REPLAY accepted for it sets
   ``BUF_ERR.CANCELLED``.
-- A capture overflows when its sector has a 5,121st beat. Every LOCK or
-  REPLAY accepted for that capture is cancelled, the buffer becomes Invalid
+- A capture overflows when its sector has a 5,121st beat, counted from slot
+  0 of its first word (a sector with a start slot *s* overflows at beat
+  5,121 - *s*). Every LOCK or REPLAY accepted for that capture is cancelled, the buffer becomes Invalid
   and unlocked, and ``BUF_ERR.OVERFLOW`` and the ``OVERFLOW`` interrupt
   status bit are set, with ``BUF_ERR.CANCELLED`` when a command was
-  cancelled. The sector itself is processed live.
+  cancelled. The sector itself is processed live, and an overflowed capture
+  writes no tail.
+
+The tail does not change the state, the status queue or the commands.
+
+- A capture is complete, and becomes Held or waits as described above, at
+  its sector's last beat. Its tail is written after that, while the sector
+  is held, locked or waiting. ``CTRL.CAPTURE_EN`` is sampled only when a
+  capture starts, so clearing it does not stop a tail.
+- A capture discarded while it waits (the held sector locked) loses its
+  tail with it, and the word being written is dropped. A capture discarded
+  while it shares the tail of the sector before leaves that tail running.
+- A pending replay starts only once no tail is being written. The minimum
+  gap, the drained rule and the status of the sector come later than the
+  longest tail (31 clocks), so this never delays a pass.
+- The fault detectors, their spans and the sector status see only live
+  sectors. A fault in a tail beat that lies in the next sector belongs to
+  that sector, and one in the gap is seen by nothing. The tail beats of a
+  capture are never flagged in its replay, and a retimed pass reaches them
+  only through the interpolator's taps of its last beats.
+- A reset clears the tail with the rest of the buffer state.
 
 Replay passes
 ~~~~~~~~~~~~~
@@ -1129,8 +1169,9 @@ Replay passes
 - A pending replay starts on a drained clock with ``read_gate`` low, no
   commit pending, no CANCEL in that clock and the minimum gap met.
 - A pass reads the captured beats in order from captured beat 0 and offers
-  them to the replay interpolator. Its output enters the front end as a
-  sector with the replay flag and the captured tag.
+  them to the replay interpolator: the *N* sector beats in a held pass, and
+  those and the *T* tail beats in a retimed pass. Its output enters the
+  front end as a sector with the replay flag and the captured tag.
 - The pass's timing mode is chosen when it starts from ``ALT_TR_MODE``: 0
   held, 1 retimed, 2 retimed if the captured sector lost lock or never
   locked and held otherwise. ``SECT_STATUS.RETIMED`` of the pass says which
@@ -1165,8 +1206,8 @@ Pass duration
 Every pass that starts also ends, within a bound. A pass that starts in
 clock *c* (the clock in which ``frc_pass_start`` is high) posts its sector
 status, complete or with ``ABORT`` set, by clock *c* + 3 + *N* + *X* + *Q*,
-where *N* is its number of captured beats (at most 5,120, the size of the
-buffer).
+where *N* is the number of sector beats of the capture, without its tail
+(at most 5,120, the size of the buffer).
 
 - The first raw beat is offered in clock *c* + 3. The reader starts in
   clock *c* + 1, reads the first word, and loads it into its two-word
@@ -1176,17 +1217,18 @@ buffer).
   ready, so with one beat taken per clock the last raw beat is offered in
   clock *c* + 2 + *N*.
 - *X* is the number of clocks from there to the pass's last beat on
-  ``itp_data``: 5 in a held pass and 27 in a retimed pass. A held pass puts
+  ``itp_data``: 5 in a held pass and 19 in a retimed pass. A held pass puts
   beat *N* - 1 out in clock *c* + *N* + 7. A retimed pass first takes 16
   raw beats, puts beat 0 out in clock *c* + 22 and beat *m* in clock
-  *c* + 22 + *m*, and its last beat has *m* <= *N* + 7 for a backward slip
-  of up to 70 samples (see Pass length and Slip bound).
+  *c* + 22 + *m*, and its last beat is beat *N* - 1 at the latest (see
+  Pass length). Its tail beats are read only as far as it gets, and the
+  reader stops with the pass.
 - That beat enters the front end in the next clock, and the status is
   posted at the latest *Q* = 78 clocks after that. The beat passes the front
   end (2 clocks), the equalizer (4), the main detector (68) and framing (3),
   and the partial last beat of a short sector takes one clock more.
 
-For a full buffer this is *c* + 5,206 in a held pass and *c* + 5,228 in a
+For a full buffer this is *c* + 5,206 in a held pass and *c* + 5,220 in a
 retimed pass. A read gate that pre-empts the pass ends its stream in that
 clock, so a pre-empted pass posts its status earlier.
 
@@ -1239,16 +1281,22 @@ front end in clock *t* is therefore the value of *u* for the word of clock
 
 The record holds:
 
-- The slew beat *b*, the captured beat that entered the front end 5 clocks
+- The slew beat *b*, the sector beat that entered the front end 5 clocks
   after ``tr_slew_done``. It is the first beat sampled with the word at the
   end of the zero-phase-start slew, so ``v[b]`` contains the whole live
   move. When no captured beat entered in that clock, *b* is 0.
 - ``frc_slew_live``, which is ``v[b]`` (``v[0]`` when *b* was not found).
 - One live phase per buffer word, in bits [255:240] above the five beats.
-  Word *w* keeps ``v`` of its slot 2 beat (captured beat 5 *w* + 2), or of
-  its last beat when the capture ends before slot 2. The word that holds
-  the slew beat in slot 3 or 4 keeps ``v[b]`` instead, because its slot 2
-  beat may have been sampled during the live slew.
+  Word *w* of the capture, counted from its first word, keeps ``v`` of its
+  slot 2 beat (captured beat 5 *w* + 2 - *s* for start slot *s*), or of the
+  last beat written to it when the writes end before slot 2. The word that
+  holds the slew beat in slot 3 or 4 keeps ``v[b]`` instead, because its
+  slot 2 beat may have been sampled during the live slew. Tail beats are
+  recorded like sector beats, so the record covers the tail.
+- A capture with start slot 3 or 4 shares its first word with the tail of
+  the sector before, and that word keeps ``v`` of a beat two or one clocks
+  ahead of captured beat 0. Its targets are 0 unless *b* is 0 (see
+  De-rotation).
 
 In a pass, ``frc_raw_live`` carries the value kept by the word of the beat
 on ``frc_raw_beat``, so it is the same for the beats of one word.
@@ -1347,7 +1395,11 @@ Interpolator ports
    * - ``frc_raw_last``
      - in
      - 1
-     - The beat is the last captured beat.
+     - The beat is the last beat the pass reads.
+   * - ``frc_sect_beats``
+     - in
+     - 13
+     - Number of sector beats *N* of the capture, without its tail.
    * - ``frc_raw_live``
      - in
      - 16
@@ -1413,15 +1465,16 @@ Interpolator ports
      - The beat lies inside a recorded span, lead included.
 
 Every output is registered. The span inputs, ``regs_alt_span``,
-``frc_pass_retimed``, ``frc_slew_beat`` and ``frc_slew_live`` must not change
-during a pass.
+``frc_pass_retimed``, ``frc_sect_beats``, ``frc_slew_beat`` and
+``frc_slew_live`` must not change during a pass.
 
 Sample indexing and phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A pass reads the *N* captured beats of the sector. The raw samples are
-numbered ``r[n]`` for 0 <= *n* < 8 *N*, where ``r[8k + l]`` is lane *l* of
-captured beat *k*. A sample outside that range reads as 0.
+A pass reads *M* captured beats: the *N* sector beats in a held pass, and
+those and the *T* tail beats (*M* = *N* + *T*) in a retimed pass. The raw
+samples are numbered ``r[n]`` for 0 <= *n* < 8 *M*, where ``r[8k + l]`` is
+lane *l* of captured beat *k*. A sample outside that range reads as 0.
 
 The output beats of a pass are numbered *m* = 0, 1, ... Beat *m* has a phase
 ``phi[m]`` (7 bits). In a retimed pass
@@ -1515,23 +1568,31 @@ with ``first[i] <= last[i]``.
 Pass length
 ~~~~~~~~~~~
 
-A held pass has exactly *N* output beats. ``itp_eos`` is on beat *N* - 1,
-the beat made from the raw beat that carried ``frc_raw_last``.
+A pass has exactly *N* output beats, the number a live pass of the sector
+gives, so a replay delivers the same bytes and framing.
 
-A retimed pass ends when the next beat could no longer be formed from
-captured samples. Its last beat is the first beat *m* with
-``8m + D[m] + 20 >= 8N``, and it carries ``itp_eos``. At zero slip a
-retimed pass has *N* - 1 beats, and each net slip of eight samples makes it
-one beat shorter (forward) or longer (back).
+- A held pass reads only the sector beats. ``itp_eos`` is on beat *N* - 1,
+  the beat made from the raw beat that carried ``frc_raw_last``.
+- A retimed pass ends with beat *N* - 1, which carries ``itp_eos``, unless
+  the next beat could no longer be formed from the raw beats read. It then
+  ends early, with the first beat *m* with ``8m + D[m] + 20 >= 8M``.
 
-A retimed pass therefore delivers up to 12 + *D* fewer symbols of the
-capture than the live pass did, for a net forward slip of *D* samples at
-its end. For every byte of a sector to come out of a retimed pass, the read
-gate must stay high after the sector's last data symbol for 82 symbols
-(11 beats) more than the live pass needs, which covers a forward slip of up
-to 70 samples (see Slip bound). The longest sector with a 1,024-symbol
-preamble has room for this in the buffer. With less pad the pass ends short
-(``SECT_STATUS.SHORT``) and its missing bits are erased.
+Beat *N* - 1 of a retimed pass is formed when the early end does not come
+at beat *N* - 2, that is when ``D[N - 2] + 4 < 8T``. A pass that slips
+forward reads past the sector's beats, because a capture that slipped
+against the disk leaves the last written symbols of the sector outside its
+gate, and it finds them in the tail. A pass that slips back reads fewer raw
+beats than *N* and leaves the tail unread. With the slip bound of 69.7
+samples (see Slip bound), 10 tail beats are the fewest that always give
+*N* beats, and the reset value of ``CAPT_TAIL`` (12) leaves two beats of
+margin.
+
+Where the tail is shorter, because ``CAPT_TAIL`` is smaller or the capture
+reaches the end of the buffer, a retimed pass with a forward slip *D* near
+its end has ``floor((D + 12 - 8T) / 8)`` beats fewer than *N* when that is
+positive (one beat fewer at *T* = 0 and no slip). The
+sector is then short at the framing stage (``SECT_STATUS.SHORT``), with the
+missing bits erased. A sector with 5,120 beats has no tail.
 
 ``itp_sos`` is on beat 0. ``itp_valid`` is high in every clock from beat 0
 to the last beat and low outside a pass.
@@ -1566,10 +1627,12 @@ A retimed pass fills the interpolator's 16 raw beats before beat 0, and from
 then on the replay buffer refills one beat per clock while each output beat
 uses one. Every eight samples of net forward slip use one raw beat more than
 arrived, and the headroom covers 90 samples of it. A backward slip needs no
-headroom. The net slip follows ``phi[m] = h[m] - a[m]``, so it is bounded by
-the moves of the retimed loop's phase and of the de-rotation. In steps of
-1/128 sample, for the longest pass (5,120 captured beats and at most 5,127
-output beats):
+headroom. The same forward slip is what the capture tail must cover at the
+end of the pass, which 10 tail beats do (see Pass length). The net slip
+follows ``phi[m] = h[m] - a[m]``, so it is bounded by the moves of the
+retimed loop's phase and of the de-rotation. In steps of 1/128 sample, for
+the longest pass (5,120 captured beats, tail included, and 5,120 output
+beats):
 
 .. list-table::
    :header-rows: 1
@@ -1580,8 +1643,8 @@ output beats):
      - Steps
    * - Retimed integrator
      - *F* stays within 67,109 units of 2^-16 steps and enters *A* once per
-       clock: 5,127 x 67,109 / 65,536.
-     - 5,250.1
+       clock: 5,120 x 67,109 / 65,536.
+     - 5,242.9
    * - Retimed proportional path
      - Every error adds ``e >> kp`` to *A* and ``e >> ki`` to *F*, and the
        first is 2^(*ki* - *kp*) times the second plus less than
@@ -1589,8 +1652,8 @@ output beats):
        one gain set add up to 2^(*ki* - *kp*) times the change of *F*, at
        most 2 x 67,109. With the reset alternate gains (2^8 in acquisition,
        2^6 in tracking): (256 + 64) x 2 x 67,109 / 65,536, plus the
-       rounding of 48 acquisition errors (``TR_SWITCH`` 0x180) and 5,127
-       tracking errors, (48 x 255 + 5,127 x 63) / 65,536.
+       rounding of 48 acquisition errors (``TR_SWITCH`` 0x180) and 5,120
+       tracking errors, (48 x 255 + 5,120 x 63) / 65,536.
      - 660.5
    * - Zero-phase start of the pass
      - Half a UI.
@@ -1603,8 +1666,8 @@ output beats):
        with the reset gains.
      - 2,954.2
    * - Total
-     - 69.8 samples either way, 20 below the headroom.
-     - 8,928.7
+     - 69.7 samples either way, 20 below the headroom.
+     - 8,921.6
 
 The bound holds while neither integrator is held at its limit by errors of
 one sign. We expect that for offsets inside the two ranges (500 ppm live,
@@ -1612,7 +1675,7 @@ one sign. We expect that for offsets inside the two ranges (500 ppm live,
 live loop held at its limit, by a disk offset beyond 500 ppm, can move the
 word further through its proportional path. A
 retimed pass of such a capture stays inside the headroom while the live
-word moves by less than 5,545 steps (43 samples, about 1,050 ppm of the
+word moves by less than 5,552 steps (43 samples, about 1,050 ppm of the
 longest pass) after the slew beat.
 
 ``frc_pass_abort`` empties the interpolator at once. ``itp_valid`` is low
@@ -1904,6 +1967,11 @@ replay pass uses.
      - ``ERASE_GUARD``
      - 0x2
      - [3:0] erasure guard in beats. *alt*
+   * - 0x1E8
+     - ``CAPT_TAIL``
+     - 0xC
+     - [4:0] capture tail in beats (0 to 31, 0 writes none), see Replay
+       buffer and retry.
    * - 0x200
      - ``FLT_SAT``
      - 0x1008
@@ -2108,6 +2176,19 @@ Races and their outcomes
        completes and becomes held. Each keeps its own spans.
    * - A live sector starts while a finished capture waits
      - The sector is processed live and not captured.
+   * - A live sector starts while the tail of the sector before is written
+     - The sector runs live as usual. If it is captured, its capture starts
+       in the slot the tail has reached and the shared beats belong to both.
+   * - The held sector locks, or a capture is discarded, while a tail is
+       written
+     - A tail of the held sector runs on. The tail of a discarded waiting
+       capture stops, and a discarded capture that shares an earlier tail
+       leaves that tail running.
+   * - A tail write and a pending replay
+     - The replay starts only after the tail's last write.
+   * - ``rst_n`` during a tail
+     - The tail stops with the rest of the buffer state, and no sector is
+       held.
 
 The tests that cover these rules are listed in the verification notes,
 which also list the rules that no test covers yet.

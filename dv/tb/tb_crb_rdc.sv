@@ -1365,6 +1365,17 @@ module tb_crb_rdc;
             retry_erased_outside);
         if (64'(retry_wrong_clear) > a || 64'(retry_erased_outside) > b
             || 64'(retry_wrong_outside) < c) begin
+          int shown;
+          shown = 0;
+          foreach (retry_written_log[k]) begin
+            for (int lane = 0; lane < 8; lane++) begin
+              if (retry_written_log[k][8+lane] && shown < REPORT_LIMIT) begin
+                $display("[%0t] WRITTEN: data bit %0d of %0d wrong%s", $time, 8 * k + lane,
+                         8 * retry_written_log.size(), string'(retry_written_log[k][lane] ? ", erased" : ""));
+                shown++;
+              end
+            end
+          end
           fail_command($sformatf("written-data counts outside %0d, %0d, %0d", a, b, c));
         end
       end
