@@ -649,7 +649,7 @@ module crb_frc_sva (
   // to the status.
   localparam int PASS_FETCH = 3;
   localparam int PASS_END_HELD = 5;
-  localparam int PASS_END_RETIMED = 28;
+  localparam int PASS_END_RETIMED = 19;
   localparam int PASS_POST = 78;
 
   logic pass_wait;

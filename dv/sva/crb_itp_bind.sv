@@ -15,6 +15,7 @@ bind crb_itp crb_itp_sva #(
     .frc_raw_data(frc_raw_data),
     .frc_raw_beat(frc_raw_beat),
     .frc_raw_last(frc_raw_last),
+    .frc_sect_beats(frc_sect_beats),
     .frc_pass_start(frc_pass_start),
     .frc_pass_abort(frc_pass_abort),
     .frc_pass_retimed(frc_pass_retimed),

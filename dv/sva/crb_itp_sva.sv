@@ -15,6 +15,7 @@ module crb_itp_sva #(
     input logic [RAW_W-1:0] frc_raw_data,
     input logic [BEAT_W-1:0] frc_raw_beat,
     input logic frc_raw_last,
+    input logic [BEAT_W-1:0] frc_sect_beats,
     input logic frc_pass_start,
     input logic frc_pass_abort,
     input logic frc_pass_retimed,
@@ -220,5 +221,16 @@ module crb_itp_sva #(
   a_held_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       itp_valid && !retimed && itp_eos |-> emitted + 1 == taken);
+
+  // RETIMED LENGTH
+  // A retimed pass has the sector's beats, fewer only when it runs out of raw beats.
+  a_retimed_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itp_valid && retimed && !frc_pass_start && !frc_pass_abort |-> emitted < int'(frc_sect_beats));
+
+  a_retimed_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itp_valid && retimed && !frc_pass_start && !frc_pass_abort && emitted + 1 == int'(frc_sect_beats) |->
+      itp_eos);
 
 endmodule

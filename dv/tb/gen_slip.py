@@ -159,18 +159,24 @@ def test_retimed_slip_limit(stim, rng):
 
 
 def test_retimed_slip_short_pad(stim, rng):
-    """Retimed replays of captures with only the live pad.
+    """Retimed replays of captures with only the live pad, at -1,000 and +1,000 ppm.
 
-    At -1,000 ppm the last written symbols lie past the gate, and the pass
-    reaches them through the capture's tail. At +1,000 ppm it slips the other
-    way. Both deliver every byte as a live pass at the disk's own rate would.
-    The third capture is followed by the next sector at the minimum gap.
+    At -1,000 ppm the pass slips forward and the last written symbols lie
+    past the gate. The pass reaches them through the capture's tail. At
+    +1,000 ppm it slips back and leaves the tail unread. Both must deliver
+    every byte as a live pass at the disk's own rate would.
     """
     delay = slip_setup(stim, SHORT_PAD_BYTES)
     slip_case(stim, rng, delay, -1000.0, -LIVE_LIMIT, SHORT_PAD_BYTES, LIVE_PAD)
     slip_case(stim, rng, delay, 1000.0, LIVE_LIMIT, SHORT_PAD_BYTES, LIVE_PAD)
+    stim.add("XLIVE 2")
+
+
+def test_retimed_tail_next(stim, rng):
+    """A captured sector followed at the minimum gap by the next one."""
+    delay = slip_setup(stim, SHORT_PAD_BYTES)
     next_case(stim, rng, delay)
-    stim.add("XLIVE 3")
+    stim.add("XLIVE 1")
 
 
 def test_retimed_tail_start(stim, rng):
@@ -214,6 +220,7 @@ def test_retimed_tail_start(stim, rng):
 TESTS = {
     "retimed_slip_limit": test_retimed_slip_limit,
     "retimed_slip_short_pad": test_retimed_slip_short_pad,
+    "retimed_tail_next": test_retimed_tail_next,
     "retimed_tail_start": test_retimed_tail_start,
 }
 

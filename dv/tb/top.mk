@@ -19,7 +19,10 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-TOP_KNOWN_FAIL :=
+# retimed_slip_short_pad: the +1,000 ppm replay delivers two wrong bits near
+# the start of the data (data bits 194 and 197), while the retimed loop still
+# settles from a frequency of 0. Its end and the -1,000 ppm replay are right.
+TOP_KNOWN_FAIL := retimed_slip_short_pad
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
