@@ -61,11 +61,12 @@ sequencer latency counts from the register that samples the ADC bus.
      - flag joins the beat at the equalizer input, freeze one clock after
        the beat
    * - Buffer controller
-     - ``crb_frc_buf``, ``crb_frc_buf_capt``, ``crb_frc_buf_read``
+     - ``crb_frc_buf``, ``crb_frc_buf_capt``, ``crb_frc_buf_tail``,
+       ``crb_frc_buf_seed``, ``crb_frc_buf_read``
      - Buffer states, commands and tag checks, auto-lock and auto-retry,
-       capture packer (five beats per 256-bit word), replay reader with a
-       two-word prefetch, slew beat and span record, pass start, timing
-       mode and pre-emption.
+       capture packer (five beats per 256-bit word) and capture tail,
+       frequency seed owner, replay reader with a two-word prefetch, slew
+       beat and span record, pass start, timing mode and pre-emption.
      - 1 from ``itp_data`` to the front-end input
    * - Replay RAM
      - ``crb_ram_sp``, ``crb_ram_bank``
@@ -299,11 +300,16 @@ a 16-entry queue for ``sync_done``.
 Replay path
 -----------
 
-A capture writes the live beats on ``frc_sb`` as they enter the front end.
-The packer fills a 256-bit word with five beats (240 bits) and writes one
-word every five clocks, starting at the word after the previous capture and
-wrapping, so the held sector survives until the new capture completes or
-reaches its first word. The capture also keeps:
+A capture writes the live beats on ``frc_sb`` as they enter the front end,
+and then the ADC beats of the next ``CAPT_TAIL`` clocks as its tail
+(``crb_frc_buf_tail``), up to the end of the buffer. The packer fills a
+256-bit word with five beats (240 bits) and writes one word every five
+clocks, starting at the word after the previous capture's tail and wrapping,
+so the held sector survives until the new capture completes or a write
+reaches its first word. The packer sees one stream of beats, so a sector
+that starts inside the tail of the one before joins that stream in the slot
+it has reached, and the shared beats are written once. The capture also
+keeps:
 
 - the slew beat, the first captured beat sampled with the word of the slew
   end, which enters the front end 5 clocks after ``tr_slew_done``,
@@ -324,8 +330,9 @@ pending and the gap met, and its timing mode is fixed then from
 (the one being offered and the one behind it) and offers at most one raw
 beat per clock. With a read latency of one clock and one read per five
 beats, two words keep one beat per clock going. Capture and replay never
-share the RAM port, because a capture needs an unlocked buffer and a pass a
-locked one.
+share the RAM port, because a capture needs an unlocked buffer, a pass a
+locked one, and a pass waits for the last tail write. A held pass reads the
+sector's beats only, and a retimed pass reads the tail as well.
 
 ``crb_itp`` holds up to 16 raw beats and emits beat 0 once 2 of them (held
 pass) or 16 (retimed pass) are in. One phase serves the eight lanes of a
@@ -341,8 +348,13 @@ captured beats, so a lead and a span stay on the defect whatever the slips.
 Because the reader supplies one beat per clock and a retimed pass consumes up
 to nine samples per clock, forward slips are served from the prefilled raw
 buffer. Its headroom covers a net forward slip of 90 samples, about 2,200 ppm
-over the longest sector. A retimed pass ends when the next beat would reach
-past the capture, so at zero slip it has one beat fewer than its capture.
+over the longest sector. A retimed pass ends with the sector's last beat, so
+it has as many beats as the live pass. A capture that slipped forward against
+the disk leaves the last written symbols outside its gate, and the pass reads
+them from the tail, which covers the slip bound with 10 of its 12 reset
+beats. Only a tail cut short by the end of the buffer, or a smaller
+``CAPT_TAIL``, ends the pass early, when the next beat would reach past the
+raw beats read.
 
 In a retimed pass ``crb_itp`` first takes the live loop's moves back out.
 Each raw beat carries the live phase of its word, and from the slew beat on

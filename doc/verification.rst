@@ -111,9 +111,11 @@ Tests
        own vectors and on a second set built in the unit's folder: held
        passes, every table row, slips both ways at offsets up to 26,000 ppm
        and forward slips near the raw buffer's headroom, full-scale codes,
-       spans with lead, the end-of-pass rule, aborts, a reset in mid-pass
-       and a start that abandons a pass, with the sos clock checked against
-       the fill rule and the bound checker on
+       spans with lead, the end-of-pass rule, captures with a tail (retimed
+       passes of exactly the sector's beats at slips of about 70 samples
+       both ways, and short passes where the tail is too short), aborts, a
+       reset in mid-pass and a start that abandons a pass, with the sos
+       clock checked against the fill rule and the bound checker on
    * - ``test-itp-model``
      - the interpolator model against the coefficient table (DC gain, unit
        impulse at phase 0), held passes equal to four times the codes, the
@@ -316,7 +318,11 @@ is posted (up to three sectors in flight, in order). The interpolator model
 starts its output after its first raw beat, keeps it contiguous and ends it
 at a time of its choosing after the last raw beat. A replay pass's last data
 beat leaves the framing stage at a time of the environment's choosing unless
-the pass was pre-empted first.
+the pass was pre-empted first. ``CAPT_TAIL`` is held at 0 in the proof, so
+every capture starts in slot 0 and a pass reads exactly the sector's beats.
+The capture tail, captures that start inside a tail and retimed passes that
+read it are checked only in simulation, by the checker bound to ``crb_frc``
+(below) and the tail tests.
 
 The properties are checked as immediate assertions to depth 30 (smtbmc with
 bitwuzla), and the same properties run as concurrent assertions in the
@@ -326,7 +332,7 @@ checker bound to ``crb_frc`` in every top-level test:
   stays visible (pending, running or with its pass in flight) until it
   completes or is cancelled with ``BUF_ERR.CANCELLED`` or CANCEL;
 - ``REPLAY_DONE`` comes once per request, only after a pass that took every
-  captured beat, or one whose last data beat had left the framing stage;
+  sector beat, or one whose last data beat had left the framing stage;
 - in every pass each raw beat has the next index from 0, lies in the
   capture, carries the captured data (an arbitrary tracked beat in the
   proof, every beat in simulation) and is last exactly at the captured
@@ -334,16 +340,24 @@ checker bound to ``crb_frc`` in every top-level test:
 - a pre-empted pass is closed with an end beat and marked, is not pending
   until its status is posted, is pending again in the clock after an
   aborted status, and its rerun starts again from beat 0;
-- no RAM write reaches a locked sector, capture and replay never share the
-  RAM port, and a capture starts only with capture enabled on an unlocked
-  buffer;
+- no RAM write reaches a locked sector other than its own tail, capture and
+  replay never share the RAM port, and a capture starts only with capture
+  enabled on an unlocked buffer;
+- in simulation, the packer writes exactly the capture's beats and those of
+  the tails its own record predicts (``CAPT_TAIL`` beats, fewer at the end of
+  the buffer, none after a discard while waiting), a capture that starts
+  inside a tail starts in the slot the tail reached, a retimed pass reads
+  the sector and its tail and a held pass the sector only, and
+  ``frc_sect_beats`` is the held sector's length;
 - a pass takes the timing mode that ``ALT_TR_MODE`` and the held sector's
   lock status select when it starts, and a capture records as its slew beat
   the first captured beat that enters 5 clocks after a slew end, with that
   beat's live phase;
 - every raw beat carries the live phase its word keeps (slot 2, the last
-  beat of a short word, or the slew beat in slot 3 or 4), the same for the
-  beats of one word. The proof checks the word of the tracked beat with
+  beat of a short word, or the slew beat in slot 3 or 4, with words counted
+  from the capture's start slot), the same for the beats of one word. The
+  simulation checker skips a word whose slot 2 lies ahead of the sector or
+  past the beats of a stream that a later capture continued. The proof checks the word of the tracked beat with
   live phases chosen by the environment. In simulation the checker unwraps
   ``phase_word`` itself and checks every beat and the slew beat's phase,
   which must not change during a pass;
@@ -696,8 +710,9 @@ Release tests
 -------------
 
 Each test below was written from the specification before its fix and
-failed on the RTL before it, except ``spans_follow_79`` and
-``retimed_slip_limit``, which passed there too.
+failed on the RTL before it, except ``spans_follow_79``,
+``retimed_slip_limit``, ``retimed_tail_next`` and ``retimed_tail_start``,
+which delivered their data there too.
 
 .. list-table::
    :header-rows: 1
@@ -765,8 +780,24 @@ failed on the RTL before it, except ``spans_follow_79`` and
        -500 and +500 ppm. The live pass misses an inverted mark and the
        retimed replay delivers every byte with no erasure.
    * - ``retimed_slip_short_pad``
-     - The same pass with the tests' usual 24-symbol pad. It fails (a listed
-       known failure): the pass slips forward and its last byte is lost.
+     - The same passes on 2,048-byte sectors with the tests' usual 24-symbol
+       pad, where the track goes on under the head after the gate. At
+       -1,000 ppm the pass slips forward and reads the last written symbols
+       from the capture's tail, and every byte comes out with no erasure.
+       The test is a listed known failure for its +1,000 ppm case, which
+       delivers two wrong bits near the start of the data (data bits 194 and
+       197) with the same count on the RTL before the tail.
+   * - ``retimed_tail_next``
+     - Two 2,048-byte sectors at -300 ppm with the live loop on, the second
+       entering 8 clocks after the first one's last beat, so that its first
+       beats fill the first one's tail. The first is locked while it is
+       captured. Both decode live with no erasure, and the retimed replay of
+       the first delivers every byte.
+   * - ``retimed_tail_start``
+     - The same pair with the first sector unlocked, so the second is
+       captured from slot 3 of the word the first one's tail reached and
+       becomes held. A retimed and a held replay of it deliver every byte,
+       and the live record monitor checks its words from that slot.
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same

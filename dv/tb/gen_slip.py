@@ -13,6 +13,7 @@ NEXT_PPM = -300.0  # inside the live loop's range, so both sectors decode live
 NEXT_IDLE = 7  # idle beats between two sectors at the minimum gap
 START_SLOT = 3  # slot in which the second sector starts inside the first one's tail
 WORD_BEATS = 5  # beats in a replay buffer word
+BUFFER_BEATS = 5120  # beats the replay buffer holds
 
 
 def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
@@ -54,7 +55,7 @@ def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
     stim.add("XWCLR")
     gr.expect_written(stim, data, tag, True, [0] * count)
     gr.command(stim, gr.REPLAY, tag)
-    stim.add("WXW 16000", 16000)
+    stim.add("WXW 20000", 20000)
     stim.add("XWCHK 0 0 0")
     done = tag | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND
     stim.poll(gr.top.SECT_STATUS, done,
@@ -105,7 +106,7 @@ def retimed_replay(stim, data, tag):
     stim.add("XWCLR")
     gr.expect_written(stim, data, tag, True, [0] * len(data))
     gr.command(stim, gr.REPLAY, tag)
-    stim.add("WXW 16000", 16000)
+    stim.add("WXW 20000", 20000)
     stim.add("XWCHK 0 0 0")
     done = tag | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND
     stim.poll(gr.top.SECT_STATUS, done,
@@ -217,11 +218,44 @@ def test_retimed_tail_start(stim, rng):
     stim.add("XLIVE 2")
 
 
+def test_retimed_tail_buffer_end(stim, rng):
+    """Captures that end at the end of the buffer, replayed retimed.
+
+    A sector of 5,117 beats gets a 3-beat tail and its pass still has all
+    its beats. A sector of 5,120 beats gets no tail, so its pass ends one
+    beat early, inside the pad. Both deliver every byte.
+    """
+    delay = slip_setup(stim, SLIP_BYTES)
+    stim.write(gl.TR_CTRL, gl.TR_LOOP_EN | gl.TR_ZPS_EN)
+    stim.write(gl.TR_FREQ, 0)
+    stim.write(gr.top.SYNC_PATTERN, MARK)
+    stim.commit()
+    fixed = SLIP_PREAMBLE + len(f"{MARK:b}") + cm.LANES * SLIP_BYTES
+    for beats in (BUFFER_BEATS - 3, BUFFER_BEATS):
+        data = gr.top.random_data(rng, SLIP_BYTES)
+        channel = gl.Channel(phase=0.25, ppm=NEXT_PPM, seed=int(rng.integers(1, 1 << 30)))
+        sector = gl.loop_sector(rng, f"end_{beats}", data, channel, preamble=SLIP_PREAMBLE,
+                                pad=cm.LANES * beats - fixed)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        stim.note(f"end_{beats}: {sector.beats} beats, disk {NEXT_PPM:+.0f} ppm")
+        stim.add("XWCLR")
+        gr.expect_written(stim, data, tag, False, [0] * len(data))
+        gr.play_closed(stim, sector, delay)
+        stim.add("WXW 20000", 20000)
+        stim.add("XWCHK 0 0 0")
+        stim.wait(300)
+        gr.buffer_is(stim, gr.HELD, tag)
+        retimed_replay(stim, data, tag)
+    stim.add("XLIVE 2")
+
+
 TESTS = {
     "retimed_slip_limit": test_retimed_slip_limit,
     "retimed_slip_short_pad": test_retimed_slip_short_pad,
     "retimed_tail_next": test_retimed_tail_next,
     "retimed_tail_start": test_retimed_tail_start,
+    "retimed_tail_buffer_end": test_retimed_tail_buffer_end,
 }
 
 
