@@ -35,6 +35,28 @@ class ItpModelTest(unittest.TestCase):
         self.assertEqual(count, 9)
         self.assertEqual(base[:3], [0, 8, 16])
 
+    def test_tail_end_rule(self):
+        # A retimed pass of a sector with a tail has the sector's beats,
+        # whatever the slip, while the tail covers it.
+        forward = [(m * 16) % 128 for m in range(60)]  # a forward slip every eighth beat
+        plan = im.plan_pass(52, True, forward, None, 40)
+        self.assertEqual(plan["count"], 40)
+        self.assertEqual(plan["base"][-1], 8 * 39 + sum(plan["slip"]))
+        backward = [(-m * 16) % 128 for m in range(60)]
+        self.assertEqual(im.plan_pass(52, True, backward, None, 40)["count"], 40)
+        # At zero slip one tail beat covers the reach of beat N - 1, and
+        # without a tail the pass is one beat short.
+        self.assertEqual(im.plan_pass(41, True, [0] * 60, None, 40)["count"], 40)
+        self.assertEqual(im.plan_pass(40, True, [0] * 60, None, 40)["count"], 39)
+        # A forward slip of about ten samples needs two tail beats; with one
+        # the pass ends at the first beat m with 8m + D[m] + 20 >= 8M.
+        fast = [(m * 30) % 128 for m in range(60)]
+        slip = np.cumsum(im.slips(fast))
+        first = next(m for m in range(60) if 8 * m + slip[m] + 20 >= 8 * 41)
+        self.assertLess(first, 39)
+        self.assertEqual(im.plan_pass(41, True, fast, None, 40)["count"], first + 1)
+        self.assertEqual(im.plan_pass(42, True, fast, None, 40)["count"], 40)
+
     def test_interpolates_a_slow_wave(self):
         # An independent float check: a wave well inside the band is
         # interpolated to within a few quarter codes at every row.
