@@ -1138,7 +1138,8 @@ Captures and overflow
   ``BUF_ERR.CANCELLED``.
 - A capture overflows when its sector has a 5,121st beat, counted from slot
   0 of its first word (a sector with a start slot *s* overflows at beat
-  5,121 - *s*). Every LOCK or REPLAY accepted for that capture is cancelled, the buffer becomes Invalid
+  5,121 - *s*). Every LOCK or REPLAY accepted for that capture is
+  cancelled, the buffer becomes Invalid
   and unlocked, and ``BUF_ERR.OVERFLOW`` and the ``OVERFLOW`` interrupt
   status bit are set, with ``BUF_ERR.CANCELLED`` when a command was
   cancelled. The sector itself is processed live, and an overflowed capture
@@ -1568,8 +1569,9 @@ with ``first[i] <= last[i]``.
 Pass length
 ~~~~~~~~~~~
 
-A pass has exactly *N* output beats, the number a live pass of the sector
-gives, so a replay delivers the same bytes and framing.
+A pass has *N* output beats, the number a live pass of the sector gives, so
+a replay delivers the same bytes and framing. Only a retimed pass that runs
+out of raw beats has fewer.
 
 - A held pass reads only the sector beats. ``itp_eos`` is on beat *N* - 1,
   the beat made from the raw beat that carried ``frc_raw_last``.
@@ -1578,11 +1580,11 @@ gives, so a replay delivers the same bytes and framing.
   ends early, with the first beat *m* with ``8m + D[m] + 20 >= 8M``.
 
 Beat *N* - 1 of a retimed pass is formed when the early end does not come
-at beat *N* - 2, that is when ``D[N - 2] + 4 < 8T``. A pass that slips
+by beat *N* - 2, that is when ``D[N - 2] + 4 < 8T``. A pass that slips
 forward reads past the sector's beats, because a capture that slipped
 against the disk leaves the last written symbols of the sector outside its
-gate, and it finds them in the tail. A pass that slips back reads fewer raw
-beats than *N* and leaves the tail unread. With the slip bound of 69.7
+gate, and it finds them in the tail. A pass that slips back uses fewer raw
+samples than its sector holds and needs no tail. With the slip bound of 69.7
 samples (see Slip bound), 10 tail beats are the fewest that always give
 *N* beats, and the reset value of ``CAPT_TAIL`` (12) leaves two beats of
 margin.
@@ -1590,9 +1592,10 @@ margin.
 Where the tail is shorter, because ``CAPT_TAIL`` is smaller or the capture
 reaches the end of the buffer, a retimed pass with a forward slip *D* near
 its end has ``floor((D + 12 - 8T) / 8)`` beats fewer than *N* when that is
-positive (one beat fewer at *T* = 0 and no slip). The
-sector is then short at the framing stage (``SECT_STATUS.SHORT``), with the
-missing bits erased. A sector with 5,120 beats has no tail.
+positive (one beat fewer at *T* = 0 and no slip). Where the missing beats
+reach the data, the sector is short at the framing stage
+(``SECT_STATUS.SHORT``), with the missing bits erased. A sector with 5,120
+beats has no tail.
 
 ``itp_sos`` is on beat 0. ``itp_valid`` is high in every clock from beat 0
 to the last beat and low outside a pass.
