@@ -1261,6 +1261,10 @@ import gen_slip  # noqa: E402
 
 gen_slip.register(globals())
 
+import gen_tail  # noqa: E402
+
+gen_tail.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
