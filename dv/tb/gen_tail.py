@@ -1,6 +1,7 @@
 import numpy as np
 
 import crb_model as cm
+import head_channel as hc
 import gen_loops as gl
 import gen_retry as gr
 
@@ -15,18 +16,14 @@ PREAMBLE = gl.LOCK_PREAMBLE
 MARK = 0xDDE14975
 HELD_SNR_DB = 10.0  # low enough that the live pass has bit errors to repeat
 DISK_PPM = 1000.0
-LIVE_PPM = 500.0  # the live word's offset, at the live loop's limit
+BUFFER_DISK_PPM = -390.625  # 16 samples of forward slip over 5,120 beats
 EQ_DELAY = 3  # symbols from an equalized sample back to its decided bit
+TRACK_AFTER = 40  # beats of track driven after the read gate falls, more than the longest tail
 PASS_END = 20  # samples a retimed beat must leave before the end of the captured samples
 END_SLACK = 3  # samples of net slip either side of the estimate, so the last beat is known
 
 
 # HELPERS
-def word_freq(ppm):
-    """TR_FREQ that turns the word against a disk offset of ppm."""
-    return int(round(-ppm * 1e-6 * cm.LANES * gl.PHASE_STEPS * gl.FREQ_ONE))
-
-
 def set_tail(stim, beats):
     stim.write(CAPT_TAIL, beats)
     stim.commit()
@@ -41,14 +38,14 @@ def data_bytes(beats, pad=LIVE_PAD, preamble=PREAMBLE):
     return count
 
 
-def net_slip(beats, disk_ppm, live_ppm):
-    """Net forward slip in samples at the end of a retimed pass.
+def net_slip(beats, disk_ppm):
+    """Net forward slip in samples at the end of a retimed pass of a track at disk_ppm.
 
-    The de-rotation takes the live word's moves back out, so the replay
-    slips by the disk offset and the live word's offset together.
-    Negative disk_ppm samples the written symbols faster.
+    The live word holds, so the captured samples drift against the written
+    symbols by the disk offset alone. Negative disk_ppm samples the written
+    symbols faster.
     """
-    return (live_ppm - disk_ppm) * 1e-6 * cm.LANES * beats
+    return -disk_ppm * 1e-6 * cm.LANES * beats
 
 
 def short_end(beats, looked, slip, preamble=PREAMBLE):
@@ -89,7 +86,7 @@ def expect_cut(stim, data, tag, low, high):
 
 def slip_settings(stim, count, tail):
     """Retimed replays with the loops of the slip tests and the given tail."""
-    delay = gr.retimed_setup(stim, count)
+    gr.retimed_setup(stim, count)
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
     stim.write(gr.FLT_LOL, 0xFFFFFFFF)
     stim.write(gr.FLT_AUTOLOCK, 0)
@@ -98,13 +95,13 @@ def slip_settings(stim, count, tail):
     stim.write(gr.top.CTRL, gr.CAPTURE_EN | gr.AUTO_RELEASE)
     stim.commit()
     set_tail(stim, tail)
-    return delay
 
 
-def live_settings(stim, live_ppm, pattern=~MARK, zps=True):
-    """Live loop off, the word turning at live_ppm, and a mark the sector does not carry."""
-    stim.write(gl.TR_CTRL, gl.TR_ZPS_EN if zps else 0)
-    stim.write(gl.TR_FREQ, word_freq(live_ppm) & 0xFFFFF)
+def live_settings(stim, pattern=~MARK):
+    """Live loop and zero-phase start off with the word held at 0, and the given mark."""
+    stim.write(gl.TR_CTRL, 0)
+    stim.write(gl.TR_PHASE, 0)
+    stim.write(gl.TR_FREQ, 0)
     stim.write(gr.top.SYNC_PATTERN, pattern & 0xFFFFFFFF)
     stim.commit()
 
@@ -116,10 +113,58 @@ def replay_settings(stim):
     stim.commit()
 
 
-def slip_sector(stim, rng, name, count, disk_ppm, pad=LIVE_PAD, pattern=MARK):
+def track(rng, name, count, disk_ppm, pad=LIVE_PAD, pattern=MARK, phase=0.25):
+    """A written sector and the ADC codes of its track, past its end by TRACK_AFTER beats.
+
+    The codes come from the head model's replica at a held word. Past the
+    written bits the track carries the 2T pattern, as the head model's
+    medium does.
+    """
     data = gr.top.random_data(rng, count)
-    channel = gl.Channel(phase=0.25, ppm=disk_ppm, seed=int(rng.integers(1, 1 << 30)))
-    return data, gl.loop_sector(rng, name, data, channel, pad=pad, pattern=pattern)
+    channel = gl.Channel(phase=phase, ppm=disk_ppm, seed=int(rng.integers(1, 1 << 30)))
+    sector = gl.loop_sector(rng, name, data, channel, pad=pad, pattern=pattern)
+    return data, sector, track_codes(sector, sector.beats + TRACK_AFTER)
+
+
+def track_codes(sector, beats):
+    """The replica's codes of a clean Lorentzian channel, with the sum taken over all samples at once.
+
+    The terms are added in the replica's order and its noise sequence is
+    drawn, so the codes are the same, in a fraction of the time.
+    """
+    head = gl.replica(sector)
+    if head.taps or head.events or head.corner or head.offset:
+        raise cm.ModelError("track_codes: only a clean Lorentzian channel is vectorized")
+    count = cm.LANES * beats
+    n = np.arange(count, dtype=np.float64)
+    t = head.phase + n * (1.0 + head.ppm * 1.0e-6)
+    center = np.floor(t).astype(np.int64)
+    written = np.asarray(head.bits, dtype=np.int64)
+
+    def symbol(k):
+        inside = (k >= 0) & (k < len(written))
+        value = np.where(inside, written[np.clip(k, 0, len(written) - 1)], (k % 4) < 2)
+        return np.where(value != 0, 1.0, -1.0)
+
+    total = np.zeros(count)
+    for offset in range(-hc.REACH, hc.REACH + 1):
+        k = center + offset
+        u = 2.0 * (t - k + 0.5) / head.pw50
+        total += 0.5 * (symbol(k) - symbol(k - 1)) / (1.0 + u * u)
+    value = head.amplitude * head.gain * 1.0 * total
+    if head.noise != 0.0:
+        value = value + head.noise * np.array([head.gaussian() for _ in range(count)])
+    codes = np.clip(np.floor(value + 0.5), hc.ADC_MIN, hc.ADC_MAX).astype(np.int64)
+    return codes.reshape(beats, cm.LANES)
+
+
+def play_track(stim, codes, high, low):
+    """Drive high beats of the track with the read gate high, then low more with it low."""
+    for beat in range(high + low):
+        word = 0
+        for lane in range(cm.LANES):
+            word |= (int(codes[beat, lane]) & 0x3F) << (6 * lane)
+        stim.add(f"B {int(beat < high)} {word:012x}", 1)
 
 
 def take_tag(stim):
@@ -152,23 +197,25 @@ def retimed_replay(stim, data, tag, cut=None):
     stim.wait(200)
 
 
-def slip_case(stim, rng, delay, name, count, disk_ppm, live_ppm, pad=LIVE_PAD, looked=None):
+def slip_case(stim, rng, name, count, disk_ppm, pad=LIVE_PAD, looked=None):
     """A capture whose live pass misses the mark, then its retimed replay.
 
-    The live loop is off and the word turns at live_ppm, so the captured
-    samples drift against the symbols by both offsets. looked is the number
-    of tail beats the pass can read when the pass is expected to end short,
-    and None when it must deliver every byte.
+    The live word holds, so the captured samples drift against the symbols
+    by the disk offset, and the track goes on past the read gate. looked is
+    the number of tail beats the pass can read when it is expected to end
+    short, and None when it must deliver every byte.
     """
-    data, sector = slip_sector(stim, rng, name, count, disk_ppm, pad)
+    data, sector, codes = track(rng, name, count, disk_ppm, pad)
     tag = take_tag(stim)
-    slip = net_slip(sector.beats, disk_ppm, live_ppm)
-    stim.note(f"{name}: {count} bytes, {sector.beats} beats, pad {pad}, disk {disk_ppm:+.0f} ppm, "
-              f"word at {live_ppm:+.0f} ppm, net slip {slip:+.1f} samples")
+    slip = net_slip(sector.beats, disk_ppm)
+    stim.note(f"{name}: {count} bytes, {sector.beats} beats, pad {pad}, disk {disk_ppm:+.1f} ppm, "
+              f"net slip {slip:+.1f} samples")
 
     # Live pass
-    live_settings(stim, live_ppm)
-    gr.play_closed(stim, sector, delay)
+    live_settings(stim)
+    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
+    play_track(stim, codes, sector.beats, TRACK_AFTER)
+    stim.add("I 28", 40)
     stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_SYNC_MISS,
               0xFF | gr.top.SECT_SYNC_MISS | cm.SECT_REPLAY, timeout=8000)
     gr.buffer_is(stim, gr.HELD, tag)
@@ -181,7 +228,7 @@ def slip_case(stim, rng, delay, name, count, disk_ppm, live_ppm, pad=LIVE_PAD, l
     return sector
 
 
-def held_round(stim, rng, count, tail, follow=None):
+def held_round(stim, rng, count, tail, follow=False):
     """A noisy live sector and its held replay, bit-exact with the live pass.
 
     With follow, a second sector of that many bytes enters at the minimum
@@ -189,7 +236,7 @@ def held_round(stim, rng, count, tail, follow=None):
     """
     set_tail(stim, tail)
     stim.note(f"held replay of a {count}-byte noisy sector, tail {tail}"
-              + (f", next sector at the minimum gap" if follow else ""))
+              + (", next sector at the minimum gap" if follow else ""))
     noisy = gr.sector(stim, rng, count, snr_db=HELD_SNR_DB, check_data=False)
     parts = [noisy]
     if follow:
@@ -247,53 +294,51 @@ def test_tail_held_exact(stim, rng):
 
 
 def test_tail_retimed_ppm(stim, rng):
-    """Retimed replays of sectors with only the live pad, slipping both ways.
+    """Retimed replays of sectors with only the live pad at -1,000 and +1,000 ppm.
 
-    The live word turns at the live limit against the disk, so each pass
-    slips by 1,500 ppm of its samples, which the reset tail must cover.
+    The live word holds, so each pass slips by the disk offset. The forward
+    slips of 24.6 and 29.4 samples pass the 24-symbol pad, so the last data
+    symbols were read after the gate fell and only the reset tail holds them.
     """
-    for count in (1600, 2400):
-        delay = slip_settings(stim, count, TAIL_RESET)
-        slip_case(stim, rng, delay, f"forward_{count}", count, -DISK_PPM, LIVE_PPM)
-        slip_case(stim, rng, delay, f"backward_{count}", count, DISK_PPM, -LIVE_PPM)
+    for count in (3000, 3600):
+        slip_settings(stim, count, TAIL_RESET)
+        slip_case(stim, rng, f"forward_{count}", count, -DISK_PPM)
+        slip_case(stim, rng, f"backward_{count}", count, DISK_PPM)
     stim.add("XLIVE 4")
 
 
 def test_tail_next_sector(stim, rng):
     """A forward-slipping sector followed at the minimum gap by a sector that runs live.
 
-    The second sector matches the live word (loop off, open-loop phase and
-    frequency), carries the mark the live pass
-    looks for and must decode exactly. The first is locked while the second
-    runs, and its retimed replay must deliver every byte from its own beats
-    and the tail, which holds the gap and the second sector's first beats.
+    The gap carries the rest of the first sector's track, and the second
+    sector, written at the disk's nominal rate and phase, carries the mark
+    the live pass looks for and must decode exactly. The first is locked
+    while the second runs, and its retimed replay must deliver every byte
+    from its own beats and the tail, which holds the gap and the second
+    sector's first beats.
     """
-    count = 1200  # both sectors, since SECTOR_BYTES cannot change at the minimum gap
+    count = 3600  # both sectors, since SECTOR_BYTES cannot change at the minimum gap
     for tail in (TAIL_RESET, TAIL_MAX):
-        delay = slip_settings(stim, count, tail)
-        data, first = slip_sector(stim, rng, f"first_tail{tail}", count, -DISK_PPM)
-        next_data = gr.top.random_data(rng, count)
-        channel = gl.Channel(phase=0.0, ppm=LIVE_PPM, reference=0, seed=int(rng.integers(1, 1 << 30)))
-        following = gl.loop_sector(rng, f"next_tail{tail}", next_data, channel, pattern=~MARK & 0xFFFFFFFF)
+        slip_settings(stim, count, tail)
+        data, first, first_codes = track(rng, f"first_tail{tail}", count, -DISK_PPM)
+        next_data, following, next_codes = track(rng, f"next_tail{tail}", count, 0.0,
+                                                 pattern=~MARK & 0xFFFFFFFF, phase=0.0)
         first_tag = take_tag(stim)
         next_tag = take_tag(stim)
-        stim.note(f"tail {tail}: {first.beats}-beat sector, then {following.beats} beats "
+        stim.note(f"tail {tail}: {first.beats}-beat sector, net slip "
+                  f"{net_slip(first.beats, -DISK_PPM):+.1f} samples, then {following.beats} beats "
                   f"after {MIN_GAP_LOW} gate-low clocks")
 
         # Live passes
-        # With the loop off the word is loaded with TR_PHASE at each sector
-        # start. The second sector's phase is set against word 0 and
-        # zero-phase start stays off, so that load aligns it exactly.
-        live_settings(stim, LIVE_PPM, zps=False)
+        live_settings(stim)
         for k, byte in enumerate(next_data):
             flags = int(k == 0) | int(k == count - 1) << 1
             stim.add(f"E {int(byte):02x} 00 {flags:x} {next_tag:02x}")
         stim.add(f"I {gr.LEAD:x}", gr.LEAD)
-        gl.emit_sector(stim, first, delay)
-        stim.add(f"I {MIN_GAP_LOW:x}", MIN_GAP_LOW)
-        gl.emit_sector(stim, following, delay)
+        play_track(stim, first_codes, first.beats, MIN_GAP_LOW)
+        play_track(stim, next_codes, following.beats, 0)
         stim.add("I 28", 40)
-        stim.add(f"WB c8 {first.beats + 400:x}", 200)
+        stim.wait(gr.LEAD + first.beats + MIN_GAP_LOW + 200)
         stim.read(gr.top.SECT_STATUS, first_tag | gr.top.SECT_SYNC_MISS,
                   0xFF | gr.top.SECT_SYNC_MISS | cm.SECT_REPLAY)
         gr.command(stim, gr.LOCK, first_tag)
@@ -327,24 +372,27 @@ def test_tail_zero(stim, rng):
     held_round(stim, rng, 300, 0)
 
     full_bytes = 1600
-    delay = slip_settings(stim, full_bytes, 0)
-    slip_case(stim, rng, delay, "full_pad", full_bytes, -DISK_PPM, LIVE_PPM, pad=FULL_PAD)
+    slip_settings(stim, full_bytes, 0)
+    slip_case(stim, rng, "full_pad", full_bytes, -DISK_PPM, pad=FULL_PAD)
 
-    # 2,000 beats slip by 24 samples, midway between two steps of the pass length.
+    # 2,000 beats at -1,000 ppm slip by 16 samples, midway between two
+    # steps of the pass length, and the data end inside the gate.
     short_bytes = data_bytes(2000)
-    delay = slip_settings(stim, short_bytes, 0)
-    slip_case(stim, rng, delay, "live_pad", short_bytes, -DISK_PPM, LIVE_PPM, looked=0)
+    slip_settings(stim, short_bytes, 0)
+    slip_case(stim, rng, "live_pad", short_bytes, -DISK_PPM, looked=0)
     stim.add("XLIVE 3")
 
 
 def test_tail_buffer_end(stim, rng):
     """Sectors whose tail meets the end of the 5,120-beat buffer.
 
-    Neither capture overflows, since the sector itself fits. A held replay
-    of a 5,118-beat sector stays exact. A retimed replay of a 5,100-beat
-    sector reads the 20 tail beats that fit and delivers every byte. One of
-    5,118 beats has 2 tail beats, fewer than its slip needs, and ends short
-    where the pass-length rule puts it with those 2 beats read.
+    No capture overflows, since every sector fits. A held replay of a
+    5,118-beat sector stays exact. At -390.625 ppm every pass slips by
+    about 16 samples, midway between two steps of the pass length, with
+    the data inside the gate. Sectors of 5,100 and 5,118 beats keep 20
+    and 2 beats of tail, both enough, and deliver every byte. A sector of
+    5,120 beats keeps none and ends short where the pass-length rule puts
+    it without a tail.
     """
     held_beats = 5118
     held_bytes = (cm.LANES * held_beats - 64 - 32 - 48) // cm.LANES
@@ -366,19 +414,13 @@ def test_tail_buffer_end(stim, rng):
     gr.check_all(stim)
     gr.command(stim, gr.RELEASE, a.tag)
 
-    fit_beats = 5100
-    fit_bytes = data_bytes(fit_beats)
-    delay = slip_settings(stim, fit_bytes, TAIL_MAX)
-    slip_case(stim, rng, delay, "tail_fits_20", fit_bytes, -DISK_PPM, LIVE_PPM)
-
-    # A live word at +368 ppm makes the net slip 56 samples, midway between
-    # two steps of the pass length.
-    cut_beats = 5118
-    cut_bytes = data_bytes(cut_beats)
-    delay = slip_settings(stim, cut_bytes, TAIL_MAX)
-    slip_case(stim, rng, delay, "tail_fits_2", cut_bytes, -DISK_PPM, 368.0,
-              looked=BUFFER_BEATS - cut_beats)
-    stim.add("XLIVE 3")
+    for beats in (5100, 5118, BUFFER_BEATS):
+        count = data_bytes(beats)
+        slip_settings(stim, count, TAIL_MAX)
+        looked = BUFFER_BEATS - beats
+        slip_case(stim, rng, f"tail_room_{looked}", count, BUFFER_DISK_PPM,
+                  looked=0 if looked == 0 else None)
+    stim.add("XLIVE 4")
 
 
 TESTS = {
