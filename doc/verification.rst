@@ -837,6 +837,75 @@ and it has no cover points. ``crb_frc_span_sva`` checks that the held
 sector's span record arrives by its status and equals its own capture's
 record, and that a capture waits only on an undecided held sector.
 
+Capture tail tests
+------------------
+
+These tests are written by ``dv/tb/gen_tail.py`` into the top-level suite
+(``dv/tb/tail.mk``). Their expected values come from the written data and
+the model, never from a run.
+
+The retimed cases drive the written track themselves. The codes come from
+the head model's replica at a held word (the same doubles and noise
+sequence), and the read gate falls at the sector's last beat while the
+track (pad, then the 2T pattern) goes on for 40 more beats. The live loop
+and zero-phase start are off with the word at 0, so the capture drifts
+against the symbols by the disk offset alone, and the live pass looks for
+the inverted mark and delivers nothing. The replay then runs retimed with
+the loop on. A forward slip larger than the 24-symbol pad leaves the last
+data symbols after the read gate, in the tail only. The head model's own
+sectors cannot show this, because it drives random codes once the gate
+falls.
+
+Where a pass is expected to end short, the generator takes its last beat
+from the pass-length rule (first *m* with 8 *m* + *D* + 20 >= 8 (*N* +
+*T*), *T* the tail beats that fit), the bits from the equalizer delay of 3
+symbols, and *D* from the disk offset. It picks sector lengths that put *D*
+at least 3 samples from a step of that rule, so the byte count is fixed and
+only the lanes of the last byte may be erased.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``tail_held_exact``
+     - ``CAPT_TAIL`` reads 12 after reset. Held replays of a noisy
+       300-byte sector (10 dB, with bit errors) at tails of 12 and 31 equal
+       the model's decoder stream (bits, erasures, first and last) and the
+       live pass's front-end beats (``XHELD``), with no extra beat. A third
+       round has the next sector at the minimum gap, locks the first while
+       the second runs, and replays it exactly.
+   * - ``tail_retimed_ppm``
+     - 3,000 and 3,600-byte sectors with the 24-symbol pad at -1,000 ppm
+       (forward slips of 24.6 and 29.4 samples) and +1,000 ppm, reset tail.
+       Every retimed replay delivers every byte with no erasure and no
+       ``SHORT``.
+   * - ``tail_next_sector``
+     - A 3,600-byte sector at -1,000 ppm, then a second one at the nominal
+       rate and phase after 7 gate-low beats (the minimum gap), at tails of
+       12 and 31. The second decodes live exactly with no late start, the
+       first is locked while it runs, and its retimed replay delivers every
+       byte.
+   * - ``tail_zero``
+     - ``CAPT_TAIL`` = 0. A held replay is exact, a 1,600-byte sector with
+       the 112-symbol pad replays every byte at -1,000 ppm, and a
+       2,000-beat sector with the live pad (16 samples of slip) ends short:
+       ``SHORT`` is set, and erasures are allowed only from lane 4 of the
+       last byte, the only one the rule cuts.
+   * - ``tail_buffer_end``
+     - ``CAPT_TAIL`` = 31 with sectors that end near the 5,120-beat buffer.
+       A 5,118-beat held replay is exact with no overflow. At -390.625 ppm
+       (16 samples of slip) sectors of 5,100 and 5,118 beats, keeping 20
+       and 2 tail beats, replay every byte, and one of 5,120 beats, keeping
+       none, ends short as ``tail_zero`` does.
+
+Every test ends with ``XLIVE``, so the live record of the passes, tail
+beats included, must be checked. The live-record monitor finds a pass only
+among the beats driven with the gate high, so a pass that reads tail beats
+is left unmatched and fails ``XLIVE`` until the head model's record also
+keeps the gate-low beats.
+
 Gate-level simulation
 ---------------------
 
