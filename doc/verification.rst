@@ -900,11 +900,10 @@ only the lanes of the last byte may be erased.
        and 2 tail beats, replay every byte, and one of 5,120 beats, keeping
        none, ends short as ``tail_zero`` does.
 
-Every test ends with ``XLIVE``, so the live record of the passes, tail
-beats included, must be checked. The live-record monitor finds a pass only
-among the beats driven with the gate high, so a pass that reads tail beats
-is left unmatched and fails ``XLIVE`` until the head model's record also
-keeps the gate-low beats.
+Every test ends with ``XLIVE``, so the live record of every pass must be
+checked. The monitor checks only the sector's own beats, because the head
+model records the beats it drives with the gate high, so the live phases
+kept for tail beats are not verified by these tests.
 
 Gate-level simulation
 ---------------------
