@@ -886,7 +886,11 @@ only the lanes of the last byte may be erased.
        rate and phase after 7 gate-low beats (the minimum gap), at tails of
        12 and 31. The second decodes live exactly with no late start, the
        first is locked while it runs, and its retimed replay delivers every
-       byte.
+       byte. Then five rounds of two 300-byte sectors at the minimum gap
+       with the first left unlocked, its pad set so that the second is
+       captured from each slot 0 to 4 of a buffer word inside the first
+       one's tail. Both decode live, and a held replay of the second
+       (``XHELD``) and a retimed one deliver every byte.
    * - ``tail_zero``
      - ``CAPT_TAIL`` = 0. A held replay is exact, a 1,600-byte sector with
        the 112-symbol pad replays every byte at -1,000 ppm, and a

@@ -9,6 +9,7 @@ CAPT_TAIL = 0x1E8
 TAIL_RESET = 12  # beats
 TAIL_MAX = 31
 BUFFER_BEATS = 5120
+WORD_BEATS = 5  # beats of a buffer word
 MIN_GAP_LOW = 7  # gate-low beats between two sectors at the minimum gap
 LIVE_PAD = 24  # symbols, the pad a live pass needs
 FULL_PAD = 24 + 88  # the live pad and the 82 symbols a retimed pass needs without a tail
@@ -36,6 +37,11 @@ def data_bytes(beats, pad=LIVE_PAD, preamble=PREAMBLE):
     if preamble + 32 + cm.LANES * count + pad != cm.LANES * beats:
         raise cm.ModelError(f"no sector of {beats} beats with a {pad}-symbol pad")
     return count
+
+
+def data_bytes_beats(count, pad=LIVE_PAD, preamble=PREAMBLE):
+    """Beats of a sector of count data bytes."""
+    return -(-(preamble + 32 + cm.LANES * count + pad) // cm.LANES)
 
 
 def net_slip(beats, disk_ppm):
@@ -106,11 +112,18 @@ def live_settings(stim, pattern=~MARK):
     stim.commit()
 
 
-def replay_settings(stim):
+def replay_settings(stim, pattern=MARK):
     stim.write(gl.TR_CTRL, gl.TR_LOOP_EN | gl.TR_ZPS_EN)
     stim.write(gl.TR_FREQ, 0)
-    stim.write(gr.top.SYNC_PATTERN, MARK)
+    stim.write(gr.top.SYNC_PATTERN, pattern & 0xFFFFFFFF)
     stim.commit()
+
+
+def expect_live(stim, data, tag, replay=False):
+    """The written bytes as the decoder beats of a sector that decodes exactly."""
+    for k, byte in enumerate(data):
+        flags = int(k == 0) | int(k == len(data) - 1) << 1 | int(replay) << 2
+        stim.add(f"E {int(byte):02x} 00 {flags:x} {tag:02x}")
 
 
 def track(rng, name, count, disk_ppm, pad=LIVE_PAD, pattern=MARK, phase=0.25):
@@ -331,9 +344,7 @@ def test_tail_next_sector(stim, rng):
 
         # Live passes
         live_settings(stim)
-        for k, byte in enumerate(next_data):
-            flags = int(k == 0) | int(k == count - 1) << 1
-            stim.add(f"E {int(byte):02x} 00 {flags:x} {next_tag:02x}")
+        expect_live(stim, next_data, next_tag)
         stim.add(f"I {gr.LEAD:x}", gr.LEAD)
         play_track(stim, first_codes, first.beats, MIN_GAP_LOW)
         play_track(stim, next_codes, following.beats, 0)
@@ -355,7 +366,65 @@ def test_tail_next_sector(stim, rng):
         replay_settings(stim)
         retimed_replay(stim, data, first_tag)
         gr.buffer_is(stim, gr.HELD, first_tag)
-    stim.add("XLIVE 2")
+
+    for slot in range(WORD_BEATS):
+        next_captured(stim, rng, slot)
+    stim.add(f"XLIVE {2 + 2 * WORD_BEATS:x}")
+
+
+def next_captured(stim, rng, slot):
+    """Two sectors at the minimum gap with the first left unlocked, so the second is captured.
+
+    Its capture starts in the reset tail of the first, in the given slot of
+    a buffer word, which the first sector's pad sets. Both decode live, and
+    held and retimed replays of the second deliver every byte, the held one
+    also repeating its live front-end beats.
+    """
+    count = 300
+    slip_settings(stim, count, TAIL_RESET)
+    shift = (slot - (data_bytes_beats(count) + MIN_GAP_LOW)) % WORD_BEATS
+    pattern = ~MARK & 0xFFFFFFFF
+    first_data, first, first_codes = track(rng, f"slot{slot}_first", count, 0.0,
+                                           pad=LIVE_PAD + cm.LANES * shift, pattern=pattern, phase=0.0)
+    data, second, codes = track(rng, f"slot{slot}_second", count, 0.0, pattern=pattern, phase=0.0)
+    if (first.beats + MIN_GAP_LOW) % WORD_BEATS != slot:
+        raise cm.ModelError("next_captured: the second sector starts in the wrong slot")
+    first_tag = take_tag(stim)
+    tag = take_tag(stim)
+    stim.note(f"slot {slot}: {first.beats} beats, then {second.beats} beats after {MIN_GAP_LOW} "
+              f"gate-low clocks, captured from slot {slot} of the first one's tail")
+
+    live_settings(stim, pattern)
+    expect_live(stim, first_data, first_tag)
+    expect_live(stim, data, tag)
+    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
+    play_track(stim, first_codes, first.beats, MIN_GAP_LOW)
+    play_track(stim, codes, second.beats, TRACK_AFTER)
+    stim.add("I 28", 40)
+    stim.add("WD 1000", 400)
+    stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_SYNC_FOUND,
+              0xFF | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SYNC_MISS | gr.top.SECT_SHORT
+              | gr.top.SECT_LATE | cm.SECT_REPLAY)
+    stim.wait(100)
+    gr.buffer_is(stim, gr.HELD, tag)
+
+    # Held replay
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.commit()
+    expect_live(stim, data, tag, replay=True)
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add("WD 1000", 400)
+    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY | gr.top.SECT_SYNC_FOUND,
+              0xFF | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SHORT
+              | cm.SECT_ABORT)
+    stim.add("XHELD")
+    stim.wait(100)
+
+    # Retimed replay
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
+    replay_settings(stim, pattern)
+    retimed_replay(stim, data, tag)
+    gr.buffer_is(stim, gr.HELD, tag)
 
 
 def test_tail_zero(stim, rng):
