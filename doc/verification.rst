@@ -902,7 +902,9 @@ only the lanes of the last byte may be erased.
        A 5,118-beat held replay is exact with no overflow. At -390.625 ppm
        (16 samples of slip) sectors of 5,100 and 5,118 beats, keeping 20
        and 2 tail beats, replay every byte, and one of 5,120 beats, keeping
-       none, ends short as ``tail_zero`` does.
+       none, ends short as ``tail_zero`` does. A sector captured from slot 4
+       of a short sector's tail fills the buffer at 5,116 beats (no
+       overflow, held replay exact) and overflows at 5,117.
 
 Every test ends with ``XLIVE``, so the live record of every pass must be
 checked. The monitor checks only the sector's own beats, because the head

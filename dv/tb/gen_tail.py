@@ -10,6 +10,7 @@ TAIL_RESET = 12  # beats
 TAIL_MAX = 31
 BUFFER_BEATS = 5120
 WORD_BEATS = 5  # beats of a buffer word
+LATE_SLOT = 4  # slot of a word in which a capture starts inside the tail before it
 MIN_GAP_LOW = 7  # gate-low beats between two sectors at the minimum gap
 LIVE_PAD = 24  # symbols, the pad a live pass needs
 FULL_PAD = 24 + 88  # the live pad and the 82 symbols a retimed pass needs without a tail
@@ -489,7 +490,65 @@ def test_tail_buffer_end(stim, rng):
         looked = BUFFER_BEATS - beats
         slip_case(stim, rng, f"tail_room_{looked}", count, BUFFER_DISK_PPM,
                   looked=0 if looked == 0 else None)
-    stim.add("XLIVE 4")
+
+    late_start(stim, rng, BUFFER_BEATS - LATE_SLOT)
+    late_start(stim, rng, BUFFER_BEATS - LATE_SLOT + 1)
+    stim.add("XLIVE 5")
+
+
+def late_start(stim, rng, beats):
+    """A long sector captured from slot LATE_SLOT of a short sector's tail.
+
+    Counted from slot 0 of its first word, a sector of 5,120 - LATE_SLOT
+    beats fills the buffer, has no tail and replays held exactly. One beat
+    more overflows. The short sector carries a mark the live pass does not
+    look for, so it delivers nothing.
+    """
+    count = data_bytes(beats)
+    slip_settings(stim, count, TAIL_MAX)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.commit()
+    pattern = ~MARK & 0xFFFFFFFF
+    short_beats = data_bytes_beats(100)
+    short_beats += (LATE_SLOT - short_beats - MIN_GAP_LOW) % WORD_BEATS
+    _, short, short_codes = track(rng, f"late_short_{beats}", data_bytes(short_beats), 0.0, phase=0.0)
+    data, sector, codes = track(rng, f"late_{beats}", count, 0.0, pattern=pattern, phase=0.0)
+    if (short.beats + MIN_GAP_LOW) % WORD_BEATS != LATE_SLOT or sector.beats != beats:
+        raise cm.ModelError("late_start: the long sector starts in the wrong slot")
+    short_tag = take_tag(stim)
+    tag = take_tag(stim)
+    overflow = beats + LATE_SLOT > BUFFER_BEATS
+    stim.note(f"{sector.beats} beats from slot {LATE_SLOT} of a {short.beats}-beat sector's tail"
+              + (", one beat too many" if overflow else ""))
+
+    live_settings(stim, pattern)
+    expect_live(stim, data, tag)
+    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
+    play_track(stim, short_codes, short.beats, MIN_GAP_LOW)
+    play_track(stim, codes, sector.beats, TRACK_AFTER)
+    stim.add("I 28", 40)
+    stim.add("WD 4000", 6000)
+    stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_SYNC_FOUND,
+              0xFF | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SYNC_MISS | gr.top.SECT_SHORT
+              | gr.top.SECT_LATE | cm.SECT_REPLAY)
+    stim.wait(100)
+    if overflow:
+        stim.read(gr.top.BUF_ERR, gr.ERR_OVERFLOW)
+        gr.buffer_is(stim, gr.INVALID)
+        stim.read(gr.top.IRQ_STATUS, gr.IRQ_OVERFLOW, gr.IRQ_OVERFLOW)
+        stim.write(gr.top.IRQ_STATUS, gr.IRQ_OVERFLOW)
+        gr.clear_errors(stim)
+        return
+    stim.read(gr.top.BUF_ERR, 0)
+    gr.buffer_is(stim, gr.HELD, tag)
+    expect_live(stim, data, tag, replay=True)
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add("WD 4000", 6000)
+    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY | gr.top.SECT_SYNC_FOUND,
+              0xFF | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SHORT
+              | cm.SECT_ABORT)
+    stim.add("XHELD")
+    stim.wait(100)
 
 
 TESTS = {
