@@ -875,7 +875,10 @@ only the lanes of the last byte may be erased.
        the model's decoder stream (bits, erasures, first and last) and the
        live pass's front-end beats (``XHELD``), with no extra beat. A third
        round has the next sector at the minimum gap, locks the first while
-       the second runs, and replays it exactly.
+       the second runs, and replays it exactly. A reset 8 clocks after a
+       sector's gate falls, inside its tail of 31, leaves the buffer empty
+       and ``CAPT_TAIL`` at 12, and the next round is exact again. Each
+       noisy sector is drawn until the model's live pass has bit errors.
    * - ``tail_retimed_ppm``
      - 3,000 and 3,600-byte sectors with the 24-symbol pad at -1,000 ppm
        (forward slips of 24.6 and 29.4 samples) and +1,000 ppm, reset tail.

@@ -251,7 +251,15 @@ def held_round(stim, rng, count, tail, follow=False):
     set_tail(stim, tail)
     stim.note(f"held replay of a {count}-byte noisy sector, tail {tail}"
               + (", next sector at the minimum gap" if follow else ""))
-    noisy = gr.sector(stim, rng, count, snr_db=HELD_SNR_DB, check_data=False)
+    # Drawn until the live pass has bit errors to repeat.
+    for _ in range(16):
+        noisy = gr.sector(stim, rng, count, snr_db=HELD_SNR_DB, check_data=False)
+        live = gr.model_pass(noisy.codes, 0, stim.active, replay=False)
+        if not np.array_equal(live.frame.nrz.reshape(-1)[: live.frame.delivered_bits],
+                              gr.ch.bytes_to_bits(noisy.data)[: live.frame.delivered_bits]):
+            break
+    else:
+        raise cm.ModelError("held_round: no draw has bit errors to repeat")
     parts = [noisy]
     if follow:
         parts += [("low", MIN_GAP_LOW), gr.sector(stim, rng, count, snr_db=HELD_SNR_DB, check_data=False)]
@@ -274,10 +282,9 @@ def held_round(stim, rng, count, tail, follow=False):
             and np.array_equal(replay.frame.first, a.frame.first)
             and np.array_equal(replay.frame.last, a.frame.last)):
         raise cm.ModelError("held_round: the model replay differs from the live pass")
-    if np.array_equal(
-            a.frame.nrz.reshape(-1)[: a.frame.delivered_bits],
-            gr.ch.bytes_to_bits(noisy.data)[: a.frame.delivered_bits]):
-        raise cm.ModelError("held_round: the sector has no bit errors to repeat")
+    if np.array_equal(a.frame.nrz.reshape(-1)[: a.frame.delivered_bits],
+                      gr.ch.bytes_to_bits(noisy.data)[: a.frame.delivered_bits]):
+        raise cm.ModelError("held_round: the live pass has no bit errors to repeat")
     gr.command(stim, gr.REPLAY, a.tag)
     gr.wait_replays(stim)
     if not follow:
@@ -304,7 +311,25 @@ def test_tail_held_exact(stim, rng):
     held_round(stim, rng, 300, TAIL_RESET)
     held_round(stim, rng, 300, TAIL_MAX)
     held_round(stim, rng, 300, TAIL_MAX, follow=True)
-    stim.add("XLIVE 3")
+
+    # A reset in the tail leaves the buffer empty, and the next capture is
+    # exact again.
+    set_tail(stim, TAIL_MAX)
+    stim.note("reset during the tail of a capture")
+    clean = gr.sector(stim, rng, 300)
+    stim.segment([clean])
+    stim.wait(gr.LEAD + len(clean.codes) + 8)
+    stim.reset()
+    stim.cmd_errors = 0
+    stim.replays = 0
+    gr.buffer_is(stim, gr.EMPTY, 0)
+    stim.read(CAPT_TAIL, TAIL_RESET, 0x1F)
+    gr.setup(stim, 300)
+    stim.write(gr.top.SYNC_CTRL, 0x720)
+    stim.write(gr.ALT_SYNC_TOL, 7)
+    stim.commit()
+    held_round(stim, rng, 300, TAIL_RESET)
+    stim.add("XLIVE 4")
 
 
 def test_tail_retimed_ppm(stim, rng):
