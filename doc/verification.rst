@@ -852,9 +852,9 @@ and zero-phase start are off with the word at 0, so the capture drifts
 against the symbols by the disk offset alone, and the live pass looks for
 the inverted mark and delivers nothing. The replay then runs retimed with
 the loop on. A forward slip larger than the 24-symbol pad leaves the last
-data symbols after the read gate, in the tail only. The head model's own
-sectors cannot show this, because it drives random codes once the gate
-falls.
+data symbols after the read gate, in the tail only. The codes do not pass
+through the head model's closed loop or its track after the gate, so these
+cases do not depend on that part of the testbench.
 
 Where a pass is expected to end short, the generator takes its last beat
 from the pass-length rule (first *m* with 8 *m* + *D* + 20 >= 8 (*N* +
