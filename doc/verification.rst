@@ -111,9 +111,11 @@ Tests
        own vectors and on a second set built in the unit's folder: held
        passes, every table row, slips both ways at offsets up to 26,000 ppm
        and forward slips near the raw buffer's headroom, full-scale codes,
-       spans with lead, the end-of-pass rule, aborts, a reset in mid-pass
-       and a start that abandons a pass, with the sos clock checked against
-       the fill rule and the bound checker on
+       spans with lead, the end-of-pass rule, captures with a tail (retimed
+       passes of exactly the sector's beats at slips of about 70 samples
+       both ways, and short passes where the tail is too short), aborts, a
+       reset in mid-pass and a start that abandons a pass, with the sos
+       clock checked against the fill rule and the bound checker on
    * - ``test-itp-model``
      - the interpolator model against the coefficient table (DC gain, unit
        impulse at phase 0), held passes equal to four times the codes, the
@@ -316,7 +318,11 @@ is posted (up to three sectors in flight, in order). The interpolator model
 starts its output after its first raw beat, keeps it contiguous and ends it
 at a time of its choosing after the last raw beat. A replay pass's last data
 beat leaves the framing stage at a time of the environment's choosing unless
-the pass was pre-empted first.
+the pass was pre-empted first. ``CAPT_TAIL`` is held at 0 in the proof, so
+every capture starts in slot 0 and a pass reads exactly the sector's beats.
+The capture tail, captures that start inside a tail and retimed passes that
+read it are checked only in simulation, by the checker bound to ``crb_frc``
+(below) and the tail tests.
 
 The properties are checked as immediate assertions to depth 30 (smtbmc with
 bitwuzla), and the same properties run as concurrent assertions in the
@@ -326,7 +332,7 @@ checker bound to ``crb_frc`` in every top-level test:
   stays visible (pending, running or with its pass in flight) until it
   completes or is cancelled with ``BUF_ERR.CANCELLED`` or CANCEL;
 - ``REPLAY_DONE`` comes once per request, only after a pass that took every
-  captured beat, or one whose last data beat had left the framing stage;
+  sector beat, or one whose last data beat had left the framing stage;
 - in every pass each raw beat has the next index from 0, lies in the
   capture, carries the captured data (an arbitrary tracked beat in the
   proof, every beat in simulation) and is last exactly at the captured
@@ -334,16 +340,24 @@ checker bound to ``crb_frc`` in every top-level test:
 - a pre-empted pass is closed with an end beat and marked, is not pending
   until its status is posted, is pending again in the clock after an
   aborted status, and its rerun starts again from beat 0;
-- no RAM write reaches a locked sector, capture and replay never share the
-  RAM port, and a capture starts only with capture enabled on an unlocked
-  buffer;
+- no RAM write reaches a locked sector other than its own tail, capture and
+  replay never share the RAM port, and a capture starts only with capture
+  enabled on an unlocked buffer;
+- in simulation, the packer writes exactly the capture's beats and those of
+  the tails its own record predicts (``CAPT_TAIL`` beats, fewer at the end of
+  the buffer, none after a discard while waiting), a capture that starts
+  inside a tail starts in the slot the tail reached, a retimed pass reads
+  the sector and its tail and a held pass the sector only, and
+  ``frc_sect_beats`` is the held sector's length;
 - a pass takes the timing mode that ``ALT_TR_MODE`` and the held sector's
   lock status select when it starts, and a capture records as its slew beat
   the first captured beat that enters 5 clocks after a slew end, with that
   beat's live phase;
 - every raw beat carries the live phase its word keeps (slot 2, the last
-  beat of a short word, or the slew beat in slot 3 or 4), the same for the
-  beats of one word. The proof checks the word of the tracked beat with
+  beat of a short word, or the slew beat in slot 3 or 4, with words counted
+  from the capture's start slot), the same for the beats of one word. The
+  simulation checker skips a word whose slot 2 lies ahead of the sector or
+  past the beats of a stream that a later capture continued. The proof checks the word of the tracked beat with
   live phases chosen by the environment. In simulation the checker unwraps
   ``phase_word`` itself and checks every beat and the slew beat's phase,
   which must not change during a pass;
@@ -697,8 +711,9 @@ Release tests
 -------------
 
 Each test below was written from the specification before its fix and
-failed on the RTL before it, except ``spans_follow_79`` and
-``retimed_slip_limit``, which passed there too.
+failed on the RTL before it, except ``spans_follow_79``,
+``retimed_slip_limit``, ``retimed_tail_next`` and ``retimed_tail_start``,
+which delivered their data there too.
 
 .. list-table::
    :header-rows: 1
@@ -788,8 +803,24 @@ failed on the RTL before it, except ``spans_follow_79`` and
        -500 and +500 ppm. The live pass misses an inverted mark and the
        retimed replay delivers every byte with no erasure.
    * - ``retimed_slip_short_pad``
-     - The same pass with the tests' usual 24-symbol pad. It fails (a listed
-       known failure): the pass slips forward and its last byte is lost.
+     - The same passes on 2,048-byte sectors with the tests' usual 24-symbol
+       pad, where the track goes on under the head after the gate. At
+       -1,000 ppm the pass slips forward and reads the last written symbols
+       from the capture's tail, and every byte comes out with no erasure.
+       The test is a listed known failure for its +1,000 ppm case, which
+       delivers two wrong bits near the start of the data (data bits 194 and
+       197) with the same count on the RTL before the tail.
+   * - ``retimed_tail_next``
+     - Two 2,048-byte sectors at -300 ppm with the live loop on, the second
+       entering 8 clocks after the first one's last beat, so that its first
+       beats fill the first one's tail. The first is locked while it is
+       captured. Both decode live with no erasure, and the retimed replay of
+       the first delivers every byte.
+   * - ``retimed_tail_start``
+     - The same pair with the first sector unlocked, so the second is
+       captured from slot 3 of the word the first one's tail reached and
+       becomes held. A retimed and a held replay of it deliver every byte,
+       and the live record monitor checks its words from that slot.
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same
@@ -805,6 +836,83 @@ the loops' own update strobes, so it checks the freeze, not the schedule,
 and it has no cover points. ``crb_frc_span_sva`` checks that the held
 sector's span record arrives by its status and equals its own capture's
 record, and that a capture waits only on an undecided held sector.
+
+Capture tail tests
+------------------
+
+These tests are written by ``dv/tb/gen_tail.py`` into the top-level suite
+(``dv/tb/tail.mk``). Their expected values come from the written data and
+the model, never from a run.
+
+The retimed cases drive the written track themselves. The codes come from
+the head model's replica at a held word (the same doubles and noise
+sequence), and the read gate falls at the sector's last beat while the
+track (pad, then the 2T pattern) goes on for 40 more beats. The live loop
+and zero-phase start are off with the word at 0, so the capture drifts
+against the symbols by the disk offset alone, and the live pass looks for
+the inverted mark and delivers nothing. The replay then runs retimed with
+the loop on. A forward slip larger than the 24-symbol pad leaves the last
+data symbols after the read gate, in the tail only. The codes do not pass
+through the head model's closed loop or its track after the gate, so these
+cases do not depend on that part of the testbench.
+
+Where a pass is expected to end short, the generator takes its last beat
+from the pass-length rule (first *m* with 8 *m* + *D* + 20 >= 8 (*N* +
+*T*), *T* the tail beats that fit), the bits from the equalizer delay of 3
+symbols, and *D* from the disk offset. It picks sector lengths that put *D*
+at least 3 samples from a step of that rule, so the byte count is fixed and
+only the lanes of the last byte may be erased.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``tail_held_exact``
+     - ``CAPT_TAIL`` reads 12 after reset. Held replays of a noisy
+       300-byte sector (10 dB, with bit errors) at tails of 12 and 31 equal
+       the model's decoder stream (bits, erasures, first and last) and the
+       live pass's front-end beats (``XHELD``), with no extra beat. A third
+       round has the next sector at the minimum gap, locks the first while
+       the second runs, and replays it exactly. A reset 8 clocks after a
+       sector's gate falls, inside its tail of 31, leaves the buffer empty
+       and ``CAPT_TAIL`` at 12, and the next round is exact again. Each
+       noisy sector is drawn until the model's live pass has bit errors.
+   * - ``tail_retimed_ppm``
+     - 3,000 and 3,600-byte sectors with the 24-symbol pad at -1,000 ppm
+       (forward slips of 24.6 and 29.4 samples) and +1,000 ppm, reset tail.
+       Every retimed replay delivers every byte with no erasure and no
+       ``SHORT``.
+   * - ``tail_next_sector``
+     - A 3,600-byte sector at -1,000 ppm, then a second one at the nominal
+       rate and phase after 7 gate-low beats (the minimum gap), at tails of
+       12 and 31. The second decodes live exactly with no late start, the
+       first is locked while it runs, and its retimed replay delivers every
+       byte. Then five rounds of two 300-byte sectors at the minimum gap
+       with the first left unlocked, its pad set so that the second is
+       captured from each slot 0 to 4 of a buffer word inside the first
+       one's tail. Both decode live, and a held replay of the second
+       (``XHELD``) and a retimed one deliver every byte.
+   * - ``tail_zero``
+     - ``CAPT_TAIL`` = 0. A held replay is exact, a 1,600-byte sector with
+       the 112-symbol pad replays every byte at -1,000 ppm, and a
+       2,000-beat sector with the live pad (16 samples of slip) ends short:
+       ``SHORT`` is set, and erasures are allowed only from lane 4 of the
+       last byte, the only one the rule cuts.
+   * - ``tail_buffer_end``
+     - ``CAPT_TAIL`` = 31 with sectors that end near the 5,120-beat buffer.
+       A 5,118-beat held replay is exact with no overflow. At -390.625 ppm
+       (16 samples of slip) sectors of 5,100 and 5,118 beats, keeping 20
+       and 2 tail beats, replay every byte, and one of 5,120 beats, keeping
+       none, ends short as ``tail_zero`` does. A sector captured from slot 4
+       of a short sector's tail fills the buffer at 5,116 beats (no
+       overflow, held replay exact) and overflows at 5,117.
+
+Every test ends with ``XLIVE``, so the live record of every pass must be
+checked. The monitor checks only the sector's own beats, because the head
+model records the beats it drives with the gate high, so the live phases
+kept for tail beats are not verified by these tests.
 
 Gate-level simulation
 ---------------------
