@@ -56,6 +56,8 @@ LOOP_ENABLE = 1 << 8  # FE_AGC and FE_BLW
 LMS_ENABLE = 1 << 4
 SECT_SYNC_FOUND = 1 << 8
 SECT_LOCKED = 1 << 14
+SECT_FAULT = 1 << 13
+SECT_SATURATION = 1 << 16
 IRQ_SECTOR_DONE = 1 << 0
 ALL = 0xFFFFFFFF
 PHASE_STEPS = 128
@@ -493,6 +495,65 @@ def test_loop_freeze(g, stim, rng):
         stim.check_irq()
 
 
+# FREEZE EDGES
+EDGE_BYTES = 768
+EDGE_SATURATION = 0x0101  # one full-scale code in one-beat windows
+EDGE_OVERDRIVE = 6.0
+EDGE_FIRST = 200  # beats, past ADAPT_START and TR_SWITCH at their reset values
+EDGE_LAST = 215
+EDGE_HOLDOFFS = (8, 0)
+ACQ_EDGE_FIRST = 26  # beats, inside timing acquisition
+ACQ_EDGE_LAST = 29
+ACQ_EDGE_HOLDOFFS = (4,)
+
+
+def freeze_edge_sectors(g, stim, rng, name, first, last, holdoffs):
+    """One sector per holdoff, overdriven on beats first to last, with every
+    loop closed and named by the saturation mask. The replica must flag
+    exactly those beats and the one after them, and the status reports the
+    saturation alone."""
+    delay = program_loops(g, stim, lms=True, agc=True, blw=True, data_bytes=EDGE_BYTES)
+    stim.write(FLT_SAT, EDGE_SATURATION)
+    stim.write(FLT_MASK, cm.reset_value("FLT_MASK"))
+    for index, holdoff in enumerate(holdoffs):
+        stim.write(FLT_HOLDOFF, holdoff)
+        stim.commit()
+        events = [(EVENT_GAIN, cm.LANES * first, cm.LANES * last + cm.LANES - 1, EDGE_OVERDRIVE, 0.0)]
+        channel = Channel(phase=0.3, ppm=150.0, seed=int(rng.integers(1, 1 << 30)), events=events)
+        sector = loop_sector(rng, f"{name}_{index}", g["random_data"](rng, EDGE_BYTES), channel)
+        codes, _ = replica(sector).codes(sector.beats)
+        full = ((codes == cm.ADC_MAX) | (codes == cm.ADC_MIN)).any(axis=1)
+        flagged = np.flatnonzero(full | np.concatenate(([False], full[:-1])))
+        if list(flagged) != list(range(first, last + 2)):
+            raise cm.ModelError(f"{name}: the replica flags beats {flagged.tolist()}")
+        stim.note(f"{name}: saturation on beats {first} to {last + 1}, holdoff {holdoff}, "
+                  f"updates expected from beats {first - 1} and {last + holdoff + 2}")
+        play(stim, [sector], delay, loose=True)
+        wait_loop_sectors(stim)
+        tag, _ = stim.loop_last
+        stim.read(SECT_STATUS, tag | SECT_SYNC_FOUND | SECT_FAULT | SECT_SATURATION,
+                  0xFF | SECT_SYNC_FOUND | SECT_FAULT | (0xF << 16))
+        stim.read(CNT_FAULT, index + 1)
+        stim.irq |= g["IRQ_FAULT"]
+        stim.check_irq()
+
+
+def test_loop_freeze_edges(g, stim, rng):
+    """A short overdrive after ADAPT_START, once with the reset holdoff and
+    once with none. The freeze checker sees, for each loop, the update of
+    the beat before the first flagged beat and of the first beat after the
+    holdoff."""
+    freeze_edge_sectors(g, stim, rng, "freeze_edges", EDGE_FIRST, EDGE_LAST, EDGE_HOLDOFFS)
+
+
+def test_loop_freeze_acquisition(g, stim, rng):
+    """The same on preamble beats that timing acquisition uses, before
+    ADAPT_START, so only the timing loop is offered the beats around the
+    freeze."""
+    freeze_edge_sectors(g, stim, rng, "freeze_acquisition", ACQ_EDGE_FIRST, ACQ_EDGE_LAST,
+                        ACQ_EDGE_HOLDOFFS)
+
+
 def test_loop_back_to_back(g, stim, rng):
     """Sectors at the minimum gap, each from its own phase and frequency
     offset, each meeting the lock rule and delivering its data."""
@@ -743,6 +804,8 @@ TESTS = {
     "loop_baseline": test_loop_baseline,
     "loop_baseline_offset": test_loop_baseline_offset,
     "loop_freeze": test_loop_freeze,
+    "loop_freeze_edges": test_loop_freeze_edges,
+    "loop_freeze_acquisition": test_loop_freeze_acquisition,
     "loop_back_to_back": test_loop_back_to_back,
     "loop_full_sector": test_loop_full_sector,
     "loop_reset_faults": test_loop_reset_faults,

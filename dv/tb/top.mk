@@ -9,8 +9,8 @@ TOP_TESTS += random_sectors back_to_back late_start sync_tolerance sync_miss sho
 	full_scale table_write_gate_high commit_with_gate_rise reset_mid_sector apb_first_cycle \
 	pslverr fdts_clean tags fir_taps fe_gain_offset stale_tag saturation_fault
 TOP_TESTS += head_open_loop head_model_codes lock_target loop_lms loop_lms_detuned loop_gain \
-	loop_gain_channel loop_baseline loop_baseline_offset loop_freeze loop_back_to_back \
-	loop_full_sector loop_reset_faults
+	loop_gain_channel loop_baseline loop_baseline_offset loop_freeze loop_freeze_edges \
+	loop_freeze_acquisition loop_back_to_back loop_full_sector loop_reset_faults
 TOP_TESTS += lock_status_gap
 TOP_TESTS += regmap_settings one_byte_sector commit_on_drain commit_during_replay replay_abort_early \
 	zps_half_turn_down late_seed
@@ -21,7 +21,10 @@ TOP_SEED := 20261220
 # test that passes fails the run, so the list cannot go stale.
 # retimed_slip_short_pad: a retimed pass that slips forward ends early, and
 # the live pad leaves its last bytes out of the capture.
-TOP_KNOWN_FAIL := retimed_slip_short_pad
+# loop_freeze_acquisition: the timing loop takes the acquisition errors of
+# the first two frozen beats and drops those of the two beats after the
+# holdoff, a freeze two beats late on the error's own beat.
+TOP_KNOWN_FAIL := retimed_slip_short_pad loop_freeze_acquisition
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
