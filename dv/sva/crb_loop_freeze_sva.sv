@@ -332,6 +332,8 @@ module crb_loop_freeze_sva (
   // The error beat must belong to the sector that entered the front end
   // last, a start entering now included, and reach ADAPT_START. The
   // baseline loop ignores errors and its freeze in thermal-asperity mode.
+  // A strobe in the clock a sector starts is not judged, because the
+  // restart of that clock overrides the update.
   wire fe_own = fe_beat.valid && (fe_beat.sector == stage_beat[ENTRY].sector) && !stage_sos[ENTRY] &&
       (fe_beat.index * CRB_LANES >= int'(regs_adapt_start));
   wire gain_offered = fe_own && (fe_beat.replay ? regs_alt_fe_agc[CRB_FE_LOOP_EN] :
@@ -393,7 +395,7 @@ module crb_loop_freeze_sva (
   assert property (@(posedge clk) disable iff (!rst_n) gain_offered && !gain_edge.on |-> gain_update);
 
   a_gain_offered_only :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_update |-> gain_offered);
+  assert property (@(posedge clk) disable iff (!rst_n) gain_update && !stage_sos[ENTRY] |-> gain_offered);
 
   c_gain_before_fault :
   cover property (@(posedge clk) disable iff (!rst_n) gain_offered && gain_edge.before_fault && gain_update);
@@ -419,7 +421,8 @@ module crb_loop_freeze_sva (
   assert property (@(posedge clk) disable iff (!rst_n) blw_offered && !blw_edge.on |-> blw_update);
 
   a_blw_offered_only :
-  assert property (@(posedge clk) disable iff (!rst_n) blw_update && !frc_ta_mode |-> blw_offered);
+  assert property (@(posedge clk) disable iff (!rst_n) blw_update && !stage_sos[ENTRY] && !frc_ta_mode |->
+                   blw_offered);
 
   c_blw_before_fault :
   cover property (@(posedge clk) disable iff (!rst_n) blw_offered && blw_edge.before_fault && blw_update);
