@@ -271,9 +271,9 @@ module crb_loop_freeze_sva (
   endfunction
 
   // BEATS AT THE LOOP STAGES
-  // fe_line_q[d - 1] and lms_line_q[d - 1] hold the beat that was on the
-  // tentative detector's output d clocks ago, acq_line_q[d - 1] the beat
-  // that was at the front-end output d clocks ago.
+  // err_line_q[d - 1] holds the beat that was on the tentative detector's
+  // output d clocks ago, and acq_line_q[d - 1] the beat that was at the
+  // front-end output d clocks ago.
   localparam ERR_DEPTH = TRK_AFTER_DETECTOR;
   beat_t err_line_q[ERR_DEPTH];
   beat_t acq_line_q[ACQ_FORMED];
