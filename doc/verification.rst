@@ -773,15 +773,134 @@ failed on the RTL before it, except ``spans_follow_79`` and
        lock rule as ``lock_target``. It is not in the coverage and mutant
        runs.
 
-Two bound checkers came with these fixes. ``crb_loop_freeze_sva`` numbers
-the beats at the front-end input, builds its own freeze from the detector
-flags, masks and holdoff, follows each beat by the latencies the
-specification gives, and checks that no loop takes an update from a frozen
-beat and that every offered update of an unfrozen beat is taken. It reads
-the loops' own update strobes, so it checks the freeze, not the schedule,
-and it has no cover points. ``crb_frc_span_sva`` checks that the held
-sector's span record arrives by its status and equals its own capture's
-record, and that a capture waits only on an undecided held sector.
+Two bound checkers came with these fixes. ``crb_frc_span_sva`` checks that
+the held sector's span record arrives by its status and equals its own
+capture's record, and that a capture waits only on an undecided held sector.
+
+``crb_loop_freeze_sva`` traces every loop update to its beat through the
+stream sideband. It counts sectors from reset and beats from each start of
+sector on ``frc_sb`` (front-end input), ``sfe_sb`` (front-end output) and
+``fdts_sb`` (tentative detector output, where the loop errors leave), and
+checks that the sideband of every beat on ``frc_sb`` is on ``sfe_sb`` 2
+clocks later and on ``fdts_sb`` 12 clocks later, apart from the fault flag
+that joins it at the equalizer input. The specification names no internal
+stage, so the 2 clocks come from its asperity-mode rule (beat *n* + 3
+enters the front end in the clock after beat *n* leaves it), and the 10 clocks after the front-end output from the tracking error, formed
+13 clocks after the front-end output and three after the tentative
+detector. ``CRB_SFE_LATENCY`` and ``CRB_LMS_ERR_DELAY`` agree. It builds the freeze of every beat at
+the front-end output from the detector flags, the masks, the replay span
+freeze and the holdoff, and keeps it by sector and beat number. In each
+clock it takes the beat whose error is due from a short line behind the
+error stage, looks up the freeze of that beat and of its two neighbours by
+number, and decides from the active registers whether the loop is offered
+the beat. The update clocks are the specification's:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Loop
+     - Beat whose error is due
+     - Offered when
+   * - Gain
+     - on ``fdts_sb`` 2 clocks before (update at *t* + 14 for a beat
+       entering the front end in *t*)
+     - ``FE_AGC`` [8] (``ALT_FE_AGC`` on a replay pass), first symbol at or
+       above ``ADAPT_START``, its sector the last to enter the front end and
+       no sector starting there in that clock
+   * - Baseline
+     - as gain
+     - as gain with ``FE_BLW``, and the thermal-asperity mode off
+   * - LMS
+     - on ``fdts_sb`` 1 clock before (*u* + 11 for a beat entering the
+       equalizer in *u*)
+     - ``EQ_LMS`` [4] (``ALT_EQ_LMS``), ``ADAPT_START``, its sector the last
+       to enter the equalizer
+   * - Timing, acquisition
+     - at the front-end output 4 clocks before
+     - live sector, ``LOOP_EN``, beat at the front-end output in clock
+       *S* + 7 or later with its first symbol below ``TR_SWITCH``, its sector
+       still at the front-end output
+   * - Timing, tracking
+     - on ``fdts_sb`` 3 clocks before (formed at *t* + 13)
+     - live sector, ``LOOP_EN``, first symbol at or above ``TR_SWITCH``, the
+       clock *S* + 21 or later, its sector still at the front-end output
+
+*S* is the clock of ``tr_slew_done``. The specification puts an
+acquisition error in the phase accumulator at *t* + 6 and says that *P*
+takes effect in the clock after the error is formed, so the error is formed
+at *t* + 4. Its Coasting paragraph gives six clocks instead. The checker
+uses four. With four, the first acquisition error of every sector in the
+tests we ran comes from the beat at *S* + 7, as the schedule requires. With
+six it would come from the beat at *S* + 5, sampled before the last step of
+the zero-phase-start move. In ``loop_freeze_acquisition`` the move took
+three slew clocks, so it was more than 32 steps, and the first *P* was
+4,096, an error of one step.
+
+For each loop the checker asserts that
+
+- no update comes from a beat on which the loop is frozen, and the state
+  then holds (the timing loop has no proportional or integral term in the
+  next clock),
+- the beat just before the first frozen beat of a freeze updates the loop
+  when the loop is offered it (``a_<loop>_before_fault``),
+- the first beat after the holdoff updates it when offered
+  (``a_<loop>_after_holdoff``),
+- every offered beat that is not frozen updates it, and no update comes
+  without an offered beat.
+
+The update strobes are the loops' own (``sfe_agc_upd_s2``,
+``sfe_blw_upd_s2``, ``eq_apply`` and ``tr_err_sample``), but the checker
+decides which beat each one belongs to and whether it is due, so a freeze
+or a schedule that is off by a beat fails. The cover points
+``c_<loop>_before_fault`` and ``c_<loop>_after_holdoff`` (gain, blw, lms,
+timing) are hit by ``loop_freeze_edges``: with every loop closed and
+named by the saturation mask, a 6x overdrive on beats 200 to 215 is flagged
+on beats 200 to 216, after ``ADAPT_START`` and ``TR_SWITCH``, once with the
+reset holdoff of 8 and once with 0. The replica must flag exactly those
+beats, and the status must report the saturation alone.
+
+Some cases are left out. In a replay pass the timing loop is checked for
+the freeze alone, because the sideband does not say whether the pass is
+held or retimed. Baseline updates in the thermal-asperity mode are not
+judged, because the mode overrides the loop and its freeze, and neither is
+a gain or baseline strobe in the clock a sector starts at the front-end
+input, where the restart overrides the update.
+
+``loop_freeze_acquisition`` places the same overdrive on preamble beats 26
+to 29 (flagged on 26 to 30, holdoff 4), where timing acquisition uses the
+beats and no other loop adapts yet. It fails and is a listed known failure:
+the timing loop takes the acquisition errors of beats 26 and 27, which are
+frozen, and drops those of beats 35 and 36, the first two after the
+holdoff. The acquisition freeze acts two beats late, as the six clocks of
+the Coasting paragraph would give.
+
+We applied three deliberate test bugs by hand to copies of the tree, never
+to the product, and ran ``loop_freeze_edges`` on each. Every one failed in
+this checker. Run again with ``+verilator+error+limit+100000``, each
+listed every failing assertion, each failing once per sector:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Planted bug (copy only)
+     - Failing assertions
+   * - Gain and baseline freeze one beat early (``crb_sfe`` freeze line one
+       clock shorter)
+     - ``a_gain_before_fault`` first, then ``frozen_beat``,
+       ``frozen_holds`` and ``released`` of both loops and
+       ``a_blw_before_fault``. ``crb_sfe_sva`` fails too.
+   * - LMS freeze one beat late (``crb_eq_lms`` freeze line one clock
+       longer)
+     - ``a_lms_frozen_beat`` first, then ``a_lms_after_holdoff``,
+       ``a_lms_frozen_holds`` and ``a_lms_released``. ``crb_eq_sva`` fails
+       too.
+   * - Tracking freeze one beat early (``crb_tr`` tracking freeze line one
+       clock shorter)
+     - ``a_timing_released`` first, then ``a_timing_before_fault``,
+       ``a_timing_frozen_error`` and ``a_timing_coasts``. No other checker
+       fails.
 
 Gate-level simulation
 ---------------------
