@@ -648,7 +648,7 @@ Coasting
 The timing freeze is counted on the error's own beat. The error of a beat
 on which timing is frozen (see Faults, freeze and erasures) is discarded:
 *P* is 0, *F* holds, and *A* keeps adding *F*. The lock detector holds its
-state too. An acquisition error is formed six clocks and a tracking error
+state too. An acquisition error is formed four clocks and a tracking error
 13 clocks after its beat is at the front-end output, and the error of the
 first beat after the holdoff is used again.
 

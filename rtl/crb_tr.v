@@ -44,7 +44,7 @@ module crb_tr (
   localparam TAG_W = 2;
   localparam TAG_ACQ = 0;
   localparam TAG_ZPS = 1;
-  localparam ACQ_FREEZE_DELAY = 5;  // preamble DFT and CORDIC
+  localparam ACQ_FREEZE_DELAY = 3;  // preamble DFT and CORDIC
   localparam TRK_FREEZE_DELAY = CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 2;  // and Mueller-Muller sum
   localparam POST_W = 6;
   localparam SLEW_COUNT_W = 3;
