@@ -56,11 +56,12 @@ CRB_UTILIZATION_crb_regs = 40
 CRB_UTILIZATION_crb_frc = 40
 CRB_CORE_UTILIZATION = $(or $(CRB_UTILIZATION_$(CRB_UNIT)),50)
 
-# The RAM wrapper is a row of four 33.25 x 84 um macros with a read mux,
-# so its core is given as a fixed size instead.
+# The RAM wrapper is a row of four 33.25 x 84 um macros with a read mux and
+# the falling-edge request registers, so its core is given as a fixed size
+# instead, with room below the macros for the buffers of the long port nets.
 ifeq ($(CRB_UNIT),crb_ram_sp)
-export DIE_AREA = 0 0 160 110
-export CORE_AREA = 2 2 158 108
+export DIE_AREA = 0 0 180 140
+export CORE_AREA = 2 2 178 138
 else ifneq ($(CRB_UNIT),crb_rdc)
 export CORE_UTILIZATION = $(CRB_CORE_UTILIZATION)
 endif
