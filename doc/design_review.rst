@@ -364,9 +364,9 @@ before its fix.
      - Medium
      - The fault unit sends each beat's freeze with the beat, and each loop
        delays it to the stage where it takes that beat's error (9 clocks for
-       the gain, baseline and LMS loops, 5 and 12 clocks for timing
-       acquisition and tracking). The holdoff now counts beats after the
-       fault in every loop. The reset holdoff is unchanged.
+       the gain, baseline and LMS loops, 3 and 12 clocks for timing
+       acquisition and tracking, row 39). The holdoff now counts beats after
+       the fault in every loop. The reset holdoff is unchanged.
      - ``crb_loop_freeze_sva`` in every ``make test-top`` test (its own
        reference freeze built from the detector flags, masks and holdoff at
        the front-end input, followed by the specified latencies).
@@ -516,3 +516,28 @@ before its fix.
      - ``make test-top`` (``spans_asperity``: 40 sectors with one span each,
        pairs 52 and 28 beats apart recording two and one span;
        ``random_spans`` with distances 0, 8 and 40), ``a_span_merged``.
+   * - 39
+     - The loop freeze checker read each loop's own update strobe, so it
+       checked the freeze and not the schedule, and no test showed the
+       update of the beat just before a fault. Once the checker traced each
+       update to its beat through the sideband, a saturation burst on
+       preamble beats 26 to 30 with a holdoff of 4 showed timing acquisition
+       freezing two beats late: the loop took the errors of the frozen beats
+       26 and 27 and dropped those of beats 35 and 36. The acquisition error
+       is formed four clocks after its beat leaves the front end, since the
+       shorter zero-phase start, while the freeze delay and the
+       specification's Coasting paragraph still said six.
+     - Medium
+     - The acquisition freeze delay in ``crb_tr`` is 3 clocks behind the
+       freeze's arrival (4 after the front end), and the specification says
+       four clocks. The checker numbers every beat on the sideband, decides
+       from the registers alone whether each loop is offered a beat, and
+       asserts for the gain, baseline, LMS and timing loops that the beat
+       just before a flagged beat and the first beat after the holdoff
+       update the loop, that no frozen beat does, with a cover point for
+       each edge of each loop.
+     - ``crb_loop_freeze_sva`` in every ``make test-top`` test (eight edge
+       covers, all hit by ``make coverage``); ``make test-top``
+       (``loop_freeze_edges``, ``loop_freeze_acquisition``). Planted
+       one-beat shifts of the front-end, LMS and tracking freeze lines on
+       copies were each caught.
