@@ -354,10 +354,12 @@ Open points and weaknesses:
   least-squares table, whose tap 3 is a side tap. The same sectors with
   every tap adapting also meet the bound, so `eq_delay_long` shows that the
   bound holds, not that the reset adapt mask is needed on that channel.
-- The loop freeze checker reads the loops' own update strobes and the timing
-  schedule signals as the observed updates, so it checks the freeze and not
-  the schedule, and it has no cover points. No top-level test observes the
-  update of the beat before a fault.
+- The loop freeze checker judges the timing loop of a replay pass for the
+  freeze only, because the sideband does not say whether a pass is held or
+  retimed. It does not judge baseline updates in thermal-asperity mode or
+  front-end strobes in the clock a sector starts, takes the timing schedule
+  from `tr_slew_done`, and checks the update strobes, not the size of each
+  update.
 - Synthesized area is far over the plan's budget (610,244 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
