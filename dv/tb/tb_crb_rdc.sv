@@ -417,6 +417,21 @@ module tb_crb_rdc;
       end
     end
 
+  // RETIMED TRACE
+  // With +retimed_trace, the replay phase accumulator and frequency of every
+  // beat of a retimed pass at the front-end output, for offline phase error.
+  logic retimed_trace;
+  initial retimed_trace = $test$plusargs("retimed_trace");
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (retimed_trace && rst_n && dut.u_tr.tr_retimed_pass_q && dut.u_tr.tr_beat) begin
+        $display("RETIMED TRACE beat %0d accumulator %0d frequency %0d tracking %0b", dut.u_tr.tr_beat_index,
+                 dut.u_tr.tr_itp_acc_q, $signed(dut.u_tr.tr_freq_q), dut.u_tr.tr_tracking_q);
+      end
+    end
+
   // COMMIT TIMING
   // The clock in which COMMIT_PENDING falls and the clock in which the
   // gate of a sector is first sampled high are both recorded. Both are
