@@ -21,7 +21,11 @@ TOP_SEED := 20261220
 # test that passes fails the run, so the list cannot go stale.
 # retimed_slip_short_pad: the +1,000 ppm replay delivers two wrong bits near
 # the start of the data (data bits 194 and 197), while the retimed loop still
-# settles from a frequency of 0. Its end and the -1,000 ppm replay are right.
+# settles from a frequency of 0. The live loop is off, so no seed is offered,
+# and the retimed acquisition gets only beats 33 to 47 after its zero-phase
+# start on beats 19 and 20. Tracking pulls in the rest, and the phase stays
+# more than 0.1 UI (up to 0.21 UI) from its settled value to beat 226
+# (+retimed_trace). Its end and the -1,000 ppm replay are right.
 TOP_KNOWN_FAIL := retimed_slip_short_pad
 
 TOP_BUILD := $(BUILD)/top
