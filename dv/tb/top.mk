@@ -25,7 +25,17 @@ TOP_SEED := 20261220
 # and the retimed acquisition gets only beats 33 to 47 after its zero-phase
 # start on beats 19 and 20. Tracking pulls in the rest, and the phase stays
 # more than 0.1 UI (up to 0.21 UI) from its settled value to beat 226
-# (+retimed_trace). Its end and the -1,000 ppm replay are right.
+# (+retimed_trace). Its end and the -1,000 ppm replay are right. Counting
+# TR_SWITCH from beat b - 1 of a retimed pass (b the slew beat), so that
+# acquisition lasts as long after zero-phase start as live, does not cure
+# it: at ALT_TR_GAIN_ACQ 0x0C04 the acquisition integral path is weaker
+# than tracking's at 0x0D07 on this target, F reaches only -9,588 by the
+# switch at beat 65, the same two bits are wrong, and tail_retimed_ppm then
+# also fails at +1,000 ppm (data bits 515 and 518). With that count,
+# ALT_TR_GAIN_ACQ 0x0904 puts F at the limit by beat 64 and the phase
+# within 0.03 UI of its settled value (fitted over beats 600 to 1,800) at
+# beat 70, but tracking on the preamble then moves it 0.2 UI away and the
+# pass slips a symbol (8,171 wrong bits).
 TOP_KNOWN_FAIL := retimed_slip_short_pad
 
 TOP_BUILD := $(BUILD)/top
