@@ -923,11 +923,11 @@ input, where the restart overrides the update.
 
 ``loop_freeze_acquisition`` places the same overdrive on preamble beats 26
 to 29 (flagged on 26 to 30, holdoff 4), where timing acquisition uses the
-beats and no other loop adapts yet. It fails and is a listed known failure:
-the timing loop takes the acquisition errors of beats 26 and 27, which are
-frozen, and drops those of beats 35 and 36, the first two after the
-holdoff. The acquisition freeze acts two beats late, as the six clocks of
-the Coasting paragraph would give.
+beats and no other loop adapts yet. It failed on the RTL before the
+acquisition freeze delay was corrected: the timing loop took the acquisition
+errors of beats 26 and 27, which are frozen, and dropped those of beats 35
+and 36, the first two after the holdoff, because the freeze acted six clocks
+after the front end instead of four. It passes now.
 
 We applied three deliberate test bugs by hand to copies of the tree, never
 to the product, and ran ``loop_freeze_edges`` on each. Every one failed in
