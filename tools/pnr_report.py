@@ -62,6 +62,14 @@ def clock_latency(text):
     return latency
 
 
+def clocked_cells(netlist):
+    """Counts of clocked cells and of flops with an asynchronous reset in the final netlist."""
+    cells = re.findall(r"^\s*(\w+)\s+[\\\w]", netlist, flags=re.M)
+    clocked = sum(1 for cell in cells if re.match(r"(DFF|DHL|DLL|SDF|ICG|fakeram)", cell))
+    reset = sum(1 for cell in cells if cell.startswith("DFFASR"))
+    return clocked, reset
+
+
 def unrouted_nets(def_text):
     """Signal nets with two or more connections and no routed wire in the final DEF."""
     nets = re.search(r"^NETS \d+ ;\n(.*?)^END NETS", def_text, flags=re.M | re.S)
@@ -99,6 +107,7 @@ def main():
         slacks = corner_slacks(read(reports / "6_finish_corners.rpt"))
         latency = clock_latency(read(reports / "6_finish_latency.rpt"))
         unrouted, nets = unrouted_nets(read(results / "6_final.def"))
+        clocked, reset = clocked_cells(read(results / "6_final.v"))
         synth_cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", read(reports / "synth_stat.txt"), flags=re.M)
     except (OSError, ValueError) as error:
         return fail(str(error))
@@ -120,9 +129,12 @@ def main():
         status |= fail(f"{len(unrouted)} nets not routed, first {unrouted[0]}")
 
     # TIMING
+    # A unit without flops has no clock tree, and one without reset flops
+    # has no recovery or removal check, so those figures are not expected.
+    groups = GROUPS if reset else ("clk",)
     for corner in CORNERS:
         for delay in ("max", "min"):
-            for group in GROUPS:
+            for group in groups:
                 key = (corner, delay, group)
                 if key not in slacks:
                     status |= fail(f"no {group} {delay} path reported at {corner}")
@@ -131,9 +143,13 @@ def main():
                              ("max", "asynchronous"): "recovery",
                              ("min", "asynchronous"): "removal"}[(delay, group)]
                     status |= fail(f"{check} slack {slacks[key]:.2f} ps at {corner}")
+            if not reset:
+                for delay in ("max", "min"):
+                    if (corner, delay, "asynchronous") in slacks:
+                        status |= fail(f"asynchronous path reported at {corner} without reset flops")
 
     for corner in CORNERS:
-        if corner not in latency:
+        if clocked and corner not in latency:
             status |= fail(f"no clock latency reported at {corner}")
 
     # SUMMARY
@@ -151,6 +167,7 @@ def main():
         return fail(f"6_report.json has no {error}")
     print(f"unit {unit}")
     print(f"synth_cells {synth_cells.group(1)} placed_cells {cells} macros {macros} die_area_um2 {die}")
+    print(f"clocked_cells {clocked} reset_flops {reset}")
     for corner in CORNERS:
         row = " ".join(f"{check} {slacks.get((corner, delay, group), float('nan')):.2f}"
                        for check, delay, group in (("setup", "max", "clk"), ("hold", "min", "clk"),
