@@ -428,7 +428,7 @@ before its fix.
      - The interpolator's raw buffer has 90 samples of headroom for a
        forward slip, but no bound on the slip of a pass was stated, so an
        overrun could not be ruled out.
-     - Low (the bound is 69.8 samples)
+     - Low (the bound is 69.7 samples)
      - The specification derives the largest net slip of a pass from the
        retimed integrator limit, the proportional path, the zero-phase start
        and the de-rotation of a live loop inside its limit (Slip bound).
@@ -438,16 +438,24 @@ before its fix.
        samples, every byte delivered).
    * - 33
      - A retimed pass that slips forward by *D* samples runs out of captured
-       samples up to 12 + *D* symbols before the end of its capture. With
-       the live pad of the tests (24 symbols) the last byte of such a pass
-       is lost, reported as a short sector with erased bits.
+       samples up to 12 + *D* symbols before the end of its capture, and the
+       sector's last written symbols lie after the read gate. With the live
+       pad of the tests (24 symbols) the last byte of such a pass was lost,
+       reported as a short sector with erased bits.
      - Medium
-     - None in the RTL. The specification asks for 82 symbols of pad more
-       than a live pass needs on sectors that may be replayed retimed, which
-       the longest sector has room for in the buffer.
-     - ``make test-top`` (``retimed_slip_limit`` with a 112-symbol pad
-       passes; ``retimed_slip_short_pad``, with the live pad, is a listed
-       known failure).
+     - The capture goes on for ``CAPT_TAIL`` beats after the sector's last
+       beat (0x1E8, reset 12), taking whatever the ADC delivers. A held pass
+       reads only the sector's *N* beats. A retimed pass reads the tail as
+       look-ahead and ends at beat *N* - 1, so it gives the live pass's *N*
+       beats while *D* + 4 < 8 ``CAPT_TAIL``, and 10 beats cover the slip
+       bound. The tail stops early only where it would wrap onto the
+       capture's first word, and fault detection and spans never see tail
+       beats. The extra-pad rule of the specification is removed.
+     - ``make test-top`` (``retimed_slip_short_pad`` at -1,000 ppm,
+       ``tail_retimed_ppm``, ``tail_buffer_end``, ``tail_next_sector``,
+       ``tail_zero``, ``tail_held_exact``, ``retimed_tail_buffer_end``),
+       ``make test-itp``. The +1,000 ppm case of
+       ``retimed_slip_short_pad`` stays a listed known failure (row 41).
    * - 34
      - A sector starting at +0.20 UI at -200 ppm kept its zero-phase-start
        error of about 0.07 UI, plus drift, until the first acquisition
@@ -541,3 +549,30 @@ before its fix.
        (``loop_freeze_edges``, ``loop_freeze_acquisition``). Planted
        one-beat shifts of the front-end, LMS and tracking freeze lines on
        copies were each caught.
+   * - 40
+     - A sector entering at the minimum gap lands inside the previous
+       sector's tail, so a capture per sector would either miss it or need
+       two writers to the RAM.
+     - Medium
+     - The capture writes one stream of beats. A capture that starts inside
+       a tail starts at the slot the tail has reached, so shared beats are
+       written once, and its reader and records carry that start slot. A
+       pass cannot start while a tail is being written.
+     - ``make test-top`` (``retimed_tail_start``, ``retimed_tail_next``,
+       ``tail_next_sector``, ``tail_buffer_end``).
+   * - 41
+     - A retimed pass at +1,000 ppm that gets no frequency seed (the live
+       loop off) acquires only on beats 33 to 47, because ``TR_SWITCH``
+       counts from the start of the pass while its zero-phase start
+       measures the beats after the recorded slew beat. Tracking pulls in
+       the rest, the phase stays up to 0.21 UI off until about beat 226, and
+       two data bits come out wrong and unerased.
+     - High (unerased wrong bits on a retry)
+     - Open. No setting of the alternate gains meets the lock rule here.
+       Counting ``TR_SWITCH`` from the slew beat was built and run and did
+       not cure it, because acquisition at the reset gain pulls in
+       frequency more slowly than tracking and tracking on the preamble
+       moves the phase by up to 0.2 UI. A frequency estimate in the
+       retimed pass, or a narrower retimed lock claim, is needed.
+     - ``make test-top`` (``retimed_slip_short_pad``, a listed known
+       failure).

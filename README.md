@@ -129,7 +129,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm, reset adapt mask 0x3F7 | coefficient centroid within 0.25 tap of the table's, data phase within 0.1 UI of its value at symbol 256, error-free data | centroid within 0.009 tap, phase within 0.041 UI, no data error | `make test-top-eq_delay_long` |
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on (latest first correct symbol 143) and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
-| Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 69.8 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
+| Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 69.7 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 830 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
@@ -239,13 +239,24 @@ Features and targets that are not met:
   whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
 - `retimed_slip_short_pad` fails and is listed as a known failure in
-  `dv/tb/top.mk`. A retimed pass that slips forward by *D* samples runs out
-  of captured samples up to 12 + *D* symbols before its capture ends, so a
-  sector replayed retimed with only the pad a live pass needs loses its last
-  byte (reported as a short sector with the missing bits erased). The
-  specification asks for 82 symbols of pad more than a live pass needs on
-  such sectors. The RTL does not capture past the read gate, so a sector
-  with less pad cannot be recovered in full by a retimed pass.
+  `dv/tb/top.mk`. Its +1,000 ppm retimed replay delivers two wrong, unerased
+  bits near the start of the data (data bits 194 and 197); the -1,000 ppm
+  replay, which needs the capture tail for its last symbols, is right. The
+  live loop is off in this test, so the retimed pass gets no frequency seed
+  and starts from 0, its acquisition runs only from beat 33 to 47 (the
+  zero-phase start measures the beats after the recorded slew beat while
+  `TR_SWITCH` counts from the start of the pass), and tracking pulls in the
+  rest, so the phase stays up to 0.21 UI from its settled value until about
+  beat 226 (`+retimed_trace`). The drift from the zero-phase start until the
+  first correction reaches the samples is about 0.16 UI at 1,000 ppm, so no
+  setting of the alternate gains meets the phase half of the lock rule
+  there; higher tracking gains make the retimed loop slip. Counting
+  `TR_SWITCH` from the slew beat was tried and left the two bits wrong (and
+  broke `tail_retimed_ppm`), because at the reset alternate gains
+  acquisition pulls in frequency more slowly than tracking and tracking on
+  the preamble moves the phase by up to 0.2 UI. The fix, a frequency
+  estimate in the retimed pass or a retimed lock claim narrowed in the
+  specification, is open.
 - The plan's budget has the first acquisition correction reaching the ADC by
   about symbol 216. It now arrives at symbol 240 to 264, because the DFT,
   CORDIC and word registers and the 4-clock external delay add up to 14
@@ -333,7 +344,7 @@ Open points and weaknesses:
   should.
 - If the replay buffer missed a clock while `crb_itp` is ready, the missing
   beat would be read as zeros. The buffer's reader keeps up by design and a
-  bound checker flags a gap. The slip bound of the specification (69.8
+  bound checker flags a gap. The slip bound of the specification (69.7
   samples against 90 of headroom) holds only while neither timing loop is
   held at its integrator limit.
 - The interpolator's coefficient table (a Kaiser-windowed sinc, 10 bits)
@@ -402,8 +413,9 @@ Open points and weaknesses:
   guard registers, but of their effects only those of `SYNC_WIN_START`,
   `VIT_CTRL` and `VIT_MASK`. The loop tests run the timing gains and switch
   point at their reset values.
-- `crb_frc_buf.v` is past the split limit of the house rules (651 lines
-  with its ports and comments).
+- `crb_frc_buf.v` is past the split limit of the house rules (684 lines
+  with its ports and comments, after the capture tail and the frequency
+  seed moved to modules of their own).
 - The gate-level runs simulate the netlist of `make synth` before placement,
   with zero delays, an ideal clock and a testbench model of the RAM macro,
   on an open-loop, noiseless stimulus at zero phase and frequency offset.
