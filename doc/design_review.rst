@@ -364,9 +364,9 @@ before its fix.
      - Medium
      - The fault unit sends each beat's freeze with the beat, and each loop
        delays it to the stage where it takes that beat's error (9 clocks for
-       the gain, baseline and LMS loops, 5 and 12 clocks for timing
-       acquisition and tracking). The holdoff now counts beats after the
-       fault in every loop. The reset holdoff is unchanged.
+       the gain, baseline and LMS loops, 3 and 12 clocks for timing
+       acquisition and tracking, row 39). The holdoff now counts beats after
+       the fault in every loop. The reset holdoff is unchanged.
      - ``crb_loop_freeze_sva`` in every ``make test-top`` test (its own
        reference freeze built from the detector flags, masks and holdoff at
        the front-end input, followed by the specified latencies).
@@ -428,7 +428,7 @@ before its fix.
      - The interpolator's raw buffer has 90 samples of headroom for a
        forward slip, but no bound on the slip of a pass was stated, so an
        overrun could not be ruled out.
-     - Low (the bound is 69.8 samples)
+     - Low (the bound is 69.7 samples)
      - The specification derives the largest net slip of a pass from the
        retimed integrator limit, the proportional path, the zero-phase start
        and the de-rotation of a live loop inside its limit (Slip bound).
@@ -438,16 +438,24 @@ before its fix.
        samples, every byte delivered).
    * - 33
      - A retimed pass that slips forward by *D* samples runs out of captured
-       samples up to 12 + *D* symbols before the end of its capture. With
-       the live pad of the tests (24 symbols) the last byte of such a pass
-       is lost, reported as a short sector with erased bits.
+       samples up to 12 + *D* symbols before the end of its capture, and the
+       sector's last written symbols lie after the read gate. With the live
+       pad of the tests (24 symbols) the last byte of such a pass was lost,
+       reported as a short sector with erased bits.
      - Medium
-     - None in the RTL. The specification asks for 82 symbols of pad more
-       than a live pass needs on sectors that may be replayed retimed, which
-       the longest sector has room for in the buffer.
-     - ``make test-top`` (``retimed_slip_limit`` with a 112-symbol pad
-       passes; ``retimed_slip_short_pad``, with the live pad, is a listed
-       known failure).
+     - The capture goes on for ``CAPT_TAIL`` beats after the sector's last
+       beat (0x1E8, reset 12), taking whatever the ADC delivers. A held pass
+       reads only the sector's *N* beats. A retimed pass reads the tail as
+       look-ahead and ends at beat *N* - 1, so it gives the live pass's *N*
+       beats while *D* + 4 < 8 ``CAPT_TAIL``, and 10 beats cover the slip
+       bound. The tail stops early only where it would wrap onto the
+       capture's first word, and fault detection and spans never see tail
+       beats. The extra-pad rule of the specification is removed.
+     - ``make test-top`` (``retimed_slip_short_pad`` at -1,000 ppm,
+       ``tail_retimed_ppm``, ``tail_buffer_end``, ``tail_next_sector``,
+       ``tail_zero``, ``tail_held_exact``, ``retimed_tail_buffer_end``),
+       ``make test-itp``. The +1,000 ppm case of
+       ``retimed_slip_short_pad`` stays a listed known failure (row 41).
    * - 34
      - A sector starting at +0.20 UI at -200 ppm kept its zero-phase-start
        error of about 0.07 UI, plus drift, until the first acquisition
@@ -516,3 +524,55 @@ before its fix.
      - ``make test-top`` (``spans_asperity``: 40 sectors with one span each,
        pairs 52 and 28 beats apart recording two and one span;
        ``random_spans`` with distances 0, 8 and 40), ``a_span_merged``.
+   * - 39
+     - The loop freeze checker read each loop's own update strobe, so it
+       checked the freeze and not the schedule, and no test showed the
+       update of the beat just before a fault. Once the checker traced each
+       update to its beat through the sideband, a saturation burst on
+       preamble beats 26 to 30 with a holdoff of 4 showed timing acquisition
+       freezing two beats late: the loop took the errors of the frozen beats
+       26 and 27 and dropped those of beats 35 and 36. The acquisition error
+       is formed four clocks after its beat leaves the front end, since the
+       shorter zero-phase start, while the freeze delay and the
+       specification's Coasting paragraph still said six.
+     - Medium
+     - The acquisition freeze delay in ``crb_tr`` is 3 clocks behind the
+       freeze's arrival (4 after the front end), and the specification says
+       four clocks. The checker numbers every beat on the sideband, decides
+       from the registers alone whether each loop is offered a beat, and
+       asserts for the gain, baseline, LMS and timing loops that the beat
+       just before a flagged beat and the first beat after the holdoff
+       update the loop, that no frozen beat does, with a cover point for
+       each edge of each loop.
+     - ``crb_loop_freeze_sva`` in every ``make test-top`` test (eight edge
+       covers, all hit by ``make coverage``); ``make test-top``
+       (``loop_freeze_edges``, ``loop_freeze_acquisition``). Planted
+       one-beat shifts of the front-end, LMS and tracking freeze lines on
+       copies were each caught.
+   * - 40
+     - A sector entering at the minimum gap lands inside the previous
+       sector's tail, so a capture per sector would either miss it or need
+       two writers to the RAM.
+     - Medium
+     - The capture writes one stream of beats. A capture that starts inside
+       a tail starts at the slot the tail has reached, so shared beats are
+       written once, and its reader and records carry that start slot. A
+       pass cannot start while a tail is being written.
+     - ``make test-top`` (``retimed_tail_start``, ``retimed_tail_next``,
+       ``tail_next_sector``, ``tail_buffer_end``).
+   * - 41
+     - A retimed pass at +1,000 ppm that gets no frequency seed (the live
+       loop off) acquires only on beats 33 to 47, because ``TR_SWITCH``
+       counts from the start of the pass while its zero-phase start
+       measures the beats after the recorded slew beat. Tracking pulls in
+       the rest, the phase stays up to 0.21 UI off until about beat 226, and
+       two data bits come out wrong and unerased.
+     - High (unerased wrong bits on a retry)
+     - Open. No setting of the alternate gains meets the lock rule here.
+       Counting ``TR_SWITCH`` from the slew beat was built and run and did
+       not cure it, because acquisition at the reset gain pulls in
+       frequency more slowly than tracking and tracking on the preamble
+       moves the phase by up to 0.2 UI. A frequency estimate in the
+       retimed pass, or a narrower retimed lock claim, is needed.
+     - ``make test-top`` (``retimed_slip_short_pad``, a listed known
+       failure).
