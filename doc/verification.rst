@@ -1295,13 +1295,15 @@ timing recovery, the ``ADAPT_START`` compare in ``crb_sfe`` and
 ``crb_eq_lms``, the capture wait and release in ``crb_frc_buf``, the span
 merge distance in ``crb_frc_fault_span`` and the capture tail in
 ``crb_frc_buf`` and ``crb_frc_buf_tail``. Seventeen of them are in control
-logic by the draw's rule. Each names one top-level test that kills it in
-seconds.
+logic by the draw's rule. Each names one top-level test (``test-top-<name>``)
+that kills it.
 
-They ran on the current tree in two runs with ``MUTANT_ROWS``,
-``MUTANT_UNITS=all`` and ``MUTANT_JOBS=2``: the ``crb_frc`` rows M051 to
-M055 and M063 to M068 with their 8 baselines in 17 min 4 s, and the other
-twelve rows with their 5 baselines in @RUN7@. Every row was killed.
+They ran in two runs with ``MUTANT_ROWS``, ``MUTANT_UNITS=all`` and
+``MUTANT_JOBS=2``. The ``crb_frc`` rows M051 to M055 and M063 to M068 ran
+with their 8 baselines in 17 min 4 s on the tree just before the corrected
+acquisition freeze delay and the traced freeze checker were added, which
+change no ``crb_frc`` file. The other twelve rows ran on the current tree
+with their 5 baselines in 12 min 34 s. Every row was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1316,22 +1318,22 @@ twelve rows with their 5 baselines in @RUN7@. Every row was killed.
      - ``crb_eq_lms.v`` 32
      - LMS freeze delay one clock long
      - ``freeze_alignment``
-     - @M047@
+     - killed, ``a_lms_frozen_beat``
    * - M048
      - ``crb_eq_lms.v`` 34
      - error beat counted as 4 symbols, not 8
      - ``adapt_start``
-     - @M048@
+     - killed, ``a_lms_released``
    * - M049
      - ``crb_eq_lms.v`` 101
      - ``>=`` to ``>`` in the adaptation start
      - ``adapt_start``
-     - @M049@
+     - killed, ``a_lms_released``
    * - M050
      - ``crb_eq_lms.v`` 122
      - LMS freeze line fed from the gain freeze bit
      - ``freeze_alignment``
-     - @M050@
+     - killed, ``a_lms_frozen_beat``
    * - M051
      - ``crb_frc_buf.v`` 283
      - ``&&`` to ``||``, the capture takes beats after its last one
@@ -1361,37 +1363,37 @@ twelve rows with their 5 baselines in @RUN7@. Every row was killed.
      - ``crb_sfe.v`` 215
      - ``>=`` to ``>`` in the adaptation start
      - ``adapt_start``
-     - @M056@
+     - killed, ``a_gain_released``
    * - M057
      - ``crb_sfe.v`` 221
      - error beat count wraps at beat 512 instead of holding
      - ``loop_freeze``
-     - @M057@
+     - killed, ``a_gain_released``
    * - M058
      - ``crb_sfe.v`` 231
      - gain and baseline freeze bits swapped
      - ``freeze_alignment``
-     - @M058@
+     - killed, ``a_gain_released``
    * - M059
      - ``crb_sfe.v`` 55
      - front-end freeze delay one clock short
      - ``freeze_alignment``
-     - @M059@
+     - killed, ``a_gain_before_fault``
    * - M060
      - ``crb_tr.v`` 47
-     - acquisition freeze delay one clock long
+     - acquisition freeze delay one clock long (3 to 4)
      - ``freeze_acquisition``
-     - @M060@
+     - killed, ``a_timing_frozen_error``
    * - M061
      - ``crb_tr.v`` 48
      - tracking freeze delay one clock short
      - ``freeze_alignment``
-     - @M061@
+     - killed, ``a_timing_released``
    * - M062
      - ``crb_tr.v`` 388
      - acquisition and tracking freeze taps swapped
      - ``freeze_alignment``
-     - @M062@
+     - killed, ``a_timing_released``
    * - M063
      - ``crb_frc_fault_span.v`` 114
      - ``<=`` to ``<`` in the reach of a dropout run
@@ -1426,7 +1428,7 @@ twelve rows with their 5 baselines in @RUN7@. Every row was killed.
      - ``crb_frc_buf_tail.v`` 66
      - ``==`` to ``!=`` where the tail closes the packer's word
      - ``tail_retimed_ppm``
-     - @M069@
+     - killed, ``a_raw_data``
 
 Four rows survived their first runs, made before the capture tail was
 added, and each got a test in ``dv/tb/gen_mutants.py``
@@ -1443,7 +1445,10 @@ added, and each got a test in ``dv/tb/gen_mutants.py``
 - ``freeze_acquisition`` for M060, which also passed every top-level test,
   because no test froze timing while it acquires. Saturation flags
   preamble beats 26 to 30 with a holdoff of 3, and the freeze checker
-  compares every acquisition error with its own beat's freeze.
+  compares every acquisition error with its own beat's freeze. It passed
+  on the RTL before the acquisition freeze delay was corrected, because the
+  checker of that time used the same six clocks. ``loop_freeze_acquisition``
+  came with the correction and covers the same case.
 - ``spans_merge_kinds`` for M064, which passed ``random_spans``. At the
   reset merge distance, a dropout followed 12 beats later by a saturation
   run records two spans, and by a second dropout one.
