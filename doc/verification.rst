@@ -1089,10 +1089,15 @@ Open test plan
 
 These cases have no test yet, although their features are built:
 
-- loops: the update of the beat before a fault (beat *k* - 1) at the top
-  level (the freeze checker covers it), and a coefficient write in the
-  clock a commit is applied (the register checker follows the reload rule
-  in every test, but no test places a write in that clock);
+- loops: a coefficient write in the clock a commit is applied (the
+  register checker follows the reload rule in every test, but no test
+  places a write in that clock);
+
+- capture tail: the live phases recorded for tail beats (the testbench's
+  live-record monitor skips them), clearing ``CAPTURE_EN`` during a tail, a
+  replay command that arrives while a tail is written, the overflow of a
+  capture that started inside a tail, and a waiting capture discarded in
+  mid-tail;
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
