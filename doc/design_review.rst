@@ -576,3 +576,20 @@ before its fix.
        retimed pass, or a narrower retimed lock claim, is needed.
      - ``make test-top`` (``retimed_slip_short_pad``, a listed known
        failure).
+   * - 42
+     - Two mutant rows left the table with their lines, and no row sat on
+       the logic added for the release (the per-stage freeze delay lines,
+       the adaptation start compare, the capture wait and release, the span
+       merge distance and the capture tail).
+     - Low
+     - 23 rows chosen by hand on that logic (M047 to M069), each naming the
+       top-level test that kills it. Their first runs left four survivors,
+       each a missing test: a waiting capture's own span record, the lock
+       state kept with each capture, a timing freeze during acquisition and
+       merging across fault kinds. ``spans_wait_own``,
+       ``capture_lock_state``, ``freeze_acquisition`` and
+       ``spans_merge_kinds`` were added, and ``spans_merge_edge`` checks the
+       exact edge of the merge distance. ``freeze_acquisition`` did not
+       catch the late acquisition freeze of row 39, because the checker of
+       that time assumed the same delay.
+     - ``make mutants`` (60 rows).
