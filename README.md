@@ -130,6 +130,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on (latest first correct symbol 143) and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 69.7 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
+| Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | -1,000 ppm: every byte, no erasure (the last symbols come from the capture tail). +1,000 ppm: 2 wrong, unerased bits (data bits 194 and 197), a listed known failure | `make test-top-retimed_slip_short_pad` |
+| Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
+| One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case | `make test-top-spans_asperity` |
 | Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 830 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
