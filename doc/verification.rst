@@ -1147,7 +1147,7 @@ model's C++ at ``-O0``. A row whose test is ``test-top`` runs
 ``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the same tests with
 the same known failures and stops at the first result that would fail
 ``test-top``. A row can instead name one top-level test
-(``test-top-<name>``), which has a baseline of its own. ``MUTANT_JOBS`` (6)
+(``test-top-<name>``), which shares the baseline of the whole suite. ``MUTANT_JOBS`` (6)
 baselines, and then mutants, run at a time.
 
 Results

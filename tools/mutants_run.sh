@@ -72,10 +72,8 @@ run_target() { # directory target log
 
 # BASELINE
 # Each catching test must pass on the unchanged copy, or its kills mean
-# nothing. The baselines run side by side, MUTANT_JOBS at a time, because a
-# row can name a single top-level test and each such test has a baseline of
-# its own. A passing baseline keeps its
-# build folder, which seeds every mutant of that test. Make then rebuilds
+# nothing. The baselines run side by side, MUTANT_JOBS at a time. A passing
+# baseline keeps its build folder, which seeds every mutant of that test. Make then rebuilds
 # only what depends on the mutated file, which is newer than every output,
 # so the stimulus and model vectors are made once. The folder stays in
 # place until the end, because some case lists name their files by
@@ -89,7 +87,16 @@ baseline_one() { # target
   fi
   mv "$work/baseline-$1.part" "$work/baseline-$1.result"
 }
-targets=$(printf '%s\n' "$rows" | cut -f6 | sort -u | grep -v '^-$' || true)
+# A single top-level test uses the baseline of the whole top-level suite,
+# which builds the same model and stimulus and runs that test among the rest.
+baseline_of() { # target
+  case $1 in
+    test-top-*) echo test-top ;;
+    *) echo "$1" ;;
+  esac
+}
+targets=$(printf '%s\n' "$rows" | cut -f6 | grep -v '^-$' |
+  while read -r target; do baseline_of "$target"; done | sort -u || true)
 for target in $targets; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 2; done
   baseline_one "$target" &
@@ -100,10 +107,11 @@ done
 # file. A mutant starts once its test's baseline has finished.
 mutant_one() { # id file line old new target unit
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6 unit=$7
-  local copy=$work/$id result rc run_name baseline=
+  local copy=$work/$id result rc run_name baseline= base
+  base=$(baseline_of "$target")
   cp -a "$work/source" "$copy"
   result=
-  [ "$target" != "-" ] && baseline=$(cat "$work/baseline-$target.result")
+  [ "$target" != "-" ] && baseline=$(cat "$work/baseline-$base.result")
   if [ "$target" = "-" ]; then
     result=no-test
   elif [ "$baseline" != pass ]; then
@@ -143,7 +151,7 @@ mutant_one() { # id file line old new target unit
     result=no-build
   else
     rm -rf "$copy/build"
-    cp -a "$work/baseline-$target/build" "$copy/build"
+    cp -a "$work/baseline-$base/build" "$copy/build"
     # test-top stops at its first failure here, see dv/tb/mutants.mk
     run_name=$target
     [ "$target" = test-top ] && run_name=mutant-test-top
@@ -195,7 +203,7 @@ while [ "${#pending[@]}" -gt 0 ]; do
   for entry in "${pending[@]}"; do
     IFS=$'\t' read -r id file line old new target unit <<<"$entry"
     if [ "$started" = no ] && [ "$(jobs -rp | wc -l)" -lt "$jobs" ] &&
-      { [ "$target" = "-" ] || [ -f "$work/baseline-$target.result" ]; }; then
+      { [ "$target" = "-" ] || [ -f "$work/baseline-$(baseline_of "$target").result" ]; }; then
       mutant_one "$id" "$file" "$line" "$old" "$new" "$target" "$unit" &
       started=yes
     else
