@@ -175,28 +175,78 @@ peaked at 3.0 GB.
 (`syn/crb_rdc.sdc`: 3,125 ps, 50 ps of setup uncertainty, minimum and
 maximum delays on every port, no timing exception), at the WC and BC
 corners. The flow's finish report gives the worst path over both corners
-only, so a 20-line hook (`syn/pnr_corners.tcl`, run by the flow's own report
-step through `POST_FINAL_REPORT_TCL`) reports each corner again, and
-`tools/pnr_report.py` reads the reports and fails a unit on any miss. The
-RAM macros sit in `crb_ram_sp` at the top level, not in `crb_frc`, so they
-are laid out with the wrapper as a unit of their own on a fixed 160 x 110 um
-die. Slack is after routing, in ps, at WC and BC. Recovery and removal of
-the reset, checked after the clock tree, are met at both corners in every
-unit of the table.
+only, so a hook (`syn/pnr_corners.tcl`, run by the flow's own report step
+through `POST_FINAL_REPORT_TCL`) reports each corner and the clock arrival
+again, and `tools/pnr_report.py` reads the reports and fails a unit on any
+miss. A unit without flops has no clock tree and no recovery or removal
+check, and the script says so from the final netlist.
 
-| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Make target | RTL commit |
+Every input of a unit is launched by a flop of another unit on the same
+clock tree, so the SDC's input delays come from the clock arrivals that CTS
+gave the laid-out units (`make cts` of eight units on the earlier port
+delays, `report_clock_latency`). The minimum input delay is the earliest
+arrival, 67.9 ps (`crb_sync` at BC), plus the fastest clock-to-Q of the
+library's flops at BC, 32.2 ps, so 100.1 ps. The maximum input delay is 30 %
+of the period plus the latest arrival, 414.0 ps (the RAM macros of
+`crb_ram_sp` at WC), so 1,351.5 ps. Output delays stay at 30 % and 0. The
+routed clock of `crb_sync` arrives earlier than its CTS estimate (56.6 ps at
+BC), so the minimum input delay is about 11 ps later than that arrival
+would give. The RAM macros' clock pins sit about 300 ps later on the tree
+than the earliest flops, so `crb_ram_sp` takes its requests on the falling
+edge, half a clock after they are launched and still in the same clock
+(no hold violation was left after the clock tree, against -210 ps with 792
+hold buffers before), on a 180 x 140 um die.
+
+`crb_fdts` does not elaborate below three lanes, and at three (83,987
+cells) it is larger than the whole equalizer, so its lane, lookahead chain
+and context offset are laid out at full size instead. The chain and the
+context offset have no flops, so their paths run from port to port through
+both port delays, 785 ps in all, where in `crb_fdts` they sit between
+registers. `crb_vit` is laid out with one engine.
+
+Slack is in ps at WC and BC, after routing unless the result says
+otherwise. Every run below used the RTL of this tree.
+
+| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `crb_sync` | full | 4,041 / 5,333 | 2,071.34 | +1,409.47 / +46.47 | +1,823.71 / +8.43 | 0 | 0 of 5,027 | `make pnr-crb_sync` | e209a98 |
-| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 35,712 | 9,254.44 | +1,322.79 / +44.91 | +1,796.35 / +16.55 | 0 | 0 of 34,420 | `make pnr-crb_vit` | e209a98 |
-| `crb_sfe` | full | 14,572 / 16,426 | 3,785.57 | +335.84 / +64.67 | +1,326.40 / +19.91 | 0 | 0 of 16,078 | `make pnr-crb_sfe` | 4004426 |
-| `crb_itp` | full | 24,735 / 26,265 | 6,681.10 | +760.37 / +64.62 | +1,514.09 / +27.59 | 0 | 0 of 25,342 | `make pnr-crb_itp` | 4004426 |
+| `crb_sync` | full | 4,041 / 4,851 | 2,071.34 | +1,140.41 / +7.80 | +1,476.12 / +26.57 | 0 | 0 of 4,546 | pass | `make pnr-crb_sync` |
+| `crb_tr` | full | 15,122 / 16,003 | 4,001.70 | +189.64 / +31.67 | +1,045.39 / +28.72 | 0 | 0 of 15,661 | pass | `make pnr-crb_tr` |
+| `crb_frc` | full | 10,434 / 14,181 | 4,015.12 | -8.15 / +20.09 | +421.45 / +21.81 | 0 | 0 of 14,022 | fails setup on one path | `make pnr-crb_frc` |
+| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +35.87 / +212.83 | +449.67 / +153.86 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
+CTX_ROW
+| `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +39.17 (all corners) / +17.13 (BC) after global route | | | | detailed route not run | `make pnr-crb_eq` |
+| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +695.71 (all corners) / +26.77 (BC) after global route | | | | detailed route killed | `make pnr-crb_regs` |
+| `crb_itp` | full | 24,478 / 24,971 | 6,635.24 | +538.15 (all corners) / +27.56 (BC) after global route | | | | detailed route stopped | `make pnr-crb_itp` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +309.32 (all corners) / +62.67 (BC) after global route | | | | detailed route killed | `make pnr-crb_ram_sp` |
+| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route stopped | `make pnr-crb_fdts_lane` |
 
-The RTL of `crb_sync` and `crb_vit` did not change after e209a98, and
-4004426 holds this tree's RTL. The other units have no passing layout (see
-the known issues). `crb_sync` took 26 minutes and `crb_vit` 1 hour 45
-minutes with two cores each, the second peaking at 9.9 GB, and `crb_sfe`
-and `crb_itp` 18 and 33 minutes with four cores each, peaking at 5.0 and
-7.8 GB.
+Recovery and removal of the reset, checked after the clock tree, are met at
+both corners in every unit that finished. The `crb_frc` miss is the one
+path from the `regs_flt_sat` input through the saturation detector to the
+`frc_beat_fault` output, which has 785 ps between the port delays. All the
+layouts of this table ran side by side on the 8-core, 23 GB machine of the
+development flow, beside a synthesis run and simulations, so their times
+(`crb_sync` 1 hour 9 minutes with two cores, `crb_tr` 1 hour 52 minutes and
+`crb_frc` 2 hours 6 minutes with two cores each, each below 4.5 GB) are not
+those of a machine to themselves. The kernel's out-of-memory killer ended
+the detailed routes of `crb_ram_sp` (at 5.6 GB, 60 % through its first
+pass after 55 minutes) and `crb_regs` (at 5.2 GB). We stopped those of
+`crb_itp` and `crb_fdts_lane` to free memory, and `crb_eq` reached its
+detailed route with 1.7 GB at most but was stopped there for memory and
+time, so the equalizer was never laid out alone. Runs of `crb_sfe` and
+`crb_vit` on this SDC were stopped for memory too.
+
+The last passing layouts of `crb_sfe` and `crb_vit` used the earlier SDC,
+with input delays of 0 and 937.5 ps, on RTL that has not changed since
+(`crb_sfe` at 4004426, `crb_vit` at e209a98). `crb_itp` also passed on that
+SDC at 4004426, before its pass-length input for the capture tail was
+added.
+
+| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 35,712 | 9,254.44 | +1,322.79 / +44.91 | +1,796.35 / +16.55 | 0 | 0 of 34,420 | `make pnr-crb_vit` |
+| `crb_sfe` | full | 14,572 / 16,426 | 3,785.57 | +335.84 / +64.67 | +1,326.40 / +19.91 | 0 | 0 of 16,078 | `make pnr-crb_sfe` |
+| `crb_itp` (RTL 4004426) | full | 24,735 / 26,265 | 6,681.10 | +760.37 / +64.62 | +1,514.09 / +27.59 | 0 | 0 of 25,342 | `make pnr-crb_itp` |
 
 ### Gate-level simulation
 
