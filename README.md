@@ -277,19 +277,21 @@ the noise variance at the Viterbi input.
 
 Features and targets that are not met:
 
-- `make pnr` passes for `crb_sync`, `crb_sfe`, `crb_itp` and `crb_vit`
-  (one engine) only.
-  `crb_frc` and `crb_ram_sp` stop in hold repair after the clock tree
-  (RSZ-0060, buffer limit reached, -162.9 and -310.5 ps left), because their
-  inputs have a minimum delay of 0 against the ideal clock while the tree
-  reaches their flops and macros 200 to 370 ps late. `crb_regs` (2,750
-  port bits) will likely meet the same limit. `crb_fdts` at the smallest
-  size (`LANES` = 3) synthesizes to 83,987 cells and `crb_eq`, which has no
-  size parameter, to 61,193, so neither fits the memory of this machine for
-  layout and neither was laid out. `crb_regs` and `crb_tr` were not laid
-  out for lack of time.
-- `crb_vit` and `crb_fdts` are laid out, if at all, at reduced size, and the
-  whole design is only synthesized and timed before placement (`make
+- `make pnr` on the derived input delays passes for `crb_sync`, `crb_tr`
+  and the FDTS lookahead chain. `crb_frc` misses setup by 8.15 ps at WC on
+  one path from the `regs_flt_sat` input to the `frc_beat_fault` output,
+  which has only 785 ps between the port delays (registering that flag
+  would cure it). `crb_eq`, `crb_regs`, `crb_itp` and `crb_ram_sp` reached
+  global route with every slack met but have no detailed route, because
+  the routes were killed or stopped for memory and time on a shared
+  machine. The FDTS lane misses setup by 358.5 ps after global route on its
+  path from the offset inputs to the conditional decisions, which has only
+  785 ps between the port delays when the lane is laid out alone. The
+  context offset has no finished layout. `crb_sfe` and `crb_vit` (one
+  engine) passed only on the earlier SDC, and `crb_fdts` at three lanes,
+  its smallest size, was not laid out.
+- `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
+  the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
 - `retimed_slip_short_pad` fails and is listed as a known failure in
   `dv/tb/top.mk`. Its +1,000 ppm retimed replay delivers two wrong, unerased
