@@ -146,27 +146,28 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this release (commit 2c0f1fd; later commits change no RTL).
+of this release (commit d9a04fe; later commits change no RTL).
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 248,404 | 70,000 |
-| `crb_fdts` | 203,172 | 90,000 |
-| `crb_eq` | 61,116 | 20,000 |
-| `crb_regs` | 25,140 | 12,000 |
-| `crb_itp` | 24,849 | 15,000 |
-| `crb_tr` | 16,423 | |
-| `crb_sfe` | 14,334 | |
-| `crb_frc` | 10,685 | |
-| `crb_sync` | 4,135 | |
-| `crb_ram_sp` | 1,981 and four `fakeram7_256x256` macros | |
+| `crb_vit` | 252,139 | 70,000 |
+| `crb_fdts` | 204,627 | 90,000 |
+| `crb_eq` | 60,990 | 20,000 |
+| `crb_regs` | 25,346 | 12,000 |
+| `crb_itp` | 25,028 | 15,000 |
+| `crb_tr` | 16,359 | |
+| `crb_sfe` | 14,220 | |
+| `crb_frc` | 11,293 | |
+| `crb_sync` | 4,086 | |
+| `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 610,244 | about 225,000 |
+| Total | 616,342 | about 225,000 |
 
-The worst setup slack is +999.9 ps at 3,125 ps with 50 ps of uncertainty, on
-a path in `crb_tr` from the acquisition detector's I register into the first
-CORDIC stage. The run took 38 minutes with two jobs on a shared machine and
-peaked at 3.0 GB.
+The worst setup slack is +511.4 ps at 3,125 ps with 50 ps of uncertainty and
+the derived input delays, on the half-clock path from the capture tail's
+state in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
+The run took 1 hour 57 minutes with three jobs on a machine shared with
+layouts and simulations, and peaked at 3.0 GB.
 
 ### Layout
 
