@@ -27,9 +27,10 @@ SIM_RUN_ARGS := +verilator+rand+reset+2
 JOBS ?= $(shell nproc)
 
 # Wall-clock limit on each listed target, in seconds. The mutant run
-# rebuilds the model once per row, so it has a limit of its own.
+# rebuilds the model once per row (60 rows), so it has a limit of its own,
+# sized for a two-core machine.
 STEP_TIMEOUT ?= 1800
-MUTANTS_TIMEOUT ?= 3600
+MUTANTS_TIMEOUT ?= 5400
 
 # FRAGMENTS
 # syn/config.mk is the OpenROAD flow's own design config and is read by the

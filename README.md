@@ -427,7 +427,7 @@ Open points and weaknesses:
   front-end strobes in the clock a sector starts, takes the timing schedule
   from `tr_slew_done`, and checks the update strobes, not the size of each
   update.
-- Synthesized area is far over the plan's budget (610,244 cells against
+- Synthesized area is far over the plan's budget (616,342 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
