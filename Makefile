@@ -27,8 +27,7 @@ SIM_RUN_ARGS := +verilator+rand+reset+2
 JOBS ?= $(shell nproc)
 
 # Wall-clock limit on each listed target, in seconds. The mutant run
-# rebuilds the model once per row (60 rows), so it has a limit of its own,
-# sized for a two-core machine.
+# rebuilds the model once per row, so it has a limit of its own.
 STEP_TIMEOUT ?= 1800
 MUTANTS_TIMEOUT ?= 5400
 

@@ -140,8 +140,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.3 % (2,203 of 2,219), branches 97.4 % (1,072 of 1,101), cover points 41 of 41 | `make coverage` |
-| Mutants, 37 rows over every unit (19 in control logic) | every mutant killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.3 % (2,263 of 2,279), branches 97.4 % (1,106 of 1,135), cover points 54 of 54 | `make coverage` |
+| Mutants, 60 rows over every unit (36 in control logic, 23 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 57 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -262,14 +262,22 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` (`make ci`) on a clean clone of this tree (commit a4d745e;
-later commits change only documents) with an empty home folder, pinned to
-two cores with `taskset -c 0,1`, passed in 2,500 s (42 minutes): lint 20 s,
-test 332 s, then coverage, elab and the two proofs side by side in 542 s,
-and mutants 1,604 s. A gate-level simulation used one of the other six
-cores of the 8-core machine in its first minutes, and nothing else ran
-beside it. In it `make coverage` met every measure and `make
-mutants` ran all 37 rows: 34 killed, 2 proved equivalent and 1 waived.
+A full `.ci/run` (`make ci`) on a clean clone of this tree (commit 1123189;
+later commits change only documents and raise the mutant step's time limit
+from 3,600 to 5,400 s) with an empty home folder, on all eight cores,
+passed in 2,651 s (44 minutes): lint 34 s, test 710 s, then coverage, elab
+and the two proofs side by side in 623 s, and mutants 1,277 s. Layout and
+synthesis jobs pinned to six of the eight cores and a gate-level
+simulation ran beside it the whole time, so these are not the times of a
+machine to itself. In it `make coverage` met every measure and `make
+mutants` ran all 60 rows: 57 killed, 2 proved equivalent and 1 waived.
+
+A two-core run of this tree was not made. One of the tree before the last
+mutant-runner change (b806747), pinned to two cores beside the same jobs,
+had passed lint (63 s), test and the checks (coverage 971 s, elab 101 s,
+formal-fdts 742 s, formal-replay 1,038 s) when we stopped it in the mutant
+step, which then still built a baseline for every single-test row. The
+last two-core run that finished (a4d745e, 37 mutant rows) took 2,500 s.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input.
