@@ -1153,11 +1153,9 @@ baselines, and then mutants, run at a time.
 Results
 ~~~~~~~
 
-The table holds 60 rows, 36 of them in control logic. The 37 drawn rows,
-19 of them in control logic, gave these results in the last ``make
-mutants`` run, made before the rows chosen by hand were added. It took 14
-minutes with three jobs on the 8-core machine of the development flow,
-which a layout run, a synthesis run and other jobs shared during the run.
+The table holds 60 rows, 36 of them in control logic, and the CI run of
+the release tree (commit 1123189, ``.ci/run`` on eight cores shared with
+layout and synthesis jobs) ran every row in 1,277 s with eight jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1170,17 +1168,10 @@ which a layout run, a synthesis run and other jobs shared during the run.
      - Equivalent (eqy)
      - Waived
      - Survived
-   * - ``crb_sfe``
-     - 4
-     - 2
-     - 4
-     - 0
-     - 0
-     - 0
    * - ``crb_eq``
-     - 2
-     - 0
-     - 2
+     - 6
+     - 3
+     - 6
      - 0
      - 0
      - 0
@@ -1191,17 +1182,31 @@ which a layout run, a synthesis run and other jobs shared during the run.
      - 0
      - 1
      - 0
-   * - ``crb_tr``
+   * - ``crb_frc``
+     - 18
+     - 12
+     - 17
+     - 1
+     - 0
+     - 0
+   * - ``crb_rdc``
      - 3
      - 2
      - 3
      - 0
      - 0
      - 0
-   * - ``crb_vit``
+   * - ``crb_regs``
      - 4
      - 2
      - 4
+     - 0
+     - 0
+     - 0
+   * - ``crb_sfe``
+     - 8
+     - 6
+     - 8
      - 0
      - 0
      - 0
@@ -1212,11 +1217,11 @@ which a layout run, a synthesis run and other jobs shared during the run.
      - 0
      - 0
      - 0
-   * - ``crb_frc``
-     - 6
+   * - ``crb_vit``
      - 4
-     - 5
-     - 1
+     - 2
+     - 4
+     - 0
      - 0
      - 0
    * - ``crb_itp``
@@ -1226,24 +1231,17 @@ which a layout run, a synthesis run and other jobs shared during the run.
      - 1
      - 0
      - 0
-   * - ``crb_regs``
+   * - ``crb_tr``
+     - 6
      - 4
-     - 2
-     - 4
-     - 0
-     - 0
-     - 0
-   * - ``crb_rdc``
-     - 3
-     - 2
-     - 3
+     - 6
      - 0
      - 0
      - 0
    * - Total
-     - 37
-     - 19
-     - 34
+     - 60
+     - 36
+     - 57
      - 2
      - 1
      - 0
