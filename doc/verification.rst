@@ -637,7 +637,7 @@ We count as follows:
   boundaries, the engine checker on every Viterbi engine) is one point.
 
 The targets are 90 % of lines, 90 % of branches and every cover point hit.
-``make coverage`` on the current tree gave:
+``make coverage`` in the CI run of the release tree (commit 1123189) gave:
 
 .. list-table::
    :header-rows: 1
@@ -650,20 +650,20 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,203
-     - 2,219
+     - 2,263
+     - 2,279
      - 99.3 %
      - 90 %
      - met
    * - Branches
-     - 1,072
-     - 1,101
+     - 1,106
+     - 1,135
      - 97.4 %
      - 90 %
      - met
    * - Cover points
-     - 41
-     - 41
+     - 54
+     - 54
      - 100 %
      - all
      - met
@@ -1063,7 +1063,7 @@ same files on the simulation list.
   written byte with no erasure and the right flags and tag, and the status,
   counters, ``BUF_STATUS`` and ``irq`` are read after each pass.
 
-On the netlist of this tree's RTL (commit 2c0f1fd):
+On the netlist of this tree's RTL (commit d9a04fe):
 
 .. list-table::
    :header-rows: 1
@@ -1073,11 +1073,12 @@ On the netlist of this tree's RTL (commit 2c0f1fd):
      - Result
      - Run time
    * - ``make gls-reset``
-     - pass, 333 clocks, no unknown control output
-     - 1 min 42 s, after a 49 s compile that peaks at 6.7 GB
+     - pass, 339 clocks, no unknown control output
+     - 4 min 39 s, with a 2 min 15 s compile that peaks at 6.8 GB, on a
+       machine shared with layouts and a CI run
    * - ``make gls-sector``
-     - pass, 256 beats over 841 clocks, 0 errors
-     - 6 min 47 s
+     - pass, 256 beats over 844 clocks, 0 errors
+     - 14 min 56 s, on the same shared machine
 
 A planted unknown on ``dec_abort``, a wrong expected byte, a missing
 netlist and a stimulus line with missing fields each made a run fail, on

@@ -251,14 +251,14 @@ added.
 
 ### Gate-level simulation
 
-The synthesized netlist of this tree's RTL (commit 2c0f1fd) runs in Icarus
+The synthesized netlist of this tree's RTL (commit d9a04fe) runs in Icarus
 Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
 macro, from unknown initial values (details in the verification notes).
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 333 clocks, 1 min 42 s | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats, 0 errors, 6 min 47 s | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 4 min 39 s on a shared machine | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats, 0 errors, 14 min 56 s on a shared machine | `make gls-sector` |
 
 ### CI time
 
