@@ -214,7 +214,7 @@ otherwise. Every run below used the RTL of this tree.
 | `crb_tr` | full | 15,122 / 16,003 | 4,001.70 | +189.64 / +31.67 | +1,045.39 / +28.72 | 0 | 0 of 15,661 | pass | `make pnr-crb_tr` |
 | `crb_frc` | full | 10,434 / 14,181 | 4,015.12 | -8.15 / +20.09 | +421.45 / +21.81 | 0 | 0 of 14,022 | fails setup on one path | `make pnr-crb_frc` |
 | `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +35.87 / +212.83 | +449.67 / +153.86 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
-CTX_ROW
+| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route stopped | `make pnr-crb_fdts_ctx_offset` |
 | `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +39.17 (all corners) / +17.13 (BC) after global route | | | | detailed route not run | `make pnr-crb_eq` |
 | `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +695.71 (all corners) / +26.77 (BC) after global route | | | | detailed route killed | `make pnr-crb_regs` |
 | `crb_itp` | full | 24,478 / 24,971 | 6,635.24 | +538.15 (all corners) / +27.56 (BC) after global route | | | | detailed route stopped | `make pnr-crb_itp` |
@@ -232,7 +232,8 @@ development flow, beside a synthesis run and simulations, so their times
 those of a machine to themselves. The kernel's out-of-memory killer ended
 the detailed routes of `crb_ram_sp` (at 5.6 GB, 60 % through its first
 pass after 55 minutes) and `crb_regs` (at 5.2 GB). We stopped those of
-`crb_itp` and `crb_fdts_lane` to free memory, and `crb_eq` reached its
+`crb_itp`, `crb_fdts_lane` and `crb_fdts_ctx_offset` to free memory and
+time, and `crb_eq` reached its
 detailed route with 1.7 GB at most but was stopped there for memory and
 time, so the equalizer was never laid out alone. Runs of `crb_sfe` and
 `crb_vit` on this SDC were stopped for memory too.
@@ -295,8 +296,9 @@ Features and targets that are not met:
   the routes were killed or stopped for memory and time on a shared
   machine. The FDTS lane misses setup by 358.5 ps after global route on its
   path from the offset inputs to the conditional decisions, which has only
-  785 ps between the port delays when the lane is laid out alone. The
-  context offset has no finished layout. `crb_sfe` and `crb_vit` (one
+  785 ps between the port delays when the lane is laid out alone, and the
+  context offset, which has no flops at all, misses by 591.1 ps on its
+  feedback-input to offset-output paths. `crb_sfe` and `crb_vit` (one
   engine) passed only on the earlier SDC, and `crb_fdts` at three lanes,
   its smallest size, was not laid out.
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
