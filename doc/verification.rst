@@ -1085,6 +1085,29 @@ netlist and a stimulus line with missing fields each made a run fail, on
 copies. The runs do not cover the live timing loop, fault detection or
 erasures, because the stimulus is open-loop and noiseless.
 
+Release runs
+------------
+
+For the release tree we ran the following, and nothing else:
+
+- ``.ci/run`` on a clean clone of commit 1123189 with an empty home folder
+  on the eight cores of the development machine, with layout and synthesis
+  jobs pinned to six of them and a gate-level run beside it: passed in
+  2,651 s (lint, every ``make test`` target, coverage, elab, both proofs,
+  all 60 mutants). Later commits change only documents and the mutant
+  step's time limit.
+- ``make synth`` on commit d9a04fe (no RTL change since), then ``make
+  gls-reset`` and ``make gls-sector`` on its netlist (above).
+- ``make pnr-<unit>`` for every unit but ``crb_fdts``, whose parts were run
+  instead; the README gives which runs finished and which were stopped.
+- ``make formal-replay-induct`` was not rerun for the capture tail, and its
+  harness holds ``CAPT_TAIL`` at 0, so the tail is checked only in
+  simulation.
+
+A two-core run of the release tree was not made. A two-core run of the tree
+before the last change to the mutant runner was stopped in its mutant step,
+after lint, every test and every check had passed.
+
 Open test plan
 --------------
 
