@@ -62,6 +62,14 @@ checkers, and targets ASAP7 at 320 MHz.
   per-sector status, counters and interrupts. The C header is
   `sw/crb_regs.h`.
 
+## Status
+
+Release 1.0 is not declared. A retimed replay at +1,000 ppm that gets no
+frequency seed can still deliver wrong, unerased bits
+(`retimed_slip_short_pad`, a listed known failure), and the layout of
+several units is unfinished or misses timing (see Layout and the known
+issues).
+
 ## Running
 
 The test command is
@@ -146,7 +154,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this release (commit d9a04fe; later commits change no RTL).
+of this tree (commit d9a04fe; later commits change no RTL).
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
