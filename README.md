@@ -240,8 +240,9 @@ development flow, beside a synthesis run and simulations, so their times
 those of a machine to themselves. The kernel's out-of-memory killer ended
 the detailed routes of `crb_ram_sp` (at 5.6 GB, 60 % through its first
 pass after 55 minutes) and `crb_regs` (at 5.2 GB). We stopped those of
-`crb_itp`, `crb_fdts_lane` and `crb_fdts_ctx_offset` to free memory and
-time, and `crb_eq` reached its
+`crb_itp` (restarted later from its global route, it had not finished its
+second routing pass when we stopped), `crb_fdts_lane` and
+`crb_fdts_ctx_offset` to free memory and time, and `crb_eq` reached its
 detailed route with 1.7 GB at most but was stopped there for memory and
 time, so the equalizer was never laid out alone. Runs of `crb_sfe` and
 `crb_vit` on this SDC were stopped for memory too.
