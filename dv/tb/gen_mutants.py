@@ -197,6 +197,24 @@ def test_capture_lock_state(stim, rng):
                   cm.BUF_LOCK_LOST | gr.BUF_STATE_MASK | gr.BUF_TAG_MASK)
 
 
+# HELD CAPTURE AND ITS REPLAY
+def held_capture_replay(stim, codes, tag, spans):
+    """Play a faulty sector that stays held with its spans, then replay and release it."""
+    import gen_spans as gs
+
+    gr.zero_beats(stim, gr.LEAD)
+    gr.emit_beats(stim, codes, 1)
+    gr.zero_beats(stim, WAIT_REPLAY_IDLE)
+    stim.wait_sectors()
+    gs.buffer_shows(stim, gr.HELD, tag, spans)
+    stim.live_spans = spans
+    gr.expect_faulty(stim, codes, tag, True)
+    gr.command(stim, gr.REPLAY, tag)
+    gr.wait_replays(stim)
+    gr.check_faulty(stim)
+    gr.command(stim, gr.RELEASE, tag)
+
+
 # SPAN MERGE AT THE EDGE OF THE DISTANCE
 EDGE_BYTES = 120
 EDGE_DROPOUTS = ((20, 8), (42, 8))  # data beat and length of each dropout
@@ -238,17 +256,7 @@ def test_spans_merge_edge(stim, rng):
             raise cm.ModelError(f"spans_merge_edge: FLT_SPAN_MERGE {distance} gives spans {spans}")
         stim.note(f"FLT_SPAN_MERGE {distance}, {gap} beats from the first span to the second run: "
                   f"{want} span{'s' if want > 1 else ''}")
-        gr.zero_beats(stim, gr.LEAD)
-        gr.emit_beats(stim, codes, 1)
-        gr.zero_beats(stim, WAIT_REPLAY_IDLE)
-        stim.wait_sectors()
-        gs.buffer_shows(stim, gr.HELD, tag, spans)
-        stim.live_spans = spans
-        gr.expect_faulty(stim, codes, tag, True)
-        gr.command(stim, gr.REPLAY, tag)
-        gr.wait_replays(stim)
-        gr.check_faulty(stim)
-        gr.command(stim, gr.RELEASE, tag)
+        held_capture_replay(stim, codes, tag, spans)
     stim.wait(WAIT_REPLAY_IDLE)
 
 
@@ -297,17 +305,7 @@ def test_spans_merge_kinds(stim, rng):
         gr.expect_faulty(stim, codes, tag, False)
         stim.note(f"a dropout, then a {'saturation' if kind == fm.SAT else 'dropout'} run "
                   f"{KINDS_GAP} beats later: {want} span{'s' if want > 1 else ''}")
-        gr.zero_beats(stim, gr.LEAD)
-        gr.emit_beats(stim, codes, 1)
-        gr.zero_beats(stim, WAIT_REPLAY_IDLE)
-        stim.wait_sectors()
-        gs.buffer_shows(stim, gr.HELD, tag, spans)
-        stim.live_spans = spans
-        gr.expect_faulty(stim, codes, tag, True)
-        gr.command(stim, gr.REPLAY, tag)
-        gr.wait_replays(stim)
-        gr.check_faulty(stim)
-        gr.command(stim, gr.RELEASE, tag)
+        held_capture_replay(stim, codes, tag, spans)
     stim.wait(WAIT_REPLAY_IDLE)
 
 
