@@ -73,9 +73,9 @@ run_target() { # directory target log
 # BASELINE
 # Each catching test must pass on the unchanged copy, or its kills mean
 # nothing. The baselines run side by side, MUTANT_JOBS at a time. A passing
-# baseline keeps its build folder, which seeds every mutant of that test. Make then rebuilds
-# only what depends on the mutated file, which is newer than every output,
-# so the stimulus and model vectors are made once. The folder stays in
+# baseline keeps its build folder, which seeds every mutant of that test.
+# Make then rebuilds only what depends on the mutated file, which is newer
+# than every output, so the stimulus and model vectors are made once. The folder stays in
 # place until the end, because some case lists name their files by
 # absolute path.
 baseline_one() { # target
