@@ -706,9 +706,24 @@ enters the front end until the first beat of the next live sector does.
   pass, where *b* is the recorded slew beat of the captured sector, and (with
   ``ZPS_EN`` set) moves a separate replay phase accumulator by the move at
   once. *F* starts in clock *c0* from the frequency seed of the captured
-  sector when it has one, else from 0, and the limit *L* is 67,109.
-  Acquisition and tracking follow as in a live sector with the alternate
-  gains, on the replay accumulator.
+  sector when it has one, and the limit *L* is 67,109. Acquisition and
+  tracking follow as in a live sector with the alternate gains, on the
+  replay accumulator.
+- Retimed pass without a seed. When the captured sector offers no seed, *F*
+  starts from 0 and the pass estimates the frequency on the preamble before
+  it uses any detector error. Zero-phase start measures a second pair of
+  beats, *b* + 17 and *b* + 18, the same way as the first. With *theta1*
+  and *theta2* the unrounded phases of the two pairs in 2^-10 UI and *Z1*
+  the first move in steps (0 when ``ZPS_EN`` is 0), the drift over the 16
+  beats is ``d = (theta2 - theta1 - 8 * Z1) mod 1024``, read as a signed
+  10-bit number. *F* becomes ``clamp(-d * 2^9, -L, L)`` in the clock the
+  second angle is ready, and in the same clock the second move
+  ``(TR_ZPS_TARGET - m2) mod 128`` enters the replay accumulator when
+  ``ZPS_EN`` is set. *S* is then the clock of the second move's last step,
+  and acquisition and tracking follow from it as above. Errors formed
+  before this *S* + 7 are not used, and the lock detector starts from this
+  *S* too. A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about
+  131) between the two pairs.
 - ``tr_itp_phase`` is the replay phase that the interpolator applies. It
   follows the integer part of the replay accumulator the shorter way at up
   to 31 steps per clock, so a zero-phase-start move takes one to three
@@ -792,6 +807,11 @@ reaches the samples. With a move of four slew clocks that correction leaves
 the port in clock *c0* + 26 and reaches the samples from beat 33 (symbol
 264), and from beat 30 (symbol 240) with one slew clock, while 200 ppm moves
 the phase by 0.0016 UI per clock.
+
+A retimed pass without a seed must lock, by the same rule but from symbol
+``TR_SWITCH`` on, on a sector captured at any offset up to 1,000 ppm either
+way (the slip bound's offset), and deliver every byte that a live pass at
+0 ppm would.
 
 The lock test runs 20 sectors (+0.5 and -0.5 UI, +200 and -200 ppm, five
 seeds each) through the testbench's Lorentzian head model at the reset gains.
