@@ -487,7 +487,7 @@ EDGE_LAST = 215
 EDGE_HOLDOFFS = (8, 0)
 ACQ_EDGE_FIRST = 26  # beats, inside timing acquisition
 ACQ_EDGE_LAST = 29
-ACQ_EDGE_HOLDOFFS = (4,)
+ACQ_EDGE_HOLDOFFS = (4, 3)
 
 
 def freeze_edge_sectors(g, stim, rng, name, first, last, holdoffs):
@@ -532,7 +532,11 @@ def test_loop_freeze_edges(g, stim, rng):
 def test_loop_freeze_acquisition(g, stim, rng):
     """The same on preamble beats that timing acquisition uses, before
     ADAPT_START, so only the timing loop is offered the beats around the
-    freeze."""
+    freeze. Both holdoffs end inside the acquisition errors of the reset
+    TR_SWITCH (beats 20 to 47), so both ends of the frozen run are checked
+    at the acquisition stage."""
+    if (ACQ_EDGE_LAST + 1 + max(ACQ_EDGE_HOLDOFFS)) * cm.LANES >= cm.reset_value("TR_SWITCH"):
+        raise cm.ModelError("freeze_acquisition: the holdoff reaches the tracking errors")
     freeze_edge_sectors(g, stim, rng, "freeze_acquisition", ACQ_EDGE_FIRST, ACQ_EDGE_LAST,
                         ACQ_EDGE_HOLDOFFS)
 

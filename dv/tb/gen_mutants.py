@@ -1,12 +1,7 @@
 import dataclasses
 
-import numpy as np
-
 import crb_model as cm
 import gen_retry as gr
-
-# gen_top's namespace, filled by register()
-top_space = {}
 
 
 def test_held_lock(stim, rng):
@@ -110,49 +105,6 @@ def test_spans_wait_own(stim, rng):
     gr.command(stim, gr.RELEASE, b_tag)
     gr.buffer_is(stim, gr.HELD, b_tag)
     stim.wait(WAIT_REPLAY_IDLE)
-
-
-# TIMING FREEZE DURING ACQUISITION
-# Beats 26 to 30 are flagged and the holdoff covers beats 31 to 33, all
-# within the acquisition errors of the reset TR_SWITCH (beats 20 to 47).
-ACQ_OVERDRIVE = (26, 29)
-ACQ_HOLDOFF = 3
-
-
-def test_freeze_acquisition(stim, rng):
-    """Timing freeze on saturation flagged on preamble beats while the timing
-    loop acquires. The bound freeze checker compares every acquisition error
-    with the freeze of its own beat, so both ends of the frozen run are
-    checked at the acquisition stage. The sector then finds its sync mark
-    and posts the saturation fault."""
-    import gen_adapt as ga
-    import gen_loops as gl
-
-    g = top_space
-    delay = gl.program_loops(g, stim, data_bytes=ga.FREEZE_BYTES)
-    stim.write(cm.FLT_SAT, ga.SATURATION)
-    stim.write(cm.FLT_HOLDOFF, ACQ_HOLDOFF)
-    stim.write(cm.FLT_MASK, ga.SAT_MASK)
-    stim.commit()
-    first, last = ACQ_OVERDRIVE
-    events = [(gl.EVENT_GAIN, cm.LANES * first, cm.LANES * last + cm.LANES - 1, ga.OVERDRIVE, 0.0)]
-    channel = gl.Channel(phase=0.3, ppm=150.0, seed=int(rng.integers(1, 1 << 30)), events=events)
-    sector = gl.loop_sector(rng, "freeze_acquisition", g["random_data"](rng, ga.FREEZE_BYTES),
-                            channel)
-
-    # The replica, at its held phase, must flag exactly those beats and the one after.
-    codes, _ = gl.replica(sector).codes(sector.beats)
-    full = ((codes == 31) | (codes == -32)).any(axis=1)
-    flagged = np.flatnonzero(full | np.concatenate(([False], full[:-1])))
-    if list(flagged) != list(range(first, last + 2)):
-        raise cm.ModelError(f"freeze_acquisition: the replica flags beats {flagged.tolist()}")
-    if (last + 1 + ACQ_HOLDOFF) * cm.LANES >= cm.reset_value("TR_SWITCH"):
-        raise cm.ModelError("freeze_acquisition: the holdoff reaches the tracking errors")
-
-    stim.note(f"saturation on preamble beats {first} to {last + 1}, every loop frozen, "
-              f"holdoff {ACQ_HOLDOFF} beats")
-    gl.play(stim, [sector], delay, loose=True)
-    ga.sector_done(g, stim)
 
 
 # LOCK STATE OF EACH CAPTURE
@@ -312,7 +264,6 @@ def test_spans_merge_kinds(stim, rng):
 MUTANT_TESTS = {
     "held_lock": test_held_lock,
     "spans_wait_own": test_spans_wait_own,
-    "freeze_acquisition": test_freeze_acquisition,
     "capture_lock_state": test_capture_lock_state,
     "spans_merge_edge": test_spans_merge_edge,
     "spans_merge_kinds": test_spans_merge_kinds,
@@ -321,5 +272,4 @@ MUTANT_TESTS = {
 
 def register(space):
     """Add the tests written for surviving mutants to gen_top's table."""
-    top_space.update(space)
     space["TESTS"].update(MUTANT_TESTS)

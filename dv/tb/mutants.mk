@@ -23,5 +23,4 @@ mutant-test-top:
 
 # TESTS FOR SURVIVING MUTANTS
 # Written by dv/tb/gen_mutants.py into the top-level suite.
-TOP_TESTS += held_lock spans_wait_own freeze_acquisition capture_lock_state spans_merge_edge \
-	spans_merge_kinds
+TOP_TESTS += held_lock spans_wait_own capture_lock_state spans_merge_edge spans_merge_kinds
