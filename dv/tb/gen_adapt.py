@@ -198,8 +198,7 @@ def delay_sector(g, stim, rng, delay, name, ppm, phase, reference, check):
     if check:
         gl.play(stim, [sector], delay)
     else:
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         stim.counts["sectors"] += 1
         stim.irq |= gl.IRQ_SECTOR_DONE
         stim.loop_last = (tag, LONG_BYTES)

@@ -204,8 +204,7 @@ def play(stim, sectors, delay, gap=40, lead=10, tail=12, loose=False, hook=None,
     are compared. hook adds commands to each sector before it is played.
     """
     for sector in sectors:
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         count = len(sector.data)
         for k, byte in enumerate(sector.data):
             flags = int(k == 0) | int(k == count - 1) << 1 | int(loose) << 4

@@ -2,6 +2,7 @@ import dataclasses
 
 import crb_model as cm
 import gen_retry as gr
+import gen_spans_rtl as gsr
 
 
 def test_held_lock(stim, rng):
@@ -23,14 +24,9 @@ def test_held_lock(stim, rng):
         channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = gr.closed_sector(stim, rng, f"held_lock_{phase:+.2f}", channel,
                                              check_lock=True)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % gr.cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"capture at {phase:+.2f} UI, held replay")
-        stim.add("XWCLR")
-        gr.expect_written(stim, data, tag, False, gr.CLEAN)
-        gr.play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        gr.live_closed(stim, data, tag, sector_bits, delay)
         stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_LOCKED, 0xFF | gr.cm.SECT_REPLAY | gr.top.SECT_LOCKED)
         stim.add("XWCLR")
         gr.expect_written(stim, data, tag, True, gr.CLEAN)
@@ -47,7 +43,6 @@ WAIT_BYTES = 120
 WAIT_A_DROPOUT = (30, 20)  # data beat and length of A's dropout
 WAIT_B_DROPOUT = (4, 12)  # the same for B
 WAIT_B_BEATS = 40  # B's record comes before A's status, while B waits
-WAIT_GAP_IDLE = 7  # minimum gap
 WAIT_REPLAY_IDLE = 600
 
 
@@ -74,9 +69,8 @@ def test_spans_wait_own(stim, rng):
                                scale=dropout(*WAIT_A_DROPOUT))
     b_codes = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES),
                               scale=dropout(*WAIT_B_DROPOUT)).codes[:WAIT_B_BEATS]
-    a_tag = stim.next_tag
-    b_tag = (a_tag + 1) % cm.TAG_MOD
-    stim.next_tag = (a_tag + 2) % cm.TAG_MOD
+    a_tag = stim.take_tag()
+    b_tag = stim.take_tag()
     _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
     _, b_faults = gr.expect_faulty(stim, b_codes, b_tag, False)
     b_spans = list(b_faults.spans)
@@ -86,25 +80,16 @@ def test_spans_wait_own(stim, rng):
         raise cm.ModelError("spans_wait_own: A's and B's spans must differ")
 
     stim.note(f"A with a dropout, then B of {WAIT_B_BEATS} beats with its own at the minimum gap")
-    gr.zero_beats(stim, gr.LEAD)
-    gr.emit_beats(stim, a_sector.codes, 1)
-    gr.zero_beats(stim, WAIT_GAP_IDLE)
-    gr.emit_beats(stim, b_codes, 1)
-    gr.zero_beats(stim, WAIT_REPLAY_IDLE)
+    gsr.play_pair(stim, a_sector.codes, b_codes)
     stim.wait_sectors()
     stim.read(top.BUF_STATUS, gr.HELD | (b_tag << 8) | (1 << cm.BUF_SPAN_COUNT_LSB),
               gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | cm.BUF_SPAN_COUNT_MASK
               | cm.BUF_SPAN_OVERFLOW)
 
     stim.note(f"the replay of B flags beats {b_spans[0][0]} to {b_spans[0][1]} and the lead only")
-    stim.live_spans = b_spans
-    gr.expect_faulty(stim, b_codes, b_tag, True)
-    gr.command(stim, gr.REPLAY, b_tag)
-    gr.wait_replays(stim)
-    gr.check_faulty(stim)
-    gr.command(stim, gr.RELEASE, b_tag)
+    gr.replay_release(stim, b_codes, b_tag, b_spans)
     gr.buffer_is(stim, gr.HELD, b_tag)
-    stim.wait(WAIT_REPLAY_IDLE)
+    stim.wait(gsr.REPLAY_IDLE)
 
 
 # LOCK STATE OF EACH CAPTURE
@@ -134,15 +119,10 @@ def test_capture_lock_state(stim, rng):
         channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = gr.closed_sector(stim, rng, f"lock_state_{int(closed)}", channel,
                                              check_lock=closed)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"timing loop {'closed' if closed else 'open'}: lock lost "
                   f"{'clear' if closed else 'set'} in BUF_STATUS")
-        stim.add("XWCLR")
-        gr.expect_written(stim, data, tag, False, gr.CLEAN)
-        gr.play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        gr.live_closed(stim, data, tag, sector_bits, delay)
         stim.poll(top.SECT_STATUS, tag | (top.SECT_LOCKED if closed else 0),
                   0xFF | cm.SECT_REPLAY | top.SECT_LOCKED)
         stim.read(top.BUF_STATUS, (0 if closed else cm.BUF_LOCK_LOST) | gr.HELD | (tag << 8),
@@ -159,12 +139,7 @@ def held_capture_replay(stim, codes, tag, spans):
     gr.zero_beats(stim, WAIT_REPLAY_IDLE)
     stim.wait_sectors()
     gs.buffer_shows(stim, gr.HELD, tag, spans)
-    stim.live_spans = spans
-    gr.expect_faulty(stim, codes, tag, True)
-    gr.command(stim, gr.REPLAY, tag)
-    gr.wait_replays(stim)
-    gr.check_faulty(stim)
-    gr.command(stim, gr.RELEASE, tag)
+    gr.replay_release(stim, codes, tag, spans)
 
 
 # SPAN MERGE AT THE EDGE OF THE DISTANCE
@@ -200,8 +175,7 @@ def test_spans_merge_edge(stim, rng):
         stim.write(cm.FLT_SPAN_MERGE, distance)
         stim.commit()
         stim.faults = dataclasses.replace(stim.faults, flt_span_merge=distance)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         _, faults = gr.expect_faulty(stim, codes, tag, False)
         spans = list(faults.spans)
         if len(spans) != want:
@@ -252,8 +226,7 @@ def test_spans_merge_kinds(stim, rng):
             raise cm.ModelError(f"spans_merge_kinds: runs give spans {faults.spans}")
         if kind == fm.SAT and kinds != [1 << fm.DROP, 1 << fm.SAT]:
             raise cm.ModelError(f"spans_merge_kinds: the spans have kinds {kinds}")
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         gr.expect_faulty(stim, codes, tag, False)
         stim.note(f"a dropout, then a {'saturation' if kind == fm.SAT else 'dropout'} run "
                   f"{KINDS_GAP} beats later: {want} span{'s' if want > 1 else ''}")

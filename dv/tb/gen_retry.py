@@ -115,18 +115,23 @@ def expect_beats(stim, frame, tag, replay):
         stim.add(f"E {nrz:02x} {erasure:02x} {flags:x} {tag:02x}")
 
 
-def model_pass(codes, tag, settings, replay=True, late=False):
-    """Model result of one sector fed to the front end as a lone stream."""
+def lone_stream(codes):
+    """One sector's codes between 12 idle beats either side, with its valid, sos and eos."""
     count = len(codes)
-    stream = np.concatenate(
-        (np.zeros((12, cm.LANES), dtype=np.int64), codes, np.zeros((12, cm.LANES), dtype=np.int64))
-    )
+    idle = np.zeros((12, cm.LANES), dtype=np.int64)
+    stream = np.concatenate((idle, codes, idle))
     valid = np.zeros(len(stream), dtype=np.int64)
     valid[12 : 12 + count] = 1
     sos = np.zeros_like(valid)
     eos = np.zeros_like(valid)
     sos[12] = 1
     eos[11 + count] = 1
+    return stream, valid, sos, eos
+
+
+def model_pass(codes, tag, settings, replay=True, late=False):
+    """Model result of one sector fed to the front end as a lone stream."""
+    stream, valid, sos, eos = lone_stream(codes)
     sb = cm.sb_pack(valid, sos, eos, int(replay), 0, tag * valid, int(late) * valid)
     results, _ = cm.main_path(stream, sb, settings)
     return results[0]
@@ -157,8 +162,7 @@ def check_frame(frame, data, what):
 
 def live_late(stim, sector, drop, emit_lead=True):
     """A live sector whose first drop beats fall inside the gap after a replay."""
-    tag = stim.next_tag
-    stim.next_tag = (stim.next_tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     result = model_pass(sector.codes[drop:], tag, stim.active, replay=False, late=True)
     check_frame(result.frame, sector.data, "late live sector")
     expect_beats(stim, result.frame, tag, False)
@@ -840,15 +844,7 @@ def expect_faulty(stim, codes, tag, replay, late=False):
     faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), replay, stim.active,
                               stim.faults)
     count = len(codes)
-    stream = np.concatenate(
-        (np.zeros((12, cm.LANES), dtype=np.int64), codes, np.zeros((12, cm.LANES), dtype=np.int64))
-    )
-    valid = np.zeros(len(stream), dtype=np.int64)
-    valid[12 : 12 + count] = 1
-    sos = np.zeros_like(valid)
-    eos = np.zeros_like(valid)
-    sos[12] = 1
-    eos[11 + count] = 1
+    stream, valid, sos, eos = lone_stream(codes)
     flagged = faults.flagged.copy()
     if replay and stim.alt_span & 1:
         # Recorded spans of the live pass, from the lead ahead of each
@@ -881,8 +877,7 @@ def expect_faulty(stim, codes, tag, replay, late=False):
 
 def live_faulty(stim, sector):
     """Play one live sector after idle beats of code 0 and queue what the model expects."""
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     result, faults = expect_faulty(stim, sector.codes, tag, False)
     zero_beats(stim, LEAD)
     emit_beats(stim, sector.codes, 1)
@@ -900,6 +895,16 @@ def check_faulty(stim):
     stim.read(top.CNT_FAULT, stim.fault_count)
     stim.read(top.CNT_REPLAY, stim.replays)
     stim.check_irq()
+
+
+def replay_release(stim, codes, tag, spans):
+    """Replay a held faulty sector flagged from its recorded spans, check its status and release it."""
+    stim.live_spans = spans
+    expect_faulty(stim, codes, tag, True)
+    command(stim, REPLAY, tag)
+    wait_replays(stim)
+    check_faulty(stim)
+    command(stim, RELEASE, tag)
 
 
 def data_check(result, data, faults, what, expect_errors=True, unflagged_right=True):
@@ -1075,8 +1080,7 @@ def test_fault_recovery(stim, rng):
                 raise cm.ModelError("fault_recovery: the asperity ends too late in the sector")
             stim.note(f"asperity of {amplitude:.0f} codes at data symbol {position}, "
                       f"ends near symbol {end}")
-            tag = stim.next_tag
-            stim.next_tag = (tag + 1) % cm.TAG_MOD
+            tag = stim.take_tag()
             expect_with_care(stim, data, sector_bits.mark_end,
                              end + RECOVERY_SYMBOLS + RECOVERY_MARGIN, tag)
             stim.add(f"I {LEAD:x}", LEAD)
@@ -1193,6 +1197,15 @@ def play_closed(stim, sector_bits, delay):
     stim.add(f"I {CLOSED_IDLE:x}", CLOSED_IDLE)
 
 
+def live_closed(stim, data, tag, sector_bits, delay, allowed=CLEAN, check="0 0 0"):
+    """A live closed-loop sector whose decoder bits are counted against the written data."""
+    stim.add("XWCLR")
+    expect_written(stim, data, tag, False, allowed)
+    play_closed(stim, sector_bits, delay)
+    stim.add("WXW 8000", 8000)
+    stim.add(f"XWCHK {check}")
+
+
 def defect_allowed(sector_bits, defects, margin=DEFECT_MARGIN):
     """Per data byte, the lanes within margin of any defect, where erasures may lie."""
     masks = [0] * RETIMED_BYTES
@@ -1226,16 +1239,11 @@ def lost_lock_case(stim, rng, delay, name, ppm, phase, defects, wrong_live=1):
                          events=events)
     data, sector_bits = closed_sector(stim, rng, name, channel)
     allowed = defect_allowed(sector_bits, defects, LOST_LOCK_MARGIN)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     stim.note(f"{name}: {ppm:+.0f} ppm, {phase:+.2f} UI, defects {defects}")
 
     # Live pass: lock lost, wrong bits away from the defects
-    stim.add("XWCLR")
-    expect_written(stim, data, tag, False, allowed)
-    play_closed(stim, sector_bits, delay)
-    stim.add("WXW 8000", 8000)
-    stim.add(f"XWCHK ffff ffff {wrong_live:x}")
+    live_closed(stim, data, tag, sector_bits, delay, allowed, f"ffff ffff {wrong_live:x}")
     declared = stim.lost_lock_lol != 0xFFFFFFFF
     if declared:
         stim.add(f"XTAIL {sector_bits.mark_end:x} 0 ffff 0")
@@ -1314,14 +1322,9 @@ def test_retimed_six_defects(stim, rng):
                          events=[dropout(first, last - first) for first, last in defects])
     data, sector_bits = closed_sector(stim, rng, "six_defects", channel)
     allowed = defect_allowed(sector_bits, defects)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     stim.note("six dropouts: four spans recorded, overflow reported")
-    stim.add("XWCLR")
-    expect_written(stim, data, tag, False, allowed)
-    play_closed(stim, sector_bits, delay)
-    stim.add("WXW 8000", 8000)
-    stim.add("XWCHK ffff 0 0")
+    live_closed(stim, data, tag, sector_bits, delay, allowed, "ffff 0 0")
     stim.poll(top.SECT_STATUS, cm.SECT_SPAN_OVERFLOW | (1 << 18) | tag,
               cm.SECT_SPAN_OVERFLOW | (1 << 18) | 0xFF)
     stim.poll(top.BUF_STATUS, cm.BUF_SPAN_OVERFLOW | (4 << cm.BUF_SPAN_COUNT_LSB) | LOCKED | (tag << 8),
@@ -1353,8 +1356,7 @@ def test_retimed_auto_mode(stim, rng):
     channel = gl.Channel(phase=0.25, ppm=100.0, seed=int(rng.integers(1, 1 << 30)),
                          events=[(gl.EVENT_ASPERITY, first, first, 48.0, ASPERITY_RISE)])
     data, sector_bits = closed_sector(stim, rng, "auto_asperity", channel)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     expect_written(stim, data, tag, False)
     play_closed(stim, sector_bits, delay)
     stim.add("WXW 8000", 8000)
@@ -1383,8 +1385,7 @@ def test_retimed_preempt(stim, rng):
     stim.write(top.CTRL, CAPTURE_EN)
     channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
     data, sector_bits = closed_sector(stim, rng, "preempt_capture", channel)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     stim.note("a clean sector, then a retimed replay cut by a live gate")
     expect_written(stim, data, tag, False, CLEAN)
     play_closed(stim, sector_bits, delay)
@@ -1399,8 +1400,7 @@ def test_retimed_preempt(stim, rng):
     live_data, live_bits = closed_sector(
         stim, rng, "preempt_live", gl.Channel(phase=-0.25, ppm=-150.0,
                                               seed=int(rng.integers(1, 1 << 30))))
-    live_tag = stim.next_tag
-    stim.next_tag = (live_tag + 1) % cm.TAG_MOD
+    live_tag = stim.take_tag()
     expect_written(stim, live_data, live_tag, False, CLEAN)
     stim.add(f"I {LEAD:x}", LEAD)
     gl.emit_sector(stim, live_bits, delay)
@@ -1425,8 +1425,7 @@ def test_retimed_reset(stim, rng):
     stim.write(top.CTRL, CAPTURE_EN)
     channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
     data, sector_bits = closed_sector(stim, rng, "reset_capture", channel)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     stim.note("rst_n in a retimed pass, then an APB read in the first clock")
     expect_written(stim, data, tag, False)
     play_closed(stim, sector_bits, delay)
@@ -1460,14 +1459,9 @@ def test_retimed_lock(stim, rng):
         channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = closed_sector(stim, rng, f"retimed_lock_{phase:+.2f}", channel,
                                           check_lock=True)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"capture at {phase:+.2f} UI, retimed replay")
-        stim.add("XWCLR")
-        expect_written(stim, data, tag, False, CLEAN)
-        play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        live_closed(stim, data, tag, sector_bits, delay)
         stim.add("XWCLR")
         expect_written(stim, data, tag, True, CLEAN)
         stim.add("XRPLLOCK 100")
@@ -1501,8 +1495,7 @@ def lock_lost_sector(stim, rng, delay, name, channel, mask, frozen, ramp_first):
     import gen_loops as gl
 
     data, sector_bits = closed_sector(stim, rng, name, channel)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     guard = stim.active.erase_guard
     earliest = ramp_first - cm.LANES * (guard + 1) - delay
     latest = cm.LANES * (LOL_READS[0] - 4 - guard - 1) - delay
@@ -1556,13 +1549,8 @@ def test_fault_lock_lost(stim, rng):
     stim.note("the next sector starts clean")
     channel = gl.Channel(phase=-0.25, ppm=-100.0, seed=int(rng.integers(1, 1 << 30)))
     data, sector_bits = closed_sector(stim, rng, "after_lock_lost", channel)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
-    stim.add("XWCLR")
-    expect_written(stim, data, tag, False, CLEAN)
-    play_closed(stim, sector_bits, delay)
-    stim.add("WXW 8000", 8000)
-    stim.add("XWCHK 0 0 0")
+    tag = stim.take_tag()
+    live_closed(stim, data, tag, sector_bits, delay)
     stim.poll(top.SECT_STATUS, tag | top.SECT_SYNC_FOUND, 0xFF | (0xF << 16) | SECT_FAULT
               | top.SECT_SYNC_FOUND)
 
@@ -1602,15 +1590,10 @@ def test_held_acquisition_limit(stim, rng):
     for phase in (-0.5, 0.25, 0.5):
         channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = closed_sector(stim, rng, f"held_limit_{phase:+.2f}", channel)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"capture at {phase:+.2f} UI, held replay under an acquisition limit"
                   f" of beat {ACQUISITION_LIMIT}")
-        stim.add("XWCLR")
-        expect_written(stim, data, tag, False, CLEAN)
-        play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        live_closed(stim, data, tag, sector_bits, delay)
         status_mask = 0xFF | cm.SECT_REPLAY | top.SECT_LOCKED | SECT_LOL | SECT_FAULT
         stim.poll(top.SECT_STATUS, tag | top.SECT_LOCKED, status_mask)
         stim.read(top.BUF_STATUS, tag << 8, cm.BUF_LOCK_LOST | BUF_TAG_MASK)
@@ -1643,26 +1626,16 @@ def test_fault_dropout_loops(stim, rng):
         channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)),
                              events=[dropout(first, 400)])
         data, sector_bits = closed_sector(stim, rng, f"dropout_{position}", channel)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"closed loops, a 400-symbol dropout at data symbol {position}")
-        stim.add("XWCLR")
-        expect_written(stim, data, tag, False, defect_allowed(sector_bits, defects))
-        play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        live_closed(stim, data, tag, sector_bits, delay, defect_allowed(sector_bits, defects))
         stim.poll(top.SECT_STATUS, tag | (1 << 18) | SECT_FAULT, 0xFF | (0xF << 16) | SECT_FAULT)
 
         stim.note("the next sector is clean")
         channel = gl.Channel(phase=-0.25, ppm=-200.0, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = closed_sector(stim, rng, f"after_dropout_{position}", channel)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
-        stim.add("XWCLR")
-        expect_written(stim, data, tag, False, CLEAN)
-        play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        tag = stim.take_tag()
+        live_closed(stim, data, tag, sector_bits, delay)
         stim.poll(top.SECT_STATUS, tag, 0xFF | (0xF << 16) | SECT_FAULT)
 
 

@@ -32,8 +32,7 @@ def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
     data = gr.top.random_data(rng, count)
     channel = gl.Channel(phase=0.25, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
     sector = gl.loop_sector(rng, name, data, channel, preamble=SLIP_PREAMBLE, pad=pad)
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
+    tag = stim.take_tag()
     stim.note(f"{name}: disk {ppm:+.0f} ppm, live word at {live_freq:+d}, {sector.beats} beats, "
               f"pad {pad}")
 
@@ -52,15 +51,7 @@ def slip_case(stim, rng, delay, ppm, live_freq, count=SLIP_BYTES, pad=SLIP_PAD):
     stim.write(cm.TR_FREQ, 0)
     stim.write(gr.top.SYNC_PATTERN, MARK)
     stim.commit()
-    stim.add("XWCLR")
-    gr.expect_written(stim, data, tag, True, [0] * count)
-    gr.command(stim, gr.REPLAY, tag)
-    stim.add("WXW 20000", 20000)
-    stim.add("XWCHK 0 0 0")
-    done = tag | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND
-    stim.poll(gr.top.SECT_STATUS, done,
-              0xFF | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND | cm.SECT_ABORT)
-    stim.wait(200)
+    retimed_replay(stim, data, tag)
 
 
 def next_pair(stim, rng, name, pad_first):
@@ -75,8 +66,7 @@ def next_pair(stim, rng, name, pad_first):
         data = gr.top.random_data(rng, SHORT_PAD_BYTES)
         channel = gl.Channel(phase=0.25, ppm=NEXT_PPM, seed=int(rng.integers(1, 1 << 30)))
         sector = gl.loop_sector(rng, f"{name}_{index}", data, channel, preamble=SLIP_PREAMBLE, pad=pad)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         sectors.append((data, sector, tag))
     stim.write(gl.TR_CTRL, gl.TR_LOOP_EN | gl.TR_ZPS_EN)
     stim.write(gl.TR_FREQ, 0)
@@ -236,8 +226,7 @@ def test_retimed_tail_buffer_end(stim, rng):
         channel = gl.Channel(phase=0.25, ppm=NEXT_PPM, seed=int(rng.integers(1, 1 << 30)))
         sector = gl.loop_sector(rng, f"end_{beats}", data, channel, preamble=SLIP_PREAMBLE,
                                 pad=cm.LANES * beats - fixed)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"end_{beats}: {sector.beats} beats, disk {NEXT_PPM:+.0f} ppm")
         stim.add("XWCLR")
         gr.expect_written(stim, data, tag, False, [0] * len(data))

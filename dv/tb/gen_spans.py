@@ -125,8 +125,7 @@ def play_follow_on(stim, first, second, capture_second=True):
     tags = []
     faults = []
     for sector in (first, second):
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         _, sector_faults_seen = gr.expect_faulty(stim, sector.codes, tag, False)
         tags.append(tag)
         faults.append(sector_faults_seen)

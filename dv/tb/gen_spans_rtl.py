@@ -19,9 +19,8 @@ def dropout_pair(stim, rng, start, b_beats):
     scale = (start + 8 * DROP_FIRST, start + 8 * (DROP_FIRST + DROP_BEATS), 0.05)
     a_sector = gr.fault_sector(rng, data, scale=scale)
     b_codes = gr.fault_sector(rng, top.random_data(rng, SPAN_BYTES)).codes[:b_beats]
-    a_tag = stim.next_tag
-    b_tag = (a_tag + 1) % gr.cm.TAG_MOD
-    stim.next_tag = (a_tag + 2) % gr.cm.TAG_MOD
+    a_tag = stim.take_tag()
+    b_tag = stim.take_tag()
     return a_sector, b_codes, a_tag, b_tag
 
 
@@ -101,12 +100,7 @@ def test_spans_short_next(stim, rng):
     gr.clear_errors(stim)
 
     stim.note("the replay of B flags nothing of A's span")
-    stim.live_spans = list(b_faults.spans)
-    gr.expect_faulty(stim, b_codes, b_tag, True)
-    gr.command(stim, gr.REPLAY, b_tag)
-    gr.wait_replays(stim)
-    gr.check_faulty(stim)
-    gr.command(stim, gr.RELEASE, b_tag)
+    gr.replay_release(stim, b_codes, b_tag, list(b_faults.spans))
     gr.buffer_is(stim, gr.HELD, b_tag)
 
     # The idle beats queued for the replay play out before the test ends

@@ -181,10 +181,29 @@ def play_track(stim, codes, high, low):
         stim.add(f"B {int(beat < high)} {word:012x}", 1)
 
 
-def take_tag(stim):
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
-    return tag
+def play_second(stim, first_codes, first_beats, codes, beats, tag, timeout, clocks):
+    """Two tracks at the minimum gap, then the second sector's live status."""
+    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
+    play_track(stim, first_codes, first_beats, MIN_GAP_LOW)
+    play_track(stim, codes, beats, TRACK_AFTER)
+    stim.add("I 28", 40)
+    stim.add(f"WD {timeout:x}", clocks)
+    stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_SYNC_FOUND,
+              0xFF | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SYNC_MISS | gr.top.SECT_SHORT
+              | gr.top.SECT_LATE | cm.SECT_REPLAY)
+    stim.wait(100)
+
+
+def held_replay(stim, data, tag, timeout, clocks):
+    """A held replay that delivers the written bytes and repeats its live front-end beats."""
+    expect_live(stim, data, tag, replay=True)
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add(f"WD {timeout:x}", clocks)
+    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY | gr.top.SECT_SYNC_FOUND,
+              0xFF | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SHORT
+              | cm.SECT_ABORT)
+    stim.add("XHELD")
+    stim.wait(100)
 
 
 def retimed_replay(stim, data, tag, cut=None):
@@ -220,7 +239,7 @@ def slip_case(stim, rng, name, count, disk_ppm, pad=LIVE_PAD, looked=None):
     short, and None when it must deliver every byte.
     """
     data, sector, codes = track(rng, name, count, disk_ppm, pad)
-    tag = take_tag(stim)
+    tag = stim.take_tag()
     slip = net_slip(sector.beats, disk_ppm)
     stim.note(f"{name}: {count} bytes, {sector.beats} beats, pad {pad}, disk {disk_ppm:+.1f} ppm, "
               f"net slip {slip:+.1f} samples")
@@ -362,8 +381,8 @@ def test_tail_next_sector(stim, rng):
         data, first, first_codes = track(rng, f"first_tail{tail}", count, -DISK_PPM)
         next_data, following, next_codes = track(rng, f"next_tail{tail}", count, 0.0,
                                                  pattern=~MARK & 0xFFFFFFFF, phase=0.0)
-        first_tag = take_tag(stim)
-        next_tag = take_tag(stim)
+        first_tag = stim.take_tag()
+        next_tag = stim.take_tag()
         stim.note(f"tail {tail}: {first.beats}-beat sector, net slip "
                   f"{net_slip(first.beats, -DISK_PPM):+.1f} samples, then {following.beats} beats "
                   f"after {MIN_GAP_LOW} gate-low clocks")
@@ -415,36 +434,21 @@ def next_captured(stim, rng, slot):
     data, second, codes = track(rng, f"slot{slot}_second", count, 0.0, pattern=pattern, phase=0.0)
     if (first.beats + MIN_GAP_LOW) % WORD_BEATS != slot:
         raise cm.ModelError("next_captured: the second sector starts in the wrong slot")
-    first_tag = take_tag(stim)
-    tag = take_tag(stim)
+    first_tag = stim.take_tag()
+    tag = stim.take_tag()
     stim.note(f"slot {slot}: {first.beats} beats, then {second.beats} beats after {MIN_GAP_LOW} "
               f"gate-low clocks, captured from slot {slot} of the first one's tail")
 
     live_settings(stim, pattern)
     expect_live(stim, first_data, first_tag)
     expect_live(stim, data, tag)
-    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
-    play_track(stim, first_codes, first.beats, MIN_GAP_LOW)
-    play_track(stim, codes, second.beats, TRACK_AFTER)
-    stim.add("I 28", 40)
-    stim.add("WD 1000", 400)
-    stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_SYNC_FOUND,
-              0xFF | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SYNC_MISS | gr.top.SECT_SHORT
-              | gr.top.SECT_LATE | cm.SECT_REPLAY)
-    stim.wait(100)
+    play_second(stim, first_codes, first.beats, codes, second.beats, tag, 0x1000, 400)
     gr.buffer_is(stim, gr.HELD, tag)
 
     # Held replay
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
     stim.commit()
-    expect_live(stim, data, tag, replay=True)
-    gr.command(stim, gr.REPLAY, tag)
-    stim.add("WD 1000", 400)
-    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY | gr.top.SECT_SYNC_FOUND,
-              0xFF | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SHORT
-              | cm.SECT_ABORT)
-    stim.add("XHELD")
-    stim.wait(100)
+    held_replay(stim, data, tag, 0x1000, 400)
 
     # Retimed replay
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
@@ -540,23 +544,15 @@ def late_start(stim, rng, beats):
     data, sector, codes = track(rng, f"late_{beats}", count, 0.0, pattern=pattern, phase=0.0)
     if (short.beats + MIN_GAP_LOW) % WORD_BEATS != LATE_SLOT or sector.beats != beats:
         raise cm.ModelError("late_start: the long sector starts in the wrong slot")
-    short_tag = take_tag(stim)
-    tag = take_tag(stim)
+    short_tag = stim.take_tag()
+    tag = stim.take_tag()
     overflow = beats + LATE_SLOT > BUFFER_BEATS
     stim.note(f"{sector.beats} beats from slot {LATE_SLOT} of a {short.beats}-beat sector's tail"
               + (", one beat too many" if overflow else ""))
 
     live_settings(stim, pattern)
     expect_live(stim, data, tag)
-    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
-    play_track(stim, short_codes, short.beats, MIN_GAP_LOW)
-    play_track(stim, codes, sector.beats, TRACK_AFTER)
-    stim.add("I 28", 40)
-    stim.add("WD 4000", 6000)
-    stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_SYNC_FOUND,
-              0xFF | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SYNC_MISS | gr.top.SECT_SHORT
-              | gr.top.SECT_LATE | cm.SECT_REPLAY)
-    stim.wait(100)
+    play_second(stim, short_codes, short.beats, codes, sector.beats, tag, 0x4000, 6000)
     if overflow:
         stim.read(gr.top.BUF_ERR, gr.ERR_OVERFLOW)
         gr.buffer_is(stim, gr.INVALID)
@@ -566,14 +562,7 @@ def late_start(stim, rng, beats):
         return
     stim.read(gr.top.BUF_ERR, 0)
     gr.buffer_is(stim, gr.HELD, tag)
-    expect_live(stim, data, tag, replay=True)
-    gr.command(stim, gr.REPLAY, tag)
-    stim.add("WD 4000", 6000)
-    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY | gr.top.SECT_SYNC_FOUND,
-              0xFF | cm.SECT_REPLAY | gr.SECT_RETIMED | gr.top.SECT_SYNC_FOUND | gr.top.SECT_SHORT
-              | cm.SECT_ABORT)
-    stim.add("XHELD")
-    stim.wait(100)
+    held_replay(stim, data, tag, 0x4000, 6000)
 
 
 TESTS = {

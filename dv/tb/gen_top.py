@@ -175,6 +175,11 @@ class Stim:
         self.poll(COMMIT, 0, 1)
         self.active = dataclasses.replace(self.shadow)
 
+    def take_tag(self):
+        tag = self.next_tag
+        self.next_tag = (tag + 1) % cm.TAG_MOD
+        return tag
+
     def quiet_faults(self):
         for addr, value in QUIET_FAULTS:
             self.write(addr, value)
