@@ -1409,7 +1409,7 @@ with their 5 baselines in 12 min 34 s. Every row was killed.
    * - M060
      - ``crb_tr.v`` 47
      - acquisition freeze delay one clock long (3 to 4)
-     - ``freeze_acquisition``
+     - ``loop_freeze_acquisition``
      - killed, ``a_timing_frozen_error``
    * - M061
      - ``crb_tr.v`` 48
@@ -1474,8 +1474,9 @@ added, and each got a test in ``dv/tb/gen_mutants.py``
   preamble beats 26 to 30 with a holdoff of 3, and the freeze checker
   compares every acquisition error with its own beat's freeze. It passed
   on the RTL before the acquisition freeze delay was corrected, because the
-  checker of that time used the same six clocks. ``loop_freeze_acquisition``
-  came with the correction and covers the same case.
+  checker of that time used the same six clocks. It is now the second
+  sector of ``loop_freeze_acquisition``, which came with the correction
+  and runs the same overdrive with a holdoff of 4 first.
 - ``spans_merge_kinds`` for M064, which passed ``random_spans``. At the
   reset merge distance, a dropout followed 12 beats later by a saturation
   run records two spans, and by a second dropout one.
