@@ -15,11 +15,7 @@ def test_held_lock(stim, rng):
     """
     import gen_loops as gl
 
-    delay = gr.retimed_setup(stim, gr.RETIMED_BYTES)
-    stim.write(gr.cm.ALT_TR_MODE, gr.cm.TR_MODE_HELD)
-    stim.write(cm.FLT_LOL, gr.QUIET[cm.FLT_LOL])
-    stim.commit()
-    stim.write(gr.top.CTRL, gr.CAPTURE_EN)
+    delay = gr.judged_pass_setup(stim, cm.TR_MODE_HELD)
     for phase in (-0.5, 0.25):
         channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = gr.closed_sector(stim, rng, f"held_lock_{phase:+.2f}", channel,

@@ -1121,6 +1121,19 @@ def retimed_setup(stim, count, drop=0x00180010):
     return delay
 
 
+def judged_pass_setup(stim, mode):
+    """Captures on without auto-retry, for tests that judge the replay pass itself.
+
+    Loss of lock is kept out of reach, so it erases nothing.
+    """
+    delay = retimed_setup(stim, RETIMED_BYTES)
+    stim.write(cm.ALT_TR_MODE, mode)
+    stim.write(FLT_LOL, QUIET[FLT_LOL])
+    stim.commit()
+    stim.write(top.CTRL, CAPTURE_EN)
+    return delay
+
+
 LOST_LOCK_SAT = 0x0401  # 1 full-scale code in 4-beat windows
 LOST_LOCK_LEAD = 8
 def corruption_setup(stim, lol=None):
@@ -1376,13 +1389,7 @@ def test_retimed_auto_mode(stim, rng):
 def test_retimed_preempt(stim, rng):
     import gen_loops as gl
 
-    delay = retimed_setup(stim, RETIMED_BYTES)
-    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
-    # The pass itself is judged here, so loss of lock stays out of reach and
-    # erases nothing.
-    stim.write(FLT_LOL, QUIET[FLT_LOL])
-    stim.commit()
-    stim.write(top.CTRL, CAPTURE_EN)
+    delay = judged_pass_setup(stim, cm.TR_MODE_RETIMED)
     channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
     data, sector_bits = closed_sector(stim, rng, "preempt_capture", channel)
     tag = stim.take_tag()
@@ -1448,13 +1455,7 @@ def test_retimed_lock(stim, rng):
     """Retimed passes of clean captures taken at several starting phases."""
     import gen_loops as gl
 
-    delay = retimed_setup(stim, RETIMED_BYTES)
-    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
-    # The pass itself is judged here, so loss of lock stays out of reach and
-    # erases nothing.
-    stim.write(FLT_LOL, QUIET[FLT_LOL])
-    stim.commit()
-    stim.write(top.CTRL, CAPTURE_EN)
+    delay = judged_pass_setup(stim, cm.TR_MODE_RETIMED)
     for phase in (-0.5, -0.25, 0.0, 0.25, 0.5):
         channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = closed_sector(stim, rng, f"retimed_lock_{phase:+.2f}", channel,

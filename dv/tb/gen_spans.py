@@ -333,6 +333,19 @@ def held_replay(stim, sector, tag, spans):
     gr.check_faulty(stim)
 
 
+def locked_sector(stim, sector, spans, replay):
+    """A live sector locked with its recorded spans, replayed held when asked, then released."""
+    tag = stim.next_tag
+    gr.live_faulty(stim, sector)
+    stim.wait_sectors()
+    gr.check_faulty(stim)
+    buffer_shows(stim, gr.LOCKED, tag, spans)
+    if replay:
+        held_replay(stim, sector, tag, spans)
+    gr.command(stim, gr.RELEASE, tag)
+    stim.add("WQ", 0)
+
+
 def single_asperities(stim, rng):
     """ASPERITY_SECTORS clean sectors, each with one asperity, and their faults."""
     draws = []
@@ -396,15 +409,7 @@ def test_spans_asperity(stim, rng):
     for index, (sector, faults) in enumerate(draws):
         stim.note(f"asperity {index}: {pieces[index]} runs, distance needed {needed[index]}, "
                   f"span {faults.spans[0][:2]}")
-        tag = stim.next_tag
-        gr.live_faulty(stim, sector)
-        stim.wait_sectors()
-        gr.check_faulty(stim)
-        buffer_shows(stim, gr.LOCKED, tag, faults.spans)
-        if index == replayed:
-            held_replay(stim, sector, tag, faults.spans)
-        gr.command(stim, gr.RELEASE, tag)
-        stim.add("WQ", 0)
+        locked_sector(stim, sector, faults.spans, index == replayed)
 
     for offset, want in ((MERGE + PAIR_MARGIN, 2), (MERGE - PAIR_MARGIN, 1)):
         sector, faults, gap = asperity_pair(stim, rng, offset)
@@ -413,14 +418,7 @@ def test_spans_asperity(stim, rng):
                                 f"{len(faults.spans)} spans")
         stim.note(f"asperities of {ASPERITY_CODES:.0f} and {PAIR_CODES:.0f} codes, the second "
                   f"span starting {gap} beats after the first ends: spans {faults.spans}")
-        tag = stim.next_tag
-        gr.live_faulty(stim, sector)
-        stim.wait_sectors()
-        gr.check_faulty(stim)
-        buffer_shows(stim, gr.LOCKED, tag, faults.spans)
-        held_replay(stim, sector, tag, faults.spans)
-        gr.command(stim, gr.RELEASE, tag)
-        stim.add("WQ", 0)
+        locked_sector(stim, sector, faults.spans, True)
 
 
 SPANS_TESTS = {
