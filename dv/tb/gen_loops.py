@@ -204,8 +204,7 @@ def play(stim, sectors, delay, gap=40, lead=10, tail=12, loose=False, hook=None,
     are compared. hook adds commands to each sector before it is played.
     """
     for sector in sectors:
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         count = len(sector.data)
         for k, byte in enumerate(sector.data):
             flags = int(k == 0) | int(k == count - 1) << 1 | int(loose) << 4
@@ -487,7 +486,7 @@ EDGE_LAST = 215
 EDGE_HOLDOFFS = (8, 0)
 ACQ_EDGE_FIRST = 26  # beats, inside timing acquisition
 ACQ_EDGE_LAST = 29
-ACQ_EDGE_HOLDOFFS = (4,)
+ACQ_EDGE_HOLDOFFS = (4, 3)
 
 
 def freeze_edge_sectors(g, stim, rng, name, first, last, holdoffs):
@@ -532,7 +531,11 @@ def test_loop_freeze_edges(g, stim, rng):
 def test_loop_freeze_acquisition(g, stim, rng):
     """The same on preamble beats that timing acquisition uses, before
     ADAPT_START, so only the timing loop is offered the beats around the
-    freeze."""
+    freeze. Both holdoffs end inside the acquisition errors of the reset
+    TR_SWITCH (beats 20 to 47), so both ends of the frozen run are checked
+    at the acquisition stage."""
+    if (ACQ_EDGE_LAST + 1 + max(ACQ_EDGE_HOLDOFFS)) * cm.LANES >= cm.reset_value("TR_SWITCH"):
+        raise cm.ModelError("freeze_acquisition: the holdoff reaches the tracking errors")
     freeze_edge_sectors(g, stim, rng, "freeze_acquisition", ACQ_EDGE_FIRST, ACQ_EDGE_LAST,
                         ACQ_EDGE_HOLDOFFS)
 

@@ -1,12 +1,8 @@
 import dataclasses
 
-import numpy as np
-
 import crb_model as cm
 import gen_retry as gr
-
-# gen_top's namespace, filled by register()
-top_space = {}
+import gen_spans_rtl as gsr
 
 
 def test_held_lock(stim, rng):
@@ -19,23 +15,14 @@ def test_held_lock(stim, rng):
     """
     import gen_loops as gl
 
-    delay = gr.retimed_setup(stim, gr.RETIMED_BYTES)
-    stim.write(gr.cm.ALT_TR_MODE, gr.cm.TR_MODE_HELD)
-    stim.write(cm.FLT_LOL, gr.QUIET[cm.FLT_LOL])
-    stim.commit()
-    stim.write(gr.top.CTRL, gr.CAPTURE_EN)
+    delay = gr.judged_pass_setup(stim, cm.TR_MODE_HELD)
     for phase in (-0.5, 0.25):
         channel = gl.Channel(phase=phase, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = gr.closed_sector(stim, rng, f"held_lock_{phase:+.2f}", channel,
                                              check_lock=True)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % gr.cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"capture at {phase:+.2f} UI, held replay")
-        stim.add("XWCLR")
-        gr.expect_written(stim, data, tag, False, gr.CLEAN)
-        gr.play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        gr.live_closed(stim, data, tag, sector_bits, delay)
         stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_LOCKED, 0xFF | gr.cm.SECT_REPLAY | gr.top.SECT_LOCKED)
         stim.add("XWCLR")
         gr.expect_written(stim, data, tag, True, gr.CLEAN)
@@ -52,7 +39,6 @@ WAIT_BYTES = 120
 WAIT_A_DROPOUT = (30, 20)  # data beat and length of A's dropout
 WAIT_B_DROPOUT = (4, 12)  # the same for B
 WAIT_B_BEATS = 40  # B's record comes before A's status, while B waits
-WAIT_GAP_IDLE = 7  # minimum gap
 WAIT_REPLAY_IDLE = 600
 
 
@@ -79,9 +65,8 @@ def test_spans_wait_own(stim, rng):
                                scale=dropout(*WAIT_A_DROPOUT))
     b_codes = gr.fault_sector(rng, top.random_data(rng, WAIT_BYTES),
                               scale=dropout(*WAIT_B_DROPOUT)).codes[:WAIT_B_BEATS]
-    a_tag = stim.next_tag
-    b_tag = (a_tag + 1) % cm.TAG_MOD
-    stim.next_tag = (a_tag + 2) % cm.TAG_MOD
+    a_tag = stim.take_tag()
+    b_tag = stim.take_tag()
     _, a_faults = gr.expect_faulty(stim, a_sector.codes, a_tag, False)
     _, b_faults = gr.expect_faulty(stim, b_codes, b_tag, False)
     b_spans = list(b_faults.spans)
@@ -91,68 +76,16 @@ def test_spans_wait_own(stim, rng):
         raise cm.ModelError("spans_wait_own: A's and B's spans must differ")
 
     stim.note(f"A with a dropout, then B of {WAIT_B_BEATS} beats with its own at the minimum gap")
-    gr.zero_beats(stim, gr.LEAD)
-    gr.emit_beats(stim, a_sector.codes, 1)
-    gr.zero_beats(stim, WAIT_GAP_IDLE)
-    gr.emit_beats(stim, b_codes, 1)
-    gr.zero_beats(stim, WAIT_REPLAY_IDLE)
+    gsr.play_pair(stim, a_sector.codes, b_codes)
     stim.wait_sectors()
     stim.read(top.BUF_STATUS, gr.HELD | (b_tag << 8) | (1 << cm.BUF_SPAN_COUNT_LSB),
               gr.BUF_STATE_MASK | gr.BUF_TAG_MASK | cm.BUF_SPAN_COUNT_MASK
               | cm.BUF_SPAN_OVERFLOW)
 
     stim.note(f"the replay of B flags beats {b_spans[0][0]} to {b_spans[0][1]} and the lead only")
-    stim.live_spans = b_spans
-    gr.expect_faulty(stim, b_codes, b_tag, True)
-    gr.command(stim, gr.REPLAY, b_tag)
-    gr.wait_replays(stim)
-    gr.check_faulty(stim)
-    gr.command(stim, gr.RELEASE, b_tag)
+    gr.replay_release(stim, b_codes, b_tag, b_spans)
     gr.buffer_is(stim, gr.HELD, b_tag)
-    stim.wait(WAIT_REPLAY_IDLE)
-
-
-# TIMING FREEZE DURING ACQUISITION
-# Beats 26 to 30 are flagged and the holdoff covers beats 31 to 33, all
-# within the acquisition errors of the reset TR_SWITCH (beats 20 to 47).
-ACQ_OVERDRIVE = (26, 29)
-ACQ_HOLDOFF = 3
-
-
-def test_freeze_acquisition(stim, rng):
-    """Timing freeze on saturation flagged on preamble beats while the timing
-    loop acquires. The bound freeze checker compares every acquisition error
-    with the freeze of its own beat, so both ends of the frozen run are
-    checked at the acquisition stage. The sector then finds its sync mark
-    and posts the saturation fault."""
-    import gen_adapt as ga
-    import gen_loops as gl
-
-    g = top_space
-    delay = gl.program_loops(g, stim, data_bytes=ga.FREEZE_BYTES)
-    stim.write(cm.FLT_SAT, ga.SATURATION)
-    stim.write(cm.FLT_HOLDOFF, ACQ_HOLDOFF)
-    stim.write(cm.FLT_MASK, ga.SAT_MASK)
-    stim.commit()
-    first, last = ACQ_OVERDRIVE
-    events = [(gl.EVENT_GAIN, cm.LANES * first, cm.LANES * last + cm.LANES - 1, ga.OVERDRIVE, 0.0)]
-    channel = gl.Channel(phase=0.3, ppm=150.0, seed=int(rng.integers(1, 1 << 30)), events=events)
-    sector = gl.loop_sector(rng, "freeze_acquisition", g["random_data"](rng, ga.FREEZE_BYTES),
-                            channel)
-
-    # The replica, at its held phase, must flag exactly those beats and the one after.
-    codes, _ = gl.replica(sector).codes(sector.beats)
-    full = ((codes == 31) | (codes == -32)).any(axis=1)
-    flagged = np.flatnonzero(full | np.concatenate(([False], full[:-1])))
-    if list(flagged) != list(range(first, last + 2)):
-        raise cm.ModelError(f"freeze_acquisition: the replica flags beats {flagged.tolist()}")
-    if (last + 1 + ACQ_HOLDOFF) * cm.LANES >= cm.reset_value("TR_SWITCH"):
-        raise cm.ModelError("freeze_acquisition: the holdoff reaches the tracking errors")
-
-    stim.note(f"saturation on preamble beats {first} to {last + 1}, every loop frozen, "
-              f"holdoff {ACQ_HOLDOFF} beats")
-    gl.play(stim, [sector], delay, loose=True)
-    ga.sector_done(g, stim)
+    stim.wait(gsr.REPLAY_IDLE)
 
 
 # LOCK STATE OF EACH CAPTURE
@@ -182,15 +115,10 @@ def test_capture_lock_state(stim, rng):
         channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
         data, sector_bits = gr.closed_sector(stim, rng, f"lock_state_{int(closed)}", channel,
                                              check_lock=closed)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         stim.note(f"timing loop {'closed' if closed else 'open'}: lock lost "
                   f"{'clear' if closed else 'set'} in BUF_STATUS")
-        stim.add("XWCLR")
-        gr.expect_written(stim, data, tag, False, gr.CLEAN)
-        gr.play_closed(stim, sector_bits, delay)
-        stim.add("WXW 8000", 8000)
-        stim.add("XWCHK 0 0 0")
+        gr.live_closed(stim, data, tag, sector_bits, delay)
         stim.poll(top.SECT_STATUS, tag | (top.SECT_LOCKED if closed else 0),
                   0xFF | cm.SECT_REPLAY | top.SECT_LOCKED)
         stim.read(top.BUF_STATUS, (0 if closed else cm.BUF_LOCK_LOST) | gr.HELD | (tag << 8),
@@ -207,12 +135,7 @@ def held_capture_replay(stim, codes, tag, spans):
     gr.zero_beats(stim, WAIT_REPLAY_IDLE)
     stim.wait_sectors()
     gs.buffer_shows(stim, gr.HELD, tag, spans)
-    stim.live_spans = spans
-    gr.expect_faulty(stim, codes, tag, True)
-    gr.command(stim, gr.REPLAY, tag)
-    gr.wait_replays(stim)
-    gr.check_faulty(stim)
-    gr.command(stim, gr.RELEASE, tag)
+    gr.replay_release(stim, codes, tag, spans)
 
 
 # SPAN MERGE AT THE EDGE OF THE DISTANCE
@@ -248,8 +171,7 @@ def test_spans_merge_edge(stim, rng):
         stim.write(cm.FLT_SPAN_MERGE, distance)
         stim.commit()
         stim.faults = dataclasses.replace(stim.faults, flt_span_merge=distance)
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         _, faults = gr.expect_faulty(stim, codes, tag, False)
         spans = list(faults.spans)
         if len(spans) != want:
@@ -300,8 +222,7 @@ def test_spans_merge_kinds(stim, rng):
             raise cm.ModelError(f"spans_merge_kinds: runs give spans {faults.spans}")
         if kind == fm.SAT and kinds != [1 << fm.DROP, 1 << fm.SAT]:
             raise cm.ModelError(f"spans_merge_kinds: the spans have kinds {kinds}")
-        tag = stim.next_tag
-        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        tag = stim.take_tag()
         gr.expect_faulty(stim, codes, tag, False)
         stim.note(f"a dropout, then a {'saturation' if kind == fm.SAT else 'dropout'} run "
                   f"{KINDS_GAP} beats later: {want} span{'s' if want > 1 else ''}")
@@ -312,7 +233,6 @@ def test_spans_merge_kinds(stim, rng):
 MUTANT_TESTS = {
     "held_lock": test_held_lock,
     "spans_wait_own": test_spans_wait_own,
-    "freeze_acquisition": test_freeze_acquisition,
     "capture_lock_state": test_capture_lock_state,
     "spans_merge_edge": test_spans_merge_edge,
     "spans_merge_kinds": test_spans_merge_kinds,
@@ -321,5 +241,4 @@ MUTANT_TESTS = {
 
 def register(space):
     """Add the tests written for surviving mutants to gen_top's table."""
-    top_space.update(space)
     space["TESTS"].update(MUTANT_TESTS)
