@@ -604,5 +604,8 @@ before its fix.
        ``spans_merge_kinds`` were added, and ``spans_merge_edge`` checks the
        exact edge of the merge distance. ``freeze_acquisition`` did not
        catch the late acquisition freeze of row 39, because the checker of
-       that time assumed the same delay.
+       that time assumed the same delay. It is now the holdoff-3 sector of
+       ``loop_freeze_acquisition``, and M060 is killed in that test's
+       holdoff-4 sector (``a_timing_frozen_error``, run alone with
+       ``MUTANT_ROWS=M060 tools/mutants_run.sh``).
      - ``make mutants`` (60 rows).
