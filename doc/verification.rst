@@ -22,7 +22,10 @@ fault, that every flagged beat has an erasing fault or a replay span, that
 at most four defect spans are recorded, each with its first beat not after
 its last and after the span before, that every sector's fault status is
 posted exactly once, and that timing recovery restarts its lock state on
-the first beat of every sector, which the loss-of-lock fault relies on.
+the first beat of every sector, which the loss-of-lock fault relies on. The
+detectors read their settings from a copy taken one clock after the active
+set, and the checker requires that copy to equal the active set at every
+beat the detectors judge.
 
 Model
 -----

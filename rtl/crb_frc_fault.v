@@ -38,6 +38,7 @@ module crb_frc_fault (
 );
 
   `include "crb_defs.vh"
+  `include "crb_regmap.vh"
 
   // Register fields
   localparam SAT_COUNT_W = 8;
@@ -73,13 +74,10 @@ module crb_frc_fault (
   input wire clk;
   input wire rst_n;
   input wire [CRB_FLT_SAT_W-1:0] regs_flt_sat;
-  // Only the defined fields of these registers are read.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_FLT_REG_W-1:0] regs_flt_ta;
   input wire [CRB_FLT_REG_W-1:0] regs_alt_flt_ta;
   input wire [CRB_FLT_REG_W-1:0] regs_flt_drop;
   input wire [CRB_FLT_REG_W-1:0] regs_flt_mask;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
   input wire [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
   input wire regs_flt_ta_comp;
@@ -111,6 +109,54 @@ module crb_frc_fault (
 
   integer lane;
 
+  // SETTINGS
+  // The detectors read a copy of their settings taken one clock after the
+  // active set, which keeps the register ports off the erasure path to
+  // frc_beat_fault. No beat sees the delay. A commit is applied only on a
+  // drained clock, and the first beat sampled in that clock arrives here
+  // four clocks later (two in the sequencer, two in the front end), when
+  // the copy has held the new value for two clocks. A replay pass never
+  // starts in the clock of a commit, and its beats take longer still.
+  reg [CRB_FLT_SAT_W-1:0] frc_cfg_sat_q;
+  // Only the defined fields of these registers are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CRB_FLT_REG_W-1:0] frc_cfg_ta_q;
+  reg [CRB_FLT_REG_W-1:0] frc_cfg_alt_ta_q;
+  reg [CRB_FLT_REG_W-1:0] frc_cfg_drop_q;
+  reg [CRB_FLT_REG_W-1:0] frc_cfg_mask_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CRB_FLT_HOLDOFF_W-1:0] frc_cfg_holdoff_q;
+  reg [CRB_FLT_MERGE_W-1:0] frc_cfg_merge_q;
+  reg frc_cfg_ta_comp_q;
+  reg frc_cfg_alt_ta_comp_q;
+  reg [CRB_ALT_SPAN_W-1:0] frc_cfg_alt_span_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_cfg_sat_q <= CRB_DEF_FLT_SAT;
+      frc_cfg_ta_q <= CRB_DEF_FLT_TA;
+      frc_cfg_alt_ta_q <= CRB_DEF_FLT_TA;
+      frc_cfg_drop_q <= CRB_DEF_FLT_DROP;
+      frc_cfg_mask_q <= CRB_DEF_FLT_MASK;
+      frc_cfg_holdoff_q <= CRB_DEF_FLT_HOLDOFF;
+      frc_cfg_merge_q <= CRB_DEF_FLT_SPAN_MERGE;
+      frc_cfg_ta_comp_q <= CRB_DEF_FLT_TA_COMP;
+      frc_cfg_alt_ta_comp_q <= CRB_DEF_FLT_TA_COMP;
+      frc_cfg_alt_span_q <= CRB_DEF_ALT_SPAN;
+    end else begin
+      frc_cfg_sat_q <= regs_flt_sat;
+      frc_cfg_ta_q <= regs_flt_ta;
+      frc_cfg_alt_ta_q <= regs_alt_flt_ta;
+      frc_cfg_drop_q <= regs_flt_drop;
+      frc_cfg_mask_q <= regs_flt_mask;
+      frc_cfg_holdoff_q <= regs_flt_holdoff;
+      frc_cfg_merge_q <= regs_flt_span_merge;
+      frc_cfg_ta_comp_q <= regs_flt_ta_comp;
+      frc_cfg_alt_ta_comp_q <= regs_alt_flt_ta_comp;
+      frc_cfg_alt_span_q <= regs_alt_span;
+    end
+  end
+
   // BEAT AT THE FRONT-END OUTPUT
   wire frc_flt_valid = sfe_sb[CRB_SB_VALID];
   wire frc_flt_sos = frc_flt_valid & sfe_sb[CRB_SB_SOS];
@@ -133,13 +179,13 @@ module crb_frc_fault (
     end
   end
 
-  wire frc_flt_span_en = regs_alt_span[CRB_ALT_SPAN_EN];
+  wire frc_flt_span_en = frc_cfg_alt_span_q[CRB_ALT_SPAN_EN];
   wire frc_flt_span = frc_flt_valid & frc_flt_replay & frc_flt_span_en &
       frc_flt_span_line[CRB_SFE_LATENCY-1];
 
   // SATURATION
-  wire [SAT_COUNT_W-1:0] frc_sat_need = regs_flt_sat[SAT_COUNT_W-1:0];
-  wire [SAT_WINDOW_W-1:0] frc_sat_window = regs_flt_sat[SAT_WINDOW_LSB+:SAT_WINDOW_W];
+  wire [SAT_COUNT_W-1:0] frc_sat_need = frc_cfg_sat_q[SAT_COUNT_W-1:0];
+  wire [SAT_WINDOW_W-1:0] frc_sat_window = frc_cfg_sat_q[SAT_WINDOW_LSB+:SAT_WINDOW_W];
   wire [SAT_WINDOW_W-1:0] frc_sat_window_last = (frc_sat_window == {SAT_WINDOW_W{1'b0}}) ?
       {SAT_WINDOW_W{1'b0}} : frc_sat_window - WINDOW_ONE;
 
@@ -156,13 +202,25 @@ module crb_frc_fault (
     end
   end
 
-  wire frc_sat_new_window = frc_flt_sos | (frc_sat_pos_q >= frc_sat_window_last);
+  wire frc_sat_window_end = frc_sat_pos_q >= frc_sat_window_last;
+  wire frc_sat_new_window = frc_flt_sos | frc_sat_window_end;
   wire [SAT_WINDOW_W-1:0] frc_sat_pos = frc_sat_new_window ? {SAT_WINDOW_W{1'b0}} : frc_sat_pos_q + WINDOW_ONE;
   wire [SAT_CNT_W-1:0] frc_sat_cnt_base = frc_sat_new_window ? {SAT_CNT_W{1'b0}} : frc_sat_cnt_q;
   wire [SAT_CNT_W:0] frc_sat_cnt_sum = {1'b0, frc_sat_cnt_base} + {{(SAT_CNT_W + 1 - FULL_W) {1'b0}}, frc_sat_full};
   wire [SAT_CNT_W-1:0] frc_sat_cnt = frc_sat_cnt_sum[SAT_CNT_W] ? SAT_CNT_MAX : frc_sat_cnt_sum[SAT_CNT_W-1:0];
-  wire frc_sat_reached = (frc_sat_need != {SAT_COUNT_W{1'b0}}) &&
-      (frc_sat_cnt >= {1'b0, frc_sat_need});
+
+  // The count compare feeds the beat's erasure in the clock the beat
+  // arrives, so it is formed without the count adder. The codes still
+  // missing are found from registers for a fresh window and for the open
+  // one, and the beat's own codes and first-beat flag only meet them in the
+  // last gates.
+  wire frc_sat_need_on = frc_sat_need != {SAT_COUNT_W{1'b0}};
+  wire frc_sat_met_q = frc_sat_cnt_q >= {1'b0, frc_sat_need};
+  wire [SAT_COUNT_W-1:0] frc_sat_short_q = frc_sat_need - frc_sat_cnt_q[SAT_COUNT_W-1:0];
+  wire [SAT_COUNT_W-1:0] frc_sat_full_ext = {{(SAT_COUNT_W - FULL_W) {1'b0}}, frc_sat_full};
+  wire frc_sat_reached_fresh = frc_sat_need_on & (frc_sat_full_ext >= frc_sat_need);
+  wire frc_sat_reached_open = frc_sat_need_on & (frc_sat_met_q | (frc_sat_full_ext >= frc_sat_short_q));
+  wire frc_sat_reached = frc_sat_new_window ? frc_sat_reached_fresh : frc_sat_reached_open;
   wire frc_sat_prev = frc_flt_sos ? 1'b0 : frc_sat_new_window ? frc_sat_reached_q : frc_sat_prev_q;
   wire frc_sat_active = frc_flt_valid & (frc_sat_reached | frc_sat_prev);
 
@@ -181,9 +239,9 @@ module crb_frc_fault (
   end
 
   // THERMAL ASPERITY
-  wire [TA_W-1:0] frc_ta_set = frc_flt_replay ? regs_alt_flt_ta[TA_W-1:0] : regs_flt_ta[TA_W-1:0];
-  wire [TA_W-1:0] frc_ta_clear = frc_flt_replay ? regs_alt_flt_ta[TA_CLEAR_LSB+:TA_W] :
-      regs_flt_ta[TA_CLEAR_LSB+:TA_W];
+  wire [TA_W-1:0] frc_ta_set = frc_flt_replay ? frc_cfg_alt_ta_q[TA_W-1:0] : frc_cfg_ta_q[TA_W-1:0];
+  wire [TA_W-1:0] frc_ta_clear = frc_flt_replay ? frc_cfg_alt_ta_q[TA_CLEAR_LSB+:TA_W] :
+      frc_cfg_ta_q[TA_CLEAR_LSB+:TA_W];
   wire frc_ta_above = $signed(sfe_baseline) > $signed(frc_ta_set);
   wire frc_ta_below = $signed(sfe_baseline) < $signed(frc_ta_clear);
 
@@ -202,8 +260,8 @@ module crb_frc_fault (
   end
 
   // DROPOUT
-  wire [DROP_W-1:0] frc_drop_level = regs_flt_drop[DROP_W-1:0];
-  wire [DROP_TIME_W-1:0] frc_drop_time = regs_flt_drop[DROP_TIME_LSB+:DROP_TIME_W];
+  wire [DROP_W-1:0] frc_drop_level = frc_cfg_drop_q[DROP_W-1:0];
+  wire [DROP_TIME_W-1:0] frc_drop_time = frc_cfg_drop_q[DROP_TIME_LSB+:DROP_TIME_W];
   wire [DROP_TIME_W-1:0] frc_drop_need = (frc_drop_time == {DROP_TIME_W{1'b0}}) ? RUN_ONE : frc_drop_time;
   wire frc_drop_low = sfe_envelope < frc_drop_level;
 
@@ -212,7 +270,12 @@ module crb_frc_fault (
   wire [DROP_TIME_W-1:0] frc_drop_run_base = frc_flt_sos ? {DROP_TIME_W{1'b0}} : frc_drop_run_q;
   wire [DROP_TIME_W-1:0] frc_drop_run = !frc_drop_low ? {DROP_TIME_W{1'b0}} :
       (frc_drop_run_base == RUN_MAX) ? RUN_MAX : frc_drop_run_base + RUN_ONE;
-  wire frc_drop_active = frc_flt_valid & frc_drop_low & (frc_drop_run >= frc_drop_need);
+
+  // A low beat extends the run by one, so whether it reaches the time is
+  // known from the registers before its envelope compare is done.
+  wire [DROP_TIME_W-1:0] frc_drop_run_more_q = (frc_drop_run_q == RUN_MAX) ? RUN_MAX : frc_drop_run_q + RUN_ONE;
+  wire frc_drop_due = frc_flt_sos ? (RUN_ONE >= frc_drop_need) : (frc_drop_run_more_q >= frc_drop_need);
+  wire frc_drop_active = frc_flt_valid & frc_drop_low & frc_drop_due;
   wire frc_drop_prev = frc_flt_valid & (frc_drop_run_base >= frc_drop_need);
   wire frc_drop_raise = frc_drop_active & ~frc_drop_prev;
 
@@ -266,11 +329,11 @@ module crb_frc_fault (
 
   always @(*) begin
     frc_flt_erase = {CRB_FAULT_KINDS_W{1'b0}};
-    frc_flt_cause = frc_flt_span ? regs_alt_span[SPAN_FREEZE_LSB+:CRB_FREEZE_W] : {CRB_FREEZE_W{1'b0}};
+    frc_flt_cause = frc_flt_span ? frc_cfg_alt_span_q[SPAN_FREEZE_LSB+:CRB_FREEZE_W] : {CRB_FREEZE_W{1'b0}};
     for (kind = 0; kind < CRB_FAULT_KINDS_W; kind = kind + 1) begin
-      frc_flt_erase[kind] = frc_flt_active[kind] & regs_flt_mask[kind*MASK_STRIDE+CRB_FLT_MASK_ERASE];
+      frc_flt_erase[kind] = frc_flt_active[kind] & frc_cfg_mask_q[kind*MASK_STRIDE+CRB_FLT_MASK_ERASE];
       if (frc_flt_active[kind]) begin
-        frc_flt_cause = frc_flt_cause | regs_flt_mask[kind*MASK_STRIDE+:CRB_FREEZE_W];
+        frc_flt_cause = frc_flt_cause | frc_cfg_mask_q[kind*MASK_STRIDE+:CRB_FREEZE_W];
       end
     end
   end
@@ -290,7 +353,7 @@ module crb_frc_fault (
   wire frc_hold_on = frc_hold_left_base != {CRB_FLT_HOLDOFF_W{1'b0}};
   wire [CRB_FREEZE_W-1:0] frc_beat_freeze = frc_flt_any ? (frc_hold_mask_base | frc_flt_cause) :
       frc_hold_on ? frc_hold_mask_base : {CRB_FREEZE_W{1'b0}};
-  wire [CRB_FLT_HOLDOFF_W-1:0] frc_hold_left = frc_flt_any ? regs_flt_holdoff :
+  wire [CRB_FLT_HOLDOFF_W-1:0] frc_hold_left = frc_flt_any ? frc_cfg_holdoff_q :
       frc_hold_on ? frc_hold_left_base - HOLD_ONE : {CRB_FLT_HOLDOFF_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -308,7 +371,7 @@ module crb_frc_fault (
   // before, and each loop delays it to the stage where it takes that beat's
   // error. The asperity mode acts at the front end and drops when the next
   // sector enters it.
-  wire frc_ta_comp = frc_flt_replay ? regs_alt_flt_ta_comp : regs_flt_ta_comp;
+  wire frc_ta_comp = frc_flt_replay ? frc_cfg_alt_ta_comp_q : frc_cfg_ta_comp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,7 +419,7 @@ module crb_frc_fault (
       .frc_flt_eos(frc_flt_eos),
       .frc_flt_replay(frc_flt_replay),
       .frc_flt_tag(sfe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
-      .frc_span_distance(regs_flt_span_merge),
+      .frc_span_distance(frc_cfg_merge_q),
       .frc_span_kinds(frc_flt_active[CRB_SPAN_KINDS_W-1:0]),
       .frc_span_ta_raise(frc_ta_raise),
       .frc_span_drop_raise(frc_drop_raise),

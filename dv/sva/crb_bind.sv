@@ -107,6 +107,14 @@ bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
     .regs_flt_holdoff(regs_flt_holdoff),
     .regs_flt_span_merge(regs_flt_span_merge),
     .regs_span_freeze(regs_alt_span[CRB_ALT_SPAN_FREEZE_LSB+:CRB_FREEZE_W]),
+    .regs_settings({
+      regs_flt_sat, regs_flt_ta, regs_alt_flt_ta, regs_flt_drop, regs_flt_mask, regs_flt_holdoff,
+      regs_flt_span_merge, regs_flt_ta_comp, regs_alt_flt_ta_comp, regs_alt_span
+    }),
+    .frc_cfg_settings({
+      frc_cfg_sat_q, frc_cfg_ta_q, frc_cfg_alt_ta_q, frc_cfg_drop_q, frc_cfg_mask_q, frc_cfg_holdoff_q,
+      frc_cfg_merge_q, frc_cfg_ta_comp_q, frc_cfg_alt_ta_comp_q, frc_cfg_alt_span_q
+    }),
     .frc_sb(frc_sb),
     .sfe_sb(sfe_sb),
     .sync_done(sync_done),

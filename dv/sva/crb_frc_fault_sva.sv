@@ -6,6 +6,8 @@ module crb_frc_fault_sva (
     regs_flt_holdoff,
     regs_flt_span_merge,
     regs_span_freeze,
+    regs_settings,
+    frc_cfg_settings,
     frc_sb,
     sfe_sb,
     sync_done,
@@ -30,6 +32,8 @@ module crb_frc_fault_sva (
   localparam MASK_STRIDE = 8;
   localparam COUNT_W = 8;
   localparam QUEUE_DEPTH = 16;
+  localparam SETTINGS_W = CRB_FLT_SAT_W + 4 * CRB_FLT_REG_W + CRB_FLT_HOLDOFF_W + CRB_FLT_MERGE_W + 2 +
+      CRB_ALT_SPAN_W;
 
   input logic clk;
   input logic rst_n;
@@ -37,6 +41,8 @@ module crb_frc_fault_sva (
   input logic [CRB_FLT_HOLDOFF_W-1:0] regs_flt_holdoff;
   input logic [CRB_FLT_MERGE_W-1:0] regs_flt_span_merge;
   input logic [CRB_FREEZE_W-1:0] regs_span_freeze;
+  input logic [SETTINGS_W-1:0] regs_settings;  // active set on the ports
+  input logic [SETTINGS_W-1:0] frc_cfg_settings;  // copy the detectors read
   input logic [CRB_SB_W-1:0] frc_sb;
   input logic [CRB_SB_W-1:0] sfe_sb;
   input logic sync_done;
@@ -135,6 +141,13 @@ module crb_frc_fault_sva (
   // holds only while timing recovery restarts its lock state on that beat.
   a_lol_restarts_with_sector :
   assert property (@(posedge clk) disable iff (!rst_n) sos |=> !tr_lol && !tr_lock);
+
+  // SETTINGS AT THE DETECTORS
+  // The detectors read the active set one clock late. A beat at the
+  // front-end output must still find the copy equal to the active set,
+  // which holds because a commit is applied only on a drained clock.
+  a_settings_current_at_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> frc_cfg_settings == regs_settings);
 
   // FREEZE AND ASPERITY MODE
   a_freeze_held_through_holdoff :
