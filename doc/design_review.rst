@@ -609,3 +609,24 @@ before its fix.
        holdoff-4 sector (``a_timing_frozen_error``, run alone with
        ``MUTANT_ROWS=M060 tools/mutants_run.sh``).
      - ``make mutants`` (60 rows).
+   * - 43
+     - ``crb_frc`` missed setup by 8.15 ps at WC after routing, on the path
+       from ``regs_flt_sat`` through the saturation count compare to
+       ``frc_beat_fault``. A path from an input to an output of a unit has
+       only about 786 ps between the port delays, and the fault settings,
+       the saturation and dropout compares and the mask all lay on it.
+     - Medium
+     - The fault detectors read a copy of their settings taken one clock
+       after the active set. A commit is applied only on a drained clock,
+       and the first beat sampled in that clock reaches the detectors four
+       clocks later, so no beat sees the delay. ``crb_frc_fault_sva``
+       checks that the copy equals the active set at every judged beat. The
+       saturation and dropout compares are formed from registers, so the
+       beat's own full-scale count, envelope compare and first-beat flag
+       join them only in the last gates. Paths from the front-end measures
+       and ``tr_lol`` to ``frc_beat_fault`` remain, because they carry the
+       beat's own measures in its own clock.
+     - The flow's synthesis and floorplan of ``crb_frc`` with OpenSTA from
+       inputs to outputs at WC: worst +119.4 ps (``sfe_fullscale`` to
+       ``frc_beat_fault``) against -7.0 ps for the earlier RTL in the same
+       run. ``make test-top``, and ``make pnr-crb_frc`` (see the README).
