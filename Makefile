@@ -22,6 +22,25 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wall --x-initial unique -
   -j 2 dv/lint/crb_rdc.vlt
 SIM_RUN_ARGS := +verilator+rand+reset+2
 
+# Every model build compiles with two jobs and one object per generated C++
+# file. Verilator would otherwise join the files into one per job, so that a
+# change anywhere in the design recompiles all of them.
+VERILATOR_BUILD := --build-jobs 2 --output-groups 0
+
+# C++ CACHE
+# Verilator's C++ is compiled through ccache where it is installed, so the
+# mutant copies and a rebuild after a small change compile only the files
+# that changed. The cache sits in the build folder because CI starts with
+# an empty HOME, and mutant copies share the cache of the tree they came
+# from. The include files are written just before each compile, so their
+# times are left out of the cache check, and their contents still count.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # Parallel runs (top-level tests, coverage runs, mutants) follow the core
 # count, so the same run fits a small machine.
 JOBS ?= $(shell nproc)

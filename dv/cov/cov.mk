@@ -48,7 +48,7 @@ $(COV_ITP_SIM): $(COV_BUILD_DEPS) dv/unit/itp/crb_itp_tb.sv dv/sva/crb_itp_sva.s
 		dv/unit/itp/itp_unit.mk
 	mkdir -p $(@D)
 	verilator --binary --timing --assert -Wall -Wno-SYNCASYNCNET $(wildcard dv/lint/crb_rdc.vlt) \
-	  --x-initial unique --x-assign unique --build-jobs 2 $(COV_FLAGS) \
+	  --x-initial unique --x-assign unique $(VERILATOR_BUILD) $(COV_FLAGS) \
 	  -Irtl/include --top-module crb_itp_tb --Mdir $(@D) \
 	  $(ITP_UNIT_RTL) $(ITP_UNIT_SVA) $(ITP_UNIT_BIND) dv/unit/itp/crb_itp_tb.sv \
 	  > $(COV_DIR)/itp/build.log 2>&1 || { tail -30 $(COV_DIR)/itp/build.log; exit 1; }
@@ -88,7 +88,7 @@ $(COV_FDTS_SIM): $(COV_BUILD_DEPS) dv/unit/fdts/crb_fdts_tb.sv dv/sva/crb_fdts_s
 		dv/formal/fdts/crb_fdts_nearest.sv dv/unit/fdts/fdts_unit.mk
 	mkdir -p $(@D)
 	verilator --binary --timing --assert -Wall -Wno-SYNCASYNCNET $(wildcard dv/lint/crb_rdc.vlt) \
-	  --x-initial unique --x-assign unique --build-jobs 2 $(COV_FLAGS) \
+	  --x-initial unique --x-assign unique $(VERILATOR_BUILD) $(COV_FLAGS) \
 	  -Irtl/include --top-module crb_fdts_tb --Mdir $(@D) \
 	  $(FDTS_UNIT_RTL) dv/formal/fdts/crb_fdts_nearest.sv dv/sva/crb_fdts_sva.sv \
 	  dv/unit/fdts/crb_fdts_tb.sv > $(COV_DIR)/fdts/build.log 2>&1 \

@@ -54,7 +54,7 @@ TOP_TB := dv/tb/crb_head_pkg.sv dv/tb/crb_head_model.sv dv/tb/crb_apb_driver.sv 
 #  delayed by the whole unit latency through $past, which Verilator only
 #  flags as slow.
 TOP_FLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-TICKCOUNT --x-initial unique \
-	--x-assign unique --timescale 1ps/1ps --build-jobs 2 -Irtl/include --top-module tb_crb_rdc \
+	--x-assign unique --timescale 1ps/1ps $(VERILATOR_BUILD) -Irtl/include --top-module tb_crb_rdc \
 	$(wildcard dv/lint/crb_rdc.vlt)
 
 $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(SIM_LIST) $(wildcard rtl/include/*.vh) dv/tb/top.mk

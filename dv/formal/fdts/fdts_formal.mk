@@ -72,7 +72,7 @@ $(FDTS_SWEEP_DIR)/obj/Vcrb_fdts_lane_sweep: $(FDTS_SWEEP_DIR)/fdts_sweep_tables.
 		$(FDTS_SWEEP_DIR)/fdts_sweep_list.svh dv/formal/fdts/crb_fdts_lane_sweep.sv \
 		dv/sva/crb_fdts_sva.sv $(FDTS_FORMAL_SOURCES)
 	verilator --binary --timing --assert -Wall $(wildcard dv/lint/crb_rdc.vlt) \
-		--x-initial unique --x-assign unique --build-jobs 2 \
+		--x-initial unique --x-assign unique $(VERILATOR_BUILD) \
 		-Irtl/include -I$(FDTS_SWEEP_DIR) -Idv/formal/fdts \
 		--top-module crb_fdts_lane_sweep --Mdir $(FDTS_SWEEP_DIR)/obj \
 		rtl/crb_fdts_lane.v rtl/crb_fdts_ctx_offset.v dv/formal/fdts/crb_fdts_nearest.sv dv/sva/crb_fdts_sva.sv dv/formal/fdts/crb_fdts_lane_sweep.sv

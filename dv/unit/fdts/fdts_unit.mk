@@ -62,7 +62,7 @@ $(FDTS_UNIT_DIR)/obj/Vcrb_fdts_tb: dv/unit/fdts/crb_fdts_tb.sv dv/sva/crb_fdts_s
 		dv/formal/fdts/crb_fdts_nearest.sv $(FDTS_UNIT_RTL) rtl/include/crb_defs.vh rtl/include/crb_regmap.vh
 	mkdir -p $(FDTS_UNIT_DIR)/obj
 	verilator --binary --timing --assert -Wall -Wno-SYNCASYNCNET $(wildcard dv/lint/crb_rdc.vlt) \
-		--x-initial unique --x-assign unique --build-jobs 2 \
+		--x-initial unique --x-assign unique $(VERILATOR_BUILD) \
 		-Irtl/include --top-module crb_fdts_tb --Mdir $(FDTS_UNIT_DIR)/obj \
 		$(FDTS_UNIT_RTL) dv/formal/fdts/crb_fdts_nearest.sv dv/sva/crb_fdts_sva.sv \
 		dv/unit/fdts/crb_fdts_tb.sv

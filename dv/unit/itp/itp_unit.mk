@@ -32,7 +32,7 @@ $(ITP_UNIT_SIM): dv/unit/itp/crb_itp_tb.sv $(ITP_UNIT_SVA) $(ITP_UNIT_BIND) $(IT
 		rtl/include/crb_defs.vh rtl/include/crb_itp_coef.vh dv/unit/itp/itp_unit.mk
 	mkdir -p $(ITP_UNIT_DIR)/obj
 	verilator --binary --timing --assert -Wall -Wno-SYNCASYNCNET $(wildcard dv/lint/crb_rdc.vlt) \
-		--x-initial unique --x-assign unique --build-jobs 2 \
+		--x-initial unique --x-assign unique $(VERILATOR_BUILD) \
 		-Irtl/include --top-module crb_itp_tb --Mdir $(ITP_UNIT_DIR)/obj \
 		$(ITP_UNIT_RTL) $(ITP_UNIT_SVA) $(ITP_UNIT_BIND) dv/unit/itp/crb_itp_tb.sv
 

@@ -11,7 +11,7 @@ VIT_RTL := $(sort $(wildcard rtl/crb_vit*.v))
 VIT_SVA := $(wildcard dv/sva/crb_vit_sva.sv dv/sva/crb_vit_engine_sva.sv)
 VIT_TB := dv/unit/vit/tb_crb_vit.sv
 VIT_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
-	--build-jobs 2 -Irtl/include --top-module tb_crb_vit $(wildcard dv/lint/crb_rdc.vlt) \
+	$(VERILATOR_BUILD) -Irtl/include --top-module tb_crb_vit $(wildcard dv/lint/crb_rdc.vlt) \
 	dv/unit/vit/tb_crb_vit.vlt
 
 $(VIT_SIM): $(VIT_RTL) $(VIT_SVA) $(VIT_TB) rtl/include/crb_defs.vh dv/unit/vit/vit.mk \
