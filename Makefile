@@ -15,6 +15,7 @@ SHELL := /bin/bash
 TEST_TARGETS :=
 FORMAL_TARGETS :=
 LINT_TARGETS :=
+CI_SHARED :=
 
 # SHARED SIMULATION FLAGS
 # For fragments: every Verilator build and run uses these.
@@ -109,11 +110,63 @@ printf '\n$(1) summary\n'"$$summary"; \
 exit $$status
 endef
 
+# POOLED STEP RUNNER
+# As run_parallel, but at most JOBS of the listed targets run at a time,
+# each starting as soon as a slot is free, so the list is best given
+# longest first.
+define run_pool
+mkdir -p $(BUILD)/logs/$(1); \
+if [ -z "$(strip $(2))" ]; then echo "$(1): no targets listed"; exit 1; fi; \
+rm -f $(BUILD)/logs/$(1)/*.rc $(BUILD)/logs/$(1)/*.time; \
+status=0; summary=""; \
+for target in $(2); do \
+  while [ "$$(jobs -rp | wc -l)" -ge $(JOBS) ]; do wait -n || true; done; \
+  limit=$(STEP_TIMEOUT); \
+  if [ $$target = mutants ]; then limit=$(MUTANTS_TIMEOUT); fi; \
+  echo "$(1): $$target started at $$(date -u +%H:%M:%S)"; \
+  ( begin=$$(date +%s); \
+    timeout -k 10 $$limit $(MAKE) --no-print-directory $$target BUILD=$(BUILD) \
+      > $(BUILD)/logs/$(1)/$$target.log 2>&1; echo $$? > $(BUILD)/logs/$(1)/$$target.rc; \
+    echo $$(( $$(date +%s) - begin )) > $(BUILD)/logs/$(1)/$$target.time ) & \
+done; \
+wait; \
+for target in $(2); do \
+  cat $(BUILD)/logs/$(1)/$$target.log; \
+  if [ "$$(cat $(BUILD)/logs/$(1)/$$target.rc 2>/dev/null)" = 0 ]; then \
+    result=PASS; \
+  else \
+    result=FAIL; status=1; \
+  fi; \
+  summary="$$summary$$(printf '%-4s %-32s %5ss' $$result $$target $$(cat $(BUILD)/logs/$(1)/$$target.time 2>/dev/null || echo -))\n"; \
+done; \
+printf '\n$(1) summary\n'"$$summary"; \
+exit $$status
+endef
+
 # CI
-# Coverage, elaboration and the proofs build into folders of their own, so
-# they run side by side after the tests.
+# Lint runs first. The models and stimulus that several targets read
+# (CI_SHARED, from the fragments) are then made once, JOBS recipes at a
+# time, because targets that run side by side must not build the same file.
+# Every test, coverage, elaboration and proof target then runs in a pool of
+# JOBS slots, longest first, and the mutants come last, so that they fill
+# the slots the shorter targets leave. Each target keeps its own log, limit
+# and summary line, and any failure fails the run.
+CI_LONGEST := formal-replay formal-fdts coverage test-fdts-model test-vit-ber test-fdts test-lock-many
+CI_CHECKS = $(TEST_TARGETS) coverage elab $(FORMAL_TARGETS)
+CI_POOL = $(filter $(CI_CHECKS),$(CI_LONGEST)) $(filter-out $(CI_LONGEST),$(CI_CHECKS)) mutants
+
 ci:
-	@$(call run_all,ci,lint test checks mutants)
+	@status=0; start=$$(date +%s); \
+	( $(call run_all,ci,lint ci-shared) ) || status=1; \
+	( $(call run_pool,ci-pool,$(CI_POOL)) ) || status=1; \
+	echo "ci: make ci took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# -k so that one failed build does not hide the state of the rest. A target
+# whose input failed here fails again in the pool.
+.PHONY: ci-shared
+ci-shared:
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_SHARED) BUILD=$(BUILD)
 
 .PHONY: checks
 checks:

@@ -70,6 +70,9 @@ $(TOP_STIM)/stamp: $(wildcard dv/tb/gen_*.py) $(wildcard dv/model/*.py)
 # names each result.
 TOP_JOBS ?= $(JOBS)
 
+# Shared with test-lock-many and coverage, so make ci makes them first.
+CI_SHARED += $(TOP_SIM) $(TOP_STIM)/stamp
+
 test-top: $(TOP_SIM) $(TOP_STIM)/stamp dv/tb/run_top.sh
 	@echo "test-top"
 	dv/tb/run_top.sh $(TOP_SIM) $(TOP_STIM) $(TOP_BUILD) $(TOP_SEED) $(TOP_JOBS) "$(TOP_KNOWN_FAIL)" no \

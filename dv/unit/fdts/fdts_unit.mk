@@ -67,6 +67,8 @@ $(FDTS_UNIT_DIR)/obj/Vcrb_fdts_tb: dv/unit/fdts/crb_fdts_tb.sv dv/sva/crb_fdts_s
 		$(FDTS_UNIT_RTL) dv/formal/fdts/crb_fdts_nearest.sv dv/sva/crb_fdts_sva.sv \
 		dv/unit/fdts/crb_fdts_tb.sv
 
+CI_SHARED += $(FDTS_UNIT_DIR)/obj/Vcrb_fdts_tb $(FDTS_UNIT_DIR)/cases.list
+
 test-fdts: $(FDTS_UNIT_DIR)/obj/Vcrb_fdts_tb $(FDTS_UNIT_DIR)/cases.list
 	$< +verilator+rand+reset+2 +verilator+seed+11 +cases=$(FDTS_UNIT_DIR)/cases.list \
 		| tee $(FDTS_UNIT_DIR)/test.log

@@ -36,6 +36,8 @@ $(ITP_UNIT_SIM): dv/unit/itp/crb_itp_tb.sv $(ITP_UNIT_SVA) $(ITP_UNIT_BIND) $(IT
 		-Irtl/include --top-module crb_itp_tb --Mdir $(ITP_UNIT_DIR)/obj \
 		$(ITP_UNIT_RTL) $(ITP_UNIT_SVA) $(ITP_UNIT_BIND) dv/unit/itp/crb_itp_tb.sv
 
+CI_SHARED += $(ITP_UNIT_SIM) $(ITP_UNIT_DIR)/all.list
+
 test-itp: $(ITP_UNIT_SIM) $(ITP_UNIT_DIR)/all.list
 	$< +verilator+rand+reset+2 +verilator+seed+17 +cases=$(ITP_UNIT_DIR)/all.list \
 		| tee $(ITP_UNIT_DIR)/test.log

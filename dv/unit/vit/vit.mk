@@ -20,6 +20,8 @@ $(VIT_SIM): $(VIT_RTL) $(VIT_SVA) $(VIT_TB) rtl/include/crb_defs.vh dv/unit/vit/
 	mkdir -p $(VIT_BUILD)
 	verilator $(VIT_FLAGS) --Mdir $(VIT_BUILD)/obj $(VIT_RTL) $(VIT_SVA) $(VIT_TB)
 
+CI_SHARED += $(VIT_SIM)
+
 test-vit: $(VIT_SIM)
 	python3 dv/unit/vit/vit_tests.py --sim $(VIT_SIM) --out $(VIT_BUILD)/cases
 
