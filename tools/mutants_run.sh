@@ -53,18 +53,27 @@ rows=$(awk -F'\t' -v units="$units" -v only="${MUTANT_ROWS:-}" '
   $1 ~ /^M[0-9]+$/ && (keep["all"] || ($7 in keep)) && (n == 0 || ($1 in pick))' "$table")
 [ -n "$rows" ] || fail "no rows of the listed units in $table"
 
+# C++ CACHE
+# Every copy compiles through the cache of this build folder, where the
+# Makefile finds ccache, so a mutant compiles only the generated files its
+# change touched.
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+
 # SOURCE COPY
 # Tracked and new files of the working tree, without ignored build output.
+# The copies keep the file times, so make sees the stimulus seeded below as
+# it sees it in this tree.
 rm -rf "$work"
 mkdir -p "$work/source"
 git ls-files -z --cached --others --exclude-standard |
   while IFS= read -r -d '' file; do
     [ -e "$file" ] || [ -L "$file" ] && printf '%s\0' "$file"
-  done | xargs -0 cp -P --parents -t "$work/source"
+  done | xargs -0 cp -P --preserve=timestamps --parents -t "$work/source"
 
-# The model's C++ is compiled at -O0, in the baselines as in the mutants,
-# because the compile takes most of a mutant's time and most mutants fail
-# their first test.
+# The model's C++ is compiled at -O0, in the baselines as in the mutants.
+# A mutant still recompiles the generated files its change touched, and
+# most mutants fail their first test, so the quicker compile is worth more
+# than the faster run.
 run_target() { # directory target log
   (cd "$1" && timeout "$timeout_s" make --no-print-directory "$2" BUILD="$1/build" \
     OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0) >"$3" 2>&1
@@ -78,8 +87,21 @@ run_target() { # directory target log
 # than every output, so the stimulus and model vectors are made once. The folder stays in
 # place until the end, because some case lists name their files by
 # absolute path.
+#
+# Stimulus and case files already made in this build folder are copied
+# into each baseline. Make still remakes any of them that is older than its
+# sources, so a stale file is never used. Case lists that name their files
+# by absolute path are left to make.
+seeds="top/stim unit/fdts/cases"
 baseline_one() { # target
+  local seed
   cp -a "$work/source" "$work/baseline-$1"
+  for seed in $seeds; do
+    if [ -d "$build/$seed" ]; then
+      mkdir -p "$work/baseline-$1/build/$(dirname "$seed")"
+      cp -a "$build/$seed" "$work/baseline-$1/build/$seed"
+    fi
+  done
   if run_target "$work/baseline-$1" "$1" "$work/baseline-$1.log"; then
     echo pass >"$work/baseline-$1.part"
   else
