@@ -703,9 +703,9 @@ in a folder where ``make test`` had already written the stimulus and case
 files, on the 8-core machine of the development flow while a layout and a
 synthesis run shared it. The models are compiled at -O0 with two build
 jobs, and ``COV_JOBS`` top-level tests run at a time, by default as many as
-the machine has cores (``JOBS``). ``make ci`` runs ``make coverage`` after
-``make test``, in the same build folder, side by side with ``make elab``
-and the two proofs.
+the machine has cores (``JOBS``). ``make ci`` runs ``make coverage`` in the
+same build folder as ``make test``, in a pool of ``JOBS`` slots with the test
+targets, ``make elab``, the two proofs and the mutants.
 
 Release tests
 -------------
@@ -1104,9 +1104,44 @@ For the release tree we ran the following, and nothing else:
   harness holds ``CAPT_TAIL`` at 0, so the tail is checked only in
   simulation.
 
-A two-core run of the release tree was not made. A two-core run of the tree
-before the last change to the mutant runner was stopped in its mutant step,
-after lint, every test and every check had passed.
+A two-core run of the release tree was not made. After the change to the
+CI mechanics (models compiled through ccache, shared inputs made once, a
+pool of ``JOBS`` slots), we ran ``.ci/run`` on a clean clone of commit
+817c3c4 with an empty home folder, pinned to two cores (``taskset -c
+0,1``, so ``JOBS`` is 2). Layout, synthesis and other team runs shared the
+machine, and the load average was 13.5 on its eight cores when we looked
+early in the run. The run
+passed in 3,086 s (51 min) with 5,131 s of user CPU time, against 9,110 s
+for the eight-core run above. The coverage figures and the mutant results
+(57 killed, 2 proved equivalent, 1 waived) are those of the eight-core run.
+
+.. list-table:: Two-core ``.ci/run`` of commit 817c3c4
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - lint
+     - 54 s
+   * - shared models and stimulus (``ci-shared``)
+     - 352 s
+   * - formal-replay
+     - 533 s
+   * - coverage
+     - 499 s
+   * - formal-fdts
+     - 278 s
+   * - test-fdts-model
+     - 153 s
+   * - test-vit-ber
+     - 87 s
+   * - elab
+     - 68 s
+   * - the other seven test targets, times summed
+     - 72 s
+   * - mutants, started 13.5 min into the pool
+     - 1,861 s
+
+The pool steps overlap, so their times do not add up to the total.
 
 Open test plan
 --------------
