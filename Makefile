@@ -15,12 +15,32 @@ SHELL := /bin/bash
 TEST_TARGETS :=
 FORMAL_TARGETS :=
 LINT_TARGETS :=
+CI_SHARED :=
 
 # SHARED SIMULATION FLAGS
 # For fragments: every Verilator build and run uses these.
 VERILATOR_SIM := verilator --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   -j 2 dv/lint/crb_rdc.vlt
 SIM_RUN_ARGS := +verilator+rand+reset+2
+
+# Every model build compiles with two jobs and one object per generated C++
+# file. Verilator would otherwise join the files into one per job, so that a
+# change anywhere in the design recompiles all of them.
+VERILATOR_BUILD := --build-jobs 2 --output-groups 0
+
+# C++ CACHE
+# Verilator's C++ is compiled through ccache where it is installed, so the
+# mutant copies and a rebuild after a small change compile only the files
+# that changed. The cache sits in the build folder because CI starts with
+# an empty HOME, and mutant copies share the cache of the tree they came
+# from. The include files are written just before each compile, so their
+# times are left out of the cache check, and their contents still count.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 # Parallel runs (top-level tests, coverage runs, mutants) follow the core
 # count, so the same run fits a small machine.
@@ -90,11 +110,63 @@ printf '\n$(1) summary\n'"$$summary"; \
 exit $$status
 endef
 
+# POOLED STEP RUNNER
+# As run_parallel, but at most JOBS of the listed targets run at a time,
+# each starting as soon as a slot is free, so the list is best given
+# longest first.
+define run_pool
+mkdir -p $(BUILD)/logs/$(1); \
+if [ -z "$(strip $(2))" ]; then echo "$(1): no targets listed"; exit 1; fi; \
+rm -f $(BUILD)/logs/$(1)/*.rc $(BUILD)/logs/$(1)/*.time; \
+status=0; summary=""; \
+for target in $(2); do \
+  while [ "$$(jobs -rp | wc -l)" -ge $(JOBS) ]; do wait -n || true; done; \
+  limit=$(STEP_TIMEOUT); \
+  if [ $$target = mutants ]; then limit=$(MUTANTS_TIMEOUT); fi; \
+  echo "$(1): $$target started at $$(date -u +%H:%M:%S)"; \
+  ( begin=$$(date +%s); \
+    timeout -k 10 $$limit $(MAKE) --no-print-directory $$target BUILD=$(BUILD) \
+      > $(BUILD)/logs/$(1)/$$target.log 2>&1; echo $$? > $(BUILD)/logs/$(1)/$$target.rc; \
+    echo $$(( $$(date +%s) - begin )) > $(BUILD)/logs/$(1)/$$target.time ) & \
+done; \
+wait; \
+for target in $(2); do \
+  cat $(BUILD)/logs/$(1)/$$target.log; \
+  if [ "$$(cat $(BUILD)/logs/$(1)/$$target.rc 2>/dev/null)" = 0 ]; then \
+    result=PASS; \
+  else \
+    result=FAIL; status=1; \
+  fi; \
+  summary="$$summary$$(printf '%-4s %-32s %5ss' $$result $$target $$(cat $(BUILD)/logs/$(1)/$$target.time 2>/dev/null || echo -))\n"; \
+done; \
+printf '\n$(1) summary\n'"$$summary"; \
+exit $$status
+endef
+
 # CI
-# Coverage, elaboration and the proofs build into folders of their own, so
-# they run side by side after the tests.
+# Lint runs first. The models and stimulus that several targets read
+# (CI_SHARED, from the fragments) are then made once, JOBS recipes at a
+# time, because targets that run side by side must not build the same file.
+# Every test, coverage, elaboration and proof target then runs in a pool of
+# JOBS slots, longest first, and the mutants come last, so that they fill
+# the slots the shorter targets leave. Each target keeps its own log, limit
+# and summary line, and any failure fails the run.
+CI_LONGEST := formal-replay formal-fdts coverage test-fdts-model test-vit-ber test-fdts test-lock-many
+CI_CHECKS = $(TEST_TARGETS) coverage elab $(FORMAL_TARGETS)
+CI_POOL = $(filter $(CI_CHECKS),$(CI_LONGEST)) $(filter-out $(CI_LONGEST),$(CI_CHECKS)) mutants
+
 ci:
-	@$(call run_all,ci,lint test checks mutants)
+	@status=0; start=$$(date +%s); \
+	( $(call run_all,ci,lint ci-shared) ) || status=1; \
+	( $(call run_pool,ci-pool,$(CI_POOL)) ) || status=1; \
+	echo "ci: make ci took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# -k so that one failed build does not hide the state of the rest. A target
+# whose input failed here fails again in the pool.
+.PHONY: ci-shared
+ci-shared:
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_SHARED) BUILD=$(BUILD)
 
 .PHONY: checks
 checks:
