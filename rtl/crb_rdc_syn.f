@@ -26,6 +26,7 @@ rtl/crb_fdts_lane.v
 rtl/crb_tr.v
 rtl/crb_tr_cordic.v
 rtl/crb_tr_det.v
+rtl/crb_tr_drift.v
 rtl/crb_tr_lock.v
 rtl/crb_tr_slew.v
 rtl/crb_itp.v

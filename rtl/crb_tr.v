@@ -41,9 +41,10 @@ module crb_tr (
   localparam SYMBOL_W = CRB_BEAT_IDX_W + SYMBOL_SHIFT;
   localparam FREQ_SUM_W = CRB_TR_ERR_W + 1;
   localparam MOVE_W = CRB_PHASE_W + 1;
-  localparam TAG_W = 2;
+  localparam TAG_W = 3;
   localparam TAG_ACQ = 0;
   localparam TAG_ZPS = 1;
+  localparam TAG_DRIFT = 2;
   localparam ACQ_FREEZE_DELAY = 3;  // preamble DFT and CORDIC
   localparam TRK_FREEZE_DELAY = CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 2;  // and Mueller-Muller sum
   localparam POST_W = 6;
@@ -52,6 +53,7 @@ module crb_tr (
 
   // Measurement beats of a live sector, after two settling beats.
   localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
+  localparam [CRB_BEAT_IDX_W-1:0] DRIFT_BEATS = 16;  // between the two pairs of a pass without a seed
 
   // A live sector whose loss-of-lock threshold has not armed by this beat
   // offers its frequency as a seed only if the integrator sits at its limit.
@@ -202,20 +204,29 @@ module crb_tr (
 
   // ZERO-PHASE START
   // Two preamble beats are measured: beats 2 and 3 of a live sector, and in
-  // a retimed pass the two beats after the recorded slew beat.
+  // a retimed pass the two beats after the recorded slew beat. A retimed
+  // pass without a seed measures a second pair 16 beats later for its
+  // frequency and moves again.
+  wire drift_pending;
   wire [CRB_BEAT_IDX_W-1:0] tr_zps_first = tr_retimed_q ? frc_slew_beat + 1'b1 : ZPS_BEAT;
+  wire [CRB_BEAT_IDX_W-1:0] tr_drift_first = tr_zps_first + DRIFT_BEATS;
   wire tr_meas_first = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first);
   wire tr_meas_second = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first + 1'b1);
+  wire tr_drift_meas_first = drift_pending & tr_beat & ~tr_sos & (tr_beat_index == tr_drift_first);
+  wire tr_drift_meas_second = drift_pending & tr_beat & ~tr_sos & (tr_beat_index == tr_drift_first + 1'b1);
   reg tr_meas_first_s1;
   reg tr_meas_second_s1;
+  reg tr_drift_meas_second_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_meas_first_s1  <= 1'b0;
+      tr_meas_first_s1 <= 1'b0;
       tr_meas_second_s1 <= 1'b0;
+      tr_drift_meas_second_s1 <= 1'b0;
     end else begin
-      tr_meas_first_s1  <= tr_meas_first;
-      tr_meas_second_s1 <= tr_meas_second;
+      tr_meas_first_s1 <= tr_meas_first | tr_drift_meas_first;
+      tr_meas_second_s1 <= tr_meas_second | tr_drift_meas_second;
+      tr_drift_meas_second_s1 <= tr_drift_meas_second;
     end
   end
 
@@ -299,6 +310,7 @@ module crb_tr (
   wire [TAG_W-1:0] tr_cordic_tag;
   assign tr_cordic_tag[TAG_ACQ] = tr_acq_beat & ~tr_zps_go;
   assign tr_cordic_tag[TAG_ZPS] = tr_zps_go;
+  assign tr_cordic_tag[TAG_DRIFT] = tr_drift_meas_second_s1;
   wire angle_valid;
   wire [TAG_W-1:0] angle_tag;
   wire [CRB_TR_ANGLE_W-1:0] angle;
@@ -320,10 +332,15 @@ module crb_tr (
   // ZERO-PHASE MOVE
   // The measured phase is rounded to the nearest step, and the move to the
   // target is read as a signed 7-bit number.
-  wire [CRB_PHASE_W-1:0] tr_zps_phase = angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
-      {{(CRB_PHASE_W - 1) {1'b0}}, angle[CRB_TR_ANGLE_W-CRB_PHASE_W-1]};
-  wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
+  // The second move of a pass without a seed aims ahead by the drift until
+  // its new F acts.
+  wire [CRB_TR_ANGLE_W-1:0] drift_lead;
   wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
+  wire tr_drift_result = tr_zps_result & angle_tag[TAG_DRIFT] & drift_pending;
+  wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = angle + (tr_drift_result ? drift_lead : {CRB_TR_ANGLE_W{1'b0}});
+  wire [CRB_PHASE_W-1:0] tr_zps_phase = tr_zps_angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
+      {{(CRB_PHASE_W - 1) {1'b0}}, tr_zps_angle[CRB_TR_ANGLE_W-CRB_PHASE_W-1]};
+  wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
   wire tr_zps_apply_now = tr_zps_result & tr_zps_en & ~tr_held;
 
   wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
@@ -337,7 +354,8 @@ module crb_tr (
 
   // The move enters the accumulator in the clock of the angle, and the slew
   // count starts with the move in the accumulator, so it reaches 1 in the
-  // clock before the last step leaves the word register.
+  // clock before the last step leaves the word register. A pass that waits
+  // for its second pair starts its schedule from the second move only.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
@@ -351,7 +369,7 @@ module crb_tr (
       end else if (tr_slew_count_q != {SLEW_COUNT_W{1'b0}}) begin
         tr_slew_count_q <= tr_slew_count_q - 1'b1;
       end
-      tr_slew_end_q <= ~tr_sos & (tr_slew_count_q == 1);
+      tr_slew_end_q <= ~tr_sos & (tr_slew_count_q == 1) & ~drift_pending;
       tr_slew_done  <= ~tr_sos & (tr_slew_count_q == 1) & tr_live;
     end
   end
@@ -425,10 +443,28 @@ module crb_tr (
     end
   end
 
+  // DRIFT ESTIMATE
+  wire [CRB_FREQ_W-1:0] drift_freq;
+  wire [CRB_PHASE_W-1:0] tr_zps_move_steps = tr_zps_apply_now ? tr_zps_diff : {CRB_PHASE_W{1'b0}};
+
+  crb_tr_drift u_drift (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drift_start(tr_sos),
+      .drift_enable(sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2 & ~frc_freq_seed_valid),
+      .drift_first(tr_zps_result & ~angle_tag[TAG_DRIFT]),
+      .drift_second(tr_drift_result),
+      .drift_angle(angle),
+      .drift_move(tr_zps_move_steps),
+      .drift_pending(drift_pending),
+      .drift_freq(drift_freq),
+      .drift_lead(drift_lead)
+  );
+
   // FREQUENCY INTEGRATOR
-  // The integrator restarts at every sector: from TR_FREQ on a live sector
-  // and from zero on a retimed pass. It follows TR_FREQ while the loop is
-  // disabled.
+  // The integrator restarts at every sector: from TR_FREQ on a live sector,
+  // and on a retimed pass from the seed or else from zero until the drift
+  // estimate. It follows TR_FREQ while the loop is disabled.
   reg [CRB_FREQ_W-1:0] tr_freq_q;
   wire [FREQ_SUM_W-1:0] tr_freq_sum = {
     {(FREQ_SUM_W - CRB_FREQ_W) {tr_freq_q[CRB_FREQ_W-1]}}, tr_freq_q
@@ -448,6 +484,8 @@ module crb_tr (
     end else if (tr_sos) begin
       tr_freq_q <= !(sfe_sb[CRB_SB_REPLAY] && tr_retimed_s2) ? regs_tr_freq :
           frc_freq_seed_valid ? frc_freq_seed : {CRB_FREQ_W{1'b0}};
+    end else if (tr_drift_result) begin
+      tr_freq_q <= drift_freq;
     end else begin
       tr_freq_q <= tr_freq_clamped;
     end
