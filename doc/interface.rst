@@ -719,11 +719,16 @@ enters the front end until the first beat of the next live sector does.
   10-bit number. *F* becomes ``clamp(-d * 2^9, -L, L)`` in the clock the
   second angle is ready, and in the same clock the second move
   ``(TR_ZPS_TARGET - m2) mod 128`` enters the replay accumulator when
-  ``ZPS_EN`` is set. *S* is then the clock of the second move's last step,
-  and acquisition and tracking follow from it as above. Errors formed
-  before this *S* + 7 are not used, and the lock detector starts from this
-  *S* too. A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about
-  131) between the two pairs.
+  ``ZPS_EN`` is set. Here *m2* is ``(theta2 + lead) mod 1024`` rounded half
+  up to a step, and ``lead = -floor(25 * F / 2^14)`` is the drift of 12.5
+  clocks at the new *F* in 2^-10 UI. The lead is needed because a retimed
+  beat follows the replay accumulator by 7 clocks, so the second pair shows
+  the accumulator of clock *b* + 10.5, while *F* acts from clock *b* + 23.
+  Without it a pass at 1,000 ppm would start 0.1 UI off. *S* is then the
+  clock of the second move's last step, and acquisition and tracking follow
+  from it as above. Errors formed before this *S* + 7 are not used, and the
+  lock detector starts from this *S* too. A drift of 1,000 ppm moves the
+  phase by 0.128 UI (*d* of about 131) between the two pairs.
 - ``tr_itp_phase`` is the replay phase that the interpolator applies. It
   follows the integer part of the replay accumulator the shorter way at up
   to 31 steps per clock, so a zero-phase-start move takes one to three
