@@ -237,7 +237,9 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_replay_q(tr_replay_q),
     .tr_retimed_q(tr_retimed_q),
     .tr_retimed_pass_q(tr_retimed_pass_q),
-    .tr_int_s1(tr_int_s1)
+    .tr_int_s1(tr_int_s1),
+    .tr_err_sample(tr_err_sample),
+    .drift_pending(drift_pending)
 );
 
 // MAIN DETECTOR

@@ -15,7 +15,9 @@ module crb_tr_sva (
     tr_replay_q,
     tr_retimed_q,
     tr_retimed_pass_q,
-    tr_int_s1
+    tr_int_s1,
+    tr_err_sample,
+    drift_pending
 );
 
   `include "crb_defs.vh"
@@ -40,6 +42,8 @@ module crb_tr_sva (
   input logic tr_retimed_q;
   input logic tr_retimed_pass_q;
   input logic [CRB_TR_ERR_W-1:0] tr_int_s1;
+  input logic tr_err_sample;
+  input logic drift_pending;
 
   // CLOCKS SINCE RESET
   logic settled_q;
@@ -103,6 +107,20 @@ module crb_tr_sva (
   ) <= ($past(
       tr_retimed_q
   ) ? FREQ_LIMIT_RETIMED : FREQ_LIMIT));
+
+  // RETIMED PASS WITHOUT A SEED
+  // No detector error is used and F holds from the pass start until the
+  // second pair's angle sets it.
+  a_drift_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) drift_pending |-> !tr_err_sample);
+
+  a_drift_freq_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drift_pending && $past(drift_pending) && $past(drift_pending, 2) && tr_loop_en && $past(tr_loop_en) &&
+      !$past(tr_sos) |-> $stable(tr_freq));
+
+  c_drift_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(drift_pending) && tr_retimed_pass_q);
 
   // LOCK FLAGS
   a_lock_restart :
