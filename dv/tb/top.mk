@@ -19,24 +19,7 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-# retimed_slip_short_pad: the +1,000 ppm replay delivers two wrong bits near
-# the start of the data (data bits 194 and 197), while the retimed loop still
-# settles from a frequency of 0. The live loop is off, so no seed is offered,
-# and the retimed acquisition gets only beats 33 to 47 after its zero-phase
-# start on beats 19 and 20. Tracking pulls in the rest, and the phase stays
-# more than 0.1 UI (up to 0.21 UI) from its settled value to beat 226
-# (+retimed_trace). Its end and the -1,000 ppm replay are right. Counting
-# TR_SWITCH from beat b - 1 of a retimed pass (b the slew beat), so that
-# acquisition lasts as long after zero-phase start as live, does not cure
-# it: at ALT_TR_GAIN_ACQ 0x0C04 the acquisition integral path is weaker
-# than tracking's at 0x0D07 on this target, F reaches only -9,588 by the
-# switch at beat 65, the same two bits are wrong, and tail_retimed_ppm then
-# also fails at +1,000 ppm (data bits 515 and 518). With that count,
-# ALT_TR_GAIN_ACQ 0x0904 puts F at the limit by beat 64 and the phase
-# within 0.03 UI of its settled value (fitted over beats 600 to 1,800) at
-# beat 70, but tracking on the preamble then moves it 0.2 UI away and the
-# pass slips a symbol (8,171 wrong bits).
-TOP_KNOWN_FAIL := retimed_slip_short_pad
+TOP_KNOWN_FAIL :=
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
