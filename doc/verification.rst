@@ -807,9 +807,10 @@ which delivered their data there too.
        pad, where the track goes on under the head after the gate. At
        -1,000 ppm the pass slips forward and reads the last written symbols
        from the capture's tail, and every byte comes out with no erasure.
-       The test is a listed known failure for its +1,000 ppm case, which
-       delivers two wrong bits near the start of the data (data bits 194 and
-       197) with the same count on the RTL before the tail.
+       The captures offer no frequency seed, so both passes take *F* from
+       the drift between their two preamble pairs. Before that estimate the
+       +1,000 ppm case delivered two wrong bits near the start of the data
+       (data bits 194 and 197).
    * - ``retimed_tail_next``
      - Two 2,048-byte sectors at -300 ppm with the live loop on, the second
        entering 8 clocks after the first one's last beat, so that its first
@@ -1456,6 +1457,44 @@ with their 5 baselines in 12 min 34 s. Every row was killed.
      - ``==`` to ``!=`` where the tail closes the packer's word
      - ``tail_retimed_ppm``
      - killed, ``a_raw_data``
+
+Rows M070 to M073 were chosen by hand on the drift estimate of a retimed
+pass without a seed (``crb_tr_drift.v`` and ``crb_tr.v``). They ran with
+``MUTANT_ROWS``, ``MUTANT_JOBS=2`` and their one baseline (``test-top``)
+in 5 min 1 s, and every row was killed. The wrong-bit counts come from
+reruns of the same faults on copies of the tree. M072 is caught by the
+bound checker ``crb_tr_sva``, which asserts that no detector error is used
+and that *F* holds while such a pass waits for its second pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 18 18
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - M070
+     - ``crb_tr_drift.v`` 79
+     - drift not negated, so *F* takes the sign of the drift
+     - ``retimed_slip_short_pad``
+     - killed, 8,254 and 8,146 wrong bits
+   * - M071
+     - ``crb_tr.v`` 56
+     - second pair 8 beats after the first, scaled as 16
+     - ``retimed_slip_short_pad``
+     - killed, no mark found at -1,000 ppm, 8,093 wrong bits at +1,000 ppm
+   * - M072
+     - ``crb_tr.v`` 374
+     - schedule starts from the first move, not the second
+     - ``retimed_slip_short_pad``
+     - killed, ``a_drift_quiet``
+   * - M073
+     - ``crb_tr_drift.v`` 109
+     - phase lead of the second move with the wrong sign
+     - ``retimed_slip_short_pad``
+     - killed, 9 wrong bits at +1,000 ppm
 
 Four rows survived their first runs, made before the capture tail was
 added, and each got a test in ``dv/tb/gen_mutants.py``
