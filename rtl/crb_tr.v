@@ -332,14 +332,12 @@ module crb_tr (
   // ZERO-PHASE MOVE
   // The measured phase is rounded to the nearest step, and the move to the
   // target is read as a signed 7-bit number.
-  // The second move of a pass without a seed comes a clock after its angle,
-  // aimed ahead by the drift until the new F acts.
-  wire drift_aim_valid;
-  wire [CRB_TR_ANGLE_W-1:0] drift_aim;
-  wire tr_angle_zps = angle_valid & angle_tag[TAG_ZPS];
-  wire tr_drift_result = tr_angle_zps & angle_tag[TAG_DRIFT] & drift_pending;
-  wire tr_zps_result = (tr_angle_zps & ~angle_tag[TAG_DRIFT]) | drift_aim_valid;
-  wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = drift_aim_valid ? drift_aim : angle;
+  // The second move of a pass without a seed aims ahead by the drift until
+  // its new F acts.
+  wire [CRB_TR_ANGLE_W-1:0] drift_lead;
+  wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
+  wire tr_drift_result = tr_zps_result & angle_tag[TAG_DRIFT] & drift_pending;
+  wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = angle + (tr_drift_result ? drift_lead : {CRB_TR_ANGLE_W{1'b0}});
   wire [CRB_PHASE_W-1:0] tr_zps_phase = tr_zps_angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
       {{(CRB_PHASE_W - 1) {1'b0}}, tr_zps_angle[CRB_TR_ANGLE_W-CRB_PHASE_W-1]};
   wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
@@ -454,14 +452,13 @@ module crb_tr (
       .rst_n(rst_n),
       .drift_start(tr_sos),
       .drift_enable(sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2 & ~frc_freq_seed_valid),
-      .drift_first(tr_angle_zps & ~angle_tag[TAG_DRIFT]),
+      .drift_first(tr_zps_result & ~angle_tag[TAG_DRIFT]),
       .drift_second(tr_drift_result),
       .drift_angle(angle),
       .drift_move(tr_zps_move_steps),
       .drift_pending(drift_pending),
       .drift_freq(drift_freq),
-      .drift_aim_valid(drift_aim_valid),
-      .drift_aim(drift_aim)
+      .drift_lead(drift_lead)
   );
 
   // FREQUENCY INTEGRATOR

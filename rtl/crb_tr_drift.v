@@ -10,8 +10,7 @@ module crb_tr_drift (
     drift_move,
     drift_pending,
     drift_freq,
-    drift_aim_valid,
-    drift_aim
+    drift_lead
 );
 
   `include "crb_defs.vh"
@@ -24,17 +23,9 @@ module crb_tr_drift (
   localparam FREQ_SHIFT = CRB_PHASE_ACC_W - CRB_TR_ANGLE_W - PAIR_SHIFT;
   localparam [CRB_FREQ_W-1:0] FREQ_MAX = 67109;
   localparam [CRB_FREQ_W-1:0] FREQ_MIN = -FREQ_MAX;
-
-  // The lead is the drift of 12.5 clocks at the new F, -floor(25 F / 2^14)
-  // in 2^-10 UI. Below the clamp that is ceil(25 d / 32), and at the clamp,
-  // which d reaches at 132, it is 103 or -102.
-  localparam LEAD_W = CRB_TR_ANGLE_W + 6;
-  localparam [CRB_TR_ANGLE_W-1:0] DRIFT_CLAMP = 132;
-  localparam [CRB_TR_ANGLE_W-1:0] LEAD_UP = 103;
-  localparam [CRB_TR_ANGLE_W-1:0] LEAD_DOWN_SIZE = 102;
-  localparam [CRB_TR_ANGLE_W-1:0] LEAD_DOWN = -LEAD_DOWN_SIZE;
-  localparam [LEAD_W-1:0] LEAD_ROUND = 31;
-  localparam LEAD_SHIFT = 5;
+  localparam LEAD_W = CRB_FREQ_W + 5;
+  localparam [LEAD_W-1:0] LEAD_HALF_CLOCKS = 25;
+  localparam LEAD_SHIFT = CRB_PHASE_ACC_W - CRB_TR_ANGLE_W + 1;  // and the half clocks
 
   input wire clk;
   input wire rst_n;
@@ -46,8 +37,7 @@ module crb_tr_drift (
   input wire [CRB_PHASE_W-1:0] drift_move;
   output reg drift_pending;
   output wire [CRB_FREQ_W-1:0] drift_freq;
-  output reg drift_aim_valid;
-  output reg [CRB_TR_ANGLE_W-1:0] drift_aim;
+  output wire [CRB_TR_ANGLE_W-1:0] drift_lead;
 
   // PASS STATE
   always @(posedge clk or negedge rst_n) begin
@@ -86,28 +76,14 @@ module crb_tr_drift (
   assign drift_freq = drift_high ? FREQ_MAX : drift_low ? FREQ_MIN : drift_scaled;
 
   // PHASE LEAD
-  // The aim of the second move is registered, so the move enters the
-  // accumulator one clock after F. Folding the lead into the move in the
-  // clock of the angle would put the drift, its scaling and the rounding in
-  // series with the accumulator add.
-  wire [LEAD_W-1:0] drift_wide = {{(LEAD_W - CRB_TR_ANGLE_W) {drift_phase[CRB_TR_ANGLE_W-1]}}, drift_phase};
-  wire [LEAD_W-1:0] drift_travel = (drift_wide << 4) + (drift_wide << 3) + drift_wide + LEAD_ROUND;
-  wire drift_up = $signed(drift_phase) >= $signed(DRIFT_CLAMP);
-  wire drift_down = $signed(drift_phase) <= -$signed(DRIFT_CLAMP);
+  // The samples of the second pair show the accumulator 12.5 clocks before
+  // the new F starts to act, so the second move aims at the phase that F
+  // reaches by then, -12.5 F scaled by 2^-13 to 2^-10 UI.
+  wire [LEAD_W-1:0] drift_freq_wide = {{(LEAD_W - CRB_FREQ_W) {drift_freq[CRB_FREQ_W-1]}}, drift_freq};
+  wire [LEAD_W-1:0] drift_travel = drift_freq_wide * LEAD_HALF_CLOCKS;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LEAD_W-1:0] drift_ahead = $unsigned($signed(drift_travel) >>> LEAD_SHIFT);
+  wire [LEAD_W-1:0] drift_ahead = -$unsigned($signed(drift_travel) >>> LEAD_SHIFT);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [CRB_TR_ANGLE_W-1:0] drift_lead = drift_up ? LEAD_UP : drift_down ? LEAD_DOWN :
-      drift_ahead[CRB_TR_ANGLE_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drift_aim_valid <= 1'b0;
-      drift_aim <= {CRB_TR_ANGLE_W{1'b0}};
-    end else begin
-      drift_aim_valid <= drift_pending & drift_second & ~drift_start;
-      drift_aim <= drift_angle + drift_lead;
-    end
-  end
+  assign drift_lead = drift_ahead[CRB_TR_ANGLE_W-1:0];
 
 endmodule
