@@ -717,7 +717,7 @@ enters the front end until the first beat of the next live sector does.
   the first move in steps (0 when ``ZPS_EN`` is 0), the drift over the 16
   beats is ``d = (theta2 - theta1 - 8 * Z1) mod 1024``, read as a signed
   10-bit number. *F* becomes ``clamp(-d * 2^9, -L, L)`` in the clock the
-  second angle is ready, and in the next clock the second move
+  second angle is ready, and in the same clock the second move
   ``(TR_ZPS_TARGET - m2) mod 128`` enters the replay accumulator when
   ``ZPS_EN`` is set. Here *m2* is ``(theta2 + lead) mod 1024`` rounded half
   up to a step, and ``lead = -floor(25 * F / 2^14)`` is the drift of 12.5
