@@ -1461,7 +1461,7 @@ with their 5 baselines in 12 min 34 s. Every row was killed.
 Rows M070 to M073 were chosen by hand on the drift estimate of a retimed
 pass without a seed (``crb_tr_drift.v`` and ``crb_tr.v``). They ran with
 ``MUTANT_ROWS``, ``MUTANT_JOBS=2`` and their one baseline (``test-top``)
-in 5 min 1 s, and every row was killed. The wrong-bit counts come from
+in 5 min 10 s, and every row was killed. The wrong-bit counts come from
 reruns of the same faults on copies of the tree. M072 is caught by the
 bound checker ``crb_tr_sva``, which asserts that no detector error is used
 and that *F* holds while such a pass waits for its second pair.
@@ -1476,25 +1476,25 @@ and that *F* holds while such a pass waits for its second pair.
      - Test
      - Result
    * - M070
-     - ``crb_tr_drift.v`` 79
+     - ``crb_tr_drift.v`` 69
      - drift not negated, so *F* takes the sign of the drift
      - ``retimed_slip_short_pad``
-     - killed, 8,254 and 8,146 wrong bits
+     - killed, no mark found at -1,000 ppm, 8,150 wrong bits at +1,000 ppm
    * - M071
      - ``crb_tr.v`` 56
      - second pair 8 beats after the first, scaled as 16
      - ``retimed_slip_short_pad``
-     - killed, no mark found at -1,000 ppm, 8,093 wrong bits at +1,000 ppm
+     - killed, no mark found at -1,000 ppm, 8,085 wrong bits at +1,000 ppm
    * - M072
-     - ``crb_tr.v`` 374
+     - ``crb_tr.v`` 372
      - schedule starts from the first move, not the second
      - ``retimed_slip_short_pad``
      - killed, ``a_drift_quiet``
    * - M073
-     - ``crb_tr_drift.v`` 109
+     - ``crb_tr_drift.v`` 85
      - phase lead of the second move with the wrong sign
      - ``retimed_slip_short_pad``
-     - killed, 9 wrong bits at +1,000 ppm
+     - killed, 7 wrong bits at +1,000 ppm
 
 Four rows survived their first runs, made before the capture tail was
 added, and each got a test in ``dv/tb/gen_mutants.py``
