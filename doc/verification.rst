@@ -712,8 +712,8 @@ Release tests
 
 Each test below was written from the specification before its fix and
 failed on the RTL before it, except ``spans_follow_79``,
-``retimed_slip_limit``, ``retimed_tail_next`` and ``retimed_tail_start``,
-which delivered their data there too.
+``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start`` and
+``retimed_seed_kept``, which delivered their data there too.
 
 .. list-table::
    :header-rows: 1
@@ -821,6 +821,34 @@ which delivered their data there too.
        captured from slot 3 of the word the first one's tail reached and
        becomes held. A retimed and a held replay of it deliver every byte,
        and the live record monitor checks its words from that slot.
+   * - ``retimed_noseed_ppm``
+     - 23 retimed passes of 2,048-byte sectors captured with the live loop
+       off, so that no seed is offered, at -1,000, -500, 0, +500 and
+       +1,000 ppm. The sectors start up to 0.48 UI either way, with live
+       zero-phase start on or off, and each has its own noise seed and
+       data. Every pass must deliver every byte with no erasure, decide the
+       preamble right from ``TR_SWITCH`` on (``XRPLLOCK``), and post
+       ``LOCKED`` with no fault kind, while ``FLT_LOL`` keeps its reset
+       value and ``IRQ_STATUS.LOCK_LOST`` stays clear. The testbench does
+       not know the sampling phase of a replayed sample, so the phase half
+       of the lock rule is not checked.
+   * - ``retimed_noseed_zps_off``
+     - The same checks on six captures at +1,000 and -1,000 ppm, replayed
+       with ``ZPS_EN`` = 0, so the pass moves no phase and only estimates
+       the frequency.
+   * - ``retimed_seed_kept``
+     - Captures at +1,000 and -1,000 ppm with the live loop on, so that a
+       seed is offered, under the checks of ``retimed_noseed_ppm``. In the
+       first the live integral shift is 31 and ``TR_FREQ`` is -33,554,
+       so ``RB_FREQ`` reads exactly that limit after the live pass and the
+       seed is certain. The other two run the live loop at its reset gains.
+   * - ``retimed_noseed_next``
+     - A 1,024-byte sector at +1,000 or -1,000 ppm with the live loop and
+       zero-phase start off, then the next sector at the nominal rate after
+       7 gate-low clocks (the minimum gap). The first is locked during its
+       capture, the second decodes live with no erasure, late start or
+       fault, and the retimed pass of the first meets the checks of
+       ``retimed_noseed_ppm``.
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same
