@@ -38,7 +38,7 @@ TOP_SEED := 20261220
 # pass slips a symbol (8,171 wrong bits).
 # retimed_noseed_ppm: the passes that run deliver every bit right and decide
 # the preamble right from TR_SWITCH on, but the first two (-1,000 ppm) post
-# loss of lock and erase from it (11,123 and 12,068 data bits). The
+# loss of lock and erase from it (11,123 and 13,956 data bits). The
 # second-pair estimate sets F to the limit L = 67,109 at beat 39, and this
 # offset needs F at L itself, so the integrator has no headroom. The third pass
 # then stops the run in the bound checker a_itp_idle: its accumulator wraps
