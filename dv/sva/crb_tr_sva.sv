@@ -95,9 +95,13 @@ module crb_tr_sva (
       $past(tr_itp_phase), tr_itp_phase
   ) <= ITP_STEP_MAX);
 
+  // The accumulator may still add F in the two clocks after a pass's last
+  // beat, so the phase must stay at 0 only once the pass flag has been low
+  // for three clocks.
   a_itp_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !tr_retimed_pass_q && tr_itp_phase == '0 |=> tr_itp_phase == '0);
+      !tr_retimed_pass_q && !$past(tr_retimed_pass_q) && !$past(tr_retimed_pass_q, 2) &&
+      tr_itp_phase == '0 |=> tr_itp_phase == '0);
 
   // INTEGRATOR RANGE
   a_freq_range :

@@ -84,10 +84,12 @@ which runs `make lint` (Verilator and slang on both file lists), `make test`
 (Yosys reads the whole design and rejects latches, combinational loops and
 undriven or multiply driven nets), `make formal` (SymbiYosys proofs) and
 `make mutants` (the listed units' planted faults, each on a copy). After
-the tests, coverage, elaboration and the two proofs run side by side. The
-top-level tests, the coverage runs and the mutants run as many jobs at a
-time as the machine has cores (`JOBS`). `.ci/run` installs SciPy and runs
-`make ci`. A single top-level test runs with `make test-top-<name>`.
+lint, the inputs that several targets share (the top-level model and
+stimulus, the unit models and case lists) are made once, and then every
+test target, coverage, elaboration, the two proofs and the mutants run in a
+pool of `JOBS` slots (one per core), longest first. Verilator's C++ is
+compiled through ccache when it is installed. `.ci/run` installs ccache and
+SciPy and runs `make ci`. A single top-level test runs with `make test-top-<name>`.
 
 These targets run outside `make ci` and need OpenROAD-flow-scripts in
 `$FLOW_HOME`:
