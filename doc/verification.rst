@@ -130,7 +130,8 @@ The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
 ``reset_mid_sector``, ``apb_first_cycle``, ``pslverr``, ``fdts_clean``,
-``tags``, ``fir_taps``, ``fe_gain_offset`` and ``saturation_fault``.
+``tags``, ``fir_taps``, ``fe_gain_offset``, ``saturation_fault``,
+``fault_settings_commit_edge`` and ``fault_settings_replay_commit``.
 ``fir_taps`` and ``fe_gain_offset`` run some sectors
 at an SNR where the model predicts wrong decisions, because noiseless
 decisions hide an arithmetic error of a few LSBs in the front end or the
@@ -139,6 +140,17 @@ sector status, counters and interrupt status over APB. ``saturation_fault``
 checks that long runs of full-scale codes set the saturation kind of the
 sector status. ``stale_tag`` checks that buffer commands with a tag that is
 neither held nor capturing are rejected.
+``fault_settings_commit_edge`` changes one fault setting at a time
+(``FLT_SAT``, ``FLT_TA``, ``FLT_DROP``, ``FLT_SPAN_MERGE``, ``FLT_LOL``,
+``FLT_HOLDOFF`` and the erase bit of ``FLT_MASK``) with a COMMIT whose copy
+falls in the clock that samples the first beat of a sector, where the new
+value must judge its first beats, and one clock after that beat, where the
+old one must. ``fault_settings_replay_commit`` does the same for
+``ALT_FLT_TA``, ``ALT_SPAN`` and ``FLT_DROP`` with a COMMIT written one
+clock before and in the clock a pending replay pass starts. Both read
+``CNT_FAULT`` and the ``FAULT`` interrupt only where a fault kind and a
+flagged beat go together, because the register map leaves open which of
+the two "any fault" means.
 
 The tests below take the register map and the sequencing corners that the
 tests above leave out. Their expected register values come from the model's

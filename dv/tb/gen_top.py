@@ -1265,6 +1265,10 @@ import gen_tail  # noqa: E402
 
 gen_tail.register(globals())
 
+import gen_fltcfg  # noqa: E402
+
+gen_fltcfg.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
