@@ -142,12 +142,17 @@ sector status. ``stale_tag`` checks that buffer commands with a tag that is
 neither held nor capturing are rejected.
 ``fault_settings_commit_edge`` changes one fault setting at a time
 (``FLT_SAT``, ``FLT_TA``, ``FLT_DROP``, ``FLT_SPAN_MERGE``, ``FLT_LOL``,
-``FLT_HOLDOFF`` and the erase bit of ``FLT_MASK``) with a COMMIT whose copy
-falls in the clock that samples the first beat of a sector, where the new
-value must judge its first beats, and one clock after that beat, where the
-old one must. ``fault_settings_replay_commit`` does the same for
-``ALT_FLT_TA``, ``ALT_SPAN`` and ``FLT_DROP`` with a COMMIT written one
-clock before and in the clock a pending replay pass starts. Both read
+``FLT_HOLDOFF`` and the erase bit of ``FLT_MASK``, with multi-beat
+saturation windows and dropout times and the 0 values that act as 1) by a
+COMMIT that is pending while a sector drains. A probe sector whose first
+beat is sampled in the clock of the copy must have its first beats judged
+with the new value. A probe whose first beat comes one clock earlier holds
+the copy off and must be judged with the old value, and the same probe
+played after the copy with the new one. ``fault_settings_replay_commit``
+does the same for a replay pass with ``ALT_FLT_TA``, ``ALT_SPAN`` and
+``FLT_DROP``, with the COMMIT written one clock before and in the clock the
+pending pass starts. The holdoff case is judged on ``RB_GAIN`` by the
+freeze rule, because the model has no gain loop. Both tests read
 ``CNT_FAULT`` and the ``FAULT`` interrupt only where a fault kind and a
 flagged beat go together, because the register map leaves open which of
 the two "any fault" means.

@@ -24,8 +24,12 @@ SHAPED = 4  # first beats of a probe that carry its fault
 QUIET = gr.QUIET
 SAT_TWO = 0x0102  # two full-scale codes in one-beat windows
 SAT_ONE = 0x0101
+SAT_WINDOW = 0x0403  # three full-scale codes in four-beat windows
+SAT_WINDOW_ZERO = 0x0002  # a window of 0 acts as 1
 TA_STEP = (300 << 16) | 450  # clear below 300, set above 450, above any noiseless data beat pair
 DROP_ONE = 0x00010010  # envelope below 16 on one beat
+DROP_RUN = 0x00030010  # three beats
+DROP_TIME_ZERO = 0x00000010  # a time of 0 acts as 1
 MASK_NO_SAT_ERASE = 0x1E1F1F0F
 MERGE_NEAR = 8
 HOLDOFF_LONG = 255
@@ -67,8 +71,12 @@ class Case:
 
 CASES = (
     Case("saturation", "saturate", {}, {FLT_SAT: SAT_TWO}, {}),
+    Case("saturation window", "saturate", {}, {FLT_SAT: SAT_WINDOW}, {}),
+    Case("saturation window 0", "saturate", {}, {FLT_SAT: SAT_WINDOW_ZERO}, {}),
     Case("asperity", "asperity", {}, {FLT_TA: TA_STEP}, {}),
     Case("dropout", "dropout", {}, {FLT_DROP: DROP_ONE}, {}),
+    Case("dropout run", "dropout run", {}, {FLT_DROP: DROP_RUN}, {}),
+    Case("dropout time 0", "dropout", {}, {FLT_DROP: DROP_TIME_ZERO}, {}),
     Case("span merge", "two dropouts", {FLT_DROP: DROP_ONE}, {FLT_SPAN_MERGE: MERGE_NEAR},
          {FLT_SPAN_MERGE: 0}),
     # Tracking never starts, so only the acquisition limit can declare the loss.
@@ -123,6 +131,8 @@ def shaped_codes(codes, shape):
         codes[1:3] = cm.ADC_MAX
     elif shape == "dropout":
         codes[0:2] = 0
+    elif shape == "dropout run":
+        codes[0:3] = 0
     elif shape == "two dropouts":
         codes[0:2] = 0
         codes[4:6] = 0
