@@ -131,7 +131,8 @@ The top-level tests are ``random_sectors``, ``back_to_back``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
 ``reset_mid_sector``, ``apb_first_cycle``, ``pslverr``, ``fdts_clean``,
 ``tags``, ``fir_taps``, ``fe_gain_offset``, ``saturation_fault``,
-``fault_settings_commit_edge`` and ``fault_settings_replay_commit``.
+``fault_settings_commit_edge``, ``fault_settings_replay_commit`` and
+``fault_settings_after_reset``.
 ``fir_taps`` and ``fe_gain_offset`` run some sectors
 at an SNR where the model predicts wrong decisions, because noiseless
 decisions hide an arithmetic error of a few LSBs in the front end or the
@@ -151,7 +152,9 @@ the copy off and must be judged with the old value, and the same probe
 played after the copy with the new one. ``fault_settings_replay_commit``
 does the same for a replay pass with ``ALT_FLT_TA``, ``ALT_SPAN`` and
 ``FLT_DROP``, with the COMMIT written one clock before and in the clock the
-pending pass starts. The holdoff case is judged on ``RB_GAIN`` by the
+pending pass starts. ``fault_settings_after_reset`` resets the block with
+``FLT_SAT`` committed to another value and checks that the first sector
+after the release is judged with the reset value. The holdoff case is judged on ``RB_GAIN`` by the
 freeze rule, because the model has no gain loop. Both tests read
 ``CNT_FAULT`` and the ``FAULT`` interrupt only where a fault kind and a
 flagged beat go together, because the register map leaves open which of

@@ -123,6 +123,8 @@ def shaped_codes(codes, shape):
         for beat in (0, 1):
             for lane in np.argsort(-np.abs(codes[beat]))[:2]:
                 codes[beat, lane] = cm.ADC_MAX if codes[beat, lane] >= 0 else cm.ADC_MIN
+    elif shape == "full beat":
+        codes[0] = np.where(codes[0] >= 0, cm.ADC_MAX, cm.ADC_MIN)
     elif shape == "asperity":
         # Beat 0 keeps the measure of beats 0 and 1 far below 450 whatever
         # beat precedes it, and the full-scale step on beats 1 and 2 raises
@@ -376,6 +378,51 @@ def test_fault_settings_commit_edge(stim, rng):
     stim.commit()
 
 
+# RESET
+def test_fault_settings_after_reset(stim, rng):
+    """A sector right after reset is judged with the reset fault settings.
+
+    FLT_SAT is committed to a value other than its reset value, the block
+    is reset, and the first sector after the release carries full-scale
+    codes on beat 0. Eight of them are flagged by the reset value (8 codes
+    in 16-beat windows) and were not by the quiet value before the reset.
+    Two are flagged by the one-code value before the reset and not by the
+    reset value.
+    """
+    reset_values = {addr: cm.reset_value(name) for name, addr, _ in cm.RESET_TABLE
+                    if addr in BASE}
+    for before, shape in ((QUIET[FLT_SAT], "full beat"), (SAT_ONE, "saturate")):
+        fault_setup(stim)
+        stim.write(FLT_SAT, before)
+        stim.commit()
+        data = gr.top.random_data(rng, BYTES)
+        probe = gr.fault_sector(rng, data, preamble=PREAMBLE)
+        codes = shaped_codes(probe.codes, shape)
+        stim.faults = fault_settings({**BASE, FLT_SAT: before})
+        flagged_before = bool(previous_free(stim, codes, False).flagged.any())
+
+        stim.note(f"reset with FLT_SAT 0x{before:04x} active, then a sector with {shape} codes")
+        stim.reset(3)
+        stim.fault_count = 0
+        stim.replays = 0
+        stim.values = reset_values
+        stim.faults = fault_settings(reset_values)
+        tag = stim.next_tag
+        stim.next_tag = (tag + 1) % cm.TAG_MOD
+        result, faults, _ = expect_live(stim, codes, tag, False)
+        if flagged_before == bool(faults.flagged.any()) or not result.frame.found:
+            raise cm.ModelError("after reset: the probe is judged alike before and after the reset")
+
+        # The gate rises in the second clock after the release. A gate high
+        # in the first one can be taken as already high at the release, and
+        # then starts no sector.
+        gr.zero_beats(stim, 1)
+        gr.emit_beats(stim, codes, 1)
+        gr.zero_beats(stim, 12)
+        stim.wait_sectors()
+        gr.check_faulty(stim)
+
+
 # REPLAY CASES
 @dataclasses.dataclass
 class ReplayCase:
@@ -517,6 +564,7 @@ def test_fault_settings_replay_commit(stim, rng):
 
 TESTS = {
     "fault_settings_commit_edge": test_fault_settings_commit_edge,
+    "fault_settings_after_reset": test_fault_settings_after_reset,
     "fault_settings_replay_commit": test_fault_settings_replay_commit,
 }
 
