@@ -133,7 +133,9 @@ The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
 ``reset_mid_sector``, ``apb_first_cycle``, ``pslverr``, ``fdts_clean``,
-``tags``, ``fir_taps``, ``fe_gain_offset`` and ``saturation_fault``.
+``tags``, ``fir_taps``, ``fe_gain_offset``, ``saturation_fault``,
+``fault_settings_commit_edge``, ``fault_settings_replay_commit`` and
+``fault_settings_after_reset``.
 ``fir_taps`` and ``fe_gain_offset`` run some sectors
 at an SNR where the model predicts wrong decisions, because noiseless
 decisions hide an arithmetic error of a few LSBs in the front end or the
@@ -142,6 +144,24 @@ sector status, counters and interrupt status over APB. ``saturation_fault``
 checks that long runs of full-scale codes set the saturation kind of the
 sector status. ``stale_tag`` checks that buffer commands with a tag that is
 neither held nor capturing are rejected.
+``fault_settings_commit_edge`` changes one fault setting at a time
+(``FLT_SAT``, ``FLT_TA``, ``FLT_DROP``, ``FLT_SPAN_MERGE``, ``FLT_LOL``,
+``FLT_HOLDOFF`` and the erase bit of ``FLT_MASK``, with multi-beat
+saturation windows and dropout times and the 0 values that act as 1) by a
+COMMIT that is pending while a sector drains. A probe sector whose first
+beat is sampled in the clock of the copy must have its first beats judged
+with the new value. A probe whose first beat comes one clock earlier holds
+the copy off and must be judged with the old value, and the same probe
+played after the copy with the new one. ``fault_settings_replay_commit``
+does the same for a replay pass with ``ALT_FLT_TA``, ``ALT_SPAN`` and
+``FLT_DROP``, with the COMMIT written one clock before and in the clock the
+pending pass starts. ``fault_settings_after_reset`` resets the block with
+``FLT_SAT`` committed to another value and checks that the first sector
+after the release is judged with the reset value. The holdoff case is judged on ``RB_GAIN`` by the
+freeze rule, because the model has no gain loop. Both tests read
+``CNT_FAULT`` and the ``FAULT`` interrupt only where a fault kind and a
+flagged beat go together, because the register map leaves open which of
+the two "any fault" means.
 
 The tests below take the register map and the sequencing corners that the
 tests above leave out. Their expected register values come from the model's
