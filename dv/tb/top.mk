@@ -19,13 +19,13 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-# retimed_noseed_ppm: the passes that run deliver every bit right and decide
-# the preamble right from TR_SWITCH on, but the first two (-1,000 ppm) post
-# loss of lock and erase from it (11,123 and 13,956 data bits). The
-# second-pair estimate sets F to the limit L = 67,109 at beat 39, and this
-# offset needs F at L itself, so the integrator has no headroom. The third pass
-# and others at -1,000 and +1,000 ppm do too (7 of the 12), and 2 of the 8
-# at +-500 ppm.
+# retimed_noseed_ppm: every pass delivers every bit right (no unerased wrong
+# bit) and decides the preamble right from TR_SWITCH on, but 7 of the 12
+# passes at -1,000 and +1,000 ppm and 2 of the 8 at -500 and +500 ppm post
+# loss of lock and erase from it (6,659 to 15,595 data bits). At 1,000 ppm
+# the second-pair estimate puts F at the limit L = 67,109, which is the
+# offset itself, so the integrator has no headroom. At 500 ppm F swings
+# between about 22,000 and 46,000 with the period of one raw-sample slip.
 # retimed_noseed_zps_off: with ZPS_EN = 0 no move takes out the captured
 # phase, and acquisition uses no error before TR_SWITCH, because S follows
 # the second pair (about beat 40). Tracking starts up to 0.5 UI off, five of
