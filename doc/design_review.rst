@@ -581,14 +581,18 @@ before its fix.
        the rest, the phase stays up to 0.21 UI off until about beat 226, and
        two data bits come out wrong and unerased.
      - High (unerased wrong bits on a retry)
-     - Open. No setting of the alternate gains meets the lock rule here.
-       Counting ``TR_SWITCH`` from the slew beat was built and run and did
-       not cure it, because acquisition at the reset gain pulls in
-       frequency more slowly than tracking and tracking on the preamble
-       moves the phase by up to 0.2 UI. A frequency estimate in the
-       retimed pass, or a narrower retimed lock claim, is needed.
-     - ``make test-top`` (``retimed_slip_short_pad``, a listed known
-       failure).
+     - A retimed pass whose capture offers no seed measures a second
+       zero-phase-start pair 16 beats after the first (``crb_tr_drift``),
+       sets *F* from the drift between them, moves again with a lead of
+       12.5 clocks at the new *F* (a retimed beat shows the accumulator 7
+       clocks late), and starts its schedule from that move. No setting of
+       the alternate gains had met the lock rule, and counting
+       ``TR_SWITCH`` from the slew beat had not cured it. Without the lead
+       the +1,000 ppm case gave 11 wrong bits.
+     - ``make test-top`` (``retimed_slip_short_pad`` at -1,000 and +1,000
+       ppm, 0 wrong and 0 erased bits). ``crb_tr_sva`` checks that no
+       detector error is used and *F* holds while the pass waits for its
+       second pair. Rows 44 and 45 are what remains.
    * - 42
      - Two mutant rows left the table with their lines, and no row sat on
        the logic added for the release (the per-stage freeze delay lines,
@@ -630,3 +634,62 @@ before its fix.
        inputs to outputs at WC: worst +119.4 ps (``sfe_fullscale`` to
        ``frc_beat_fault``) against -7.0 ps for the earlier RTL in the same
        run. ``make test-top``, and ``make pnr-crb_frc`` (see the README).
+   * - 44
+     - A retimed pass without a seed at 1,000 ppm sets *F* to the limit
+       *L* = 67,109, which equals the offset, so its integrator has no
+       headroom, and at 500 ppm *F* swings between about 22,000 and 46,000
+       with the period of one raw-sample slip. The pair estimate is noisy
+       (two beats per pair, the interpolator resolves the phase to 4
+       steps), so *F* can start 150 to 250 ppm off. Every bit is delivered
+       right, but the lock detector declares loss of lock and the pass
+       erases from there.
+     - High (erasures on a retry that should be clean)
+     - Open. A retimed limit above 1,000 ppm and a longer estimate (more
+       beats per pair) are the candidates.
+     - ``make test-top`` (``retimed_noseed_ppm``, a listed known failure:
+       7 of 12 passes at +-1,000 ppm and 2 of 8 at +-500 ppm post loss of
+       lock, 3 of 3 at 0 ppm pass, no unerased wrong bit in any).
+   * - 45
+     - With ``ZPS_EN`` = 0 a retimed pass without a seed makes no move, and
+       because its schedule starts from the second pair, acquisition gets
+       about one beat before ``TR_SWITCH``, so tracking starts up to 0.5 UI
+       off.
+     - High (a missed sync mark on a retry)
+     - Open. Taking *S* from the first pair when ``ZPS_EN`` = 0, or
+       counting ``TR_SWITCH`` from *S*, are the candidates.
+     - ``make test-top`` (``retimed_noseed_zps_off``, a listed known
+       failure: 5 of 6 passes miss the mark, the sixth posts loss of lock).
+   * - 46
+     - The bound checker ``a_itp_idle`` required the replay phase to hold
+       at 0 from the clock the pass flag falls, while the specification
+       lets the accumulator add *F* until the second clock after the pass's
+       last beat. A pass that wraps to phase 0 in its last beat stopped
+       the run.
+     - Low (checker)
+     - The checker holds the phase at 0 once the pass flag has been low
+       for three clocks.
+     - ``make test-top`` (``retimed_noseed_ppm`` runs all 23 passes).
+   * - 47
+     - The fault detectors read a copy of their settings one clock after
+       the active set (row 43), so a commit whose copy falls in the clock
+       that samples a sector's first beat could leave that sector's first
+       beats judged with the old settings. The same holds for a pass
+       started next to a commit and for the first sector after a reset.
+     - Medium
+     - None needed. The first beat reaches the detectors four clocks after
+       it is sampled, and a pass starts only after the copy.
+     - ``make test-top`` (``fault_settings_commit_edge``,
+       ``fault_settings_replay_commit``, ``fault_settings_after_reset``:
+       the copy clock and the clock before it, both ways round, for every
+       live fault setting and for ``ALT_FLT_TA``, ``ALT_SPAN`` and
+       ``FLT_DROP`` in a pass).
+   * - 48
+     - On two cores ``.ci/run`` needed about 4,500 s even with its work
+       spread perfectly, because the test step ran its targets one at a
+       time and every mutant recompiled its whole model.
+     - Medium
+     - Verilator's C++ goes through ccache with one object per generated
+       file, the inputs that several targets read are made once, every
+       target then runs in a pool of ``JOBS`` slots longest first, and
+       the mutant baselines start from the made stimulus.
+     - ``.ci/run`` pinned to two cores (see the README's CI time).
