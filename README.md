@@ -64,10 +64,11 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. A retimed replay at +1,000 ppm that gets no
-frequency seed can still deliver wrong, unerased bits
-(`retimed_slip_short_pad`, a listed known failure), and the layout of
-several units is unfinished or misses timing (see Layout and the known
+Release 1.0 is not declared. Retimed replays of captures that offer no
+frequency seed can still post loss of lock and erase good data at 500 and
+1,000 ppm, and miss the sync mark with `ZPS_EN` = 0 (`retimed_noseed_ppm`
+and `retimed_noseed_zps_off`, listed known failures), and the FDTS lane and
+context offset miss setup when laid out alone (see Layout and the known
 issues).
 
 ## Running
@@ -140,7 +141,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on (latest first correct symbol 143) and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 69.7 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
-| Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | -1,000 ppm: every byte, no erasure (the last symbols come from the capture tail). +1,000 ppm: 2 wrong, unerased bits (data bits 194 and 197), a listed known failure | `make test-top-retimed_slip_short_pad` |
+| Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
+| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit and no preamble decision error from symbol 384 in any pass, but 7 of the 12 passes at +-1,000 ppm and 2 of the 8 at +-500 ppm post loss of lock and erase 6,659 to 15,595 bits (3 of 3 at 0 ppm clean), a listed known failure | `make test-top-retimed_noseed_ppm` |
+| The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 5 of 6 miss the sync mark, the sixth posts loss of lock, a listed known failure | `make test-top-retimed_noseed_zps_off` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
 | One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case | `make test-top-spans_asperity` |
 | Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 830 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
@@ -315,25 +318,25 @@ Features and targets that are not met:
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
-- `retimed_slip_short_pad` fails and is listed as a known failure in
-  `dv/tb/top.mk`. Its +1,000 ppm retimed replay delivers two wrong, unerased
-  bits near the start of the data (data bits 194 and 197); the -1,000 ppm
-  replay, which needs the capture tail for its last symbols, is right. The
-  live loop is off in this test, so the retimed pass gets no frequency seed
-  and starts from 0, its acquisition runs only from beat 33 to 47 (the
-  zero-phase start measures the beats after the recorded slew beat while
-  `TR_SWITCH` counts from the start of the pass), and tracking pulls in the
-  rest, so the phase stays up to 0.21 UI from its settled value until about
-  beat 226 (`+retimed_trace`). The drift from the zero-phase start until the
-  first correction reaches the samples is about 0.16 UI at 1,000 ppm, so no
-  setting of the alternate gains meets the phase half of the lock rule
-  there; higher tracking gains make the retimed loop slip. Counting
-  `TR_SWITCH` from the slew beat was tried and left the two bits wrong (and
-  broke `tail_retimed_ppm`), because at the reset alternate gains
-  acquisition pulls in frequency more slowly than tracking and tracking on
-  the preamble moves the phase by up to 0.2 UI. The fix, a frequency
-  estimate in the retimed pass or a retimed lock claim narrowed in the
-  specification, is open.
+- `retimed_noseed_ppm` fails and is listed as a known failure in
+  `dv/tb/top.mk`. A retimed pass whose capture offers no seed (the live
+  loop off) sets its frequency from the drift between two zero-phase-start
+  pairs 16 beats apart. Every pass of the test delivers every bit right,
+  but 7 of the 12 passes at +-1,000 ppm and 2 of the 8 at +-500 ppm post
+  loss of lock and erase from there. At 1,000 ppm the estimate puts *F* at
+  the retimed limit, which is the offset itself, so the loop has no
+  headroom. At 500 ppm *F* swings between about 22,000 and 46,000 with the
+  period of one raw-sample slip, and the two-beat pairs leave the estimate
+  150 to 250 ppm off. The same passes erased more before the estimate (8
+  of 23 failed, 6 of them at +-500 ppm).
+- `retimed_noseed_zps_off` fails and is listed as a known failure. With
+  `ZPS_EN` = 0 a pass without a seed makes no move, and its schedule starts
+  from the second pair, so acquisition gets about one beat before
+  `TR_SWITCH` and tracking starts up to 0.5 UI off. 5 of 6 passes miss the
+  sync mark and the sixth posts loss of lock.
+- The lock rule is met by a retimed pass without a seed only where these
+  tests show it. The testbench cannot see the sampling phase of a replayed
+  sample, so only the decision half of the rule is checked on replays.
 - The plan's budget has the first acquisition correction reaching the ADC by
   about symbol 216. It now arrives at symbol 240 to 264, because the DFT,
   CORDIC and word registers and the 4-clock external delay add up to 14
@@ -416,6 +419,17 @@ Open points and weaknesses:
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
+- With `LOOP_EN` = 0 and `ZPS_EN` = 1, the accumulator is loaded with
+  `TR_PHASE` at clock *c0* - 1, after beats 2 and 3 were sampled with the
+  previous sector's word, so the live move is off by the difference. An
+  identical 0 ppm sector decoded alone but missed its mark after a sector
+  that left the word at 0x56 (a probe, not a test of the suite).
+- A read gate first sampled high in the first clock after the reset is
+  released starts no sector, and one raised a clock later starts one
+  normally (a probe). The specification does not say which is meant.
+- `CNT_FAULT` and `IRQ_STATUS.FAULT` count a sector with a flagged beat, so
+  a saturation fault whose erase bit is clear in `FLT_MASK` is not counted.
+  The fault-settings tests skip those two reads in that case.
 - `CNT_FAULT` and `IRQ_STATUS.FAULT` count a replay pass that is flagged only
   by its recorded spans. The specification does not say whether they
   should.
