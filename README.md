@@ -327,8 +327,10 @@ Features and targets that are not met:
   the retimed limit, which is the offset itself, so the loop has no
   headroom. At 500 ppm *F* swings between about 22,000 and 46,000 with the
   period of one raw-sample slip, and the two-beat pairs leave the estimate
-  150 to 250 ppm off. The same passes erased more before the estimate (8
-  of 23 failed, 6 of them at +-500 ppm).
+  150 to 250 ppm off. On the RTL before the estimate 8 of the 23 failed
+  (6 of the 8 at +-500 ppm, 2 of the 12 at +-1,000 ppm, seen with the
+  checker `a_itp_idle` removed on a copy), so the estimate helps at 500 ppm
+  and makes 1,000 ppm worse.
 - `retimed_noseed_zps_off` fails and is listed as a known failure. With
   `ZPS_EN` = 0 a pass without a seed makes no move, and its schedule starts
   from the second pair, so acquisition gets about one beat before
