@@ -693,3 +693,33 @@ before its fix.
        target then runs in a pool of ``JOBS`` slots longest first, and
        the mutant baselines start from the made stimulus.
      - ``.ci/run`` pinned to two cores (see the README's CI time).
+   * - 49
+     - A retimed pass without a seed measures its second pair on beats
+       *b* + 17 and *b* + 18 (up to symbol 303 for the slew beats of live
+       captures), and no rule ties the preamble length to that, so a legal
+       preamble of 256 symbols would give *F* from the sync mark or data.
+     - High (a lost retry)
+     - Open. A rule that the preamble holds at least 8 (*b* + 19) symbols,
+       or a fallback to the first pair when it does not, is the candidate.
+     - None yet. Found by reading the RTL against the specification.
+   * - 50
+     - The zero-phase-start pairs ignore the timing freeze, so a fault or a
+       recorded span on beat *b* + 1, *b* + 2, *b* + 17 or *b* + 18 still
+       feeds the angle. Before the estimate that gave only a wrong move,
+       which acquisition pulls back. In a pass without a seed it also sets
+       *F*, which nothing integrates away.
+     - High (a lost retry)
+     - Open. Gating the estimate on a clean freeze line for the four beats,
+       with the fallback of row 49, is the candidate.
+     - None yet. Found by reading.
+   * - 51
+     - The lead of the second move adds a path from the CORDIC angle
+       register through the drift, clamp, product by 25, rounding and move
+       to the replay accumulator and the slew count, about 57 generic gate
+       levels against 21 without the lead in a scratch synthesis of those
+       lines. The drift block also repeats the pair spacing and the
+       retimed limit of ``crb_tr`` as constants of its own.
+     - Low
+     - Open. The lead can be formed from *d* in parallel with the clamp,
+       and the constants can move to ``crb_defs.vh``.
+     - ``make pnr-crb_tr`` (see the README) times the unit after routing.

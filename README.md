@@ -336,6 +336,12 @@ Features and targets that are not met:
   from the second pair, so acquisition gets about one beat before
   `TR_SWITCH` and tracking starts up to 0.5 UI off. 5 of 6 passes miss the
   sync mark and the sixth posts loss of lock.
+- A retimed pass without a seed measures its second pair on beats *b* + 17
+  and *b* + 18, and no rule ties the preamble length to that, so a legal
+  256-symbol preamble would set *F* from the sync mark or data. The pairs
+  also ignore the timing freeze, so a defect on a measured beat sets a
+  wrong *F*. A pass that ends before its second pair posts no lock and no
+  loss of lock. None of these has a test.
 - The lock rule is met by a retimed pass without a seed only where these
   tests show it. The testbench cannot see the sampling phase of a replayed
   sample, so only the decision half of the rule is checked on replays.
