@@ -159,28 +159,28 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this tree (commit d9a04fe; later commits change no RTL).
+of this tree (commit 0e09856; later commits change no RTL).
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 252,139 | 70,000 |
-| `crb_fdts` | 204,627 | 90,000 |
-| `crb_eq` | 60,990 | 20,000 |
-| `crb_regs` | 25,346 | 12,000 |
+| `crb_vit` | 252,371 | 70,000 |
+| `crb_fdts` | 208,427 | 90,000 |
+| `crb_eq` | 60,838 | 20,000 |
+| `crb_regs` | 25,160 | 12,000 |
 | `crb_itp` | 25,028 | 15,000 |
-| `crb_tr` | 16,359 | |
+| `crb_tr` | 17,597 | |
 | `crb_sfe` | 14,220 | |
-| `crb_frc` | 11,293 | |
+| `crb_frc` | 11,468 | |
 | `crb_sync` | 4,086 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 616,342 | about 225,000 |
+| Total | 621,449 | about 225,000 |
 
 The worst setup slack is +511.4 ps at 3,125 ps with 50 ps of uncertainty and
 the derived input delays, on the half-clock path from the capture tail's
 state in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
-The run took 1 hour 57 minutes with three jobs on a machine shared with
-layouts and simulations, and peaked at 3.0 GB.
+The run took 59 minutes with three jobs on a machine shared with layouts and
+a CI run, and peaked at 3.0 GB.
 
 ### Layout
 
