@@ -1115,7 +1115,7 @@ same files on the simulation list.
   written byte with no erasure and the right flags and tag, and the status,
   counters, ``BUF_STATUS`` and ``irq`` are read after each pass.
 
-On the netlist of this tree's RTL (commit d9a04fe):
+On the netlist of this tree's RTL (commit 0e09856):
 
 .. list-table::
    :header-rows: 1
@@ -1126,11 +1126,11 @@ On the netlist of this tree's RTL (commit d9a04fe):
      - Run time
    * - ``make gls-reset``
      - pass, 339 clocks, no unknown control output
-     - 4 min 39 s, with a 2 min 15 s compile that peaks at 6.8 GB, on a
+     - 2 min 19 s, after a 1 min 32 s compile that peaks at 6.9 GB, on a
        machine shared with layouts and a CI run
    * - ``make gls-sector``
      - pass, 256 beats over 844 clocks, 0 errors
-     - 14 min 56 s, on the same shared machine
+     - 8 min 37 s, on the same shared machine
 
 A planted unknown on ``dec_abort``, a wrong expected byte, a missing
 netlist and a stimulus line with missing fields each made a run fail, on

@@ -266,14 +266,14 @@ added.
 
 ### Gate-level simulation
 
-The synthesized netlist of this tree's RTL (commit d9a04fe) runs in Icarus
+The synthesized netlist of this tree's RTL (commit 0e09856) runs in Icarus
 Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
 macro, from unknown initial values (details in the verification notes).
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 4 min 39 s on a shared machine | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats, 0 errors, 14 min 56 s on a shared machine | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 2 min 19 s after a 1 min 32 s compile that peaks at 6.9 GB, on a shared machine | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats, 0 errors, 844 clocks, 8 min 37 s on a shared machine | `make gls-sector` |
 
 ### CI time
 
