@@ -153,8 +153,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.3 % (2,263 of 2,279), branches 97.4 % (1,106 of 1,135), cover points 54 of 54 | `make coverage` |
-| Mutants, 60 rows over every unit (36 in control logic, 23 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 57 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,308 of 2,323), branches 97.6 % (1,129 of 1,157), cover points 55 of 55 | `make coverage` |
+| Mutants, 64 rows over every unit (38 in control logic, 27 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 61 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -277,22 +277,23 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` (`make ci`) on a clean clone of this tree (commit 1123189;
-later commits change only documents and raise the mutant step's time limit
-from 3,600 to 5,400 s) with an empty home folder, on all eight cores,
-passed in 2,651 s (44 minutes): lint 34 s, test 710 s, then coverage, elab
-and the two proofs side by side in 623 s, and mutants 1,277 s. Layout and
-synthesis jobs pinned to six of the eight cores and a gate-level
-simulation ran beside it the whole time, so these are not the times of a
-machine to itself. In it `make coverage` met every measure and `make
-mutants` ran all 60 rows: 57 killed, 2 proved equivalent and 1 waived.
+A full `.ci/run` (`make ci`) on a clean clone of this tree (commit 0dfeb47;
+later commits change only documents) with an empty home folder, pinned to
+two cores (`taskset -c 0,1`, so `JOBS` is 2), passed in 3,925 s (65
+minutes) with 6,921 s of user CPU time: lint 31 s, the shared models and
+stimulus 270 s, then a pool of two slots in which formal-replay took 529 s,
+coverage 667 s, formal-fdts 256 s, the test targets 370 s summed, elab 44 s
+and the mutants 2,696 s. Four layouts, the synthesis and the gate-level
+runs had the other six cores and most of the memory the whole time, so this
+is not the time of a two-core machine to itself. In it `make coverage` met
+every measure and `make mutants` ran all 64 rows: 61 killed, 2 proved
+equivalent and 1 waived.
 
-A two-core run of this tree was not made. One of the tree before the last
-mutant-runner change (b806747), pinned to two cores beside the same jobs,
-had passed lint (63 s), test and the checks (coverage 971 s, elab 101 s,
-formal-fdts 742 s, formal-replay 1,038 s) when we stopped it in the mutant
-step, which then still built a baseline for every single-test row. The
-last two-core run that finished (a4d745e, 37 mutant rows) took 2,500 s.
+The same run on the tree before the last four mutant rows and the last
+seven top-level tests (commit 817c3c4, beside other layouts) passed in
+3,086 s with a mutant step of 1,861 s. The four rows on the retimed
+frequency estimate are each killed only by `retimed_slip_short_pad`, one
+of the slower tests, so most of the difference is theirs and the load.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input.
