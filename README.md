@@ -293,7 +293,8 @@ The same run on the tree before the last four mutant rows and the last
 seven top-level tests (commit 817c3c4, beside other layouts) passed in
 3,086 s with a mutant step of 1,861 s. The four rows on the retimed
 frequency estimate are each killed only by `retimed_slip_short_pad`, one
-of the slower tests, so most of the difference is theirs and the load.
+of the slower tests. How much of the difference is theirs and how much is
+the heavier load was not measured.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input.
