@@ -1142,58 +1142,26 @@ Release runs
 
 For the release tree we ran the following, and nothing else:
 
-- ``.ci/run`` on a clean clone of commit 1123189 with an empty home folder
-  on the eight cores of the development machine, with layout and synthesis
-  jobs pinned to six of them and a gate-level run beside it: passed in
-  2,651 s (lint, every ``make test`` target, coverage, elab, both proofs,
-  all 60 mutants). Later commits change only documents and the mutant
-  step's time limit.
-- ``make synth`` on commit d9a04fe (no RTL change since), then ``make
+- ``.ci/run`` on a clean clone of commit 0dfeb47 with an empty home
+  folder, pinned to two cores, beside layouts, the synthesis and the
+  gate-level runs on the other six: passed in 3,925 s (lint, every ``make
+  test`` target, coverage, elab, both proofs, all 64 mutants). Later
+  commits change only documents. No eight-core run of this tree was made.
+- ``make test-top`` on the merged tree before that, and each new test on
+  its own while it was written. ``make test-top-retimed_noseed_ppm`` was
+  also run with the checker ``a_itp_idle`` removed, on a copy, to see every
+  pass on the RTL before and after the frequency estimate.
+- ``make synth`` on commit 0e09856 (no RTL change since), then ``make
   gls-reset`` and ``make gls-sector`` on its netlist (above).
 - ``make pnr-<unit>`` for every unit but ``crb_fdts``, whose parts were run
-  instead; the README gives which runs finished and which were stopped.
+  instead. The README gives which runs finished and on which source.
 - ``make formal-replay-induct`` was not rerun for the capture tail, and its
   harness holds ``CAPT_TAIL`` at 0, so the tail is checked only in
   simulation.
-
-A two-core run of the release tree was not made. After the change to the
-CI mechanics (models compiled through ccache, shared inputs made once, a
-pool of ``JOBS`` slots), we ran ``.ci/run`` on a clean clone of commit
-817c3c4 with an empty home folder, pinned to two cores (``taskset -c
-0,1``, so ``JOBS`` is 2). Layout, synthesis and other team runs shared the
-machine, and the load average was 13.5 on its eight cores when we looked
-early in the run. The run
-passed in 3,086 s (51 min) with 5,131 s of user CPU time, against 9,110 s
-for the eight-core run above. The coverage figures and the mutant results
-(57 killed, 2 proved equivalent, 1 waived) are those of the eight-core run.
-
-.. list-table:: Two-core ``.ci/run`` of commit 817c3c4
-   :header-rows: 1
-
-   * - Step
-     - Time
-   * - lint
-     - 54 s
-   * - shared models and stimulus (``ci-shared``)
-     - 352 s
-   * - formal-replay
-     - 533 s
-   * - coverage
-     - 499 s
-   * - formal-fdts
-     - 278 s
-   * - test-fdts-model
-     - 153 s
-   * - test-vit-ber
-     - 87 s
-   * - elab
-     - 68 s
-   * - the other seven test targets, times summed
-     - 72 s
-   * - mutants, started 13.5 min into the pool
-     - 1,861 s
-
-The pool steps overlap, so their times do not add up to the total.
+- The retimed frequency estimate was read against the specification and
+  its arithmetic checked exhaustively in a scratch testbench (0 mismatches
+  over 430,080 cases of drift, first move and lead). The open findings of
+  that reading are rows 49 to 51 of the review table.
 
 Open test plan
 --------------
