@@ -1178,6 +1178,11 @@ These cases have no test yet, although their features are built:
   capture that started inside a tail, and a waiting capture discarded in
   mid-tail;
 
+- retimed pass without a seed: a preamble shorter than the second pair, a
+  freeze or recorded span on a measured beat, a pass that ends or is
+  pre-empted before its second pair, back-to-back passes without a seed,
+  and a retimed pass with ``LOOP_EN`` = 0;
+
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
   ends.
