@@ -218,51 +218,64 @@ context offset have no flops, so their paths run from port to port through
 both port delays, 785 ps in all, where in `crb_fdts` they sit between
 registers. `crb_vit` is laid out with one engine.
 
-Slack is in ps at WC and BC, after routing unless the result says
-otherwise. Every run below used the RTL of this tree.
+Slack is in ps at WC and BC after routing. Every run below used this tree's
+RTL of its unit and this tree's SDC. A unit whose files did not change ran
+from an earlier copy of the source (the equalizer and `crb_sync` from the
+source of the SDC change), and some detailed routes were restarted from
+the global route of an earlier run with the same RTL after they had been
+stopped for memory.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `crb_sync` | full | 4,041 / 4,851 | 2,071.34 | +1,140.41 / +7.80 | +1,476.12 / +26.57 | 0 | 0 of 4,546 | pass | `make pnr-crb_sync` |
-| `crb_tr` | full | 15,122 / 16,003 | 4,001.70 | +189.64 / +31.67 | +1,045.39 / +28.72 | 0 | 0 of 15,661 | pass | `make pnr-crb_tr` |
-| `crb_frc` | full | 10,434 / 14,181 | 4,015.12 | -8.15 / +20.09 | +421.45 / +21.81 | 0 | 0 of 14,022 | fails setup on one path | `make pnr-crb_frc` |
+| `crb_sfe` | full | 14,572 / 15,474 | 3,785.57 | +142.03 / +37.08 | +1,010.64 / +28.32 | 0 | 0 of 15,127 | pass | `make pnr-crb_sfe` |
+| `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +30.29 / +49.59 | +928.62 / +17.34 | 0 | 0 of 62,719 | pass | `make pnr-crb_eq` |
+| `crb_tr` | full | 15,980 / 16,850 | 4,183.76 | +137.29 / +26.75 | +1,017.62 / +26.62 | 0 | 0 of 16,491 | pass | `make pnr-crb_tr` |
+| `crb_itp` | full | 24,478 / 24,971 | 6,635.24 | +571.20 / +44.96 | +1,211.63 / +31.92 | 0 | 0 of 24,064 | pass | `make pnr-crb_itp` |
+| `crb_frc` | full | 10,685 / 15,093 | 4,165.67 | +63.80 / +19.98 | +458.04 / +19.77 | 0 | 0 of 14,913 | pass | `make pnr-crb_frc` |
+| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +695.71 (all corners) / +26.77 (BC) after global route | | | | detailed route not finished | `make pnr-crb_regs` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +309.32 (all corners) / +62.67 (BC) after global route | | | | detailed route not finished | `make pnr-crb_ram_sp` |
+| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,240.47 (all corners) / +16.70 (BC) after global route | | | | detailed route not finished | `make pnr-crb_vit` |
 | `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +35.87 / +212.83 | +449.67 / +153.86 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
-| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route stopped | `make pnr-crb_fdts_ctx_offset` |
-| `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +39.17 (all corners) / +17.13 (BC) after global route | | | | detailed route not run | `make pnr-crb_eq` |
-| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +695.71 (all corners) / +26.77 (BC) after global route | | | | detailed route killed | `make pnr-crb_regs` |
-| `crb_itp` | full | 24,478 / 24,971 | 6,635.24 | +538.15 (all corners) / +27.56 (BC) after global route | | | | detailed route stopped | `make pnr-crb_itp` |
-| `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +309.32 (all corners) / +62.67 (BC) after global route | | | | detailed route killed | `make pnr-crb_ram_sp` |
-| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route stopped | `make pnr-crb_fdts_lane` |
+| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
+| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
 
 Recovery and removal of the reset, checked after the clock tree, are met at
-both corners in every unit that finished. The `crb_frc` miss is the one
-path from the `regs_flt_sat` input through the saturation detector to the
-`frc_beat_fault` output, which has 785 ps between the port delays. All the
-layouts of this table ran side by side on the 8-core, 23 GB machine of the
-development flow, beside a synthesis run and simulations, so their times
-(`crb_sync` 1 hour 9 minutes with two cores, `crb_tr` 1 hour 52 minutes and
-`crb_frc` 2 hours 6 minutes with two cores each, each below 4.5 GB) are not
-those of a machine to themselves. The kernel's out-of-memory killer ended
-the detailed routes of `crb_ram_sp` (at 5.6 GB, 60 % through its first
-pass after 55 minutes) and `crb_regs` (at 5.2 GB). We stopped those of
-`crb_itp` (restarted later from its global route, it had not finished its
-second routing pass when we stopped), `crb_fdts_lane` and
-`crb_fdts_ctx_offset` to free memory and time, and `crb_eq` reached its
-detailed route with 1.7 GB at most but was stopped there for memory and
-time, so the equalizer was never laid out alone. Runs of `crb_sfe` and
-`crb_vit` on this SDC were stopped for memory too.
+both corners in every unit with reset flops. The routed clock reaches the
+earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 73.0 ps at
+BC, after the 67.9 ps that the minimum input delay assumes, and those of
+`crb_sync` at 56.6 ps, before it (see above).
 
-The last passing layouts of `crb_sfe` and `crb_vit` used the earlier SDC,
-with input delays of 0 and 937.5 ps, on RTL that has not changed since
-(`crb_sfe` at 4004426, `crb_vit` at e209a98). `crb_itp` also passed on that
-SDC at 4004426, before its pass-length input for the capture tail was
-added.
+The equalizer's detailed route ran as the only layout on the machine (1
+hour 44 minutes with six threads, peaking at 18.4 GB), with simulations
+beside it, the first steps of `crb_frc` for its last 50 minutes and the
+synthesis for its last 6. The other layouts ran two to five at a time on
+the 8-core, 23 GB machine of the development flow, beside the synthesis,
+gate-level runs and a two-core CI run, so their times (`crb_tr` 1 hour 4 minutes with
+two threads at 4.7 GB, the restarted detailed routes of `crb_frc` 51
+minutes, `crb_sfe` 40 minutes and `crb_itp` 1 hour 28 minutes at up to 7.0
+GB) are not those of a machine to themselves. A layout that ran short of
+memory was paused and resumed, or stopped and restarted from its global
+route, and the figures above are all from runs that finished.
+
+The detailed routes of `crb_regs`, `crb_ram_sp`, `crb_vit`, `crb_fdts_lane`
+and `crb_fdts_ctx_offset` did not finish. Each was started from its global
+route two or three times, and each time it was killed by the kernel's
+out-of-memory killer or stopped by us when several routes together ran out
+of memory (`crb_regs` needs 7.4 GB in its first routing pass) or out of
+time. Their rows give the global-route figures, which the flow reports as
+the worst setup over both corners and the worst hold at BC. The lane and
+the context offset miss setup there on paths from port to port (offset
+inputs to conditional decisions, decision feedback to offsets), which get
+only 785 ps between the port delays when they are laid out alone and sit
+between the registers of `crb_fdts` in the design.
+
+The last full layout of `crb_vit` used the earlier SDC, with input delays of
+0 and 937.5 ps, on RTL that has not changed since (e209a98).
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 35,712 | 9,254.44 | +1,322.79 / +44.91 | +1,796.35 / +16.55 | 0 | 0 of 34,420 | `make pnr-crb_vit` |
-| `crb_sfe` | full | 14,572 / 16,426 | 3,785.57 | +335.84 / +64.67 | +1,326.40 / +19.91 | 0 | 0 of 16,078 | `make pnr-crb_sfe` |
-| `crb_itp` (RTL 4004426) | full | 24,735 / 26,265 | 6,681.10 | +760.37 / +64.62 | +1,514.09 / +27.59 | 0 | 0 of 25,342 | `make pnr-crb_itp` |
 
 ### Gate-level simulation
 
@@ -303,20 +316,16 @@ the noise variance at the Viterbi input.
 
 Features and targets that are not met:
 
-- `make pnr` on the derived input delays passes for `crb_sync`, `crb_tr`
-  and the FDTS lookahead chain. `crb_frc` misses setup by 8.15 ps at WC on
-  one path from the `regs_flt_sat` input to the `frc_beat_fault` output,
-  which has only 785 ps between the port delays (registering that flag
-  would cure it). `crb_eq`, `crb_regs`, `crb_itp` and `crb_ram_sp` reached
-  global route with every slack met but have no detailed route, because
-  the routes were killed or stopped for memory and time on a shared
-  machine. The FDTS lane misses setup by 358.5 ps after global route on its
-  path from the offset inputs to the conditional decisions, which has only
-  785 ps between the port delays when the lane is laid out alone, and the
-  context offset, which has no flops at all, misses by 591.1 ps on its
-  feedback-input to offset-output paths. `crb_sfe` and `crb_vit` (one
-  engine) passed only on the earlier SDC, and `crb_fdts` at three lanes,
-  its smallest size, was not laid out.
+- `make pnr` on the derived input delays passes after routing for
+  `crb_sync`, `crb_sfe`, `crb_eq` (whole), `crb_tr`, `crb_itp`, `crb_frc`
+  and the FDTS lookahead chain. The detailed routes of `crb_regs`,
+  `crb_ram_sp` and `crb_vit` (one engine) did not finish for memory and
+  time on the shared machine, so they have only global-route figures, with
+  every slack met. The FDTS lane misses setup by 358.5 ps and the context
+  offset by 591.1 ps after global route, on paths from port to port that
+  get only 785 ps between the port delays when they are laid out alone,
+  and neither has a detailed route. `crb_fdts` at three lanes, its
+  smallest size, was not laid out.
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
