@@ -660,7 +660,7 @@ We count as follows:
   boundaries, the engine checker on every Viterbi engine) is one point.
 
 The targets are 90 % of lines, 90 % of branches and every cover point hit.
-``make coverage`` in the CI run of the release tree (commit 1123189) gave:
+``make coverage`` in the CI run of the release tree (commit 0dfeb47) gave:
 
 .. list-table::
    :header-rows: 1
@@ -673,20 +673,20 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,263
-     - 2,279
-     - 99.3 %
+     - 2,308
+     - 2,323
+     - 99.4 %
      - 90 %
      - met
    * - Branches
-     - 1,106
-     - 1,135
-     - 97.4 %
+     - 1,129
+     - 1,157
+     - 97.6 %
      - 90 %
      - met
    * - Cover points
-     - 54
-     - 54
+     - 55
+     - 55
      - 100 %
      - all
      - met
@@ -1237,9 +1237,10 @@ baselines, and then mutants, run at a time.
 Results
 ~~~~~~~
 
-The table holds 60 rows, 36 of them in control logic, and the CI run of
-the release tree (commit 1123189, ``.ci/run`` on eight cores shared with
-layout and synthesis jobs) ran every row in 1,277 s with eight jobs.
+The table holds 64 rows, 38 of them in control logic, and the CI run of
+the release tree (commit 0dfeb47, ``.ci/run`` pinned to two cores beside
+layout, synthesis and gate-level jobs) ran every row in 2,696 s with two
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1316,16 +1317,16 @@ layout and synthesis jobs) ran every row in 1,277 s with eight jobs.
      - 0
      - 0
    * - ``crb_tr``
+     - 10
      - 6
-     - 4
-     - 6
+     - 10
      - 0
      - 0
      - 0
    * - Total
-     - 60
-     - 36
-     - 57
+     - 64
+     - 38
+     - 61
      - 2
      - 1
      - 0
