@@ -648,7 +648,10 @@ before its fix.
        beats per pair) are the candidates.
      - ``make test-top`` (``retimed_noseed_ppm``, a listed known failure:
        7 of 12 passes at +-1,000 ppm and 2 of 8 at +-500 ppm post loss of
-       lock, 3 of 3 at 0 ppm pass, no unerased wrong bit in any).
+       lock, 3 of 3 at 0 ppm pass, no unerased wrong bit in any). On the RTL
+       before the estimate, run on a copy without the checker of row 46,
+       2 of 12 and 6 of 8 posted loss of lock, so the estimate helps at
+       500 ppm and makes 1,000 ppm worse.
    * - 45
      - With ``ZPS_EN`` = 0 a retimed pass without a seed makes no move, and
        because its schedule starts from the second pair, acquisition gets
