@@ -248,10 +248,12 @@ earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 73.0 ps at
 BC, after the 67.9 ps that the minimum input delay assumes, and those of
 `crb_sync` at 56.6 ps, before it (see above).
 
-The equalizer's detailed route ran as the only layout on the machine (1
-hour 44 minutes with six threads, peaking at 18.4 GB), with simulations
-beside it, the first steps of `crb_frc` for its last 50 minutes and the
-synthesis for its last 6. The other layouts ran two to five at a time on
+The equalizer's detailed route ran with no other detailed route beside it
+(1 hour 44 minutes with six threads, peaking at 18.4 GB). Simulations ran
+beside it, the synthesis, placement, clock tree and global route of
+`crb_frc` for about 40 of its minutes (the start of that unit's detailed
+route was paused and then stopped for memory), and the synthesis for its
+last 6 minutes. The other layouts ran two to five at a time on
 the 8-core, 23 GB machine of the development flow, beside the synthesis,
 gate-level runs and a two-core CI run, so their times (`crb_tr` 1 hour 4 minutes with
 two threads at 4.7 GB, the restarted detailed routes of `crb_frc` 51
