@@ -264,7 +264,7 @@ route, and the figures above are all from runs that finished.
 
 The detailed routes of `crb_regs`, `crb_ram_sp`, `crb_vit`, `crb_fdts_lane`
 and `crb_fdts_ctx_offset` did not finish. Each was started from its global
-route two or three times, and each time it was killed by the kernel's
+route two to four times, and each time it was killed by the kernel's
 out-of-memory killer or stopped by us when several routes together ran out
 of memory (`crb_regs` needs 7.4 GB in its first routing pass) or out of
 time. Their rows give the global-route figures, which the flow reports as
