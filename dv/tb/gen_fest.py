@@ -48,12 +48,6 @@ ZPS_OFF_CASES = (
 
 
 # HELPERS
-def take_tag(stim):
-    tag = stim.next_tag
-    stim.next_tag = (tag + 1) % cm.TAG_MOD
-    return tag
-
-
 def fest_setup(stim, count):
     """Loop channel, retimed passes by request, loss of lock at its reset setting."""
     delay = gr.retimed_setup(stim, count)
@@ -84,7 +78,7 @@ def written_sector(rng, name, count, ppm, phase, pattern=gs.MARK):
 def capture(stim, rng, delay, name, ppm, phase, ctrl, freq=0, count=CASE_BYTES):
     """One live pass that looks for the inverted mark, so it delivers nothing and stays held."""
     data, sector = written_sector(rng, name, count, ppm, phase)
-    tag = take_tag(stim)
+    tag = stim.take_tag()
     stim.note(f"{name}: disk {ppm:+.0f} ppm, start {phase:+.2f} UI, live TR_CTRL {ctrl}, "
               f"TR_FREQ {freq}, {sector.beats} beats, tag {tag}")
     live_settings(stim, ctrl, freq)
@@ -203,8 +197,8 @@ def test_retimed_noseed_next(stim, rng):
         data, first = written_sector(rng, f"next{index}_{int(ppm):+d}", NEXT_BYTES, ppm, phase)
         next_data, second = written_sector(rng, f"next{index}_follow", NEXT_BYTES, 0.0, 0.0,
                                            pattern=~gs.MARK & 0xFFFFFFFF)
-        tag = take_tag(stim)
-        next_tag = take_tag(stim)
+        tag = stim.take_tag()
+        next_tag = stim.take_tag()
         stim.note(f"next{index}: {first.beats} beats at {ppm:+.0f} ppm, then {second.beats} beats at "
                   f"0 ppm after {gs.NEXT_IDLE} gate-low clocks, tags {tag} and {next_tag}")
 

@@ -161,19 +161,11 @@ def lost_lock_frames(stim, codes, tag, first):
     """Model result with the loss-of-lock fault active from beat first to the end."""
     faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
                               stim.faults)
-    count = len(codes)
-    lead = np.zeros((12, cm.LANES), dtype=np.int64)
-    stream = np.concatenate((lead, codes, lead))
-    valid = np.zeros(len(stream), dtype=np.int64)
-    valid[12 : 12 + count] = 1
-    sos = np.zeros_like(valid)
-    eos = np.zeros_like(valid)
-    sos[12] = 1
-    eos[11 + count] = 1
+    stream, valid, sos, eos = gr.lone_stream(codes)
     flagged = faults.flagged.copy()
     flagged[first:] = True
     fault = np.zeros_like(valid)
-    fault[12 : 12 + count] = flagged
+    fault[12 : 12 + len(codes)] = flagged
     sb = cm.sb_pack(valid, sos, eos, 0, fault, tag * valid)
     [result], _ = cm.main_path(stream, sb, stim.active)
     return result, faults
