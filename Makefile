@@ -81,46 +81,19 @@ printf '\n$(1) summary\n'"$$summary"; \
 exit $$status
 endef
 
-# PARALLEL STEP RUNNER
-# As run_all, but the listed targets run at the same time, each in its own
-# make and log, and the logs are printed in list order once all have ended.
-# Only targets that build into folders of their own may be listed together.
-define run_parallel
-mkdir -p $(BUILD)/logs/$(1); \
-if [ -z "$(strip $(2))" ]; then echo "$(1): no targets listed"; exit 1; fi; \
-status=0; summary=""; pids=""; start=$$(date +%s); \
-for target in $(2); do \
-  ( timeout -k 10 $(STEP_TIMEOUT) $(MAKE) --no-print-directory $$target BUILD=$(BUILD) \
-      > $(BUILD)/logs/$(1)/$$target.log 2>&1; echo $$? > $(BUILD)/logs/$(1)/$$target.rc; \
-    date +%s > $(BUILD)/logs/$(1)/$$target.end ) & \
-  pids="$$pids $$!"; \
-done; \
-for pid in $$pids; do wait $$pid; done; \
-for target in $(2); do \
-  cat $(BUILD)/logs/$(1)/$$target.log; \
-  if [ "$$(cat $(BUILD)/logs/$(1)/$$target.rc 2>/dev/null)" = 0 ]; then \
-    result=PASS; \
-  else \
-    result=FAIL; status=1; \
-  fi; \
-  end=$$(cat $(BUILD)/logs/$(1)/$$target.end 2>/dev/null || date +%s); \
-  summary="$$summary$$(printf '%-4s %-32s %5ss' $$result $$target $$(( end - start )))\n"; \
-done; \
-printf '\n$(1) summary\n'"$$summary"; \
-exit $$status
-endef
-
 # POOLED STEP RUNNER
-# As run_parallel, but at most JOBS of the listed targets run at a time,
-# each starting as soon as a slot is free, so the list is best given
-# longest first.
+# As run_all, but at most the third argument's count of the listed targets
+# run at a time, each in its own make and log and starting as soon as a
+# slot is free, so the list is best given longest first. The logs are
+# printed in list order once all have ended. Only targets that build into
+# folders of their own may be listed together.
 define run_pool
 mkdir -p $(BUILD)/logs/$(1); \
 if [ -z "$(strip $(2))" ]; then echo "$(1): no targets listed"; exit 1; fi; \
 rm -f $(BUILD)/logs/$(1)/*.rc $(BUILD)/logs/$(1)/*.time; \
 status=0; summary=""; \
 for target in $(2); do \
-  while [ "$$(jobs -rp | wc -l)" -ge $(JOBS) ]; do wait -n || true; done; \
+  while [ "$$(jobs -rp | wc -l)" -ge $(3) ]; do wait -n || true; done; \
   limit=$(STEP_TIMEOUT); \
   if [ $$target = mutants ]; then limit=$(MUTANTS_TIMEOUT); fi; \
   echo "$(1): $$target started at $$(date -u +%H:%M:%S)"; \
@@ -152,13 +125,13 @@ endef
 # the slots the shorter targets leave. Each target keeps its own log, limit
 # and summary line, and any failure fails the run.
 CI_LONGEST := formal-replay formal-fdts coverage test-fdts-model test-vit-ber test-fdts test-lock-many
-CI_CHECKS = $(TEST_TARGETS) coverage elab $(FORMAL_TARGETS)
+CI_CHECKS = $(TEST_TARGETS) $(CHECKS)
 CI_POOL = $(filter $(CI_CHECKS),$(CI_LONGEST)) $(filter-out $(CI_LONGEST),$(CI_CHECKS)) mutants
 
 ci:
 	@status=0; start=$$(date +%s); \
 	( $(call run_all,ci,lint ci-shared) ) || status=1; \
-	( $(call run_pool,ci-pool,$(CI_POOL)) ) || status=1; \
+	( $(call run_pool,ci-pool,$(CI_POOL),$(JOBS)) ) || status=1; \
 	echo "ci: make ci took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
@@ -168,9 +141,11 @@ ci:
 ci-shared:
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_SHARED) BUILD=$(BUILD)
 
+CHECKS = coverage elab $(FORMAL_TARGETS)
+
 .PHONY: checks
 checks:
-	@$(call run_parallel,checks,coverage elab $(FORMAL_TARGETS))
+	@$(call run_pool,checks,$(CHECKS),$(words $(CHECKS)))
 
 # RAM MACRO STUB
 # The ASAP7 macro has no model, so lint and elab of the synthesis list read
