@@ -1146,7 +1146,10 @@ For the release tree we ran the following, and nothing else:
   folder, pinned to two cores, beside layouts, the synthesis and the
   gate-level runs on the other six: passed in 3,925 s (lint, every ``make
   test`` target, coverage, elab, both proofs, all 64 mutants). Later
-  commits change only documents. No eight-core run of this tree was made.
+  commits change documents, two stimulus generators (all 107 top-level
+  stimulus files byte-identical, their tests rerun) and the runner of
+  ``make checks`` (rerun on eight cores, passed). No eight-core CI run of
+  this tree was made.
 - ``make test-top`` on the merged tree before that, and each new test on
   its own while it was written. ``make test-top-retimed_noseed_ppm`` was
   also run with the checker ``a_itp_idle`` removed, on a copy, to see every
