@@ -297,8 +297,7 @@ macro, from unknown initial values (details in the verification notes).
 A full `.ci/run` (`make ci`) on a clean clone of this tree (commit 0dfeb47;
 later commits change documents, two stimulus generators whose output stays
 byte-identical and the runner of `make checks`) with an empty home folder,
-pinned to
-two cores (`taskset -c 0,1`, so `JOBS` is 2), passed in 3,925 s (65
+pinned to two cores (`taskset -c 0,1`, so `JOBS` is 2), passed in 3,925 s (65
 minutes) with 6,921 s of user CPU time: lint 31 s, the shared models and
 stimulus 270 s, then a pool of two slots in which formal-replay took 529 s,
 coverage 667 s, formal-fdts 256 s, the test targets 370 s summed, elab 44 s
