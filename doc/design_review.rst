@@ -455,7 +455,7 @@ before its fix.
        ``tail_retimed_ppm``, ``tail_buffer_end``, ``tail_next_sector``,
        ``tail_zero``, ``tail_held_exact``, ``retimed_tail_buffer_end``),
        ``make test-itp``. The +1,000 ppm case of
-       ``retimed_slip_short_pad`` stays a listed known failure (row 41).
+       ``retimed_slip_short_pad`` passes since the fix of row 41.
    * - 34
      - A sector starting at +0.20 UI at -200 ppm kept its zero-phase-start
        error of about 0.07 UI, plus drift, until the first acquisition
@@ -481,7 +481,7 @@ before its fix.
      - Medium (a failing CI run does not land)
      - Every parallel run takes its job count from the core count
        (``JOBS``), the top-level tests run side by side, and the mutant run
-       has a limit of its own (``MUTANTS_TIMEOUT``, 3,600 s).
+       has a limit of its own (``MUTANTS_TIMEOUT``, 5,400 s).
      - ``.ci/run`` pinned to two cores (the figure is in the README).
    * - 36
      - Laid out alone, ``crb_frc`` and the RAM wrapper ``crb_ram_sp`` fail
@@ -500,14 +500,11 @@ before its fix.
        clocks still arrive about 300 ps after the earliest flops, which left
        -210.6 ps after 792 hold buffers, so ``crb_ram_sp`` takes its
        requests on the falling edge, which leaves no hold violation after
-       the clock tree. ``crb_frc`` misses setup by 8.15 ps at WC on one
-       path from the ``regs_flt_sat`` input to the ``frc_beat_fault``
-       output, which has only 785 ps between the port delays. Registering
-       that flag would cure it and is not done. The detailed route of
-       ``crb_ram_sp`` was killed for memory, so it has figures after
-       global route only.
-     - ``make pnr-crb_frc`` (hold met, setup -8.15 ps), ``make
-       pnr-crb_ram_sp`` (hold met after the clock tree and global route).
+       the clock tree. The setup miss of ``crb_frc`` that these delays
+       exposed (8.15 ps at WC) is row 43 and is fixed there.
+     - ``make pnr-crb_frc`` (hold and setup met at both corners after
+       routing), ``make pnr-crb_ram_sp`` (hold met after the clock tree and
+       global route, detailed route not finished). Figures in the README.
    * - 37
      - With ``EQ_LMS`` [5] set, a coefficient table committed by firmware
        was never used. The adapted set held the reset table after reset,
@@ -612,12 +609,12 @@ before its fix.
        ``loop_freeze_acquisition``, and M060 is killed in that test's
        holdoff-4 sector (``a_timing_frozen_error``, run alone with
        ``MUTANT_ROWS=M060 tools/mutants_run.sh``).
-     - ``make mutants`` (60 rows).
+     - ``make mutants`` (64 rows).
    * - 43
      - ``crb_frc`` missed setup by 8.15 ps at WC after routing, on the path
        from ``regs_flt_sat`` through the saturation count compare to
        ``frc_beat_fault``. A path from an input to an output of a unit has
-       only about 786 ps between the port delays, and the fault settings,
+       only 786 ps between the port delays, and the fault settings,
        the saturation and dropout compares and the mask all lay on it.
      - Medium
      - The fault detectors read a copy of their settings taken one clock
