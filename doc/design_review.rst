@@ -211,7 +211,9 @@ had only the requirements and the changed plan.
        it. The retimed loop has its own gains for its 19-clock latency.
      - ``make test-top`` (``retimed_lock``: captures at -0.5, -0.25, 0,
        +0.25 and +0.5 UI at 200 ppm, the replay's preamble decisions from
-       symbol 256 and its data).
+       symbol 256 and its data). Only the decision half of the lock rule is
+       checked, because the testbench does not know the sampling phase of a
+       replayed sample.
    * - 17
      - An asperity at beats 1,500 to 1,560 makes the live loop lose lock from
        beat 1,600 to the end. A recorded loss-of-lock span, replayed as an
@@ -701,7 +703,8 @@ before its fix.
      - High (a lost retry)
      - Open. A rule that the preamble holds at least 8 (*b* + 19) symbols,
        or a fallback to the first pair when it does not, is the candidate.
-     - None yet. Found by reading the RTL against the specification.
+     - *planned*: a pass without a seed on a preamble shorter than its
+       second pair. Found by reading the RTL against the specification.
    * - 50
      - The zero-phase-start pairs ignore the timing freeze, so a fault or a
        recorded span on beat *b* + 1, *b* + 2, *b* + 17 or *b* + 18 still
@@ -711,7 +714,8 @@ before its fix.
      - High (a lost retry)
      - Open. Gating the estimate on a clean freeze line for the four beats,
        with the fallback of row 49, is the candidate.
-     - None yet. Found by reading.
+     - *planned*: a freeze or recorded span on a measured beat. Found by
+       reading.
    * - 51
      - The lead of the second move adds a path from the CORDIC angle
        register through the drift, clamp, product by 25, rounding and move
