@@ -1173,8 +1173,10 @@ Captures and overflow
   the specified length this comes before the next capture, which follows at
   the minimum gap, reaches the earlier sector's words.
 - A capture whose last beat enters the front end before the held sector's
-  status is posted (a live sector shorter than about 80 beats at the minimum
-  gap) does not complete yet. It stays Capturing, with its tag in
+  status is posted does not complete yet. At the minimum gap this is a live
+  sector shorter than about 70 beats, because a sector's status is posted
+  up to *Q* = 78 clocks after its last beat enters the front end (see Pass
+  duration) and the gap takes 8 of them. It stays Capturing, with its tag in
   ``BUF_TAG``, and the held sector stays held, so the held sector's auto-lock,
   LOCK or REPLAY still act on it. The capture completes in the clock that
   status is posted, unless the held sector locks then. A live sector that
