@@ -2,14 +2,19 @@ Verification notes
 ==================
 
 The block has one transaction-level reference model in ``dv/model``, written
-from the interface specification. Expected values in every test come from
-that model, from the brute-force FDTS, from the floating-point Viterbi or
-from the written data, never from the RTL. Only the tentative detector and the
-Viterbi detector have testbenches of their own. Everything else is checked at
-the ports of ``crb_rdc``.
+from the interface specification. Expected values come from that model, from
+the brute-force FDTS, from the floating-point Viterbi or from the written
+data. Two kinds of check compare the block with a second run of itself,
+because the rule they check is a relation between two runs: ``XHELD``
+(a held pass gives the same front-end beats as its live pass) and
+``zps_half_turn_down`` (``RB_PHASE`` against a reference run). Each test that
+uses one says so below. Only the tentative detector and the Viterbi detector
+have testbenches of their own. Everything else is checked at the ports of
+``crb_rdc``.
 
-Every simulation runs in Verilator with assertions on, random initial state
-(``+verilator+rand+reset+2``), fixed seeds and a cycle watchdog. The bound
+The RTL simulations run in Verilator with assertions on, random initial state
+(``+verilator+rand+reset+2``), fixed seeds and a cycle watchdog. The
+gate-level runs use Icarus Verilog (see Gate-level simulation). The bound
 checkers in ``dv/sva`` watch every unit boundary (contiguous valid from start
 to end of sector, start and end pairing, sideband delay equal to the unit's
 latency), the APB4 protocol on both sides, the decoder stream and the
@@ -209,7 +214,8 @@ the model, as above.
        reference run that starts 57 steps lower with a target giving no
        move: ``RB_PHASE`` after the sector is the same in both runs. The
        frequency is set to 0 by a COMMIT taken on the first drained clock,
-       so both runs stop the accumulator at the same clock.
+       so both runs stop the accumulator at the same clock. The expected
+       value is the block's own reference run, not a model value.
    * - ``late_seed``
      - the loop open to errors (integral shift 31, every acquisition error
        positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat
@@ -511,7 +517,8 @@ one clock early (deliberate test bugs in a copy of the testbench),
        capture and replay
    * - ``replay_held_exact``
      - a held replay of a noisy sector gives the same front-end output, beat
-       for beat, and the same decoder beats as its live pass
+       for beat (``XHELD``, against the block's own live pass), and the same
+       decoder beats as its live pass, which the model predicts
    * - ``replay_tag_skip``
      - 260 live sectors with tag 1 locked: the tag counter skips 1, and a
        REPLAY of tag 1 replays the locked sector
@@ -603,8 +610,9 @@ because the model has no loops.
        that the lock comes with the eighth used error, and an acquisition
        limit of beat 38: by the held schedule (acquisition from beat 16)
        neither the live nor the held pass may lose lock, and the held pass
-       is bit-exact with ``LOCKED`` set. A pass on the retimed schedule
-       would acquire from beat 31 at the earliest and miss the limit.
+       is bit-exact with its live pass (``XHELD``) with ``LOCKED`` set. A
+       pass on the retimed schedule would acquire from beat 31 at the
+       earliest and miss the limit.
    * - ``fault_lock_lost``
      - closed loops, a 4 UI phase ramp over 400 symbols from data symbol
        1,000, loss of lock at its reset settings: the erased bits run from
@@ -721,10 +729,9 @@ The uncovered points fall into a few groups:
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one.
 
-The figures above come from ``make coverage JOBS=2`` on the merged tree,
-in a folder where ``make test`` had already written the stimulus and case
-files, on the 8-core machine of the development flow while a layout and a
-synthesis run shared it. The models are compiled at -O0 with two build
+The figures above are those of the CI run. They supersede an earlier run
+of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
+and a synthesis run. The models are compiled at -O0 with two build
 jobs, and ``COV_JOBS`` top-level tests run at a time, by default as many as
 the machine has cores (``JOBS``). ``make ci`` runs ``make coverage`` in the
 same build folder as ``make test``, in a pool of ``JOBS`` slots with the test
@@ -935,8 +942,8 @@ the beat. The update clocks are the specification's:
 *S* is the clock of ``tr_slew_done``. The specification puts an
 acquisition error in the phase accumulator at *t* + 6 and says that *P*
 takes effect in the clock after the error is formed, so the error is formed
-at *t* + 4. Its Coasting paragraph gives six clocks instead. The checker
-uses four. With four, the first acquisition error of every sector in the
+at *t* + 4, as its Coasting paragraph also states. The checker uses four.
+With four, the first acquisition error of every sector in the
 tests we ran comes from the beat at *S* + 7, as the schedule requires. With
 six it would come from the beat at *S* + 5, sampled before the last step of
 the zero-phase-start move. In ``loop_freeze_acquisition`` the move took
@@ -1013,7 +1020,8 @@ Capture tail tests
 
 These tests are written by ``dv/tb/gen_tail.py`` into the top-level suite
 (``dv/tb/tail.mk``). Their expected values come from the written data and
-the model, never from a run.
+the model, apart from ``XHELD``, which compares a held pass with the block's
+own live pass.
 
 The retimed cases drive the written track themselves. The codes come from
 the head model's replica at a held word (the same doubles and noise
@@ -1234,8 +1242,9 @@ model's C++ at ``-O0``. A row whose test is ``test-top`` runs
 ``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the same tests with
 the same known failures and stops at the first result that would fail
 ``test-top``. A row can instead name one top-level test
-(``test-top-<name>``), which shares the baseline of the whole suite. ``MUTANT_JOBS`` (6)
-baselines, and then mutants, run at a time.
+(``test-top-<name>``), which shares the baseline of the whole suite.
+``MUTANT_JOBS`` baselines, and then mutants, run at a time (by default
+``JOBS``, the core count).
 
 Results
 ~~~~~~~
