@@ -100,8 +100,10 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 - `make synth` synthesizes the whole design on ASAP7 and times it at the
   slow corner before placement.
 - `make pnr` lays out the units one by one with the stock flow from
-  `syn/config.mk` and `syn/crb_rdc.sdc` (`make pnr-<unit>` runs one unit),
-  and `tools/pnr_report.py` fails a unit on any miss in the flow's reports.
+  `syn/config.mk` and `syn/crb_rdc.sdc`, all but the equalizer, which needs
+  most of the machine's memory and runs alone with `make pnr-crb_eq`
+  (`make pnr-<unit>` runs one unit). `tools/pnr_report.py` fails a unit on
+  any miss in the flow's reports.
 - `make gls-reset` and `make gls-sector` simulate the netlist of `make
   synth` (same `BUILD`, or `GLS_NETLIST`) in Icarus Verilog with the ASAP7
   cell models.
@@ -137,7 +139,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.072 UI, latest first correct symbol 143 | `make test-top-lock_target` |
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
-| Recovery after a thermal asperity (the specification's asperity model, 48 and 64 codes, at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6 recovered, worst phase excursion 0.058 UI, no tentative error | `make test-top-fault_recovery` |
+| Recovery after a thermal asperity (the testbench's asperity model: 8-symbol rise, 500-symbol decay, ending at 10 % of the preamble peak; 48 and 64 codes at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6: no tentative error and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.058 UI), decoder bits right from 66 symbols on. The gain, baseline and LMS states are not measured | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm, reset adapt mask 0x3F7 | coefficient centroid within 0.25 tap of the table's, data phase within 0.1 UI of its value at symbol 256, error-free data | centroid within 0.009 tap, phase within 0.041 UI, no data error | `make test-top-eq_delay_long` |
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on (latest first correct symbol 143) and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
@@ -147,16 +149,21 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit and no preamble decision error from symbol 384 in any pass, but 7 of the 12 passes at +-1,000 ppm and 2 of the 8 at +-500 ppm post loss of lock and erase 6,659 to 15,595 bits (3 of 3 at 0 ppm clean), a listed known failure | `make test-top-retimed_noseed_ppm` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 5 of 6 miss the sync mark, the sixth posts loss of lock, a listed known failure | `make test-top-retimed_noseed_zps_off` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
-| One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case | `make test-top-spans_asperity` |
-| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 830 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
+| One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) was chosen as the smallest that merges these 40, and in 400 further model draws 20 still record two spans (a scratch run of the fault model, not a make target) | `make test-top-spans_asperity` |
+| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 829 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
-| Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
+| Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
-| Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
+| Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,308 of 2,323), branches 97.6 % (1,129 of 1,157), cover points 55 of 55 | `make coverage` |
 | Mutants, 64 rows over every unit (38 in control logic, 27 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 61 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
+
+Every figure of this table is from the CI run of commit 0dfeb47 (see Release
+runs in the verification notes), whose logs give them. Each BER point uses
+about a million bits. The SNR is the target energy over the noise variance
+at the Viterbi input.
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -186,8 +193,9 @@ a CI run, and peaked at 3.0 GB.
 
 ### Layout
 
-`make pnr` lays out one unit at a time with the stock OpenROAD flow, one
-`syn/config.mk` (the unit chosen by `CRB_UNIT`) and one SDC
+`make pnr` lays out one unit at a time (the equalizer alone, with `make
+pnr-crb_eq`) with the stock OpenROAD flow, one `syn/config.mk` (the unit
+chosen by `CRB_UNIT`) and one SDC
 (`syn/crb_rdc.sdc`: 3,125 ps, 50 ps of setup uncertainty, minimum and
 maximum delays on every port, no timing exception), at the WC and BC
 corners. The flow's finish report gives the worst path over both corners
@@ -199,8 +207,11 @@ check, and the script says so from the final netlist.
 
 Every input of a unit is launched by a flop of another unit on the same
 clock tree, so the SDC's input delays come from the clock arrivals that CTS
-gave the laid-out units (`make cts` of eight units on the earlier port
-delays, `report_clock_latency`). The minimum input delay is the earliest
+gave eight units (`crb_sync`, `crb_sfe`, `crb_tr`, `crb_itp`, `crb_frc`,
+`crb_regs`, `crb_vit` and `crb_ram_sp`). These come from the flow's own
+`cts` step, run with `syn/config.mk` on the earlier port delays with timing
+repair skipped, and read with OpenSTA's `report_clock_latency`. That run is
+not one of the make targets. The minimum input delay is the earliest
 arrival, 67.9 ps (`crb_sync` at BC), plus the fastest clock-to-Q of the
 library's flops at BC, 32.2 ps, so 100.1 ps. The maximum input delay is 30 %
 of the period plus the latest arrival, 414.0 ps (the RAM macros of
@@ -210,15 +221,18 @@ BC), so the minimum input delay is about 11 ps later than that arrival
 would give. The RAM macros' clock pins sit about 300 ps later on the tree
 than the earliest flops, so `crb_ram_sp` takes its requests on the falling
 edge, half a clock after they are launched and still in the same clock
-(no hold violation was left after the clock tree, against -210 ps with 792
-hold buffers before), on a 180 x 140 um die.
+(no hold violation was left after the clock tree, where `make
+pnr-crb_ram_sp` on the RTL before that change left -210.6 ps after 792 hold
+buffers), on a 180 x 140 um die.
 
-`crb_fdts` does not elaborate below three lanes, and at three (83,987
-cells) it is larger than the whole equalizer, so its lane, lookahead chain
-and context offset are laid out at full size instead. The chain and the
-context offset have no flops, so their paths run from port to port through
-both port delays, 785 ps in all, where in `crb_fdts` they sit between
-registers. `crb_vit` is laid out with one engine.
+`crb_fdts` does not elaborate below three lanes, and at three it is larger
+than the whole equalizer (83,987 cells in one synthesis of the unit on an
+earlier tree, not repeated since), so its lane, lookahead chain and context
+offset are laid out at full size instead. The chain and the context offset
+have no flops, so their paths run from port to port through both port
+delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
+937.5 ps of output delay and 50 ps of uncertainty), where in `crb_fdts` they
+sit between registers. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. Every run below used this tree's
 RTL of its unit and this tree's SDC. A unit whose files did not change ran
@@ -271,7 +285,7 @@ time. Their rows give the global-route figures, which the flow reports as
 the worst setup over both corners and the worst hold at BC. The lane and
 the context offset miss setup there on paths from port to port (offset
 inputs to conditional decisions, decision feedback to offsets), which get
-only 785 ps between the port delays when they are laid out alone and sit
+only 786 ps between the port delays when they are laid out alone and sit
 between the registers of `crb_fdts` in the design.
 
 The last full layout of `crb_vit` used the earlier SDC, with input delays of
@@ -314,21 +328,18 @@ frequency estimate are each killed only by `retimed_slip_short_pad`, one
 of the slower tests. How much of the difference is theirs and how much is
 the heavier load was not measured.
 
-Each BER point uses about a million bits. The SNR is the target energy over
-the noise variance at the Viterbi input.
-
 ## Known issues
 
 Features and targets that are not met:
 
-- `make pnr` on the derived input delays passes after routing for
-  `crb_sync`, `crb_sfe`, `crb_eq` (whole), `crb_tr`, `crb_itp`, `crb_frc`
-  and the FDTS lookahead chain. The detailed routes of `crb_regs`,
+- The layouts on the derived input delays pass after routing for
+  `crb_sync`, `crb_sfe`, `crb_tr`, `crb_itp`, `crb_frc` and the FDTS
+  lookahead chain (`make pnr`), and for `crb_eq` whole (`make pnr-crb_eq`). The detailed routes of `crb_regs`,
   `crb_ram_sp` and `crb_vit` (one engine) did not finish for memory and
   time on the shared machine, so they have only global-route figures, with
   every slack met. The FDTS lane misses setup by 358.5 ps and the context
   offset by 591.1 ps after global route, on paths from port to port that
-  get only 785 ps between the port delays when they are laid out alone,
+  get only 786 ps between the port delays when they are laid out alone,
   and neither has a detailed route. `crb_fdts` at three lanes, its
   smallest size, was not laid out.
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
@@ -486,7 +497,7 @@ Open points and weaknesses:
   front-end strobes in the clock a sector starts, takes the timing schedule
   from `tr_slew_done`, and checks the update strobes, not the size of each
   update.
-- Synthesized area is far over the plan's budget (616,342 cells against
+- Synthesized area is far over the plan's budget (621,449 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
