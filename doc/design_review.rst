@@ -484,7 +484,8 @@ before its fix.
      - Every parallel run takes its job count from the core count
        (``JOBS``), the top-level tests run side by side, and the mutant run
        has a limit of its own (``MUTANTS_TIMEOUT``, 5,400 s).
-     - ``.ci/run`` pinned to two cores (the figure is in the README).
+     - ``.ci/run`` pinned to two cores (the time is in the verification
+       notes, Release runs).
    * - 36
      - Laid out alone, ``crb_frc`` and the RAM wrapper ``crb_ram_sp`` fail
        hold repair after the clock tree. Their inputs are constrained with a
@@ -694,7 +695,8 @@ before its fix.
        file, the inputs that several targets read are made once, every
        target then runs in a pool of ``JOBS`` slots longest first, and
        the mutant baselines start from the made stimulus.
-     - ``.ci/run`` pinned to two cores (see the README's CI time).
+     - ``.ci/run`` pinned to two cores (see Release runs in the
+       verification notes).
    * - 49
      - A retimed pass without a seed measures its second pair on beats
        *b* + 17 and *b* + 18 (up to symbol 303 for the slew beats of live

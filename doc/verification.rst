@@ -1148,7 +1148,7 @@ erasures, because the stimulus is open-loop and noiseless.
 Release runs
 ------------
 
-For the release tree we ran the following, and nothing else:
+For the release tree we ran the following:
 
 - ``.ci/run`` on a clean clone of commit 0dfeb47 with an empty home
   folder, pinned to two cores, beside layouts, the synthesis and the
@@ -1165,7 +1165,7 @@ For the release tree we ran the following, and nothing else:
 - ``make synth`` on commit 0e09856 (no RTL change since), then ``make
   gls-reset`` and ``make gls-sector`` on its netlist (above).
 - ``make pnr-<unit>`` for every unit but ``crb_fdts``, whose parts were run
-  instead. The README gives which runs finished and on which source.
+  instead (below).
 - ``make formal-replay-induct`` was not rerun for the capture tail, and its
   harness holds ``CAPT_TAIL`` at 0, so the tail is checked only in
   simulation.
@@ -1173,6 +1173,85 @@ For the release tree we ran the following, and nothing else:
   its arithmetic checked exhaustively in a scratch testbench (0 mismatches
   over 430,080 cases of drift, first move and lead). The open findings of
   that reading are rows 49 to 51 of the review table.
+
+The README also quotes runs made on earlier trees, outside the make
+targets, and none of them was repeated on the release tree:
+
+- the clock arrivals behind the SDC's input delays: the flow's own ``cts``
+  step, run per unit with ``syn/config.mk`` on the earlier port delays with
+  timing repair skipped, for ``crb_sync``, ``crb_sfe``, ``crb_tr``,
+  ``crb_itp``, ``crb_frc``, ``crb_regs``, ``crb_vit`` and ``crb_ram_sp``,
+  read with ``report_clock_latency``;
+- ``make pnr-crb_ram_sp`` on the RTL before the falling-edge requests
+  (-210.6 ps of hold after 792 hold buffers);
+- one synthesis of ``crb_fdts`` at three lanes (83,987 cells);
+- scratch runs of the fault model for the span merge distance (400 draws of
+  the 64-code asperity) and for false asperity faults at the reset
+  ``FLT_TA`` (3 of 403 clean sectors);
+- ``python3 dv/model/itp_coef.py --error`` for the interpolation error of
+  the coefficient table (0.21 codes RMS). Neither the generator nor the
+  table has changed since that figure was written;
+- one simulation that measured 75 clocks from a sector's last beat to its
+  status, behind the depth of the lock queue;
+- two probes on copies of the tree, whose stimulus was not kept: the
+  ``LOOP_EN`` = 0 move after a sector that left the word at 0x56, and a
+  read gate in the first clock after the reset is released.
+
+Synthesis took 59 minutes with three jobs on a machine shared with layouts
+and a CI run, and peaked at 3.0 GB.
+
+Layout runs
+~~~~~~~~~~~
+
+Every layout in the README used the RTL of its unit in the release tree and
+the release SDC. A unit whose files did not change ran from an earlier copy
+of the source (the equalizer and ``crb_sync`` from the source of the SDC
+change), and some detailed routes were restarted from the global route of
+an earlier run with the same RTL after they had been stopped for memory.
+
+The equalizer's detailed route ran with no other detailed route beside it
+(1 hour 44 minutes with six threads, peaking at 18.4 GB). Simulations ran
+beside it, the synthesis, placement, clock tree and global route of
+``crb_frc`` for about 40 of its minutes (the start of that unit's detailed
+route was paused and then stopped for memory), and the synthesis for its
+last 6 minutes. The other layouts ran two to five at a time on the 8-core,
+23 GB machine of the development flow, beside the synthesis, gate-level
+runs and a two-core CI run, so their times (``crb_tr`` 1 hour 4 minutes
+with two threads at 4.7 GB, the restarted detailed routes of ``crb_frc`` 51
+minutes, ``crb_sfe`` 40 minutes and ``crb_itp`` 1 hour 28 minutes at up to
+7.0 GB) are not those of a machine to themselves. A layout that ran short
+of memory was paused and resumed, or stopped and restarted from its global
+route, and the figures in the README are all from runs that finished.
+
+The detailed routes of ``crb_regs``, ``crb_ram_sp``, ``crb_vit``,
+``crb_fdts_lane`` and ``crb_fdts_ctx_offset`` were each started from their
+global route two to four times, and each time killed by the kernel's
+out-of-memory killer or stopped by us when several routes together ran out
+of memory (``crb_regs`` needs 7.4 GB in its first routing pass) or out of
+time.
+
+CI time
+~~~~~~~
+
+A full ``.ci/run`` (``make ci``) on a clean clone of this tree (commit 0dfeb47;
+later commits change documents, two stimulus generators whose output stays
+byte-identical and the runner of ``make checks``) with an empty home folder,
+pinned to two cores (``taskset -c 0,1``, so ``JOBS`` is 2), passed in 3,925 s (65
+minutes) with 6,921 s of user CPU time: lint 31 s, the shared models and
+stimulus 270 s, then a pool of two slots in which formal-replay took 529 s,
+coverage 667 s, formal-fdts 256 s, the test targets 370 s summed, elab 44 s
+and the mutants 2,696 s. Four layouts, the synthesis and the gate-level
+runs had the other six cores and most of the memory the whole time, so this
+is not the time of a two-core machine to itself. In it ``make coverage`` met
+every measure and ``make mutants`` ran all 64 rows: 61 killed, 2 proved
+equivalent and 1 waived.
+
+The same run on the tree before the last four mutant rows and the last
+seven top-level tests (commit 817c3c4, beside other layouts) passed in
+3,086 s with a mutant step of 1,861 s. The four rows on the retimed
+frequency estimate are each killed only by ``retimed_slip_short_pad``, one
+of the slower tests. How much of the difference is theirs and how much is
+the heavier load was not measured.
 
 Open test plan
 --------------

@@ -188,8 +188,6 @@ of this tree (commit 0e09856; later commits change no RTL).
 The worst setup slack is +511.4 ps at 3,125 ps with 50 ps of uncertainty and
 the derived input delays, on the half-clock path from the capture tail's
 state in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
-The run took 59 minutes with three jobs on a machine shared with layouts and
-a CI run, and peaked at 3.0 GB.
 
 ### Layout
 
@@ -235,11 +233,8 @@ delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
 sit between registers. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. Every run below used this tree's
-RTL of its unit and this tree's SDC. A unit whose files did not change ran
-from an earlier copy of the source (the equalizer and `crb_sync` from the
-source of the SDC change), and some detailed routes were restarted from
-the global route of an earlier run with the same RTL after they had been
-stopped for memory.
+RTL of its unit and this tree's SDC. The verification notes (Release runs)
+give the source copy, threads, memory and restarts of each run.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -262,26 +257,9 @@ earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 73.0 ps at
 BC, after the 67.9 ps that the minimum input delay assumes, and those of
 `crb_sync` at 56.6 ps, before it (see above).
 
-The equalizer's detailed route ran with no other detailed route beside it
-(1 hour 44 minutes with six threads, peaking at 18.4 GB). Simulations ran
-beside it, the synthesis, placement, clock tree and global route of
-`crb_frc` for about 40 of its minutes (the start of that unit's detailed
-route was paused and then stopped for memory), and the synthesis for its
-last 6 minutes. The other layouts ran two to five at a time on
-the 8-core, 23 GB machine of the development flow, beside the synthesis,
-gate-level runs and a two-core CI run, so their times (`crb_tr` 1 hour 4 minutes with
-two threads at 4.7 GB, the restarted detailed routes of `crb_frc` 51
-minutes, `crb_sfe` 40 minutes and `crb_itp` 1 hour 28 minutes at up to 7.0
-GB) are not those of a machine to themselves. A layout that ran short of
-memory was paused and resumed, or stopped and restarted from its global
-route, and the figures above are all from runs that finished.
-
 The detailed routes of `crb_regs`, `crb_ram_sp`, `crb_vit`, `crb_fdts_lane`
-and `crb_fdts_ctx_offset` did not finish. Each was started from its global
-route two to four times, and each time it was killed by the kernel's
-out-of-memory killer or stopped by us when several routes together ran out
-of memory (`crb_regs` needs 7.4 GB in its first routing pass) or out of
-time. Their rows give the global-route figures, which the flow reports as
+and `crb_fdts_ctx_offset` did not finish for memory and time on the shared
+machine. Their rows give the global-route figures, which the flow reports as
 the worst setup over both corners and the worst hold at BC. The lane and
 the context offset miss setup there on paths from port to port (offset
 inputs to conditional decisions, decision feedback to offsets), which get
@@ -308,25 +286,9 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` (`make ci`) on a clean clone of this tree (commit 0dfeb47;
-later commits change documents, two stimulus generators whose output stays
-byte-identical and the runner of `make checks`) with an empty home folder,
-pinned to two cores (`taskset -c 0,1`, so `JOBS` is 2), passed in 3,925 s (65
-minutes) with 6,921 s of user CPU time: lint 31 s, the shared models and
-stimulus 270 s, then a pool of two slots in which formal-replay took 529 s,
-coverage 667 s, formal-fdts 256 s, the test targets 370 s summed, elab 44 s
-and the mutants 2,696 s. Four layouts, the synthesis and the gate-level
-runs had the other six cores and most of the memory the whole time, so this
-is not the time of a two-core machine to itself. In it `make coverage` met
-every measure and `make mutants` ran all 64 rows: 61 killed, 2 proved
-equivalent and 1 waived.
-
-The same run on the tree before the last four mutant rows and the last
-seven top-level tests (commit 817c3c4, beside other layouts) passed in
-3,086 s with a mutant step of 1,861 s. The four rows on the retimed
-frequency estimate are each killed only by `retimed_slip_short_pad`, one
-of the slower tests. How much of the difference is theirs and how much is
-the heavier load was not measured.
+A full `.ci/run` of commit 0dfeb47 pinned to two cores passed in 3,925 s
+beside layout jobs. The verification notes (Release runs) give the time of
+each step.
 
 ## Known issues
 
