@@ -1253,6 +1253,66 @@ frequency estimate are each killed only by ``retimed_slip_short_pad``, one
 of the slower tests. How much of the difference is theirs and how much is
 the heavier load was not measured.
 
+Limits of the tests
+-------------------
+
+These limits of the checks and of the assumptions behind them come on top of
+those given with each test above.
+
+- The Python model has no loops, so the closed-loop tests check against the
+  written data and the lock rule, not against a bit-true model. The
+  closed-loop head model is checked only against a Python replica written
+  from the same description (``head_model_codes``).
+- Lock of a replay pass is judged by its preamble decisions only, because
+  the testbench does not know the sampling instant of a replayed sample. A
+  retimed pass without a seed is therefore known to meet the lock rule only
+  in the decision half, and only in the cases these tests run.
+- No test reads a loop state during a freeze other than through the
+  readback registers. In ``fault_lock_lost`` the gain and baseline
+  readbacks of its channel do not move even without the freeze, so only the
+  LMS part of the loss-of-lock freeze is shown to be needed there.
+- The live passes of ``retimed_lost_lock`` are flagged by saturation, whose
+  live freeze mask (``FLT_MASK`` 0x1E1F1F1E) leaves timing running, so the
+  flag never protects the live loop. A defect that the detectors flag with
+  the live timing freeze on is kept out of the live loop and does not make
+  this case. Only dropout and asperity spans move their first beat back,
+  and the span lead is at most 15 beats.
+- The span bound of the lost-lock cases assumes that only saturation raises
+  spans (dropout and asperity detectors off, which the live status
+  confirms) and maps captured positions to written symbols through the head
+  model's phase record and its equalizer delay, with one symbol each way
+  for rounding.
+- The live record monitor does not check a pass whose codes fit several
+  places of the head model's record with different steps (it counts it as
+  ambiguous, which fails the test), the last word of a pass cut short, or
+  the slew beat of a pass cut before it.
+- The loop freeze checker leaves out the cases given at the end of its
+  description, takes the timing schedule from ``tr_slew_done``, and checks
+  the update strobes, not the size of each update.
+- ``eq_delay_long`` runs on the loop channel with its own least-squares
+  table, whose tap 3 is a side tap. The same sectors with every tap
+  adapting also meet the bound, so the test shows that the bound holds,
+  not that the reset adapt mask is needed on that channel.
+- ``regmap_settings`` checks the reset values, writable fields, strobes and
+  commit of ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
+  ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD`` and the alternate loop
+  and guard registers, but of their effects only those of
+  ``SYNC_WIN_START``, ``VIT_CTRL`` and ``VIT_MASK``. The loop tests run the
+  timing gains and switch point at their reset values.
+- The generated FDTS tables never use the two fraction bits of the base and
+  feedback coefficients or the "must be 0" mapper code, so the unit
+  testbench reaches those only through the model's ``--flip-planes``
+  option and directed cases.
+- The replay proof uses a 10-beat buffer with 3-bit beats, 2-bit live
+  phases and its own RAM model, and ties off the fault unit's span and lock
+  records. It checks data and order against the controller's own choice to
+  take or discard a waiting capture, not the choice itself, which only
+  simulation checks.
+- The gate-level runs simulate the netlist of ``make synth`` before
+  placement, with zero delays, an ideal clock and a testbench model of the
+  RAM macro, on an open-loop, noiseless stimulus at zero phase and
+  frequency offset.
+
 Open test plan
 --------------
 

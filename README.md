@@ -296,14 +296,15 @@ Features and targets that are not met:
 
 - The layouts on the derived input delays pass after routing for
   `crb_sync`, `crb_sfe`, `crb_tr`, `crb_itp`, `crb_frc` and the FDTS
-  lookahead chain (`make pnr`), and for `crb_eq` whole (`make pnr-crb_eq`). The detailed routes of `crb_regs`,
-  `crb_ram_sp` and `crb_vit` (one engine) did not finish for memory and
-  time on the shared machine, so they have only global-route figures, with
-  every slack met. The FDTS lane misses setup by 358.5 ps and the context
-  offset by 591.1 ps after global route, on paths from port to port that
-  get only 786 ps between the port delays when they are laid out alone,
-  and neither has a detailed route. `crb_fdts` at three lanes, its
-  smallest size, was not laid out.
+  lookahead chain (`make pnr`), and for `crb_eq` whole (`make
+  pnr-crb_eq`). The detailed routes of `crb_regs`, `crb_ram_sp` and
+  `crb_vit` (one engine) did not finish for memory and time on the shared
+  machine, so they have only global-route figures, with every slack met.
+  The FDTS lane misses setup by 358.5 ps and the context offset by
+  591.1 ps after global route, on paths from port to port that get only
+  786 ps between the port delays when they are laid out alone, and neither
+  has a detailed route. `crb_fdts` at three lanes, its smallest size, was
+  not laid out.
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
@@ -330,10 +331,19 @@ Features and targets that are not met:
   256-symbol preamble would set *F* from the sync mark or data. The pairs
   also ignore the timing freeze, so a defect on a measured beat sets a
   wrong *F*. A pass that ends before its second pair posts no lock and no
-  loss of lock. None of these has a test.
-- The lock rule is met by a retimed pass without a seed only where these
-  tests show it. The testbench cannot see the sampling phase of a replayed
-  sample, so only the decision half of the rule is checked on replays.
+  loss of lock. None of these has a test (review rows 49 and 50).
+- A seeded retimed pass at -1,000 ppm misses the lock target. Its seed is
+  only the live limit, so the retimed phase stays 0.13 to 0.27 UI off until
+  about beat 160, and its preamble decisions are not all right by symbol
+  256. This was seen on an earlier tree. No test of the suite judges a
+  seeded pass by symbol 256 (`retimed_seed_kept` judges from `TR_SWITCH`,
+  `retimed_ppm` not at all), so the release tree was not measured.
+- The recovery target after a thermal asperity is measured only in part.
+  `fault_recovery` checks the tentative decisions and the sampling phase
+  from 64 symbols and the decoder bits from 66 symbols after the asperity
+  ends, and no test measures the gain, baseline or LMS state against a
+  locked tolerance. The specification states neither the asperity model
+  nor those tolerances.
 - The plan's budget has the first acquisition correction reaching the ADC by
   about symbol 216. It now arrives at symbol 240 to 264, because the DFT,
   CORDIC and word registers and the 4-clock external delay add up to 14
@@ -342,12 +352,6 @@ Features and targets that are not met:
 
 Open points and weaknesses:
 
-- The live passes of `retimed_lost_lock` are flagged by saturation, whose
-  live freeze mask (`FLT_MASK` 0x1E1F1F1E) leaves timing running, so the
-  flag never protects the live loop. A defect that the detectors flag with
-  the live timing freeze on is kept out of the live loop and does not make
-  this case. Only dropout and asperity spans move their first beat back,
-  and the span lead is at most 15 beats.
 - The live phase record keeps one value per buffer word (five beats), and
   the de-rotation applies the value of the beat read about one beat ahead
   of the output, slewed at 16 steps per beat. A fast live move can
@@ -359,12 +363,9 @@ Open points and weaknesses:
 - A live sector offers its frequency seed when its loss-of-lock threshold
   rule first arms, or at beat 192 when its loop is pinned at the live
   limit. A sector that does neither before a defect gives no seed, and its
-  retimed pass starts from 0. At +-1,000 ppm the seed is only the live
-  limit, so the retimed phase stays 0.13 to 0.27 UI off until about beat
-  160 (data are clean there), and the -1,000 ppm pass does not meet the
-  decision half of the lock rule by symbol 256. The seed's ownership window
-  of 8 clocks after a live sector's first beat relies on timing recovery
-  never offering a seed in the first clocks of its own sector.
+  retimed pass starts from 0. The seed's ownership window of 8 clocks after
+  a live sector's first beat relies on timing recovery never offering a
+  seed in the first clocks of its own sector.
 - The loss-of-lock threshold rule arms only after twice the lock count of
   tracking errors at half the lock threshold, and a timing freeze disarms
   it. A loop that comes out of a coast without settling again, or a quick
@@ -374,45 +375,40 @@ Open points and weaknesses:
   that leave the front end after it is declared, so the errors already in
   their pipelines still update the LMS, gain and baseline loops.
 - The request and data properties of the replay proof are bounded (depth
-  30 from reset). By induction (`make formal-replay-induct`, outside CI) 28
-  of the 29 are proved and the frequency seed at a pass start stays
-  undecided after 30 minutes. The pass bound is proved by induction under
-  the harness's contract (framing within 4 clocks of a sector's end, an
-  interpolator that holds off at most 2 clocks and ends within 3 clocks of
-  the last raw beat), so the full-size figures are checked only in
-  simulation. The harness uses a 10-beat buffer with 3-bit beats and 2-bit
-  live phases and its own RAM model, and ties off the fault unit's span and
-  lock records. Its seed checks assume that timing recovery offers no seed
-  while drained or within 8 clocks of a replay beat. It checks data and
-  order against the controller's own choice to take or discard a waiting
-  capture, not the choice itself, which only simulation checks.
-- The lock margin of the live loop is 0.023 UI over 202 sectors. The worst
-  sectors start at about +-0.2 to 0.4 UI, where the zero-phase start leaves
-  about 0.07 UI; the aliased third harmonic of the 2T preamble may bias the
-  DFT, which has not been checked. The reset gains were tuned on the loop
-  tests' {24, 24, -24, -24} channel, and the tracking detector's slope
-  depends on the target, so another target needs its own tracking gains.
-  On the head model's {1.0, 0.4, -0.1} symbol-response channel the samples
-  do not depend on the sampling phase, so timing cannot be measured there.
-  `TR_SWITCH` must not exceed the preamble. With the timing loop disabled,
-  timing recovery never reports lock, so every captured sector counts as
-  never locked and the automatic mode always retimes. The retimed
-  acquisition latency is 2 clocks shorter since the zero-phase-start change,
-  and the alternate gains were not retuned for it.
+  30 from reset, `CAPT_TAIL` held at 0). `make formal-replay-induct`
+  (outside CI), run on a tree before the capture tail and not rerun since,
+  proved 28 of the 29 by induction and left the frequency seed at a pass
+  start undecided after 30 minutes. The pass bound is proved by induction
+  under the harness's contract, so the full-size figures are checked only
+  in simulation.
+- The lock margin of the live loop is 0.023 UI over 202 sectors (0.1 UI
+  less the worst excursion of 0.077 UI in `make test-lock-many`). The worst
+  sectors of that run start at about +-0.2 to 0.4 UI. The aliased third
+  harmonic of the 2T preamble may bias the DFT, which has not been checked.
+  The reset gains were tuned on the loop tests' {24, 24, -24, -24} channel,
+  and the tracking detector's slope depends on the target, so another
+  target needs its own tracking gains. On the head model's
+  {1.0, 0.4, -0.1} symbol-response channel the samples do not depend on
+  the sampling phase, so timing cannot be measured there. `TR_SWITCH` must
+  not exceed the preamble. With the timing loop disabled, timing recovery
+  never reports lock, so every captured sector counts as never locked and
+  the automatic mode always retimes. The retimed acquisition latency is 2
+  clocks shorter since the zero-phase-start change, and the alternate gains
+  were not retuned for it.
 - The loss-of-lock kind of a sector counts a declaration up to 16 clocks
   after the sector's last beat has left the front end, or until the next
   sector starts there. A later declaration is lost from its status.
 - A saturation window that reached its count keeps the fault raised through
   the whole next window, so up to two windows of beats after the last
   full-scale code are flagged and frozen.
-- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), which merges every
-  piece of the 40 asperity sectors of `spans_asperity`. Over 400 model draws
-  of the same 64-code asperity at `FLT_TA` 400/200, 20 still record two
-  spans at 40 and 5 at 64, and all merge at 134. A distance of 40 also
+- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats). A distance of 40
   joins defects whose spans lie up to 40 beats apart, so their replay
-  erases and freezes the clean beats between them. In the model, 3 of 403
-  clean noise-free 600-byte sectors raise the asperity fault at the reset
-  `FLT_TA`; the test redraws those sectors.
+  erases and freezes the clean beats between them, and in 400 model draws
+  of the 64-code asperity at `FLT_TA` 400/200, 20 still record two spans
+  at 40 and 5 at 64, and all merge at 134. In the model, 3 of 403 clean
+  noise-free 600-byte sectors raise the asperity fault at the reset
+  `FLT_TA`, and `spans_asperity` redraws such sectors. Both figures come
+  from scratch runs of the fault model, not from a make target.
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
@@ -420,10 +416,12 @@ Open points and weaknesses:
   `TR_PHASE` at clock *c0* - 1, after beats 2 and 3 were sampled with the
   previous sector's word, so the live move is off by the difference. An
   identical 0 ppm sector decoded alone but missed its mark after a sector
-  that left the word at 0x56 (a probe, not a test of the suite).
+  that left the word at 0x56. This was a probe on a copy of an earlier
+  tree, not a test of the suite, and its stimulus was not kept.
 - A read gate first sampled high in the first clock after the reset is
   released starts no sector, and one raised a clock later starts one
-  normally (a probe). The specification does not say which is meant.
+  normally (a probe on a copy of an earlier tree, not kept). The
+  specification does not say which is meant.
 - `CNT_FAULT` and `IRQ_STATUS.FAULT` count a sector with a flagged beat, so
   a saturation fault whose erase bit is clear in `FLT_MASK` is not counted.
   The fault-settings tests skip those two reads in that case.
@@ -436,8 +434,9 @@ Open points and weaknesses:
   samples against 90 of headroom) holds only while neither timing loop is
   held at its integrator limit.
 - The interpolator's coefficient table (a Kaiser-windowed sinc, 10 bits)
-  gives 0.21 codes RMS error on a PW50 2.0 read-back signal
-  (`python3 dv/model/itp_coef.py --error`), and more on full-band signals.
+  gives 0.21 codes RMS error on a PW50 2.0 read-back signal, and more on
+  full-band signals. The figure is printed by the table's generator
+  (`python3 dv/model/itp_coef.py --error`), which no make target runs.
 - The baseline loop is driven by the detector's error, which reaches it 15
   clocks (120 symbols) after the sample, so it removes only slow wander.
   Step sizes depend on the channel. The gain, baseline and LMS loops start
@@ -447,18 +446,7 @@ Open points and weaknesses:
   `loop_full_sector` program `ADAPT_START` = 0. A commit reloads the
   adapted coefficients from the table after any write to it, so firmware
   that rewrites every register before each commit restarts adaptation each
-  time. No test writes a coefficient in the clock a commit is applied (the
-  register checker checks the rule in every test).
-- The equalizer delay bound is measured on the loop channel with its own
-  least-squares table, whose tap 3 is a side tap. The same sectors with
-  every tap adapting also meet the bound, so `eq_delay_long` shows that the
-  bound holds, not that the reset adapt mask is needed on that channel.
-- The loop freeze checker judges the timing loop of a replay pass for the
-  freeze only, because the sideband does not say whether a pass is held or
-  retimed. It does not judge baseline updates in thermal-asperity mode or
-  front-end strobes in the clock a sector starts, takes the timing schedule
-  from `tr_slew_done`, and checks the update strobes, not the size of each
-  update.
+  time.
 - Synthesized area is far over the plan's budget (621,449 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
@@ -466,46 +454,20 @@ Open points and weaknesses:
   Viterbi engines.
 - The adaptation start is counted by two copies of the same error-beat
   counter, one in `crb_sfe` and one in `crb_eq_lms`.
-- The generated FDTS tables never use the two fraction bits of the base and
-  feedback coefficients or the "must be 0" mapper code, so the unit testbench
-  reaches those only through the model's `--flip-planes` option and directed
-  cases.
-- The Python model has no loops, so closed-loop tests check against the
-  written data and the lock rule rather than against a bit-true model. The
-  closed-loop head model is checked only against a Python replica written
-  from the same description.
-- Lock of a replay pass is judged by its preamble decisions only, because
-  the testbench does not know the sampling instant of a replayed sample. No
-  test reads a loop state during a freeze other than through the readback
-  registers, and in `fault_lock_lost` the gain and baseline readbacks of its
-  channel do not move even without the freeze, so only the LMS part of the
-  loss-of-lock freeze is shown to be needed there.
-- The span bound of the lost-lock cases assumes that only saturation raises
-  spans (dropout and asperity detectors off, which the live status
-  confirms) and maps captured positions to written symbols through the head
-  model's phase record and its equalizer delay, with one symbol each way
-  for rounding.
+- The lead of the second move of a retimed pass without a seed lengthens a
+  path in `crb_tr`, and `crb_tr_drift` repeats the pair spacing and the
+  retimed limit of `crb_tr` as constants of its own (review row 51, open).
+  `crb_tr` meets timing after routing (`make pnr-crb_tr`).
 - `SECT_STATUS.LOCKED` is taken one clock after the sector's last beat,
   while `BUF_STATUS.LOCK_LOST` waits for the loop's judgement of the last
   beats, so a sector that loses lock in its last few detector errors can
-  report both. The 16-entry lock queue rests on one measurement (75 clocks
-  from a last beat to its status, about ten one-beat sectors in flight),
-  and its overflow is checked only in simulation.
-- The live record monitor of the top-level testbench does not check a pass
-  whose codes fit several places of the head model's record with different
-  steps (it counts it as ambiguous, which fails the test), the last word of
-  a pass cut short, or the slew beat of a pass cut before it.
-- `regmap_settings` checks the reset values, writable fields, strobes and
-  commit of `TR_GAIN_ACQ`, `TR_GAIN_TRK`, `TR_SWITCH`, `VIT_MASK`,
-  `VIT_CTRL`, `SYNC_WIN_START`, `ERASE_GUARD` and the alternate loop and
-  guard registers, but of their effects only those of `SYNC_WIN_START`,
-  `VIT_CTRL` and `VIT_MASK`. The loop tests run the timing gains and switch
-  point at their reset values.
+  report both. The 16-entry lock queue rests on one measurement in a
+  simulation of an earlier tree (75 clocks from a last beat to its status,
+  about ten one-beat sectors in flight), which no make target repeats, and
+  its overflow is checked only in simulation.
 - `crb_frc_buf.v` is past the split limit of the house rules (684 lines
   with its ports and comments, after the capture tail and the frequency
   seed moved to modules of their own).
-- The gate-level runs simulate the netlist of `make synth` before placement,
-  with zero delays, an ideal clock and a testbench model of the RAM macro,
-  on an open-loop, noiseless stimulus at zero phase and frequency offset.
-  They do not cover the live timing loop, fault detection or erasures, and
-  `dec_nrz` and `dec_tag` are checked only while `dec_valid` is high.
+
+The limits of the tests themselves (checker scope and the assumptions of a
+test) are listed in the verification notes (Limits of the tests).
