@@ -69,9 +69,10 @@ checkers, and targets ASAP7 at 320 MHz.
 Release 1.0 is not declared. Retimed replays of captures that offer no
 frequency seed can still post loss of lock and erase good data at 500 and
 1,000 ppm, and miss the sync mark with `ZPS_EN` = 0 (`retimed_noseed_ppm`
-and `retimed_noseed_zps_off`, listed known failures), and the FDTS lane and
-context offset miss setup when laid out alone (see Layout and the known
-issues).
+and `retimed_noseed_zps_off`, listed known failures). The FDTS lane and
+context offset miss setup when laid out alone, and the detailed routes of
+`crb_regs`, `crb_ram_sp` and `crb_vit` did not finish (see Layout and the
+known issues).
 
 ## Running
 
@@ -139,7 +140,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.072 UI, latest first correct symbol 143 | `make test-top-lock_target` |
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
-| Recovery after a thermal asperity (the testbench's asperity model: 8-symbol rise, 500-symbol decay, ending at 10 % of the preamble peak; 48 and 64 codes at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6: no tentative error and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.058 UI), decoder bits right from 66 symbols on. The gain, baseline and LMS states are not measured | `make test-top-fault_recovery` |
+| Recovery after a thermal asperity (the testbench's asperity model with an 8-symbol rise, a 500-symbol decay and an end at 10 % of the preamble peak, 48 and 64 codes at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6: no tentative error and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.058 UI), decoder bits right from 66 symbols on. The gain, baseline and LMS states are not measured | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm, reset adapt mask 0x3F7 | coefficient centroid within 0.25 tap of the table's, data phase within 0.1 UI of its value at symbol 256, error-free data | centroid within 0.009 tap, phase within 0.041 UI, no data error | `make test-top-eq_delay_long` |
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on (latest first correct symbol 143) and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
