@@ -1193,6 +1193,9 @@ targets, and none of them was repeated on the release tree:
   table has changed since that figure was written;
 - one simulation that measured 75 clocks from a sector's last beat to its
   status, behind the depth of the lock queue;
+- a retimed pass of a seeded capture at -1,000 ppm, whose phase stayed 0.13
+  to 0.27 UI off until about beat 160 and whose preamble decisions were not
+  all right by symbol 256;
 - two probes on copies of the tree, whose stimulus was not kept: the
   ``LOOP_EN`` = 0 move after a sector that left the word at 0x56, and a
   read gate in the first clock after the reset is released.
