@@ -1074,14 +1074,14 @@ only the lanes of the last byte may be erased.
        one's tail. Both decode live, and a held replay of the second
        (``XHELD``) and a retimed one deliver every byte.
    * - ``tail_zero``
-     - ``CAPT_TAIL`` = 0. A held replay is exact, a 1,600-byte sector with
-       the 112-symbol pad replays every byte at -1,000 ppm, and a
-       2,000-beat sector with the live pad (16 samples of slip) ends short:
+     - ``CAPT_TAIL`` = 0. A held replay is exact (``XHELD``), a
+       1,600-byte sector with the 112-symbol pad replays every byte at
+       -1,000 ppm, and a 2,000-beat sector with the live pad (16 samples of slip) ends short:
        ``SHORT`` is set, and erasures are allowed only from lane 4 of the
        last byte, the only one the rule cuts.
    * - ``tail_buffer_end``
      - ``CAPT_TAIL`` = 31 with sectors that end near the 5,120-beat buffer.
-       A 5,118-beat held replay is exact with no overflow. At -390.625 ppm
+       A 5,118-beat held replay is exact (``XHELD``) with no overflow. At -390.625 ppm
        (16 samples of slip) sectors of 5,100 and 5,118 beats, keeping 20
        and 2 tail beats, replay every byte, and one of 5,120 beats, keeping
        none, ends short as ``tail_zero`` does. A sector captured from slot 4
@@ -1174,8 +1174,8 @@ For the release tree we ran the following:
   over 430,080 cases of drift, first move and lead). The open findings of
   that reading are rows 49 to 51 of the review table.
 
-The README also quotes runs made on earlier trees, outside the make
-targets, and none of them was repeated on the release tree:
+The README also quotes these runs on earlier trees, none of which was
+repeated on the release tree:
 
 - the clock arrivals behind the SDC's input delays: the flow's own ``cts``
   step, run per unit with ``syn/config.mk`` on the earlier port delays with
