@@ -402,14 +402,15 @@ Open points and weaknesses:
 - A saturation window that reached its count keeps the fault raised through
   the whole next window, so up to two windows of beats after the last
   full-scale code are flagged and frozen.
-- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats). A distance of 40
-  joins defects whose spans lie up to 40 beats apart, so their replay
-  erases and freezes the clean beats between them, and in 400 model draws
-  of the 64-code asperity at `FLT_TA` 400/200, 20 still record two spans
-  at 40 and 5 at 64, and all merge at 134. In the model, 3 of 403 clean
-  noise-free 600-byte sectors raise the asperity fault at the reset
-  `FLT_TA`, and `spans_asperity` redraws such sectors. Both figures come
-  from scratch runs of the fault model, not from a make target.
+- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), which still leaves
+  some asperities in two spans (see the `spans_asperity` row above; of the
+  same 400 draws at `FLT_TA` 400/200, 5 record two spans at 64 and all
+  merge at 134). A distance of 40 also joins defects whose spans lie up to
+  40 beats apart, so their replay erases and freezes the clean beats
+  between them. In the model, 3 of 403 clean noise-free 600-byte sectors
+  raise the asperity fault at the reset `FLT_TA`, and `spans_asperity`
+  redraws such sectors. Both model figures come from scratch runs of the
+  fault model, not from a make target.
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
