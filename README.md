@@ -403,9 +403,9 @@ Open points and weaknesses:
   the whole next window, so up to two windows of beats after the last
   full-scale code are flagged and frozen.
 - Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), which still leaves
-  some asperities in two spans (see the `spans_asperity` row above; of the
+  some asperities in two spans (see the `spans_asperity` row above). Of the
   same 400 draws at `FLT_TA` 400/200, 5 record two spans at 64 and all
-  merge at 134). A distance of 40 also joins defects whose spans lie up to
+  merge at 134. A distance of 40 also joins defects whose spans lie up to
   40 beats apart, so their replay erases and freezes the clean beats
   between them. In the model, 3 of 403 clean noise-free 600-byte sectors
   raise the asperity fault at the reset `FLT_TA`, and `spans_asperity`
