@@ -211,7 +211,9 @@ had only the requirements and the changed plan.
        it. The retimed loop has its own gains for its 19-clock latency.
      - ``make test-top`` (``retimed_lock``: captures at -0.5, -0.25, 0,
        +0.25 and +0.5 UI at 200 ppm, the replay's preamble decisions from
-       symbol 256 and its data).
+       symbol 256 and its data). Only the decision half of the lock rule is
+       checked, because the testbench does not know the sampling phase of a
+       replayed sample.
    * - 17
      - An asperity at beats 1,500 to 1,560 makes the live loop lose lock from
        beat 1,600 to the end. A recorded loss-of-lock span, replayed as an
@@ -455,7 +457,7 @@ before its fix.
        ``tail_retimed_ppm``, ``tail_buffer_end``, ``tail_next_sector``,
        ``tail_zero``, ``tail_held_exact``, ``retimed_tail_buffer_end``),
        ``make test-itp``. The +1,000 ppm case of
-       ``retimed_slip_short_pad`` stays a listed known failure (row 41).
+       ``retimed_slip_short_pad`` passes since the fix of row 41.
    * - 34
      - A sector starting at +0.20 UI at -200 ppm kept its zero-phase-start
        error of about 0.07 UI, plus drift, until the first acquisition
@@ -481,8 +483,9 @@ before its fix.
      - Medium (a failing CI run does not land)
      - Every parallel run takes its job count from the core count
        (``JOBS``), the top-level tests run side by side, and the mutant run
-       has a limit of its own (``MUTANTS_TIMEOUT``, 3,600 s).
-     - ``.ci/run`` pinned to two cores (the figure is in the README).
+       has a limit of its own (``MUTANTS_TIMEOUT``, 5,400 s).
+     - ``.ci/run`` pinned to two cores (the time is in the verification
+       notes, Release runs).
    * - 36
      - Laid out alone, ``crb_frc`` and the RAM wrapper ``crb_ram_sp`` fail
        hold repair after the clock tree. Their inputs are constrained with a
@@ -500,14 +503,11 @@ before its fix.
        clocks still arrive about 300 ps after the earliest flops, which left
        -210.6 ps after 792 hold buffers, so ``crb_ram_sp`` takes its
        requests on the falling edge, which leaves no hold violation after
-       the clock tree. ``crb_frc`` misses setup by 8.15 ps at WC on one
-       path from the ``regs_flt_sat`` input to the ``frc_beat_fault``
-       output, which has only 785 ps between the port delays. Registering
-       that flag would cure it and is not done. The detailed route of
-       ``crb_ram_sp`` was killed for memory, so it has figures after
-       global route only.
-     - ``make pnr-crb_frc`` (hold met, setup -8.15 ps), ``make
-       pnr-crb_ram_sp`` (hold met after the clock tree and global route).
+       the clock tree. The setup miss of ``crb_frc`` that these delays
+       exposed (8.15 ps at WC) is row 43 and is fixed there.
+     - ``make pnr-crb_frc`` (hold and setup met at both corners after
+       routing), ``make pnr-crb_ram_sp`` (hold met after the clock tree and
+       global route, detailed route not finished). Figures in the README.
    * - 37
      - With ``EQ_LMS`` [5] set, a coefficient table committed by firmware
        was never used. The adapted set held the reset table after reset,
@@ -612,12 +612,12 @@ before its fix.
        ``loop_freeze_acquisition``, and M060 is killed in that test's
        holdoff-4 sector (``a_timing_frozen_error``, run alone with
        ``MUTANT_ROWS=M060 tools/mutants_run.sh``).
-     - ``make mutants`` (60 rows).
+     - ``make mutants`` (64 rows).
    * - 43
      - ``crb_frc`` missed setup by 8.15 ps at WC after routing, on the path
        from ``regs_flt_sat`` through the saturation count compare to
        ``frc_beat_fault``. A path from an input to an output of a unit has
-       only about 786 ps between the port delays, and the fault settings,
+       only 786 ps between the port delays, and the fault settings,
        the saturation and dropout compares and the mask all lay on it.
      - Medium
      - The fault detectors read a copy of their settings taken one clock
@@ -695,7 +695,8 @@ before its fix.
        file, the inputs that several targets read are made once, every
        target then runs in a pool of ``JOBS`` slots longest first, and
        the mutant baselines start from the made stimulus.
-     - ``.ci/run`` pinned to two cores (see the README's CI time).
+     - ``.ci/run`` pinned to two cores (see Release runs in the
+       verification notes).
    * - 49
      - A retimed pass without a seed measures its second pair on beats
        *b* + 17 and *b* + 18 (up to symbol 303 for the slew beats of live
@@ -704,7 +705,8 @@ before its fix.
      - High (a lost retry)
      - Open. A rule that the preamble holds at least 8 (*b* + 19) symbols,
        or a fallback to the first pair when it does not, is the candidate.
-     - None yet. Found by reading the RTL against the specification.
+     - *planned*: a pass without a seed on a preamble shorter than its
+       second pair. Found by reading the RTL against the specification.
    * - 50
      - The zero-phase-start pairs ignore the timing freeze, so a fault or a
        recorded span on beat *b* + 1, *b* + 2, *b* + 17 or *b* + 18 still
@@ -714,7 +716,8 @@ before its fix.
      - High (a lost retry)
      - Open. Gating the estimate on a clean freeze line for the four beats,
        with the fallback of row 49, is the candidate.
-     - None yet. Found by reading.
+     - *planned*: a freeze or recorded span on a measured beat. Found by
+       reading.
    * - 51
      - The lead of the second move adds a path from the CORDIC angle
        register through the drift, clamp, product by 25, rounding and move

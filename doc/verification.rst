@@ -2,14 +2,19 @@ Verification notes
 ==================
 
 The block has one transaction-level reference model in ``dv/model``, written
-from the interface specification. Expected values in every test come from
-that model, from the brute-force FDTS, from the floating-point Viterbi or
-from the written data, never from the RTL. Only the tentative detector and the
-Viterbi detector have testbenches of their own. Everything else is checked at
-the ports of ``crb_rdc``.
+from the interface specification. Expected values come from that model, from
+the brute-force FDTS, from the floating-point Viterbi or from the written
+data. Two kinds of check compare the block with a second run of itself,
+because the rule they check is a relation between two runs: ``XHELD``
+(a held pass gives the same front-end beats as its live pass) and
+``zps_half_turn_down`` (``RB_PHASE`` against a reference run). Each test that
+uses one says so below. Only the tentative detector and the Viterbi detector
+have testbenches of their own. Everything else is checked at the ports of
+``crb_rdc``.
 
-Every simulation runs in Verilator with assertions on, random initial state
-(``+verilator+rand+reset+2``), fixed seeds and a cycle watchdog. The bound
+The RTL simulations run in Verilator with assertions on, random initial state
+(``+verilator+rand+reset+2``), fixed seeds and a cycle watchdog. The
+gate-level runs use Icarus Verilog (see Gate-level simulation). The bound
 checkers in ``dv/sva`` watch every unit boundary (contiguous valid from start
 to end of sector, start and end pairing, sideband delay equal to the unit's
 latency), the APB4 protocol on both sides, the decoder stream and the
@@ -209,7 +214,8 @@ the model, as above.
        reference run that starts 57 steps lower with a target giving no
        move: ``RB_PHASE`` after the sector is the same in both runs. The
        frequency is set to 0 by a COMMIT taken on the first drained clock,
-       so both runs stop the accumulator at the same clock.
+       so both runs stop the accumulator at the same clock. The expected
+       value is the block's own reference run, not a model value.
    * - ``late_seed``
      - the loop open to errors (integral shift 31, every acquisition error
        positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat
@@ -511,7 +517,8 @@ one clock early (deliberate test bugs in a copy of the testbench),
        capture and replay
    * - ``replay_held_exact``
      - a held replay of a noisy sector gives the same front-end output, beat
-       for beat, and the same decoder beats as its live pass
+       for beat (``XHELD``, against the block's own live pass), and the same
+       decoder beats as its live pass, which the model predicts
    * - ``replay_tag_skip``
      - 260 live sectors with tag 1 locked: the tag counter skips 1, and a
        REPLAY of tag 1 replays the locked sector
@@ -603,8 +610,9 @@ because the model has no loops.
        that the lock comes with the eighth used error, and an acquisition
        limit of beat 38: by the held schedule (acquisition from beat 16)
        neither the live nor the held pass may lose lock, and the held pass
-       is bit-exact with ``LOCKED`` set. A pass on the retimed schedule
-       would acquire from beat 31 at the earliest and miss the limit.
+       is bit-exact with its live pass (``XHELD``) with ``LOCKED`` set. A
+       pass on the retimed schedule would acquire from beat 31 at the
+       earliest and miss the limit.
    * - ``fault_lock_lost``
      - closed loops, a 4 UI phase ramp over 400 symbols from data symbol
        1,000, loss of lock at its reset settings: the erased bits run from
@@ -721,10 +729,9 @@ The uncovered points fall into a few groups:
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one.
 
-The figures above come from ``make coverage JOBS=2`` on the merged tree,
-in a folder where ``make test`` had already written the stimulus and case
-files, on the 8-core machine of the development flow while a layout and a
-synthesis run shared it. The models are compiled at -O0 with two build
+The figures above are those of the CI run. They supersede an earlier run
+of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
+and a synthesis run. The models are compiled at -O0 with two build
 jobs, and ``COV_JOBS`` top-level tests run at a time, by default as many as
 the machine has cores (``JOBS``). ``make ci`` runs ``make coverage`` in the
 same build folder as ``make test``, in a pool of ``JOBS`` slots with the test
@@ -935,8 +942,8 @@ the beat. The update clocks are the specification's:
 *S* is the clock of ``tr_slew_done``. The specification puts an
 acquisition error in the phase accumulator at *t* + 6 and says that *P*
 takes effect in the clock after the error is formed, so the error is formed
-at *t* + 4. Its Coasting paragraph gives six clocks instead. The checker
-uses four. With four, the first acquisition error of every sector in the
+at *t* + 4, as its Coasting paragraph also states. The checker uses four.
+With four, the first acquisition error of every sector in the
 tests we ran comes from the beat at *S* + 7, as the schedule requires. With
 six it would come from the beat at *S* + 5, sampled before the last step of
 the zero-phase-start move. In ``loop_freeze_acquisition`` the move took
@@ -1013,7 +1020,8 @@ Capture tail tests
 
 These tests are written by ``dv/tb/gen_tail.py`` into the top-level suite
 (``dv/tb/tail.mk``). Their expected values come from the written data and
-the model, never from a run.
+the model, apart from ``XHELD``, which compares a held pass with the block's
+own live pass.
 
 The retimed cases drive the written track themselves. The codes come from
 the head model's replica at a held word (the same doubles and noise
@@ -1066,14 +1074,14 @@ only the lanes of the last byte may be erased.
        one's tail. Both decode live, and a held replay of the second
        (``XHELD``) and a retimed one deliver every byte.
    * - ``tail_zero``
-     - ``CAPT_TAIL`` = 0. A held replay is exact, a 1,600-byte sector with
-       the 112-symbol pad replays every byte at -1,000 ppm, and a
-       2,000-beat sector with the live pad (16 samples of slip) ends short:
+     - ``CAPT_TAIL`` = 0. A held replay is exact (``XHELD``), a
+       1,600-byte sector with the 112-symbol pad replays every byte at
+       -1,000 ppm, and a 2,000-beat sector with the live pad (16 samples of slip) ends short:
        ``SHORT`` is set, and erasures are allowed only from lane 4 of the
        last byte, the only one the rule cuts.
    * - ``tail_buffer_end``
      - ``CAPT_TAIL`` = 31 with sectors that end near the 5,120-beat buffer.
-       A 5,118-beat held replay is exact with no overflow. At -390.625 ppm
+       A 5,118-beat held replay is exact (``XHELD``) with no overflow. At -390.625 ppm
        (16 samples of slip) sectors of 5,100 and 5,118 beats, keeping 20
        and 2 tail beats, replay every byte, and one of 5,120 beats, keeping
        none, ends short as ``tail_zero`` does. A sector captured from slot 4
@@ -1140,7 +1148,7 @@ erasures, because the stimulus is open-loop and noiseless.
 Release runs
 ------------
 
-For the release tree we ran the following, and nothing else:
+For the release tree we ran the following:
 
 - ``.ci/run`` on a clean clone of commit 0dfeb47 with an empty home
   folder, pinned to two cores, beside layouts, the synthesis and the
@@ -1157,7 +1165,7 @@ For the release tree we ran the following, and nothing else:
 - ``make synth`` on commit 0e09856 (no RTL change since), then ``make
   gls-reset`` and ``make gls-sector`` on its netlist (above).
 - ``make pnr-<unit>`` for every unit but ``crb_fdts``, whose parts were run
-  instead. The README gives which runs finished and on which source.
+  instead (below).
 - ``make formal-replay-induct`` was not rerun for the capture tail, and its
   harness holds ``CAPT_TAIL`` at 0, so the tail is checked only in
   simulation.
@@ -1165,6 +1173,148 @@ For the release tree we ran the following, and nothing else:
   its arithmetic checked exhaustively in a scratch testbench (0 mismatches
   over 430,080 cases of drift, first move and lead). The open findings of
   that reading are rows 49 to 51 of the review table.
+
+The README also quotes these runs on earlier trees, none of which was
+repeated on the release tree:
+
+- the clock arrivals behind the SDC's input delays: the flow's own ``cts``
+  step, run per unit with ``syn/config.mk`` on the earlier port delays with
+  timing repair skipped, for ``crb_sync``, ``crb_sfe``, ``crb_tr``,
+  ``crb_itp``, ``crb_frc``, ``crb_regs``, ``crb_vit`` and ``crb_ram_sp``,
+  read with ``report_clock_latency``;
+- ``make pnr-crb_ram_sp`` on the RTL before the falling-edge requests
+  (-210.6 ps of hold after 792 hold buffers);
+- one synthesis of ``crb_fdts`` at three lanes (83,987 cells);
+- scratch runs of the fault model for the span merge distance (400 draws of
+  the 64-code asperity) and for false asperity faults at the reset
+  ``FLT_TA`` (3 of 403 clean sectors);
+- ``python3 dv/model/itp_coef.py --error`` for the interpolation error of
+  the coefficient table (0.21 codes RMS). Neither the generator nor the
+  table has changed since that figure was written;
+- one simulation that measured 75 clocks from a sector's last beat to its
+  status, behind the depth of the lock queue;
+- a retimed pass of a seeded capture at -1,000 ppm, whose phase stayed 0.13
+  to 0.27 UI off until about beat 160 and whose preamble decisions were not
+  all right by symbol 256;
+- two probes on copies of the tree, whose stimulus was not kept: the
+  ``LOOP_EN`` = 0 move after a sector that left the word at 0x56, and a
+  read gate in the first clock after the reset is released.
+
+Synthesis took 59 minutes with three jobs on a machine shared with layouts
+and a CI run, and peaked at 3.0 GB.
+
+Layout runs
+~~~~~~~~~~~
+
+Every layout in the README used the RTL of its unit in the release tree and
+the release SDC. A unit whose files did not change ran from an earlier copy
+of the source (the equalizer and ``crb_sync`` from the source of the SDC
+change), and some detailed routes were restarted from the global route of
+an earlier run with the same RTL after they had been stopped for memory.
+
+The equalizer's detailed route ran with no other detailed route beside it
+(1 hour 44 minutes with six threads, peaking at 18.4 GB). Simulations ran
+beside it, the synthesis, placement, clock tree and global route of
+``crb_frc`` for about 40 of its minutes (the start of that unit's detailed
+route was paused and then stopped for memory), and the synthesis for its
+last 6 minutes. The other layouts ran two to five at a time on the 8-core,
+23 GB machine of the development flow, beside the synthesis, gate-level
+runs and a two-core CI run, so their times (``crb_tr`` 1 hour 4 minutes
+with two threads at 4.7 GB, the restarted detailed routes of ``crb_frc`` 51
+minutes, ``crb_sfe`` 40 minutes and ``crb_itp`` 1 hour 28 minutes at up to
+7.0 GB) are not those of a machine to themselves. A layout that ran short
+of memory was paused and resumed, or stopped and restarted from its global
+route, and the figures in the README are all from runs that finished.
+
+The detailed routes of ``crb_regs``, ``crb_ram_sp``, ``crb_vit``,
+``crb_fdts_lane`` and ``crb_fdts_ctx_offset`` were each started from their
+global route two to four times, and each time killed by the kernel's
+out-of-memory killer or stopped by us when several routes together ran out
+of memory (``crb_regs`` needs 7.4 GB in its first routing pass) or out of
+time.
+
+CI time
+~~~~~~~
+
+A full ``.ci/run`` (``make ci``) on a clean clone of this tree (commit 0dfeb47;
+later commits change documents, two stimulus generators whose output stays
+byte-identical and the runner of ``make checks``) with an empty home folder,
+pinned to two cores (``taskset -c 0,1``, so ``JOBS`` is 2), passed in 3,925 s (65
+minutes) with 6,921 s of user CPU time: lint 31 s, the shared models and
+stimulus 270 s, then a pool of two slots in which formal-replay took 529 s,
+coverage 667 s, formal-fdts 256 s, the test targets 370 s summed, elab 44 s
+and the mutants 2,696 s. Four layouts, the synthesis and the gate-level
+runs had the other six cores and most of the memory the whole time, so this
+is not the time of a two-core machine to itself. In it ``make coverage`` met
+every measure and ``make mutants`` ran all 64 rows: 61 killed, 2 proved
+equivalent and 1 waived.
+
+The same run on the tree before the last four mutant rows and the last
+seven top-level tests (commit 817c3c4, beside other layouts) passed in
+3,086 s with a mutant step of 1,861 s. The four rows on the retimed
+frequency estimate are each killed only by ``retimed_slip_short_pad``, one
+of the slower tests. How much of the difference is theirs and how much is
+the heavier load was not measured.
+
+Limits of the tests
+-------------------
+
+These limits of the checks and of the assumptions behind them come on top of
+those given with each test above.
+
+- The Python model has no loops, so the closed-loop tests check against the
+  written data and the lock rule, not against a bit-true model. The
+  closed-loop head model is checked only against a Python replica written
+  from the same description (``head_model_codes``).
+- Lock of a replay pass is judged by its preamble decisions only, because
+  the testbench does not know the sampling instant of a replayed sample. A
+  retimed pass without a seed is therefore known to meet the lock rule only
+  in the decision half, and only in the cases these tests run.
+- No test reads a loop state during a freeze other than through the
+  readback registers. In ``fault_lock_lost`` the gain and baseline
+  readbacks of its channel do not move even without the freeze, so only the
+  LMS part of the loss-of-lock freeze is shown to be needed there.
+- The live passes of ``retimed_lost_lock`` are flagged by saturation, whose
+  live freeze mask (``FLT_MASK`` 0x1E1F1F1E) leaves timing running, so the
+  flag never protects the live loop. A defect that the detectors flag with
+  the live timing freeze on is kept out of the live loop and does not make
+  this case. Only dropout and asperity spans move their first beat back,
+  and the span lead is at most 15 beats.
+- The span bound of the lost-lock cases assumes that only saturation raises
+  spans (dropout and asperity detectors off, which the live status
+  confirms) and maps captured positions to written symbols through the head
+  model's phase record and its equalizer delay, with one symbol each way
+  for rounding.
+- The live record monitor does not check a pass whose codes fit several
+  places of the head model's record with different steps (it counts it as
+  ambiguous, which fails the test), the last word of a pass cut short, or
+  the slew beat of a pass cut before it.
+- The loop freeze checker leaves out the cases given at the end of its
+  description, takes the timing schedule from ``tr_slew_done``, and checks
+  the update strobes, not the size of each update.
+- ``eq_delay_long`` runs on the loop channel with its own least-squares
+  table, whose tap 3 is a side tap. The same sectors with every tap
+  adapting also meet the bound, so the test shows that the bound holds,
+  not that the reset adapt mask is needed on that channel.
+- ``regmap_settings`` checks the reset values, writable fields, strobes and
+  commit of ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
+  ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD`` and the alternate loop
+  and guard registers, but of their effects only those of
+  ``SYNC_WIN_START``, ``VIT_CTRL`` and ``VIT_MASK``. The loop tests run the
+  timing gains and switch point at their reset values.
+- The generated FDTS tables never use the two fraction bits of the base and
+  feedback coefficients or the "must be 0" mapper code, so the unit
+  testbench reaches those only through the model's ``--flip-planes``
+  option and directed cases.
+- The replay proof uses a 10-beat buffer with 3-bit beats, 2-bit live
+  phases and its own RAM model, and ties off the fault unit's span and lock
+  records. It checks data and order against the controller's own choice to
+  take or discard a waiting capture, not the choice itself, which only
+  simulation checks.
+- The gate-level runs simulate the netlist of ``make synth`` before
+  placement, with zero delays, an ideal clock and a testbench model of the
+  RAM macro, on an open-loop, noiseless stimulus at zero phase and
+  frequency offset.
 
 Open test plan
 --------------
@@ -1234,8 +1384,9 @@ model's C++ at ``-O0``. A row whose test is ``test-top`` runs
 ``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the same tests with
 the same known failures and stops at the first result that would fail
 ``test-top``. A row can instead name one top-level test
-(``test-top-<name>``), which shares the baseline of the whole suite. ``MUTANT_JOBS`` (6)
-baselines, and then mutants, run at a time.
+(``test-top-<name>``), which shares the baseline of the whole suite.
+``MUTANT_JOBS`` baselines, and then mutants, run at a time (by default
+``JOBS``, the core count).
 
 Results
 ~~~~~~~

@@ -69,9 +69,10 @@ checkers, and targets ASAP7 at 320 MHz.
 Release 1.0 is not declared. Retimed replays of captures that offer no
 frequency seed can still post loss of lock and erase good data at 500 and
 1,000 ppm, and miss the sync mark with `ZPS_EN` = 0 (`retimed_noseed_ppm`
-and `retimed_noseed_zps_off`, listed known failures), and the FDTS lane and
-context offset miss setup when laid out alone (see Layout and the known
-issues).
+and `retimed_noseed_zps_off`, listed known failures). The FDTS lane and
+context offset miss setup when laid out alone, and the detailed routes of
+`crb_regs`, `crb_ram_sp` and `crb_vit` did not finish (see Layout and the
+known issues).
 
 ## Running
 
@@ -100,8 +101,10 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 - `make synth` synthesizes the whole design on ASAP7 and times it at the
   slow corner before placement.
 - `make pnr` lays out the units one by one with the stock flow from
-  `syn/config.mk` and `syn/crb_rdc.sdc` (`make pnr-<unit>` runs one unit),
-  and `tools/pnr_report.py` fails a unit on any miss in the flow's reports.
+  `syn/config.mk` and `syn/crb_rdc.sdc`, all but the equalizer, which needs
+  most of the machine's memory and runs alone with `make pnr-crb_eq`
+  (`make pnr-<unit>` runs one unit). `tools/pnr_report.py` fails a unit on
+  any miss in the flow's reports.
 - `make gls-reset` and `make gls-sector` simulate the netlist of `make
   synth` (same `BUILD`, or `GLS_NETLIST`) in Icarus Verilog with the ASAP7
   cell models.
@@ -137,7 +140,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.072 UI, latest first correct symbol 143 | `make test-top-lock_target` |
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
-| Recovery after a thermal asperity (the specification's asperity model, 48 and 64 codes, at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6 recovered, worst phase excursion 0.058 UI, no tentative error | `make test-top-fault_recovery` |
+| Recovery after a thermal asperity (the testbench's asperity model with an 8-symbol rise, a 500-symbol decay and an end at 10 % of the preamble peak, 48 and 64 codes at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6: no tentative error and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.058 UI), decoder bits right from 66 symbols on. The gain, baseline and LMS states are not measured | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm, reset adapt mask 0x3F7 | coefficient centroid within 0.25 tap of the table's, data phase within 0.1 UI of its value at symbol 256, error-free data | centroid within 0.009 tap, phase within 0.041 UI, no data error | `make test-top-eq_delay_long` |
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays with no preamble decision error from symbol 256 on (latest first correct symbol 143) and the written data delivered. The phase half of the lock rule is not measured on replays | `make test-top-retimed_lock` |
@@ -147,16 +150,21 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit and no preamble decision error from symbol 384 in any pass, but 7 of the 12 passes at +-1,000 ppm and 2 of the 8 at +-500 ppm post loss of lock and erase 6,659 to 15,595 bits (3 of 3 at 0 ppm clean), a listed known failure | `make test-top-retimed_noseed_ppm` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 5 of 6 miss the sync mark, the sixth posts loss of lock, a listed known failure | `make test-top-retimed_noseed_zps_off` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
-| One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case | `make test-top-spans_asperity` |
-| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 830 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
+| One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) was chosen as the smallest that merges these 40, and in 400 model draws of the same asperity 20 still record two spans at 40 (a scratch run of the fault model, not a make target) | `make test-top-spans_asperity` |
+| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 829 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
-| Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
+| Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
-| Replay interpolator against its model | bit-exact | 0 errors over 76,852 beats (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
+| Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,308 of 2,323), branches 97.6 % (1,129 of 1,157), cover points 55 of 55 | `make coverage` |
 | Mutants, 64 rows over every unit (38 in control logic, 27 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 61 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
+
+Every figure of this table is from the CI run of commit 0dfeb47 (see Release
+runs in the verification notes), whose logs give them. Each BER point uses
+about a million bits. The SNR is the target energy over the noise variance
+at the Viterbi input.
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -181,13 +189,12 @@ of this tree (commit 0e09856; later commits change no RTL).
 The worst setup slack is +511.4 ps at 3,125 ps with 50 ps of uncertainty and
 the derived input delays, on the half-clock path from the capture tail's
 state in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
-The run took 59 minutes with three jobs on a machine shared with layouts and
-a CI run, and peaked at 3.0 GB.
 
 ### Layout
 
-`make pnr` lays out one unit at a time with the stock OpenROAD flow, one
-`syn/config.mk` (the unit chosen by `CRB_UNIT`) and one SDC
+`make pnr` lays out one unit at a time (the equalizer alone, with `make
+pnr-crb_eq`) with the stock OpenROAD flow, one `syn/config.mk` (the unit
+chosen by `CRB_UNIT`) and one SDC
 (`syn/crb_rdc.sdc`: 3,125 ps, 50 ps of setup uncertainty, minimum and
 maximum delays on every port, no timing exception), at the WC and BC
 corners. The flow's finish report gives the worst path over both corners
@@ -199,8 +206,11 @@ check, and the script says so from the final netlist.
 
 Every input of a unit is launched by a flop of another unit on the same
 clock tree, so the SDC's input delays come from the clock arrivals that CTS
-gave the laid-out units (`make cts` of eight units on the earlier port
-delays, `report_clock_latency`). The minimum input delay is the earliest
+gave eight units (`crb_sync`, `crb_sfe`, `crb_tr`, `crb_itp`, `crb_frc`,
+`crb_regs`, `crb_vit` and `crb_ram_sp`). These come from the flow's own
+`cts` step, run with `syn/config.mk` on the earlier port delays with timing
+repair skipped, and read with OpenSTA's `report_clock_latency`. That run is
+not one of the make targets. The minimum input delay is the earliest
 arrival, 67.9 ps (`crb_sync` at BC), plus the fastest clock-to-Q of the
 library's flops at BC, 32.2 ps, so 100.1 ps. The maximum input delay is 30 %
 of the period plus the latest arrival, 414.0 ps (the RAM macros of
@@ -210,22 +220,22 @@ BC), so the minimum input delay is about 11 ps later than that arrival
 would give. The RAM macros' clock pins sit about 300 ps later on the tree
 than the earliest flops, so `crb_ram_sp` takes its requests on the falling
 edge, half a clock after they are launched and still in the same clock
-(no hold violation was left after the clock tree, against -210 ps with 792
-hold buffers before), on a 180 x 140 um die.
+(no hold violation was left after the clock tree, where `make
+pnr-crb_ram_sp` on the RTL before that change left -210.6 ps after 792 hold
+buffers), on a 180 x 140 um die.
 
-`crb_fdts` does not elaborate below three lanes, and at three (83,987
-cells) it is larger than the whole equalizer, so its lane, lookahead chain
-and context offset are laid out at full size instead. The chain and the
-context offset have no flops, so their paths run from port to port through
-both port delays, 785 ps in all, where in `crb_fdts` they sit between
-registers. `crb_vit` is laid out with one engine.
+`crb_fdts` does not elaborate below three lanes, and at three it is larger
+than the whole equalizer (83,987 cells in one synthesis of the unit on an
+earlier tree, not repeated since), so its lane, lookahead chain and context
+offset are laid out at full size instead. The chain and the context offset
+have no flops, so their paths run from port to port through both port
+delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
+937.5 ps of output delay and 50 ps of uncertainty), where in `crb_fdts` they
+sit between registers. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. Every run below used this tree's
-RTL of its unit and this tree's SDC. A unit whose files did not change ran
-from an earlier copy of the source (the equalizer and `crb_sync` from the
-source of the SDC change), and some detailed routes were restarted from
-the global route of an earlier run with the same RTL after they had been
-stopped for memory.
+RTL of its unit and this tree's SDC. The verification notes (Release runs)
+give the source copy, threads, memory and restarts of each run.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -248,30 +258,13 @@ earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 73.0 ps at
 BC, after the 67.9 ps that the minimum input delay assumes, and those of
 `crb_sync` at 56.6 ps, before it (see above).
 
-The equalizer's detailed route ran with no other detailed route beside it
-(1 hour 44 minutes with six threads, peaking at 18.4 GB). Simulations ran
-beside it, the synthesis, placement, clock tree and global route of
-`crb_frc` for about 40 of its minutes (the start of that unit's detailed
-route was paused and then stopped for memory), and the synthesis for its
-last 6 minutes. The other layouts ran two to five at a time on
-the 8-core, 23 GB machine of the development flow, beside the synthesis,
-gate-level runs and a two-core CI run, so their times (`crb_tr` 1 hour 4 minutes with
-two threads at 4.7 GB, the restarted detailed routes of `crb_frc` 51
-minutes, `crb_sfe` 40 minutes and `crb_itp` 1 hour 28 minutes at up to 7.0
-GB) are not those of a machine to themselves. A layout that ran short of
-memory was paused and resumed, or stopped and restarted from its global
-route, and the figures above are all from runs that finished.
-
 The detailed routes of `crb_regs`, `crb_ram_sp`, `crb_vit`, `crb_fdts_lane`
-and `crb_fdts_ctx_offset` did not finish. Each was started from its global
-route two to four times, and each time it was killed by the kernel's
-out-of-memory killer or stopped by us when several routes together ran out
-of memory (`crb_regs` needs 7.4 GB in its first routing pass) or out of
-time. Their rows give the global-route figures, which the flow reports as
+and `crb_fdts_ctx_offset` did not finish for memory and time on the shared
+machine. Their rows give the global-route figures, which the flow reports as
 the worst setup over both corners and the worst hold at BC. The lane and
 the context offset miss setup there on paths from port to port (offset
 inputs to conditional decisions, decision feedback to offsets), which get
-only 785 ps between the port delays when they are laid out alone and sit
+only 786 ps between the port delays when they are laid out alone and sit
 between the registers of `crb_fdts` in the design.
 
 The last full layout of `crb_vit` used the earlier SDC, with input delays of
@@ -294,43 +287,25 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` (`make ci`) on a clean clone of this tree (commit 0dfeb47;
-later commits change documents, two stimulus generators whose output stays
-byte-identical and the runner of `make checks`) with an empty home folder,
-pinned to two cores (`taskset -c 0,1`, so `JOBS` is 2), passed in 3,925 s (65
-minutes) with 6,921 s of user CPU time: lint 31 s, the shared models and
-stimulus 270 s, then a pool of two slots in which formal-replay took 529 s,
-coverage 667 s, formal-fdts 256 s, the test targets 370 s summed, elab 44 s
-and the mutants 2,696 s. Four layouts, the synthesis and the gate-level
-runs had the other six cores and most of the memory the whole time, so this
-is not the time of a two-core machine to itself. In it `make coverage` met
-every measure and `make mutants` ran all 64 rows: 61 killed, 2 proved
-equivalent and 1 waived.
-
-The same run on the tree before the last four mutant rows and the last
-seven top-level tests (commit 817c3c4, beside other layouts) passed in
-3,086 s with a mutant step of 1,861 s. The four rows on the retimed
-frequency estimate are each killed only by `retimed_slip_short_pad`, one
-of the slower tests. How much of the difference is theirs and how much is
-the heavier load was not measured.
-
-Each BER point uses about a million bits. The SNR is the target energy over
-the noise variance at the Viterbi input.
+A full `.ci/run` of commit 0dfeb47 pinned to two cores passed in 3,925 s
+beside layout jobs. The verification notes (Release runs) give the time of
+each step.
 
 ## Known issues
 
 Features and targets that are not met:
 
-- `make pnr` on the derived input delays passes after routing for
-  `crb_sync`, `crb_sfe`, `crb_eq` (whole), `crb_tr`, `crb_itp`, `crb_frc`
-  and the FDTS lookahead chain. The detailed routes of `crb_regs`,
-  `crb_ram_sp` and `crb_vit` (one engine) did not finish for memory and
-  time on the shared machine, so they have only global-route figures, with
-  every slack met. The FDTS lane misses setup by 358.5 ps and the context
-  offset by 591.1 ps after global route, on paths from port to port that
-  get only 785 ps between the port delays when they are laid out alone,
-  and neither has a detailed route. `crb_fdts` at three lanes, its
-  smallest size, was not laid out.
+- The layouts on the derived input delays pass after routing for
+  `crb_sync`, `crb_sfe`, `crb_tr`, `crb_itp`, `crb_frc` and the FDTS
+  lookahead chain (`make pnr`), and for `crb_eq` whole (`make
+  pnr-crb_eq`). The detailed routes of `crb_regs`, `crb_ram_sp` and
+  `crb_vit` (one engine) did not finish for memory and time on the shared
+  machine, so they have only global-route figures, with every slack met.
+  The FDTS lane misses setup by 358.5 ps and the context offset by
+  591.1 ps after global route, on paths from port to port that get only
+  786 ps between the port delays when they are laid out alone, and neither
+  has a detailed route. `crb_fdts` at three lanes, its smallest size, was
+  not laid out.
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
@@ -357,10 +332,19 @@ Features and targets that are not met:
   256-symbol preamble would set *F* from the sync mark or data. The pairs
   also ignore the timing freeze, so a defect on a measured beat sets a
   wrong *F*. A pass that ends before its second pair posts no lock and no
-  loss of lock. None of these has a test.
-- The lock rule is met by a retimed pass without a seed only where these
-  tests show it. The testbench cannot see the sampling phase of a replayed
-  sample, so only the decision half of the rule is checked on replays.
+  loss of lock. None of these has a test (review rows 49 and 50).
+- A seeded retimed pass at -1,000 ppm misses the lock target. Its seed is
+  only the live limit, so the retimed phase stays 0.13 to 0.27 UI off until
+  about beat 160, and its preamble decisions are not all right by symbol
+  256. This was seen on an earlier tree. No test of the suite judges a
+  seeded pass by symbol 256 (`retimed_seed_kept` judges from `TR_SWITCH`,
+  `retimed_ppm` not at all), so the release tree was not measured.
+- The recovery target after a thermal asperity is measured only in part.
+  `fault_recovery` checks the tentative decisions and the sampling phase
+  from 64 symbols and the decoder bits from 66 symbols after the asperity
+  ends, and no test measures the gain, baseline or LMS state against a
+  locked tolerance. The specification states neither the asperity model
+  nor those tolerances.
 - The plan's budget has the first acquisition correction reaching the ADC by
   about symbol 216. It now arrives at symbol 240 to 264, because the DFT,
   CORDIC and word registers and the 4-clock external delay add up to 14
@@ -369,12 +353,6 @@ Features and targets that are not met:
 
 Open points and weaknesses:
 
-- The live passes of `retimed_lost_lock` are flagged by saturation, whose
-  live freeze mask (`FLT_MASK` 0x1E1F1F1E) leaves timing running, so the
-  flag never protects the live loop. A defect that the detectors flag with
-  the live timing freeze on is kept out of the live loop and does not make
-  this case. Only dropout and asperity spans move their first beat back,
-  and the span lead is at most 15 beats.
 - The live phase record keeps one value per buffer word (five beats), and
   the de-rotation applies the value of the beat read about one beat ahead
   of the output, slewed at 16 steps per beat. A fast live move can
@@ -386,12 +364,9 @@ Open points and weaknesses:
 - A live sector offers its frequency seed when its loss-of-lock threshold
   rule first arms, or at beat 192 when its loop is pinned at the live
   limit. A sector that does neither before a defect gives no seed, and its
-  retimed pass starts from 0. At +-1,000 ppm the seed is only the live
-  limit, so the retimed phase stays 0.13 to 0.27 UI off until about beat
-  160 (data are clean there), and the -1,000 ppm pass does not meet the
-  decision half of the lock rule by symbol 256. The seed's ownership window
-  of 8 clocks after a live sector's first beat relies on timing recovery
-  never offering a seed in the first clocks of its own sector.
+  retimed pass starts from 0. The seed's ownership window of 8 clocks after
+  a live sector's first beat relies on timing recovery never offering a
+  seed in the first clocks of its own sector.
 - The loss-of-lock threshold rule arms only after twice the lock count of
   tracking errors at half the lock threshold, and a timing freeze disarms
   it. A loop that comes out of a coast without settling again, or a quick
@@ -401,45 +376,41 @@ Open points and weaknesses:
   that leave the front end after it is declared, so the errors already in
   their pipelines still update the LMS, gain and baseline loops.
 - The request and data properties of the replay proof are bounded (depth
-  30 from reset). By induction (`make formal-replay-induct`, outside CI) 28
-  of the 29 are proved and the frequency seed at a pass start stays
-  undecided after 30 minutes. The pass bound is proved by induction under
-  the harness's contract (framing within 4 clocks of a sector's end, an
-  interpolator that holds off at most 2 clocks and ends within 3 clocks of
-  the last raw beat), so the full-size figures are checked only in
-  simulation. The harness uses a 10-beat buffer with 3-bit beats and 2-bit
-  live phases and its own RAM model, and ties off the fault unit's span and
-  lock records. Its seed checks assume that timing recovery offers no seed
-  while drained or within 8 clocks of a replay beat. It checks data and
-  order against the controller's own choice to take or discard a waiting
-  capture, not the choice itself, which only simulation checks.
-- The lock margin of the live loop is 0.023 UI over 202 sectors. The worst
-  sectors start at about +-0.2 to 0.4 UI, where the zero-phase start leaves
-  about 0.07 UI; the aliased third harmonic of the 2T preamble may bias the
-  DFT, which has not been checked. The reset gains were tuned on the loop
-  tests' {24, 24, -24, -24} channel, and the tracking detector's slope
-  depends on the target, so another target needs its own tracking gains.
-  On the head model's {1.0, 0.4, -0.1} symbol-response channel the samples
-  do not depend on the sampling phase, so timing cannot be measured there.
-  `TR_SWITCH` must not exceed the preamble. With the timing loop disabled,
-  timing recovery never reports lock, so every captured sector counts as
-  never locked and the automatic mode always retimes. The retimed
-  acquisition latency is 2 clocks shorter since the zero-phase-start change,
-  and the alternate gains were not retuned for it.
+  30 from reset, `CAPT_TAIL` held at 0). `make formal-replay-induct`
+  (outside CI), run on a tree before the capture tail and not rerun since,
+  proved 28 of the 29 by induction and left the frequency seed at a pass
+  start undecided after 30 minutes. The pass bound is proved by induction
+  under the harness's contract, so the full-size figures are checked only
+  in simulation.
+- The lock margin of the live loop is 0.023 UI over 202 sectors (0.1 UI
+  less the worst excursion of 0.077 UI in `make test-lock-many`). The worst
+  sectors of that run start at about +-0.2 to 0.4 UI. The aliased third
+  harmonic of the 2T preamble may bias the DFT, which has not been checked.
+  The reset gains were tuned on the loop tests' {24, 24, -24, -24} channel,
+  and the tracking detector's slope depends on the target, so another
+  target needs its own tracking gains. On the head model's
+  {1.0, 0.4, -0.1} symbol-response channel the samples do not depend on
+  the sampling phase, so timing cannot be measured there. `TR_SWITCH` must
+  not exceed the preamble. With the timing loop disabled, timing recovery
+  never reports lock, so every captured sector counts as never locked and
+  the automatic mode always retimes. The retimed acquisition latency is 2
+  clocks shorter since the zero-phase-start change, and the alternate gains
+  were not retuned for it.
 - The loss-of-lock kind of a sector counts a declaration up to 16 clocks
   after the sector's last beat has left the front end, or until the next
   sector starts there. A later declaration is lost from its status.
 - A saturation window that reached its count keeps the fault raised through
   the whole next window, so up to two windows of beats after the last
   full-scale code are flagged and frozen.
-- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), which merges every
-  piece of the 40 asperity sectors of `spans_asperity`. Over 400 model draws
-  of the same 64-code asperity at `FLT_TA` 400/200, 20 still record two
-  spans at 40 and 5 at 64, and all merge at 134. A distance of 40 also
-  joins defects whose spans lie up to 40 beats apart, so their replay
-  erases and freezes the clean beats between them. In the model, 3 of 403
-  clean noise-free 600-byte sectors raise the asperity fault at the reset
-  `FLT_TA`; the test redraws those sectors.
+- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), which still leaves
+  some asperities in two spans (see the `spans_asperity` row above). Of the
+  same 400 draws at `FLT_TA` 400/200, 5 record two spans at 64 and all
+  merge at 134. A distance of 40 also joins defects whose spans lie up to
+  40 beats apart, so their replay erases and freezes the clean beats
+  between them. In the model, 3 of 403 clean noise-free 600-byte sectors
+  raise the asperity fault at the reset `FLT_TA`, and `spans_asperity`
+  redraws such sectors. Both model figures come from scratch runs of the
+  fault model, not from a make target.
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
@@ -447,10 +418,12 @@ Open points and weaknesses:
   `TR_PHASE` at clock *c0* - 1, after beats 2 and 3 were sampled with the
   previous sector's word, so the live move is off by the difference. An
   identical 0 ppm sector decoded alone but missed its mark after a sector
-  that left the word at 0x56 (a probe, not a test of the suite).
+  that left the word at 0x56. This was a probe on a copy of an earlier
+  tree, not a test of the suite, and its stimulus was not kept.
 - A read gate first sampled high in the first clock after the reset is
   released starts no sector, and one raised a clock later starts one
-  normally (a probe). The specification does not say which is meant.
+  normally (a probe on a copy of an earlier tree, not kept). The
+  specification does not say which is meant.
 - `CNT_FAULT` and `IRQ_STATUS.FAULT` count a sector with a flagged beat, so
   a saturation fault whose erase bit is clear in `FLT_MASK` is not counted.
   The fault-settings tests skip those two reads in that case.
@@ -463,8 +436,9 @@ Open points and weaknesses:
   samples against 90 of headroom) holds only while neither timing loop is
   held at its integrator limit.
 - The interpolator's coefficient table (a Kaiser-windowed sinc, 10 bits)
-  gives 0.21 codes RMS error on a PW50 2.0 read-back signal
-  (`python3 dv/model/itp_coef.py --error`), and more on full-band signals.
+  gives 0.21 codes RMS error on a PW50 2.0 read-back signal, and more on
+  full-band signals. The figure is printed by the table's generator
+  (`python3 dv/model/itp_coef.py --error`), which no make target runs.
 - The baseline loop is driven by the detector's error, which reaches it 15
   clocks (120 symbols) after the sample, so it removes only slow wander.
   Step sizes depend on the channel. The gain, baseline and LMS loops start
@@ -474,65 +448,28 @@ Open points and weaknesses:
   `loop_full_sector` program `ADAPT_START` = 0. A commit reloads the
   adapted coefficients from the table after any write to it, so firmware
   that rewrites every register before each commit restarts adaptation each
-  time. No test writes a coefficient in the clock a commit is applied (the
-  register checker checks the rule in every test).
-- The equalizer delay bound is measured on the loop channel with its own
-  least-squares table, whose tap 3 is a side tap. The same sectors with
-  every tap adapting also meet the bound, so `eq_delay_long` shows that the
-  bound holds, not that the reset adapt mask is needed on that channel.
-- The loop freeze checker judges the timing loop of a replay pass for the
-  freeze only, because the sideband does not say whether a pass is held or
-  retimed. It does not judge baseline updates in thermal-asperity mode or
-  front-end strobes in the clock a sector starts, takes the timing schedule
-  from `tr_slew_done`, and checks the update strobes, not the size of each
-  update.
-- Synthesized area is far over the plan's budget (616,342 cells against
+  time.
+- Synthesized area is far over the plan's budget (621,449 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
   Viterbi engines.
 - The adaptation start is counted by two copies of the same error-beat
   counter, one in `crb_sfe` and one in `crb_eq_lms`.
-- The generated FDTS tables never use the two fraction bits of the base and
-  feedback coefficients or the "must be 0" mapper code, so the unit testbench
-  reaches those only through the model's `--flip-planes` option and directed
-  cases.
-- The Python model has no loops, so closed-loop tests check against the
-  written data and the lock rule rather than against a bit-true model. The
-  closed-loop head model is checked only against a Python replica written
-  from the same description.
-- Lock of a replay pass is judged by its preamble decisions only, because
-  the testbench does not know the sampling instant of a replayed sample. No
-  test reads a loop state during a freeze other than through the readback
-  registers, and in `fault_lock_lost` the gain and baseline readbacks of its
-  channel do not move even without the freeze, so only the LMS part of the
-  loss-of-lock freeze is shown to be needed there.
-- The span bound of the lost-lock cases assumes that only saturation raises
-  spans (dropout and asperity detectors off, which the live status
-  confirms) and maps captured positions to written symbols through the head
-  model's phase record and its equalizer delay, with one symbol each way
-  for rounding.
+- The lead of the second move of a retimed pass without a seed lengthens a
+  path in `crb_tr`, and `crb_tr_drift` repeats the pair spacing and the
+  retimed limit of `crb_tr` as constants of its own (review row 51, open).
+  `crb_tr` meets timing after routing (`make pnr-crb_tr`).
 - `SECT_STATUS.LOCKED` is taken one clock after the sector's last beat,
   while `BUF_STATUS.LOCK_LOST` waits for the loop's judgement of the last
   beats, so a sector that loses lock in its last few detector errors can
-  report both. The 16-entry lock queue rests on one measurement (75 clocks
-  from a last beat to its status, about ten one-beat sectors in flight),
-  and its overflow is checked only in simulation.
-- The live record monitor of the top-level testbench does not check a pass
-  whose codes fit several places of the head model's record with different
-  steps (it counts it as ambiguous, which fails the test), the last word of
-  a pass cut short, or the slew beat of a pass cut before it.
-- `regmap_settings` checks the reset values, writable fields, strobes and
-  commit of `TR_GAIN_ACQ`, `TR_GAIN_TRK`, `TR_SWITCH`, `VIT_MASK`,
-  `VIT_CTRL`, `SYNC_WIN_START`, `ERASE_GUARD` and the alternate loop and
-  guard registers, but of their effects only those of `SYNC_WIN_START`,
-  `VIT_CTRL` and `VIT_MASK`. The loop tests run the timing gains and switch
-  point at their reset values.
+  report both. The 16-entry lock queue rests on one measurement in a
+  simulation of an earlier tree (75 clocks from a last beat to its status,
+  about ten one-beat sectors in flight), which no make target repeats, and
+  its overflow is checked only in simulation.
 - `crb_frc_buf.v` is past the split limit of the house rules (684 lines
   with its ports and comments, after the capture tail and the frequency
   seed moved to modules of their own).
-- The gate-level runs simulate the netlist of `make synth` before placement,
-  with zero delays, an ideal clock and a testbench model of the RAM macro,
-  on an open-loop, noiseless stimulus at zero phase and frequency offset.
-  They do not cover the live timing loop, fault detection or erasures, and
-  `dec_nrz` and `dec_tag` are checked only while `dec_valid` is high.
+
+The limits of the tests themselves (checker scope and the assumptions of a
+test) are listed in the verification notes (Limits of the tests).
