@@ -1786,7 +1786,8 @@ Control and status
        [7] ``REPLAY_DONE``, [8] ``LOCK_LOST``. ``SECTOR_DONE`` is set when
        any sector status is posted, and ``SYNC_MISS``, ``SHORT_SECTOR``,
        ``FAULT`` and ``LOCK_LOST`` when the posted status has a sync miss, a
-       short sector, any fault or the loss-of-lock fault kind.
+       short sector, a fault as ``CNT_FAULT`` counts it, or the loss-of-lock
+       fault kind.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -1864,7 +1865,11 @@ Control and status
      - ``CNT_FAULT``
      - RO
      - 0
-     - Sectors with any fault.
+     - Posted sector statuses with ``SECT_STATUS.FAULT`` set, replay passes
+       included. A sector has a fault when at least one of its beats is
+       flagged (see Response), so a fault kind whose erase bit is clear in
+       ``FLT_MASK`` does not count, and a replay pass flagged only by its
+       recorded spans does.
    * - 0x044
      - ``CNT_REPLAY``
      - RO

@@ -158,10 +158,12 @@ does the same for a replay pass with ``ALT_FLT_TA``, ``ALT_SPAN`` and
 pending pass starts. ``fault_settings_after_reset`` resets the block with
 ``FLT_SAT`` committed to another value and checks that the first sector
 after the release is judged with the reset value. The holdoff case is judged on ``RB_GAIN`` by the
-freeze rule, because the model has no gain loop. Both tests read
-``CNT_FAULT`` and the ``FAULT`` interrupt only where a fault kind and a
-flagged beat go together, because the register map leaves open which of
-the two "any fault" means.
+freeze rule, because the model has no gain loop. The three tests read
+``CNT_FAULT`` and the ``FAULT`` interrupt after every sector and pass, and
+expect them to count a status with ``SECT_STATUS.FAULT`` set. The erase
+mask case (a saturation without its erase bit) must therefore leave both
+unchanged, and a pass flagged only by its recorded spans (``ALT_SPAN``)
+must count.
 
 The tests below take the register map and the sequencing corners that the
 tests above leave out. Their expected register values come from the model's

@@ -156,6 +156,7 @@ TR_MODE_AUTO = 2
 
 # STATUS BITS
 SECT_REPLAY = 1 << 12
+SECT_FAULT = 1 << 13
 SECT_ABORT = 1 << 15
 SECT_SPAN_OVERFLOW = 1 << 20
 SECT_RETIMED = 1 << 21
@@ -168,6 +169,15 @@ BUF_SPAN_COUNT_MASK = 0x7 << BUF_SPAN_COUNT_LSB
 
 class ModelError(ValueError):
     pass
+
+
+def counts_as_fault(status):
+    """A posted status counts in CNT_FAULT and sets IRQ_STATUS.FAULT when its FAULT bit is set.
+
+    FAULT means a flagged beat. A fault kind whose erase bit is clear does
+    not count, and a replay pass flagged only by its recorded spans does.
+    """
+    return bool(status & SECT_FAULT)
 
 
 # FIELD HELPERS

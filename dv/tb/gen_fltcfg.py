@@ -84,7 +84,6 @@ CASES = (
     Case("holdoff", "saturate",
          {FLT_SAT: SAT_ONE, FE_GAIN: GAIN_LOW, FE_AGC: AGC_ON, ADAPT_START: 0},
          {FLT_HOLDOFF: HOLDOFF_LONG}, {FLT_HOLDOFF: 0}),
-    # Last, because its sectors leave CNT_FAULT unread (see check_unread_count).
     Case("erase mask", "saturate", {FLT_SAT: SAT_ONE}, {}, {FLT_MASK: MASK_NO_SAT_ERASE}),
 )
 
@@ -187,9 +186,13 @@ def expect_lost_lock(stim, codes, tag):
     gr.expect_beats(stim, result.frame, tag, False)
     stim.count(result)
     status, frame = stim.last_status
-    stim.last_status = (status | gr.SECT_FAULT | gr.SECT_LOL | faults.kinds << 16, frame)
-    stim.fault_count += 1
-    stim.irq |= gr.IRQ_FAULT
+    status |= gr.SECT_LOL | faults.kinds << 16
+    if result.fault:
+        status |= gr.SECT_FAULT
+    stim.last_status = (status, frame)
+    if cm.counts_as_fault(status):
+        stim.fault_count += 1
+        stim.irq |= gr.IRQ_FAULT
     return result, faults
 
 
@@ -237,25 +240,6 @@ def judge_probe(stim, case, codes):
 
 
 # LIVE CASES
-def check_unread_count(stim):
-    """Status and counters of the last sector, without CNT_FAULT and the FAULT interrupt.
-
-    The register map counts and interrupts "any fault", which can be read
-    as an active fault kind or as a flagged beat. A saturation without its
-    erase bit has the first and not the second, and a replay beat flagged
-    by a recorded span the second and not the first, so these two are not
-    read in those cases.
-    """
-    status, frame = stim.last_status
-    stim.read(gr.top.SECT_STATUS, status, gr.top.ALL & ~gr.top.SECT_LOCKED)
-    stim.read(gr.top.SECT_SYNC_POS, frame.position)
-    stim.read(gr.top.SECT_BYTES, len(frame.first))
-    stim.read(gr.top.CNT_SECTORS, stim.counts["sectors"])
-    stim.read(gr.top.CNT_SYNC_MISS, stim.counts["miss"])
-    stim.read(gr.top.CNT_REPLAY, stim.replays)
-    stim.check_irq(extra_mask=gr.IRQ_FAULT)
-
-
 def check_probe_extras(stim, case, tag, spans):
     if case.shape == "two dropouts":
         gs.buffer_shows(stim, gr.HELD, tag, spans)
@@ -284,10 +268,7 @@ def play_probe(stim, case, codes, data, idle_before, check):
     if check:
         stim.add(check)
     stim.poll(COMMIT, 0, 1)
-    if FLT_MASK in case.clean:
-        check_unread_count(stim)
-    else:
-        gr.check_faulty(stim)
+    gr.check_faulty(stim)
     check_probe_extras(stim, case, tag, faults.spans)
 
 
@@ -428,7 +409,6 @@ class ReplayCase:
 REPLAY_CASES = (
     ReplayCase("ALT_FLT_TA", "asperity", QUIET[FLT_TA], {ALT_FLT_TA: TA_STEP}, {}),
     ReplayCase("FLT_DROP", "dropout", QUIET[FLT_TA], {FLT_DROP: DROP_ONE}, {}),
-    # Last, because its passes leave CNT_FAULT unread (see check_unread_count).
     ReplayCase("ALT_SPAN", "asperity", TA_STEP, {ALT_SPAN: SPAN_ON}, {}),
 )
 
@@ -462,10 +442,7 @@ def expect_pass(stim, case, codes, data, tag, check):
         stim.add(check)
     stim.poll(COMMIT, 0, 1)
     gr.buffer_is(stim, gr.LOCKED, tag)
-    if ALT_SPAN in case.flagging:
-        check_unread_count(stim)
-    else:
-        gr.check_faulty(stim)
+    gr.check_faulty(stim)
 
 
 def replay_edge(stim, rng, case, old, new, before_start):

@@ -769,7 +769,7 @@ def test_regmap_timing(stim, rng):
 
 # FAULT SECTORS
 IRQ_FAULT = 1 << 4
-SECT_FAULT = 1 << 13
+SECT_FAULT = cm.SECT_FAULT
 PREAMBLE_PEAK = 1.5  # response units, 2T preamble through {1.0, 0.4, -0.1}
 ASPERITY_RISE = 8  # symbols
 ASPERITY_TAU = 500.0
@@ -866,7 +866,7 @@ def expect_faulty(stim, codes, tag, replay, late=False):
     if not replay:
         stim.live_spans = faults.spans
     stim.last_status = (status, frame)
-    if faults.kinds:
+    if cm.counts_as_fault(status):
         stim.fault_count += 1
         stim.irq |= IRQ_FAULT
     if replay:
