@@ -24,15 +24,18 @@ until that release:
 
 - ``pready`` is low, so no APB transfer completes. ``prdata`` and
   ``pslverr`` are zero.
-- ``adc_data`` and ``read_gate`` are ignored. A read gate that is already
-  high when reset is released starts no sector. The next sector starts at
-  the next rising edge of ``read_gate``.
+- ``adc_data`` and ``read_gate`` are ignored.
 - The decoder stream outputs are all zero (``dec_valid`` low), and a sector
   that was being delivered is dropped with no last beat.
 - ``phase_word`` is 0 and ``irq`` is low.
 
-The first clock after the release accepts an APB transfer and samples the
-read gate.
+The first clock after the release accepts an APB transfer and takes the
+first sample of the read gate, at the third rising edge of ``clk`` after
+``rst_n`` rises. A sector starts only on a high sample of ``read_gate`` that
+follows a low sample taken after the release. A gate that is high in the
+first clock therefore counts as already high, whether or not it was high
+during the reset, and starts no sector until it has been sampled low. It is
+not a sector, so its next rise starts one with no minimum gap.
 
 Ports
 -----

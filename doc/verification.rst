@@ -134,8 +134,8 @@ The top-level tests are ``random_sectors``, ``back_to_back``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
 ``reset_mid_sector``, ``apb_first_cycle``, ``pslverr``, ``fdts_clean``,
 ``tags``, ``fir_taps``, ``fe_gain_offset``, ``saturation_fault``,
-``fault_settings_commit_edge``, ``fault_settings_replay_commit`` and
-``fault_settings_after_reset``.
+``fault_settings_commit_edge``, ``fault_settings_replay_commit``,
+``fault_settings_after_reset`` and ``reset_gate_edge``.
 ``fir_taps`` and ``fe_gain_offset`` run some sectors
 at an SNR where the model predicts wrong decisions, because noiseless
 decisions hide an arithmetic error of a few LSBs in the front end or the
@@ -164,6 +164,17 @@ expect them to count a status with ``SECT_STATUS.FAULT`` set. The erase
 mask case (a saturation without its erase bit) must therefore leave both
 unchanged, and a pass flagged only by its recorded spans (``ALT_SPAN``)
 must count.
+
+``reset_gate_edge`` resets the block while it is idle, while a live sector
+is delivering with its gate high, and while a held replay pass is
+delivering. After each release the gate is first sampled high in clock 1, 2
+or 3, or it is held high through the reset and the release. A gate high in
+clock 1 carries a whole sector with its mark, which must not be delivered,
+and is then lowered for 1 clock (8 clocks when it was held high) and raised
+again for the sector that must start. The decoder beats, ``SECT_STATUS``,
+the counters, ``NEXT_TAG``, the interrupt status and the held capture's tag
+are checked against the model, and an APB read of ``CNT_SECTORS`` falls in
+the first clock after every release.
 
 The tests below take the register map and the sequencing corners that the
 tests above leave out. Their expected register values come from the model's

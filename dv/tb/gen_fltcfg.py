@@ -386,9 +386,8 @@ def test_fault_settings_after_reset(stim, rng):
         if flagged_before == bool(faults.flagged.any()) or not result.frame.found:
             raise cm.ModelError("after reset: the probe is judged alike before and after the reset")
 
-        # The gate rises in the second clock after the release. A gate high
-        # in the first one can be taken as already high at the release, and
-        # then starts no sector.
+        # The gate rises in the second clock after the release, because a
+        # gate high in the first one counts as already high.
         gr.zero_beats(stim, 1)
         gr.emit_beats(stim, codes, 1)
         gr.zero_beats(stim, 12)

@@ -499,11 +499,14 @@ module tb_crb_rdc;
     end
   endtask
 
-  task automatic apply_reset(input int clocks);
+  task automatic apply_reset(input int clocks, input bit hold_gate);
     @(posedge clk);
     #(HALF_PERIOD / 3);
     rst_n = 1'b0;
     u_head.flush();
+    // A held gate stays high on random codes up to the release edge, so
+    // beats queued next keep it high through the release.
+    if (hold_gate) repeat (clocks + 2) u_head.push(1'b1, {16'($urandom()), $urandom()});
     u_scoreboard.flush();
     decisions.delete();
     fdts_checking = 1'b0;
@@ -600,7 +603,8 @@ module tb_crb_rdc;
         end
       end
       "IRQ": if (irq !== a[0]) fail_command($sformatf("irq is %0b, expected %0b", irq, a[0]));
-      "RST": apply_reset(int'(a));
+      "RST": apply_reset(int'(a), 1'b0);
+      "RSTH": apply_reset(int'(a), 1'b1);
       "WV": begin
         longint unsigned start;
         start = cycle;
