@@ -24,15 +24,18 @@ until that release:
 
 - ``pready`` is low, so no APB transfer completes. ``prdata`` and
   ``pslverr`` are zero.
-- ``adc_data`` and ``read_gate`` are ignored. A read gate that is already
-  high when reset is released starts no sector. The next sector starts at
-  the next rising edge of ``read_gate``.
+- ``adc_data`` and ``read_gate`` are ignored.
 - The decoder stream outputs are all zero (``dec_valid`` low), and a sector
   that was being delivered is dropped with no last beat.
 - ``phase_word`` is 0 and ``irq`` is low.
 
-The first clock after the release accepts an APB transfer and samples the
-read gate.
+The first clock after the release accepts an APB transfer and takes the
+first sample of the read gate, at the third rising edge of ``clk`` after
+``rst_n`` rises. A sector starts only on a high sample of ``read_gate`` that
+follows a low sample taken after the release. A gate that is high in the
+first clock therefore counts as already high, whether or not it was high
+during the reset, and starts no sector until it has been sampled low. It is
+not a sector, so its next rise starts one with no minimum gap.
 
 Ports
 -----
@@ -1788,7 +1791,8 @@ Control and status
        [7] ``REPLAY_DONE``, [8] ``LOCK_LOST``. ``SECTOR_DONE`` is set when
        any sector status is posted, and ``SYNC_MISS``, ``SHORT_SECTOR``,
        ``FAULT`` and ``LOCK_LOST`` when the posted status has a sync miss, a
-       short sector, any fault or the loss-of-lock fault kind.
+       short sector, a fault as ``CNT_FAULT`` counts it, or the loss-of-lock
+       fault kind.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -1866,7 +1870,11 @@ Control and status
      - ``CNT_FAULT``
      - RO
      - 0
-     - Sectors with any fault.
+     - Posted sector statuses with ``SECT_STATUS.FAULT`` set, replay passes
+       included. A sector has a fault when at least one of its beats is
+       flagged (see Response), so a fault kind whose erase bit is clear in
+       ``FLT_MASK`` does not count, and a replay pass flagged only by its
+       recorded spans does.
    * - 0x044
      - ``CNT_REPLAY``
      - RO
