@@ -1278,6 +1278,10 @@ import gen_fltcfg  # noqa: E402
 
 gen_fltcfg.register(globals())
 
+import gen_slipdecl  # noqa: E402
+
+gen_slipdecl.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
