@@ -143,7 +143,7 @@ def test_slip_declared(stim, rng):
 
 
 def test_slip_after_coast(stim, rng):
-    """A half-UI step while a dropout or an overdrive freezes timing."""
+    """A half-UI step while a dropout or an overdrive freezes timing, after the fault alone."""
     delay = decl_setup(stim)
     stim.write(cm.OFFSETS["FLT_DROP"], COAST_DROP)
     stim.write(cm.OFFSETS["FLT_SAT"], COAST_SAT)
@@ -153,10 +153,12 @@ def test_slip_after_coast(stim, rng):
     middle = first + COAST_SYMBOLS // 2
     faults = (("dropout", 0.0, SECT_DROPOUT), ("overdrive", COAST_OVERDRIVE, SECT_SATURATION))
     for kind, factor, bit in faults:
-        for sign in (1.0, -1.0):
-            events = [(gl.EVENT_GAIN, first, last, factor, 0.0),
-                      (gl.EVENT_PHASE, middle, middle, sign * COAST_STEP_UI, 0.0)]
-            name = f"coast_{kind}_{'p' if sign > 0 else 'm'}050"
+        for sign in (0.0, 1.0, -1.0):
+            events = [(gl.EVENT_GAIN, first, last, factor, 0.0)]
+            name = f"coast_{kind}"
+            if sign:
+                events.append((gl.EVENT_PHASE, middle, middle, sign * COAST_STEP_UI, 0.0))
+                name += f"_{'p' if sign > 0 else 'm'}050"
             decl_sector(stim, rng, delay, name, events, first, kinds=bit)
 
 

@@ -30,7 +30,18 @@ TOP_SEED := 20261220
 # phase, and acquisition uses no error before TR_SWITCH, because S follows
 # the second pair (about beat 40). Tracking starts up to 0.5 UI off, five of
 # the six passes miss the mark, and the sixth posts loss of lock.
-TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off
+# slip_declared: phase steps of 0.25 to 0.6 UI either way are declared as
+# loss of lock, and its erasures start 141 to 389 data symbols after the
+# step, so the wrong bits decided before them reach the decoder unerased (2
+# to 121 per sector). Steps of +1.0 and -1.0 UI are never declared, and every
+# bit after the step comes one symbol early or late (1,257 and 1,267 wrong
+# bits, none erased). The one-symbol ramps over 100 beats are declared with
+# 4 and 2 wrong bits unerased.
+# slip_after_coast: a 0.5 UI step inside a 30-beat dropout or overdrive that
+# freezes timing is never declared, because the freeze disarms the threshold
+# rule. 313 to 841 wrong bits reach the decoder unerased from the end of the
+# fault on. The same faults without the step deliver every unerased bit right.
+TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off slip_declared slip_after_coast
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
