@@ -4,7 +4,7 @@ import gen_retry as gr
 
 DECL_BYTES = 512
 DATA_START = gl.LOCK_PREAMBLE + 32  # first data symbol after the preamble and mark
-EVENT_DATA_SYMBOL = 1600  # far past symbol 896, the earliest the threshold rule arms
+EVENT_DATA_SYMBOL = 1600  # far past beat 111, the earliest beat whose error can arm the threshold rule
 STEPS_UI = (0.25, 0.4, 0.5, 0.6, 1.0)
 RAMP_SYMBOLS = 800  # one symbol over 100 beats
 CHANNEL_PHASE = 0.3
