@@ -1282,6 +1282,10 @@ import gen_gate  # noqa: E402
 
 gen_gate.register(globals())
 
+import gen_slipdecl  # noqa: E402
+
+gen_slipdecl.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
