@@ -470,6 +470,45 @@ With the head model's record moved by one clock, or the slew word mapped
 one clock early (deliberate test bugs in a copy of the testbench),
 ``retimed_lock`` fails on most offered beats or on all five slew beats.
 
+``XRPLLOCK`` arms the lock check of the next replay pass, and
+``XRPLLOCKCHK`` fails unless that pass met both halves of the lock rule
+from the lock symbol of the judged sector (256, or ``TR_SWITCH`` for the
+passes without a seed) to its end. The preamble decisions must be right at
+the symbol offset that fits them best. For the phase, the testbench
+rebuilds the sampling instant of every replayed sample from the ports of
+``crb_itp`` and ``crb_tr``:
+
+- ``h[m]`` is ``tr_itp_phase`` three clocks before beat *m* is on
+  ``itp_data``, and ``a[m]`` is formed from the ``frc_raw_live`` values
+  offered in the pass and the slew beat and its live phase, by the
+  de-rotation rule. ``phi[m]``, the slips and ``b[m]`` follow by the rules
+  of Sample indexing and phase. A held pass has ``phi[m]`` = 0.
+- Lane *l* of beat *m* is read at captured position
+  ``b[m] + l + (phi[m] >> 2) / 32``. The head model's record of the sector
+  whose codes the pass read gives the written instant of the two raw samples
+  around it, and the instant is interpolated linearly between them.
+- The phase of replayed symbol *j* is that instant less *j*. Its settled
+  value is the mean from the lock symbol on, and the worst excursion from it
+  must be at most 0.1 UI.
+
+The captured sector is found by its codes, so ``retimed_noseed_next``, which
+judges the decisions against the sector after the capture, takes the phase
+from the captured one. Positions past the end of the head record (tail beats
+with no track under the head) take its last slope over 64 samples, and the
+count of such positions is printed. Every judged pass prints its settled
+phase and worst excursion, and ``REPLAY LOCK SUMMARY`` gives the worst of a
+test.
+
+We checked the rebuilt phase in two ways, each on a copy of the testbench
+with a deliberate test bug or probe:
+
+- With ``ALT_TR_MODE`` set to held in ``retimed_lock``, the rebuilt phase of
+  all 3,768 symbols of each of the five held passes equals the live record
+  of its capture exactly.
+- With 16 steps (0.125 UI) added to ``h[m]`` from beat 100 on, all five
+  passes of ``retimed_lock`` fail the phase half with worst excursions of
+  0.121 to 0.135 UI, while their decisions stay right from symbol 256.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -596,8 +635,8 @@ because the model has no loops.
        record, with one symbol each way for rounding.
    * - ``retimed_lock``
      - retimed passes of clean captures at -0.5 to +0.5 UI, loss of lock
-       out of reach: preamble decisions right from symbol 256, every data bit
-       right and none erased, ``RETIMED`` and ``LOCKED``
+       out of reach: both halves of the lock rule from symbol 256, every
+       data bit right and none erased, ``RETIMED`` and ``LOCKED``
    * - ``retimed_ppm``
      - +1,000 and -1,000 ppm with a 400-symbol defect near the end, as
        ``retimed_lost_lock`` with loss of lock out of reach, so the live
@@ -644,10 +683,12 @@ the front-end stream:
 - In ``replay_preempt`` and ``replay_preempt_pad`` the number of dropped
   preamble beats of the live sector is not predicted, so its sync position
   is not compared. Its data and late-start status are.
-- The lock of a replay pass is judged by its preamble decisions from symbol
-  256 alone. The sampling instant of a replayed sample is not known at the
-  testbench, so the phase half of the lock rule is not measured for
-  replays.
+- The rebuilt phase of a replay pass assumes that ``crb_itp`` applies the
+  phase, slips and de-rotation of its specification, which ``test-itp``
+  checks bit for bit against the model but the top-level tests do not. It
+  also takes row ``phi[m] >> 2`` of the coefficient table as an exact delay
+  of that many 1/32 samples, so the table's own delay error is not in the
+  measured excursion.
 - In the closed-loop tests an asperity ends at a sample index, which can
   differ from the written symbol by the settled phase, so decoder bits are
   judged from 2 symbols after the 64.
@@ -873,9 +914,8 @@ failed on the RTL before it, except ``spans_follow_79``,
        data. Every pass must deliver every byte with no erasure, decide the
        preamble right from ``TR_SWITCH`` on (``XRPLLOCK``), and post
        ``LOCKED`` with no fault kind, while ``FLT_LOL`` keeps its reset
-       value and ``IRQ_STATUS.LOCK_LOST`` stays clear. The testbench does
-       not know the sampling phase of a replayed sample, so the phase half
-       of the lock rule is not checked.
+       value and ``IRQ_STATUS.LOCK_LOST`` stays clear. The sampling phase
+       must stay within 0.1 UI of its settled value from ``TR_SWITCH`` on.
    * - ``retimed_noseed_zps_off``
      - The same checks on six captures at +1,000 and -1,000 ppm, replayed
        with ``ZPS_EN`` = 0, so the pass moves no phase and only estimates

@@ -1096,27 +1096,268 @@ module tb_crb_rdc;
     end
 
   // Lock of a replay pass
-  // The tentative decisions of the next replay pass are compared with the
-  // written bits of the latest modelled sector from the lock symbol to the
-  // end of the preamble, at the symbol offset that fits them best. The
-  // sampling phase of a replayed sample is not known here, so this is the
-  // decision half of the lock rule alone.
+  // Both halves of the lock rule are applied to the next replay pass after
+  // XRPLLOCK, from the lock symbol of the latest modelled sector to the end
+  // of the pass. The preamble decisions are compared at the symbol offset
+  // that fits them best. The phase of a replayed sample is rebuilt from the
+  // interpolator's ports by its phase, slip and de-rotation rules: lane l of
+  // beat m is read at captured position b[m] + l + (phi[m] >> 2) / 32, and
+  // the head model's record of the captured sector gives the written instant
+  // of that position. The captured sector is found by its codes, because a
+  // test may judge the pass against another sector with the same preamble.
+  localparam int RETRY_PHASE_LEAD = 3;  // clocks from h[m] to beat m on itp_data
+  localparam int RETRY_DEROT_SLEW = 16;
+  localparam int RETRY_SLOPE_SPAN = 64;  // samples that set the slope past the record
+
   crb_head_pkg::head_sector retry_lock_sector;
   logic retry_lock_armed;
   logic retry_lock_collect;
   int retry_lock_result;  // -1 none, 0 failed, 1 locked
   logic [7:0] retry_lock_decisions[$];
+  int unsigned retry_lock_runs;
+  int unsigned retry_lock_failures;
+  real retry_lock_worst;
+
+  logic retry_pass_start;
+  logic retry_pass_abort;
+  logic retry_pass_retimed;
+  logic retry_raw_take;
+  logic [12:0] retry_raw_beat;
+  logic [15:0] retry_raw_live;
+  logic [47:0] retry_raw_data;
+  logic [12:0] retry_slew_beat;
+  logic [15:0] retry_slew_live;
+  logic [12:0] retry_sect_beats;
+  logic retry_itp_valid;
+  logic retry_itp_eos;
+  logic [6:0] retry_itp_phase;
+  assign retry_pass_start = dut.frc_pass_start;
+  assign retry_pass_abort = dut.frc_pass_abort;
+  assign retry_pass_retimed = dut.frc_pass_retimed;
+  assign retry_raw_take = dut.frc_raw_valid && dut.itp_raw_ready;
+  assign retry_raw_beat = dut.frc_raw_beat;
+  assign retry_raw_live = dut.frc_raw_live;
+  assign retry_raw_data = dut.frc_raw_data;
+  assign retry_slew_beat = dut.frc_slew_beat;
+  assign retry_slew_live = dut.frc_slew_live;
+  assign retry_sect_beats = dut.frc_sect_beats;
+  assign retry_itp_valid = dut.itp_valid;
+  assign retry_itp_eos = dut.itp_eos;
+  assign retry_itp_phase = dut.u_tr.tr_itp_phase;
+
+  logic retry_phase_open;
+  logic retry_phase_done;  // the latest pass reached itp_eos
+  logic retry_phase_retimed;
+  int retry_phase_slew_beat;
+  logic [15:0] retry_phase_slew_live;
+  int retry_phase_sect_beats;
+  logic [15:0] retry_phase_live[int];  // offered live record by captured beat
+  logic [47:0] retry_phase_codes[int];
+  logic [6:0] retry_phase_h[$];  // h[m] of every output beat
+  logic [6:0] retry_itp_history[RETRY_PHASE_LEAD];
+  real retry_phase_symbols[$];
 
   initial begin
     retry_lock_sector = null;
     retry_lock_armed = 1'b0;
     retry_lock_collect = 1'b0;
     retry_lock_result = -1;
+    retry_lock_runs = 0;
+    retry_lock_failures = 0;
+    retry_lock_worst = 0.0;
+    retry_phase_open = 1'b0;
+    retry_phase_done = 1'b0;
+    retry_phase_retimed = 1'b0;
+    retry_phase_slew_beat = 0;
+    retry_phase_slew_live = '0;
+    retry_phase_sect_beats = 0;
+    for (int k = 0; k < RETRY_PHASE_LEAD; k++) retry_itp_history[k] = '0;
   end
+
+  // Interpolator side of every pass
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        retry_phase_open = 1'b0;
+        retry_phase_done = 1'b0;
+        for (int k = 0; k < RETRY_PHASE_LEAD; k++) retry_itp_history[k] = '0;
+        continue;
+      end
+      if (retry_pass_start) begin
+        retry_phase_open = 1'b1;
+        retry_phase_done = 1'b0;
+        retry_phase_retimed = retry_pass_retimed;
+        retry_phase_slew_beat = int'(retry_slew_beat);
+        retry_phase_slew_live = retry_slew_live;
+        retry_phase_sect_beats = int'(retry_sect_beats);
+        retry_phase_live.delete();
+        retry_phase_codes.delete();
+        retry_phase_h.delete();
+      end else if (retry_pass_abort) begin
+        retry_phase_open = 1'b0;
+      end
+      if (retry_phase_open && retry_raw_take) begin
+        retry_phase_live[int'(retry_raw_beat)] = retry_raw_live;
+        retry_phase_codes[int'(retry_raw_beat)] = retry_raw_data;
+      end
+      if (retry_phase_open && retry_itp_valid) begin
+        retry_phase_h.push_back(retry_itp_history[RETRY_PHASE_LEAD-1]);
+        if (retry_itp_eos) begin
+          retry_phase_open = 1'b0;
+          retry_phase_done = 1'b1;
+        end
+      end
+      for (int k = RETRY_PHASE_LEAD - 1; k > 0; k--) retry_itp_history[k] = retry_itp_history[k-1];
+      retry_itp_history[0] = retry_itp_phase;
+    end
+
+  // Latest modelled sector whose played codes are the captured sector beats
+  function automatic crb_head_pkg::head_sector retry_captured_sector();
+    for (int i = int'(u_head.sectors.size()) - 1; i >= 0; i--) begin
+      crb_head_pkg::head_sector candidate;
+      bit same;
+      candidate = u_head.sectors[i];
+      same = retry_phase_sect_beats > 0 && int'(candidate.played.size()) >= retry_phase_sect_beats;
+      for (int k = 0; k < retry_phase_sect_beats && same; k++) begin
+        same = retry_phase_codes.exists(k) && candidate.played[k] === retry_phase_codes[k];
+      end
+      if (same) return candidate;
+    end
+    return null;
+  endfunction
+
+  // Phase error of a captured position, linear between samples of the head
+  // record and along its last slope past the end
+  function automatic real retry_error_at(crb_head_pkg::head_sector sector, real position);
+    int last;
+    int index;
+    last = int'(sector.phase_error.size()) - 1;
+    if (position >= real'(last)) begin
+      int from;
+      from = last > RETRY_SLOPE_SPAN ? last - RETRY_SLOPE_SPAN : 0;
+      if (from == last) return sector.phase_error[last];
+      return sector.phase_error[last] + (position - real'(last))
+          * (sector.phase_error[last] - sector.phase_error[from]) / real'(last - from);
+    end
+    if (position <= 0.0) return sector.phase_error[0];
+    index = $rtoi($floor(position));
+    return sector.phase_error[index]
+        + (position - real'(index)) * (sector.phase_error[index+1] - sector.phase_error[index]);
+  endfunction
+
+  // Phase of every replayed symbol, with the count of positions past the
+  // head record and of de-rotation targets whose beat was never offered
+  function automatic void retry_phase_derive(crb_head_pkg::head_sector sector, output int beyond,
+                                             output int missing);
+    logic [15:0] derotation;
+    logic [6:0] previous;
+    int slip;
+    int base[$];
+    int last;
+    retry_phase_symbols.delete();
+    derotation = '0;
+    previous = '0;
+    slip = 0;
+    beyond = 0;
+    missing = 0;
+    last = int'(sector.phase_error.size()) - 1;
+    foreach (retry_phase_h[m]) begin
+      logic [6:0] phi;
+      real fraction;
+      phi = '0;
+      if (retry_phase_retimed) begin
+        logic [15:0] target;
+        int move;
+        target = '0;
+        if (m >= 2) begin
+          int q;
+          q = (base[m-2] >>> 3) + 1;
+          if (q >= retry_phase_slew_beat) begin
+            if (retry_phase_live.exists(q)) target = retry_phase_live[q] - retry_phase_slew_live;
+            else missing++;
+          end
+        end
+        move = int'($signed(target - derotation));
+        if (move > RETRY_DEROT_SLEW) move = RETRY_DEROT_SLEW;
+        if (move < -RETRY_DEROT_SLEW) move = -RETRY_DEROT_SLEW;
+        derotation = derotation + 16'(move);
+        phi = retry_phase_h[m] - derotation[6:0];
+        if (m >= 1) begin
+          int delta;
+          delta = ((int'(phi) - int'(previous) + 64 + 128) % 128) - 64;
+          if (int'(previous) + delta >= 128) slip++;
+          else if (int'(previous) + delta < 0) slip--;
+        end
+      end
+      base.push_back(8 * m + slip);
+      fraction = real'(phi >> 2) / 32.0;
+      for (int lane = 0; lane < 8; lane++) begin
+        real position;
+        position = real'(8 * m + slip + lane) + fraction;
+        if (position > real'(last)) beyond++;
+        retry_phase_symbols.push_back(real'(slip) + fraction + retry_error_at(sector, position));
+      end
+      previous = phi;
+    end
+  endfunction
+
+  function automatic bit retry_replay_phase(crb_head_pkg::head_sector sector, int beats);
+    crb_head_pkg::head_sector captured;
+    real settled;
+    real worst;
+    int count;
+    int beyond;
+    int missing;
+    if (!retry_phase_done || int'(retry_phase_h.size()) != beats) begin
+      $display("[%0t] REPLAY PHASE %s: %0d beats judged, the interpolator's last complete pass has %0d",
+               $time, sector.name, beats, retry_phase_done ? retry_phase_h.size() : 0);
+      return 1'b0;
+    end
+    captured = retry_captured_sector();
+    if (captured == null) begin
+      $display("[%0t] REPLAY PHASE %s: no modelled sector played the %0d captured beats", $time,
+               sector.name, retry_phase_sect_beats);
+      return 1'b0;
+    end
+    retry_phase_derive(captured, beyond, missing);
+    settled = 0.0;
+    count = 0;
+    foreach (retry_phase_symbols[n]) begin
+      if (n >= sector.lock_from) begin
+        settled += retry_phase_symbols[n];
+        count++;
+      end
+    end
+    if (count == 0) begin
+      $display("[%0t] REPLAY PHASE %s: pass ends before symbol %0d", $time, sector.name,
+               sector.lock_from);
+      return 1'b0;
+    end
+    settled = settled / count;
+    worst = 0.0;
+    foreach (retry_phase_symbols[n]) begin
+      if ($test$plusargs("lock_trace") && n % 32 == 0) begin
+        $display("REPLAY PHASE TRACE %s symbol %0d phase error %.4f UI", sector.name, n,
+                 retry_phase_symbols[n]);
+      end
+      if (n >= sector.lock_from && crb_head_pkg::magnitude(retry_phase_symbols[n] - settled) > worst) begin
+        worst = crb_head_pkg::magnitude(retry_phase_symbols[n] - settled);
+      end
+    end
+    if (worst > retry_lock_worst) retry_lock_worst = worst;
+    $display(
+        "[%0t] REPLAY PHASE %s: %s pass of %s, settled %.3f UI, worst excursion %.3f UI from symbol %0d, %0d positions past the head record, %0d targets not offered: %s",
+        $time, sector.name, string'(retry_phase_retimed ? "retimed" : "held"), captured.name,
+        settled, worst, sector.lock_from, beyond, missing,
+        string'((worst <= sector.tolerance && missing == 0) ? "LOCKED" : "NOT LOCKED"));
+    return worst <= sector.tolerance && missing == 0;
+  endfunction
 
   function automatic int retry_replay_lock(crb_head_pkg::head_sector sector);
     int best;
     int best_offset;
+    bit phase_locked;
     best = -1;
     best_offset = 0;
     for (int offset = -8; offset <= 8; offset++) begin
@@ -1141,7 +1382,10 @@ module tb_crb_rdc;
     end
     $display("[%0t] REPLAY LOCK %s: %0d preamble decision errors from symbol %0d at offset %0d",
              $time, sector.name, best, sector.lock_from, best_offset);
-    return best == 0 ? 1 : 0;
+    phase_locked = retry_replay_phase(sector, retry_lock_decisions.size());
+    retry_lock_runs++;
+    if (best != 0 || !phase_locked) retry_lock_failures++;
+    return (best == 0 && phase_locked) ? 1 : 0;
   endfunction
 
   initial
@@ -1444,7 +1688,7 @@ module tb_crb_rdc;
       end
       "XRPLLOCKCHK": begin
         if (retry_lock_result != 1) begin
-          fail_command($sformatf("replay pass not locked by symbol 256 (result %0d)",
+          fail_command($sformatf("replay pass does not meet the lock rule (result %0d)",
                                  retry_lock_result));
         end
       end
@@ -2036,6 +2280,10 @@ module tb_crb_rdc;
           "LOCK SUMMARY %s: %0d runs, %0d locked, worst excursion after the lock symbol %.3f UI, latest first correct symbol %0d",
           test_name, lock_runs, lock_runs - lock_failures, lock_worst_excursion,
           lock_latest_correct);
+    end
+    if (retry_lock_runs != 0) begin
+      $display("REPLAY LOCK SUMMARY %s: %0d passes, %0d locked, worst phase excursion %.3f UI",
+               test_name, retry_lock_runs, retry_lock_runs - retry_lock_failures, retry_lock_worst);
     end
     errors = u_apb.errors + u_scoreboard.errors + fdts_errors + reset_errors + command_errors
         + lock_failures + loop_failures;

@@ -26,10 +26,14 @@ TOP_SEED := 20261220
 # the second-pair estimate puts F at the limit L = 67,109, which is the
 # offset itself, so the integrator has no headroom. At 500 ppm F swings
 # between about 22,000 and 46,000 with the period of one raw-sample slip.
+# By the phase half of the rule all 8 passes at -500 and +500 ppm (worst
+# excursion 0.129 to 0.139 UI, the phase swinging with the same period) and
+# 2 of the 12 at -1,000 and +1,000 ppm (0.102 and 0.113 UI) are not locked.
 # retimed_noseed_zps_off: with ZPS_EN = 0 no move takes out the captured
 # phase, and acquisition uses no error before TR_SWITCH, because S follows
 # the second pair (about beat 40). Tracking starts up to 0.5 UI off, five of
-# the six passes miss the mark, and the sixth posts loss of lock.
+# the six passes miss the mark, and the sixth posts loss of lock. Their
+# phase excursions after TR_SWITCH are 0.115 to 0.617 UI.
 # slip_declared: phase steps of 0.25 to 0.6 UI either way are declared as
 # loss of lock, and its erasures start 141 to 389 data symbols after the
 # step, so the wrong bits decided before them reach the decoder unerased (2
@@ -41,7 +45,16 @@ TOP_SEED := 20261220
 # freezes timing is never declared, because the freeze disarms the threshold
 # rule. 313 to 841 wrong bits reach the decoder unerased from the end of the
 # fault on. The same faults without the step deliver every unerased bit right.
-TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off slip_declared slip_after_coast
+# retimed_seed_kept: every pass delivers every byte and decides the
+# preamble right from TR_SWITCH on, but the sampling phase of all three
+# passes (seeded at +-1,000 ppm) is 0.134 to 0.164 UI from its settled value
+# after TR_SWITCH. The seed is the live limit, half the offset, and the
+# phase crosses its settled value only at about symbol 1,300 to 1,500.
+# retimed_noseed_next: the -1,000 ppm pass runs about 0.1 UI early from
+# TR_SWITCH to about symbol 1,000 before it settles, a worst excursion of
+# 0.120 UI. The +1,000 ppm pass meets both halves of the rule.
+TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off slip_declared slip_after_coast \
+	retimed_seed_kept retimed_noseed_next
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
