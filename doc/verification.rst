@@ -472,8 +472,9 @@ one clock early (deliberate test bugs in a copy of the testbench),
 
 ``XRPLLOCK`` arms the lock check of the next replay pass, and
 ``XRPLLOCKCHK`` fails unless that pass met both halves of the lock rule
-from the lock symbol of the judged sector (256, or ``TR_SWITCH`` for the
-passes without a seed) to its end. The preamble decisions must be right at
+from the lock symbol of the judged sector to its end. That symbol is 256
+in ``retimed_lock`` and ``TR_SWITCH`` in ``retimed_seed_kept`` and the tests
+of passes without a seed. The preamble decisions must be right at
 the symbol offset that fits them best. For the phase, the testbench
 rebuilds the sampling instant of every replayed sample from the ports of
 ``crb_itp`` and ``crb_tr``:
@@ -499,8 +500,8 @@ count of such positions is printed. Every judged pass prints its settled
 phase and worst excursion, and ``REPLAY LOCK SUMMARY`` gives the worst of a
 test.
 
-We checked the rebuilt phase in two ways, each on a copy of the testbench
-with a deliberate test bug or probe:
+We checked the rebuilt phase on copies of the testbench or the RTL, with a
+probe or a deliberate test bug that is not part of the suite:
 
 - With ``ALT_TR_MODE`` set to held in ``retimed_lock``, the rebuilt phase of
   all 3,768 symbols of each of the five held passes equals the live record
@@ -508,6 +509,12 @@ with a deliberate test bug or probe:
 - With 16 steps (0.125 UI) added to ``h[m]`` from beat 100 on, all five
   passes of ``retimed_lock`` fail the phase half with worst excursions of
   0.121 to 0.135 UI, while their decisions stay right from symbol 256.
+- With mutant M073 of the mutant table (the sign of the frequency
+  estimate's lead) applied to a copy of the RTL, the +1,000 ppm pass of
+  ``retimed_noseed_next``, which meets the rule on the design, misses the
+  phase half with a worst excursion of 0.189 UI and no preamble decision
+  error. In ``retimed_noseed_ppm`` it leaves 3 of the 23 passes locked
+  against 13, and 22 of them with no preamble decision error.
 
 .. list-table::
    :header-rows: 1
