@@ -1306,6 +1306,7 @@ module tb_crb_rdc;
     crb_head_pkg::head_sector captured;
     real settled;
     real worst;
+    int worst_symbol;
     int count;
     int beyond;
     int missing;
@@ -1336,6 +1337,7 @@ module tb_crb_rdc;
     end
     settled = settled / count;
     worst = 0.0;
+    worst_symbol = sector.lock_from;
     foreach (retry_phase_symbols[n]) begin
       if ($test$plusargs("lock_trace") && n % 32 == 0) begin
         $display("REPLAY PHASE TRACE %s symbol %0d phase error %.4f UI", sector.name, n,
@@ -1343,13 +1345,14 @@ module tb_crb_rdc;
       end
       if (n >= sector.lock_from && crb_head_pkg::magnitude(retry_phase_symbols[n] - settled) > worst) begin
         worst = crb_head_pkg::magnitude(retry_phase_symbols[n] - settled);
+        worst_symbol = n;
       end
     end
     if (worst > retry_lock_worst) retry_lock_worst = worst;
     $display(
-        "[%0t] REPLAY PHASE %s: %s pass of %s, settled %.3f UI, worst excursion %.3f UI from symbol %0d, %0d positions past the head record, %0d targets not offered: %s",
+        "[%0t] REPLAY PHASE %s: %s pass of %s, settled %.3f UI, worst excursion %.3f UI from symbol %0d (at %0d), %0d positions past the head record, %0d targets not offered: %s",
         $time, sector.name, string'(retry_phase_retimed ? "retimed" : "held"), captured.name,
-        settled, worst, sector.lock_from, beyond, missing,
+        settled, worst, sector.lock_from, worst_symbol, beyond, missing,
         string'((worst <= sector.tolerance && missing == 0) ? "LOCKED" : "NOT LOCKED"));
     return worst <= sector.tolerance && missing == 0;
   endfunction
