@@ -695,7 +695,9 @@ the front-end stream:
   checks bit for bit against the model but the top-level tests do not. It
   also takes row ``phi[m] >> 2`` of the coefficient table as an exact delay
   of that many 1/32 samples, so the table's own delay error is not in the
-  measured excursion.
+  measured excursion. The captured sector must start at beat 0 of a
+  modelled sector, so a pass of a late-start capture cannot be judged and
+  fails the check.
 - In the closed-loop tests an asperity ends at a sample index, which can
   differ from the written symbol by the settled phase, so decoder bits are
   judged from 2 symbols after the 64.
