@@ -1328,10 +1328,10 @@ those given with each test above.
   written data and the lock rule, not against a bit-true model. The
   closed-loop head model is checked only against a Python replica written
   from the same description (``head_model_codes``).
-- Lock of a replay pass is judged by its preamble decisions only, because
-  the testbench does not know the sampling instant of a replayed sample. A
-  retimed pass without a seed is therefore known to meet the lock rule only
-  in the decision half, and only in the cases these tests run.
+- A retimed pass is known to meet the lock rule only in the cases these
+  tests run. Its sampling phase is rebuilt from the interpolator's rules and
+  the head model's record, not measured on the replayed samples (see Replay
+  and retry tests).
 - No test reads a loop state during a freeze other than through the
   readback registers. In ``fault_lock_lost`` the gain and baseline
   readbacks of its channel do not move even without the freeze, so only the
