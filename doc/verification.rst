@@ -517,12 +517,13 @@ probe or a deliberate test bug that is not part of the suite:
   against 13, and 22 of them with no preamble decision error.
 - A probe took the phase of each replayed preamble beat from its own
   front-end output by the zero-phase-start DFT and compared it with the
-  rebuilt phase over beats 8 to 63, in means of 8 beats. On the held passes,
-  where the rebuilt phase is the head model's record, the difference spans
-  0.018 UI. On the passes of ``retimed_seed_kept`` and
-  ``retimed_noseed_next`` it spans 0.029 to 0.048 UI while the rebuilt
-  phase moves by 0.3 to 0.6 UI, so a measured excursion can be off by a few
-  hundredths of a UI.
+  rebuilt phase over beats 8 to 63, in means of 8 beats. On the five held
+  passes, where the rebuilt phase is the head model's record, the
+  difference spans 0.018 to 0.047 UI, which is the error of the DFT
+  itself. On the retimed passes of ``retimed_lock``, ``retimed_seed_kept``
+  and ``retimed_noseed_next`` it spans 0.017 to 0.062 UI while the rebuilt
+  phase moves by up to 0.62 UI. The probe cannot resolve a rebuild error
+  below a few hundredths of a UI.
 
 .. list-table::
    :header-rows: 1
