@@ -729,3 +729,71 @@ before its fix.
      - Open. The lead can be formed from *d* in parallel with the clamp,
        and the constants can move to ``crb_defs.vh``.
      - ``make pnr-crb_tr`` (see the README) times the unit after routing.
+   * - 52
+     - A read gate first sampled high in the first clock after the reset
+       release started no sector, one raised a clock later started one, and
+       the specification did not say which was meant.
+     - Low (specification gap)
+     - "Clock and reset" now says that a gate high in the first clock
+       counts as already high, and that a sector starts only on a high
+       sample that follows a low sample taken after the release. No RTL
+       change.
+     - ``make test-top`` (``reset_gate_edge``: resets while idle, in a live
+       sector and in a replay pass, the gate first high in clock 1, 2 or 3
+       or held high through the reset, an APB read in the first clock).
+   * - 53
+     - ``CNT_FAULT`` and ``IRQ_STATUS.FAULT`` ("any fault") could mean an
+       active fault kind or a flagged beat. A saturation without its erase
+       bit and a replay pass flagged only by its recorded spans differ
+       between the two readings, so the fault-settings tests skipped those
+       reads.
+     - Low (specification gap)
+     - Both count a posted status with ``SECT_STATUS.FAULT`` set, defined
+       once in the ``CNT_FAULT`` row. No RTL change.
+     - ``make test-top`` (``fault_settings_commit_edge`` and
+       ``fault_settings_replay_commit`` now read both in every case).
+   * - 54
+     - Retimed passes were judged by their preamble decisions alone, so a
+       pass whose sampling phase stayed 0.12 to 0.16 UI off its settled
+       value after the lock symbol counted as locked.
+     - Medium (lock target not checked on retimed passes)
+     - The testbench rebuilds the phase of every replayed symbol from
+       ``tr_itp_phase``, the offered live record and the head model's
+       record, and ``XRPLLOCKCHK`` applies both halves of the lock rule.
+       The design cases it found are open (rows 44, 45 and 55).
+     - ``make test-top`` (``retimed_lock`` passes, worst 0.047 UI).
+       ``retimed_seed_kept`` (0.134 to 0.164 UI at +-1,000 ppm),
+       ``retimed_noseed_next`` (0.120 UI at -1,000 ppm) and
+       ``retimed_noseed_ppm`` (every pass at +-500 ppm, 0.129 to 0.139 UI)
+       are listed known failures.
+   * - 55
+     - A retimed pass at a large offset holds its phase within 0.1 UI only
+       in some cases. At +-500 ppm the phase swings by about 0.13 UI, and
+       *F* by about 10,000 either side of the offset, with the period of one
+       raw-sample slip, also with a noise-free channel. A seeded pass at
+       +-1,000 ppm starts from half the offset and settles only at about
+       symbol 1,300 to 1,500.
+     - High (retries of good sectors erased or off the lock rule)
+     - Open. The interpolator's table gives at most about 0.006 UI of
+       delay error after the equalizer on the loop channel in the model,
+       so it does not explain a swing of 0.13 UI. Other tracking gains (kp
+       6 to 8, ki 12 to 14) made it worse in probe runs.
+     - ``retimed_noseed_ppm``, ``retimed_seed_kept`` and
+       ``retimed_noseed_next`` (listed known failures).
+   * - 56
+     - Timing slips reach the decoder as wrong bits with no erasure. Steps
+       of 0.25 to 0.6 UI are declared 141 to 389 symbols late (2 to 121
+       wrong bits unerased), a whole-symbol step is never declared (every
+       later bit is one symbol early or late), and a 0.5 UI step inside a
+       fault that freezes timing is never declared, because the freeze
+       disarms the threshold rule (313 to 841 wrong bits unerased).
+     - High (data corruption)
+     - Open. A bound on the errors allowed after a coast before the rule
+       arms again was tried and rejected: harmless coasts in retimed
+       replays also stay unarmed until the pass ends (``retimed_lost_lock``
+       then erased 586 to 588 good bits in 3 of 15 passes), and any bound
+       leaves at least 2 x ``TR_LOCK[23:16]`` beats after the coast
+       undeclared. A whole-symbol step leaves the sampling phase right and
+       is not visible to timing recovery at all.
+     - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
+       known failures).
