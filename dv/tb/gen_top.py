@@ -527,15 +527,17 @@ def full_scale_sector(stim, rng, expect_saturation):
     if not results[0].frame.found or results[0].frame.short:
         raise cm.ModelError("full_scale: the model loses the sector framing")
     stim.wait_sectors()
-    fault_bits = (1 << 13) | (0xF << 16)
+    # No erase bit is set, so no beat is flagged, and FAULT, CNT_FAULT and
+    # the FAULT interrupt stay clear whichever kinds fire.
+    kind_bits = 0xF << 16
     if expect_saturation:
         status, frame = stim.last_status
         stim.last_status = (status | (1 << 16), frame)
-        stim.check_status(fault_mask=fault_bits & ~(1 << 16))
-        stim.check_irq(extra_mask=IRQ_FAULT)
+        stim.check_status(fault_mask=kind_bits & ~(1 << 16))
     else:
-        stim.check_status(fault_mask=fault_bits)
-        stim.check_irq(extra_mask=IRQ_FAULT)
+        stim.check_status(fault_mask=kind_bits)
+    stim.check_irq()
+    stim.read(CNT_FAULT, 0)
 
 
 def test_full_scale(stim, rng):
