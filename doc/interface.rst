@@ -552,7 +552,10 @@ must move later. With the shifts *kp* and *ki* of the gain register in use,
 
 - ``P = e >> kp`` and ``F = clamp(F + (e >> ki), -L, L)``, with ``>>`` the
   arithmetic shift. The limit *L* is 33,554 (500 ppm of the symbol rate, 0.512
-  steps per clock) and 67,109 (1,000 ppm) in a retimed pass.
+  steps per clock) and 83,886 (1,250 ppm) in a retimed pass. The
+  requirement asks for at least 1,000 ppm there, and the margin above it
+  lets *F* follow the slow swing that the interpolator's phase-dependent
+  delay puts on a pass at a large offset.
 - *P* and the new *F* take effect in the clock after the error is formed,
   and the error of a beat that is at the front-end output in clock *t* is in
   *A* in clock *t* + 6 during acquisition and *t* + 15 during tracking.
@@ -706,29 +709,12 @@ enters the front end until the first beat of the next live sector does.
   pass, where *b* is the recorded slew beat of the captured sector, and (with
   ``ZPS_EN`` set) moves a separate replay phase accumulator by the move at
   once. *F* starts in clock *c0* from the frequency seed of the captured
-  sector when it has one, and the limit *L* is 67,109. Acquisition and
+  sector when it has one, and the limit *L* is 83,886. Acquisition and
   tracking follow as in a live sector with the alternate gains, on the
   replay accumulator.
 - Retimed pass without a seed. When the captured sector offers no seed, *F*
-  starts from 0 and the pass estimates the frequency on the preamble before
-  it uses any detector error. Zero-phase start measures a second pair of
-  beats, *b* + 17 and *b* + 18, the same way as the first. With *theta1*
-  and *theta2* the unrounded phases of the two pairs in 2^-10 UI and *Z1*
-  the first move in steps (0 when ``ZPS_EN`` is 0), the drift over the 16
-  beats is ``d = (theta2 - theta1 - 8 * Z1) mod 1024``, read as a signed
-  10-bit number. *F* becomes ``clamp(-d * 2^9, -L, L)`` in the clock the
-  second angle is ready, and in the same clock the second move
-  ``(TR_ZPS_TARGET - m2) mod 128`` enters the replay accumulator when
-  ``ZPS_EN`` is set. Here *m2* is ``(theta2 + lead) mod 1024`` rounded half
-  up to a step, and ``lead = -floor(25 * F / 2^14)`` is the drift of 12.5
-  clocks at the new *F* in 2^-10 UI. The lead is needed because a retimed
-  beat follows the replay accumulator by 7 clocks, so the second pair shows
-  the accumulator of clock *b* + 10.5, while *F* acts from clock *b* + 23.
-  Without it a pass at 1,000 ppm would start 0.1 UI off. *S* is then the
-  clock of the second move's last step, and acquisition and tracking follow
-  from it as above. Errors formed before this *S* + 7 are not used, and the
-  lock detector starts from this *S* too. A drift of 1,000 ppm moves the
-  phase by 0.128 UI (*d* of about 131) between the two pairs.
+  starts from 0 and the pass estimates the frequency on the preamble, as
+  described below.
 - ``tr_itp_phase`` is the replay phase that the interpolator applies. It
   follows the integer part of the replay accumulator the shorter way at up
   to 31 steps per clock, so a zero-phase-start move takes one to three
@@ -736,6 +722,73 @@ enters the front end until the first beat of the next live sector does.
   to 31 steps, 2 up to 62, else 3). The replay accumulator is 0 outside a
   retimed pass, from the second clock after the pass's last beat is at the
   front-end output, and ``tr_itp_phase`` returns to 0 at the same rate.
+
+Frequency estimate
+~~~~~~~~~~~~~~~~~~
+
+A retimed pass without a seed measures a second pair of beats, *b* + 17 and
+*b* + 18, the same way as the zero-phase-start pair, and sets *F* from the
+drift between the two. A retimed beat is interpolated at the value that
+``tr_itp_phase`` had six clocks before the beat is at the front-end output.
+Let *theta1* and *theta2* be the unrounded phases of the two pairs in
+2^-10 UI, and *h* the mean of the phases applied to beats *b* + 17 and
+*b* + 18, each taken as a signed 7-bit number with its two low bits cleared
+(the interpolator reads the table at 1/32 UI). The phase applied to the
+first pair is 0. The drift over the 16 beats is
+
+- ``d = (theta2 - theta1 - 8 * h) mod 1024``, read as a signed 10-bit
+  number.
+
+A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about 131) between
+the pairs. In the clock the second angle is ready, *F* becomes
+``clamp(-d * 2^9, -L, L)`` and the pass goes on in one of two ways.
+
+- With ``ZPS_EN`` set, no detector error is used between the pairs, so *h*
+  is the first move with its two low bits cleared. In the same clock the
+  second move ``(TR_ZPS_TARGET - m2) mod 128`` enters the replay
+  accumulator, where *m2* is ``(theta2 + lead) mod 1024`` rounded half up to
+  a step and ``lead = floor(25 * d / 32)`` in 2^-10 UI. The lead is the
+  drift of 12.5 clocks at ``-d * 2^9`` before the clamp. It is needed
+  because the second pair shows the accumulator of clock *b* + 10.5, while
+  *F* acts from clock *b* + 23. *S* is then the clock of the second move's
+  last step, and acquisition and tracking follow from it as above. Errors
+  formed before this *S* + 7 are not used, and the lock detector starts
+  from this *S* too.
+- With ``ZPS_EN`` clear, the pass makes no move, and its schedule starts
+  from the first pair as in a pass with a seed (*n* = 1). Acquisition runs
+  from *F* = 0, and the new *F* replaces whatever the integrator reached.
+  Beat *b* + 18 gives no acquisition error, because its angle is the second
+  pair's.
+
+The estimate is made only on the preamble. ``TR_SWITCH`` must not exceed the
+preamble length, so a pass estimates only when 8 x (*b* + 19) <=
+``TR_SWITCH``, which puts both pairs before ``TR_SWITCH``. A pass that does
+not estimate runs as a pass with a seed of 0, from the first move.
+
+A timing freeze on a measured beat (see Coasting, counted on the beat
+itself) drops the estimate, so *F* stays at 0 and the loop pulls in the
+offset alone.
+
+- A freeze on beat *b* + 1 or *b* + 2 is known before the first angle. The
+  first move is still made, and the pass runs as a pass with a seed of 0.
+- A freeze on beat *b* + 17 or *b* + 18 leaves *F* at 0 and makes no second
+  move. With ``ZPS_EN`` set, *S* is then clock *c0* + *b* + 20 and the
+  schedule follows from it. With ``ZPS_EN`` clear the schedule already runs
+  from the first pair and goes on.
+
+A pass with ``ZPS_EN`` set that ends before its estimate is complete has
+used no detector error. Its lock state follows the rules of Lock and loss of
+lock as in any sector, so ``tr_lock`` is low and ``SECT_STATUS.LOCKED`` is
+0, and loss of lock is declared only by the beat-index rule, when the pass
+reaches beat ``FLT_LOL[31:16]``. The estimate is dropped when the pass ends.
+
+The estimate is exact for the interpolator's phase only when the
+de-rotation is a multiple of four steps, which holds for a capture whose
+live loop was off after its slew beat. Otherwise *h* can be off by up to
+three steps, about 180 ppm of *F*, which the loop pulls in.
+
+Seed offer
+~~~~~~~~~~
 
 A live sector offers its *F* as the frequency seed once, through
 ``tr_seed_take``, which is high for one clock with the seed on ``tr_freq``
@@ -1630,9 +1683,9 @@ by beat *N* - 2, that is when ``D[N - 2] + 4 < 8T``. A pass that slips
 forward reads past the sector's beats, because a capture that slipped
 against the disk leaves the last written symbols of the sector outside its
 gate, and it finds them in the tail. A pass that slips back uses fewer raw
-samples than its sector holds and needs no tail. With the slip bound of 69.7
-samples (see Slip bound), 10 tail beats are the fewest that always give
-*N* beats, and the reset value of ``CAPT_TAIL`` (12) leaves two beats of
+samples than its sector holds and needs no tail. With the slip bound of 81.2
+samples (see Slip bound), 11 tail beats are the fewest that always give
+*N* beats, and the reset value of ``CAPT_TAIL`` (12) leaves one beat of
 margin.
 
 Where the tail is shorter, because ``CAPT_TAIL`` is smaller or the capture
@@ -1677,7 +1730,7 @@ then on the replay buffer refills one beat per clock while each output beat
 uses one. Every eight samples of net forward slip use one raw beat more than
 arrived, and the headroom covers 90 samples of it. A backward slip needs no
 headroom. The same forward slip is what the capture tail must cover at the
-end of the pass, which 10 tail beats do (see Pass length). The net slip
+end of the pass, which 11 tail beats do (see Pass length). The net slip
 follows ``phi[m] = h[m] - a[m]``, so it is bounded by the moves of the
 retimed loop's phase and of the de-rotation. In steps of 1/128 sample, for
 the longest pass (5,120 captured beats, tail included, and 5,120 output
@@ -1691,19 +1744,19 @@ beats):
      - Largest move
      - Steps
    * - Retimed integrator
-     - *F* stays within 67,109 units of 2^-16 steps and enters *A* once per
-       clock: 5,120 x 67,109 / 65,536.
-     - 5,242.9
+     - *F* stays within 83,886 units of 2^-16 steps and enters *A* once per
+       clock: 5,120 x 83,886 / 65,536.
+     - 6,553.6
    * - Retimed proportional path
      - Every error adds ``e >> kp`` to *A* and ``e >> ki`` to *F*, and the
        first is 2^(*ki* - *kp*) times the second plus less than
        2^(*ki* - *kp*) units. While *F* stays inside its limit, the moves of
        one gain set add up to 2^(*ki* - *kp*) times the change of *F*, at
-       most 2 x 67,109. With the reset alternate gains (2^8 in acquisition,
-       2^6 in tracking): (256 + 64) x 2 x 67,109 / 65,536, plus the
+       most 2 x 83,886. With the reset alternate gains (2^8 in acquisition,
+       2^6 in tracking): (256 + 64) x 2 x 83,886 / 65,536, plus the
        rounding of 48 acquisition errors (``TR_SWITCH`` 0x180) and 5,120
        tracking errors, (48 x 255 + 5,120 x 63) / 65,536.
-     - 660.5
+     - 824.3
    * - Zero-phase start of the pass
      - Half a UI.
      - 64
@@ -1715,16 +1768,16 @@ beats):
        with the reset gains.
      - 2,954.2
    * - Total
-     - 69.7 samples either way, 20 below the headroom.
-     - 8,921.6
+     - 81.2 samples either way, 8.8 below the headroom.
+     - 10,396.1
 
 The bound holds while neither integrator is held at its limit by errors of
 one sign. We expect that for offsets inside the two ranges (500 ppm live,
-1,000 ppm retimed), but a transient at the limit is not excluded by it. A
+1,250 ppm retimed), but a transient at the limit is not excluded by it. A
 live loop held at its limit, by a disk offset beyond 500 ppm, can move the
 word further through its proportional path. A
 retimed pass of such a capture stays inside the headroom while the live
-word moves by less than 5,552 steps (43 samples, about 1,050 ppm of the
+word moves by less than 4,078 steps (31.9 samples, about 780 ppm of the
 longest pass) after the slew beat.
 
 ``frc_pass_abort`` empties the interpolator at once. ``itp_valid`` is low
