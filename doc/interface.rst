@@ -711,7 +711,10 @@ enters the front end until the first beat of the next live sector does.
   once. *F* starts in clock *c0* from the frequency seed of the captured
   sector when it has one, and the limit *L* is 83,886. Acquisition and
   tracking follow as in a live sector with the alternate gains, on the
-  replay accumulator.
+  replay accumulator. With ``ZPS_EN`` clear the pass never moves, so it
+  does not wait for a move: its schedule runs as if *S* + 7 were clock
+  *c0* + *b* + 1, and acquisition uses every beat from *b* + 1 on except
+  *b* + 2, whose angle is the pair's.
 - Retimed pass without a seed. When the captured sector offers no seed, *F*
   starts from 0 and the pass estimates the frequency on the preamble, as
   described below.
@@ -754,11 +757,11 @@ the pairs. In the clock the second angle is ready, *F* becomes
   last step, and acquisition and tracking follow from it as above. Errors
   formed before this *S* + 7 are not used, and the lock detector starts
   from this *S* too.
-- With ``ZPS_EN`` clear, the pass makes no move, and its schedule starts
-  from the first pair as in a pass with a seed (*n* = 1). Acquisition runs
-  from *F* = 0, and the new *F* replaces whatever the integrator reached.
-  Beat *b* + 18 gives no acquisition error, because its angle is the second
-  pair's.
+- With ``ZPS_EN`` clear, the pass makes no move and acquires from beat
+  *b* + 1 as any retimed pass does then. Acquisition runs beside the
+  estimate from *F* = 0, and the new *F* replaces whatever the integrator
+  reached. Beat *b* + 18 gives no acquisition error, because its angle is
+  the second pair's.
 
 The estimate is made only on the preamble. ``TR_SWITCH`` must not exceed the
 preamble length, so a pass estimates only when 8 x (*b* + 19) <=
@@ -774,7 +777,7 @@ offset alone.
 - A freeze on beat *b* + 17 or *b* + 18 leaves *F* at 0 and makes no second
   move. With ``ZPS_EN`` set, *S* is then clock *c0* + *b* + 20 and the
   schedule follows from it. With ``ZPS_EN`` clear the schedule already runs
-  from the first pair and goes on.
+  and goes on.
 
 A pass with ``ZPS_EN`` set that ends before its estimate is complete has
 used no detector error. Its lock state follows the rules of Lock and loss of
