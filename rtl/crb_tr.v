@@ -53,7 +53,13 @@ module crb_tr (
 
   // Measurement beats of a live sector, after two settling beats.
   localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
-  localparam [CRB_BEAT_IDX_W-1:0] DRIFT_BEATS = 16;  // between the two pairs of a pass without a seed
+  localparam [CRB_BEAT_IDX_W-1:0] DRIFT_BEATS = 1 << CRB_TR_DRIFT_SHIFT;
+  localparam [CRB_BEAT_IDX_W-1:0] ITP_LEAD = CRB_TR_ITP_LEAD;
+
+  // A pass without a seed estimates only if the beats up to b + 18 lie
+  // below TR_SWITCH.
+  localparam DRIFT_END_W = CRB_BEAT_IDX_W + 1;
+  localparam [DRIFT_END_W-1:0] DRIFT_END = {1'b0, DRIFT_BEATS} + 3;
 
   // A live sector whose loss-of-lock threshold has not armed by this beat
   // offers its frequency as a seed only if the integrator sits at its limit.
@@ -76,10 +82,9 @@ module crb_tr (
   localparam ACQ_SHIFT = CRB_PHASE_ACC_W - CRB_TR_ANGLE_W;
   localparam MAG_SHIFT = CRB_PHASE_ACC_W - 12;  // magnitude in 2^-12 UI
 
-  // Integrator ranges, 500 ppm live and 1,000 ppm retimed, in 2^-16 steps
-  // per clock.
-  localparam [FREQ_SUM_W-1:0] FREQ_LIMIT = 33554;
-  localparam [FREQ_SUM_W-1:0] FREQ_LIMIT_RETIMED = 67109;
+  // Integrator ranges in 2^-16 steps per clock.
+  localparam [FREQ_SUM_W-1:0] FREQ_LIMIT = CRB_TR_FREQ_LIMIT;
+  localparam [FREQ_SUM_W-1:0] FREQ_LIMIT_RETIMED = CRB_TR_FREQ_LIMIT_RETIMED;
   localparam [CRB_FREQ_W-1:0] FREQ_MAX = FREQ_LIMIT[CRB_FREQ_W-1:0];
   localparam [CRB_FREQ_W-1:0] FREQ_MAX_RETIMED = FREQ_LIMIT_RETIMED[CRB_FREQ_W-1:0];
   localparam [CRB_FREQ_W-1:0] FREQ_MIN = -FREQ_MAX;
@@ -163,6 +168,7 @@ module crb_tr (
   wire tr_beat = sfe_sb[CRB_SB_VALID];
   wire tr_sos = tr_beat & sfe_sb[CRB_SB_SOS];
   wire tr_eos = tr_beat & sfe_sb[CRB_SB_EOS];
+  wire tr_retimed_start = sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2;
   reg tr_replay_q;
   reg tr_retimed_q;
   reg tr_retimed_pass_q;
@@ -178,8 +184,8 @@ module crb_tr (
       tr_next_beat_q <= {CRB_BEAT_IDX_W{1'b0}};
     end else if (tr_sos) begin
       tr_replay_q <= sfe_sb[CRB_SB_REPLAY];
-      tr_retimed_q <= sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2;
-      tr_retimed_pass_q <= sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2 & ~sfe_sb[CRB_SB_EOS];
+      tr_retimed_q <= tr_retimed_start;
+      tr_retimed_pass_q <= tr_retimed_start & ~sfe_sb[CRB_SB_EOS];
       tr_next_beat_q <= {{(CRB_BEAT_IDX_W - 1) {1'b0}}, 1'b1};
     end else begin
       if (tr_eos) begin
@@ -206,10 +212,17 @@ module crb_tr (
   // Two preamble beats are measured: beats 2 and 3 of a live sector, and in
   // a retimed pass the two beats after the recorded slew beat. A retimed
   // pass without a seed measures a second pair 16 beats later for its
-  // frequency and moves again.
+  // frequency.
   wire drift_pending;
+  wire drift_drop;
   wire [CRB_BEAT_IDX_W-1:0] tr_zps_first = tr_retimed_q ? frc_slew_beat + 1'b1 : ZPS_BEAT;
   wire [CRB_BEAT_IDX_W-1:0] tr_drift_first = tr_zps_first + DRIFT_BEATS;
+  wire [CRB_BEAT_IDX_W-1:0] tr_drift_applied = tr_drift_first - ITP_LEAD;
+  wire tr_drift_record = tr_beat & ~tr_sos &
+      ((tr_beat_index == tr_drift_applied) | (tr_beat_index == tr_drift_applied + 1'b1));
+  wire [DRIFT_END_W-1:0] tr_drift_end = {1'b0, frc_slew_beat} + DRIFT_END;
+  wire tr_drift_fits = tr_drift_end <=
+      {{(DRIFT_END_W - CRB_TR_SWITCH_W + SYMBOL_SHIFT) {1'b0}}, regs_tr_switch[CRB_TR_SWITCH_W-1:SYMBOL_SHIFT]};
   wire tr_meas_first = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first);
   wire tr_meas_second = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first + 1'b1);
   wire tr_drift_meas_first = drift_pending & tr_beat & ~tr_sos & (tr_beat_index == tr_drift_first);
@@ -269,7 +282,11 @@ module crb_tr (
 
   // BLANKING AND SCHEDULE
   // The slew counter runs in every mode, so blanking and the acquisition
-  // start follow the same schedule whether or not the phase moved.
+  // start follow the same schedule whether or not the phase moved. A
+  // retimed pass with ZPS_EN clear never moves, so it acquires from the
+  // first beat after the slew beat.
+  wire tr_no_move = tr_retimed_q & ~tr_zps_en;
+  wire tr_open_early = tr_meas_first & tr_no_move;
   reg [SLEW_COUNT_W-1:0] tr_slew_count_q;
   reg tr_slew_end_q;
   reg tr_post_run_q;
@@ -294,6 +311,9 @@ module crb_tr (
       if (tr_slew_end_q) begin
         tr_post_run_q <= 1'b1;
         tr_post_q <= {{(POST_W - 1) {1'b0}}, 1'b1};
+      end else if (tr_open_early) begin
+        tr_post_run_q <= 1'b1;
+        tr_post_q <= BLANK + 1'b1;
       end else if (tr_post_run_q && tr_post_q != POST_MAX) begin
         tr_post_q <= tr_post_q + 1'b1;
       end
@@ -332,16 +352,19 @@ module crb_tr (
   // ZERO-PHASE MOVE
   // The measured phase is rounded to the nearest step, and the move to the
   // target is read as a signed 7-bit number.
-  // The second move of a pass without a seed aims ahead by the drift until
-  // its new F acts.
+  // The second pair of a pass without a seed moves the phase only while its
+  // estimate stands, and aims ahead by the drift until its new F acts. With
+  // ZPS_EN clear the schedule stays on the first pair.
   wire [CRB_TR_ANGLE_W-1:0] drift_lead;
   wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
   wire tr_drift_result = tr_zps_result & angle_tag[TAG_DRIFT] & drift_pending;
+  wire tr_drift_wait = drift_pending & tr_zps_en;
+  wire tr_move_result = tr_zps_result & ~tr_no_move & (~angle_tag[TAG_DRIFT] | tr_drift_wait);
   wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = angle + (tr_drift_result ? drift_lead : {CRB_TR_ANGLE_W{1'b0}});
   wire [CRB_PHASE_W-1:0] tr_zps_phase = tr_zps_angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
       {{(CRB_PHASE_W - 1) {1'b0}}, tr_zps_angle[CRB_TR_ANGLE_W-CRB_PHASE_W-1]};
   wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
-  wire tr_zps_apply_now = tr_zps_result & tr_zps_en & ~tr_held;
+  wire tr_zps_apply_now = tr_move_result & tr_zps_en & ~tr_held;
 
   wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
       -{tr_zps_diff[CRB_PHASE_W-1], tr_zps_diff} : {1'b0, tr_zps_diff};
@@ -355,7 +378,10 @@ module crb_tr (
   // The move enters the accumulator in the clock of the angle, and the slew
   // count starts with the move in the accumulator, so it reaches 1 in the
   // clock before the last step leaves the word register. A pass that waits
-  // for its second pair starts its schedule from the second move only.
+  // for its second move starts its schedule from it, or from the clock after
+  // a freeze drops that move.
+  wire tr_drift_restart = drift_drop & tr_drift_meas_second_s1 & tr_zps_en;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
@@ -364,12 +390,12 @@ module crb_tr (
     end else begin
       if (tr_sos) begin
         tr_slew_count_q <= {SLEW_COUNT_W{1'b0}};
-      end else if (tr_zps_result) begin
+      end else if (tr_move_result) begin
         tr_slew_count_q <= tr_retimed_q ? tr_slew_clocks_itp : tr_slew_clocks_live;
       end else if (tr_slew_count_q != {SLEW_COUNT_W{1'b0}}) begin
         tr_slew_count_q <= tr_slew_count_q - 1'b1;
       end
-      tr_slew_end_q <= ~tr_sos & (tr_slew_count_q == 1) & ~drift_pending;
+      tr_slew_end_q <= ~tr_sos & (((tr_slew_count_q == 1) & ~tr_drift_wait) | tr_drift_restart);
       tr_slew_done  <= ~tr_sos & (tr_slew_count_q == 1) & tr_live;
     end
   end
@@ -444,19 +470,25 @@ module crb_tr (
   end
 
   // DRIFT ESTIMATE
+  // The freeze of a measured beat arrives with its registered measure flag.
   wire [CRB_FREQ_W-1:0] drift_freq;
-  wire [CRB_PHASE_W-1:0] tr_zps_move_steps = tr_zps_apply_now ? tr_zps_diff : {CRB_PHASE_W{1'b0}};
 
   crb_tr_drift u_drift (
       .clk(clk),
       .rst_n(rst_n),
       .drift_start(tr_sos),
-      .drift_enable(sfe_sb[CRB_SB_REPLAY] & tr_retimed_s2 & ~frc_freq_seed_valid),
+      .drift_stop(tr_eos),
+      .drift_enable(tr_retimed_start & ~frc_freq_seed_valid & tr_drift_fits),
+      .drift_measured(tr_meas_first_s1 | tr_meas_second_s1),
+      .drift_pair_end(tr_meas_second_s1),
+      .drift_frozen(frc_freeze[CRB_FREEZE_TIMING]),
+      .drift_record(tr_drift_record),
+      .drift_phase(tr_itp_phase),
       .drift_first(tr_zps_result & ~angle_tag[TAG_DRIFT]),
       .drift_second(tr_drift_result),
       .drift_angle(angle),
-      .drift_move(tr_zps_move_steps),
       .drift_pending(drift_pending),
+      .drift_drop(drift_drop),
       .drift_freq(drift_freq),
       .drift_lead(drift_lead)
   );
@@ -482,7 +514,7 @@ module crb_tr (
     end else if (!tr_loop_en) begin
       tr_freq_q <= regs_tr_freq;
     end else if (tr_sos) begin
-      tr_freq_q <= !(sfe_sb[CRB_SB_REPLAY] && tr_retimed_s2) ? regs_tr_freq :
+      tr_freq_q <= !tr_retimed_start ? regs_tr_freq :
           frc_freq_seed_valid ? frc_freq_seed : {CRB_FREQ_W{1'b0}};
     end else if (tr_drift_result) begin
       tr_freq_q <= drift_freq;

@@ -17,14 +17,22 @@ module crb_tr_sva (
     tr_retimed_pass_q,
     tr_int_s1,
     tr_err_sample,
+    tr_zps_en,
+    tr_beat,
+    tr_eos,
+    tr_beat_index,
+    frc_slew_beat,
+    frc_freeze,
+    regs_tr_switch,
     drift_pending
 );
 
   `include "crb_defs.vh"
 
   localparam int ITP_STEP_MAX = 31;
-  localparam int FREQ_LIMIT = 33554;
-  localparam int FREQ_LIMIT_RETIMED = 67109;
+  localparam int FREQ_LIMIT = CRB_TR_FREQ_LIMIT;
+  localparam int FREQ_LIMIT_RETIMED = CRB_TR_FREQ_LIMIT_RETIMED;
+  localparam int PAIR_SPACING = 1 << CRB_TR_DRIFT_SHIFT;
 
   input logic clk;
   input logic rst_n;
@@ -43,6 +51,13 @@ module crb_tr_sva (
   input logic tr_retimed_pass_q;
   input logic [CRB_TR_ERR_W-1:0] tr_int_s1;
   input logic tr_err_sample;
+  input logic tr_zps_en;
+  input logic tr_beat;
+  input logic tr_eos;
+  input logic [CRB_BEAT_IDX_W-1:0] tr_beat_index;
+  input logic [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
+  input logic [CRB_FREEZE_W-1:0] frc_freeze;
+  input logic [CRB_TR_SWITCH_W-1:0] regs_tr_switch;
   input logic drift_pending;
 
   // CLOCKS SINCE RESET
@@ -113,15 +128,53 @@ module crb_tr_sva (
   ) ? FREQ_LIMIT_RETIMED : FREQ_LIMIT));
 
   // RETIMED PASS WITHOUT A SEED
-  // No detector error is used and F holds from the pass start until the
-  // second pair's angle sets it.
+  // With ZPS_EN set no detector error is used and F holds from the pass
+  // start until the second pair's angle sets it. With ZPS_EN clear the
+  // acquisition runs beside the estimate.
   a_drift_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) drift_pending |-> !tr_err_sample);
+  assert property (@(posedge clk) disable iff (!rst_n) drift_pending && tr_zps_en |-> !tr_err_sample);
 
   a_drift_freq_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       drift_pending && $past(drift_pending) && $past(drift_pending, 2) && tr_loop_en && $past(tr_loop_en) &&
-      !$past(tr_sos) |-> $stable(tr_freq));
+      tr_zps_en && $past(tr_zps_en) && !$past(tr_sos) |-> $stable(tr_freq));
+
+  // Both pairs must lie below TR_SWITCH, so the estimate starts only when
+  // beat b + 18 does.
+  a_drift_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(drift_pending) |-> $past(tr_sos) && (int'(frc_slew_beat) + PAIR_SPACING + 3) * 8 <= int'(regs_tr_switch));
+
+  a_drift_end :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_eos |=> !drift_pending);
+
+  // A timing freeze on a measured beat, which arrives in the clock after
+  // the beat, drops the estimate by the second beat after its pair.
+  logic measured_q;
+  logic frozen_seen_q;
+  int beat_after_slew;
+  assign beat_after_slew = int'(tr_beat_index) - int'(frc_slew_beat);
+  wire measured_beat = tr_beat && !tr_sos &&
+      (beat_after_slew == 1 || beat_after_slew == 2 || beat_after_slew == PAIR_SPACING + 1 ||
+       beat_after_slew == PAIR_SPACING + 2);
+  wire drop_due = tr_beat && !tr_sos && (beat_after_slew == 4 || beat_after_slew == PAIR_SPACING + 4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measured_q <= 1'b0;
+      frozen_seen_q <= 1'b0;
+    end else begin
+      measured_q <= measured_beat;
+      if (tr_sos) begin
+        frozen_seen_q <= 1'b0;
+      end else if (measured_q && frc_freeze[CRB_FREEZE_TIMING] && drift_pending) begin
+        frozen_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  a_drift_freeze_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) frozen_seen_q && drop_due |-> !drift_pending);
 
   c_drift_pass :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(drift_pending) && tr_retimed_pass_q);

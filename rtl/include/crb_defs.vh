@@ -94,6 +94,10 @@ localparam CRB_TR_CTRL_ZPS_EN = 1;
 localparam CRB_TR_SWITCH_W    = 11;
 localparam CRB_TR_LOCK_W      = 24;                      // TR_LOCK register fields
 localparam CRB_INTERP_DELAY   = 4;                       // external interpolator and ADC
+localparam CRB_TR_FREQ_LIMIT  = 33554;                   // 500 ppm, 2^-16 steps per clock
+localparam CRB_TR_FREQ_LIMIT_RETIMED = 83886;            // 1,250 ppm
+localparam CRB_TR_DRIFT_SHIFT = 4;                       // 16 beats between the estimate's pairs
+localparam CRB_TR_ITP_LEAD    = 6;                       // tr_itp_phase ahead of its beat at the front-end output
 
 // REPLAY TIMING MODES
 localparam CRB_TR_MODE_W      = 2;
