@@ -773,7 +773,8 @@ itself) drops the estimate, so *F* stays at 0 and the loop pulls in the
 offset alone.
 
 - A freeze on beat *b* + 1 or *b* + 2 is known before the first angle. The
-  first move is still made, and the pass runs as a pass with a seed of 0.
+  first move is still made when ``ZPS_EN`` is set, and the pass runs as a
+  pass with a seed of 0.
 - A freeze on beat *b* + 17 or *b* + 18 leaves *F* at 0 and makes no second
   move. With ``ZPS_EN`` set, *S* is then clock *c0* + *b* + 20 and the
   schedule follows from it. With ``ZPS_EN`` clear the schedule already runs
