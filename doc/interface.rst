@@ -711,10 +711,11 @@ enters the front end until the first beat of the next live sector does.
   once. *F* starts in clock *c0* from the frequency seed of the captured
   sector when it has one, and the limit *L* is 83,886. Acquisition and
   tracking follow as in a live sector with the alternate gains, on the
-  replay accumulator. With ``ZPS_EN`` clear the pass never moves, so it
-  does not wait for a move: its schedule runs as if *S* + 7 were clock
-  *c0* + *b* + 1, and acquisition uses every beat from *b* + 1 on except
-  *b* + 2, whose angle is the pair's.
+  replay accumulator. With ``ZPS_EN`` clear a pass that makes no frequency
+  estimate (below) never moves, so it does not wait for a move: its
+  schedule runs as if *S* + 7 were clock *c0* + *b* + 1, and acquisition
+  uses every beat from *b* + 1 on except *b* + 2, whose angle is the
+  pair's.
 - Retimed pass without a seed. When the captured sector offers no seed, *F*
   starts from 0 and the pass estimates the frequency on the preamble, as
   described below.
@@ -743,48 +744,46 @@ first pair is 0. The drift over the 16 beats is
   number.
 
 A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about 131) between
-the pairs. In the clock the second angle is ready, *F* becomes
-``clamp(-d * 2^9, -L, L)`` and the pass goes on in one of two ways.
+the pairs. No detector error is used between the pairs, so *h* is the first
+move with its two low bits cleared, or 0 when ``ZPS_EN`` is clear and there
+is no first move.
 
-- With ``ZPS_EN`` set, no detector error is used between the pairs, so *h*
-  is the first move with its two low bits cleared. In the same clock the
-  second move ``(TR_ZPS_TARGET - m2) mod 128`` enters the replay
-  accumulator, where *m2* is ``(theta2 + lead) mod 1024`` rounded half up to
-  a step and ``lead = floor(25 * d / 32)`` in 2^-10 UI. The lead is the
-  drift of 12.5 clocks at ``-d * 2^9`` before the clamp. It is needed
-  because the second pair shows the accumulator of clock *b* + 10.5, while
-  *F* acts from clock *b* + 23. *S* is then the clock of the second move's
-  last step, and acquisition and tracking follow from it as above. Errors
-  formed before this *S* + 7 are not used, and the lock detector starts
-  from this *S* too.
-- With ``ZPS_EN`` clear, the pass makes no move and acquires from beat
-  *b* + 1 as any retimed pass does then. Acquisition runs beside the
-  estimate from *F* = 0, and the new *F* replaces whatever the integrator
-  reached. Beat *b* + 18 gives no acquisition error, because its angle is
-  the second pair's.
+In the clock the second angle is ready, *F* becomes
+``clamp(-d * 2^9, -L, L)`` and the second move
+``(TR_ZPS_TARGET - m2) mod 128`` enters the replay accumulator. Here *m2* is
+``(theta2 + lead) mod 1024`` rounded half up to a step, and
+``lead = floor(25 * d / 32)`` in 2^-10 UI is the drift of 12.5 clocks at
+``-d * 2^9`` before the clamp. The lead is needed because the second pair
+shows the accumulator of clock *b* + 10.5, while *F* acts from clock
+*b* + 23. The second move is made whether or not ``ZPS_EN`` is set, because
+acquisition alone cannot pull in the phase of a large offset before
+``TR_SWITCH``, and it aims at ``TR_ZPS_TARGET``, which is also the
+acquisition detector's target. *S* is then the clock of the second move's
+last step, and acquisition and tracking follow from it as above. Errors
+formed before this *S* + 7 are not used, and the lock detector starts from
+this *S* too.
 
 The estimate is made only on the preamble. ``TR_SWITCH`` must not exceed the
 preamble length, so a pass estimates only when 8 x (*b* + 19) <=
 ``TR_SWITCH``, which puts both pairs before ``TR_SWITCH``. A pass that does
-not estimate runs as a pass with a seed of 0, from the first move.
+not estimate runs as a pass with a seed of 0.
 
 A timing freeze on a measured beat (see Coasting, counted on the beat
 itself) drops the estimate, so *F* stays at 0 and the loop pulls in the
 offset alone.
 
-- A freeze on beat *b* + 1 or *b* + 2 is known before the first angle. The
-  first move is still made when ``ZPS_EN`` is set, and the pass runs as a
-  pass with a seed of 0.
+- A freeze on beat *b* + 1 or *b* + 2 is known before the first angle, and
+  the pass runs as a pass with a seed of 0. With ``ZPS_EN`` set the first
+  move is still made and *S* follows it. With ``ZPS_EN`` clear *S* is clock
+  *c0* + *b* + 4.
 - A freeze on beat *b* + 17 or *b* + 18 leaves *F* at 0 and makes no second
-  move. With ``ZPS_EN`` set, *S* is then clock *c0* + *b* + 20 and the
-  schedule follows from it. With ``ZPS_EN`` clear the schedule already runs
-  and goes on.
+  move. *S* is then clock *c0* + *b* + 20 and the schedule follows from it.
 
-A pass with ``ZPS_EN`` set that ends before its estimate is complete has
-used no detector error. Its lock state follows the rules of Lock and loss of
-lock as in any sector, so ``tr_lock`` is low and ``SECT_STATUS.LOCKED`` is
-0, and loss of lock is declared only by the beat-index rule, when the pass
-reaches beat ``FLT_LOL[31:16]``. The estimate is dropped when the pass ends.
+A pass that ends before its estimate is complete has used no detector
+error. Its lock state follows the rules of Lock and loss of lock as in any
+sector, so ``tr_lock`` is low and ``SECT_STATUS.LOCKED`` is 0, and loss of
+lock is declared only by the beat-index rule, when the pass reaches beat
+``FLT_LOL[31:16]``. The estimate is dropped when the pass ends.
 
 The estimate is exact for the interpolator's phase only when the
 de-rotation is a multiple of four steps, which holds for a capture whose

@@ -283,9 +283,9 @@ module crb_tr (
   // BLANKING AND SCHEDULE
   // The slew counter runs in every mode, so blanking and the acquisition
   // start follow the same schedule whether or not the phase moved. A
-  // retimed pass with ZPS_EN clear never moves, so it acquires from the
-  // first beat after the slew beat.
-  wire tr_no_move = tr_retimed_q & ~tr_zps_en;
+  // retimed pass with ZPS_EN clear and no estimate never moves, so it
+  // acquires from the first beat after the slew beat.
+  wire tr_no_move = tr_retimed_q & ~tr_zps_en & ~drift_pending;
   wire tr_open_early = tr_meas_first & tr_no_move;
   reg [SLEW_COUNT_W-1:0] tr_slew_count_q;
   reg tr_slew_end_q;
@@ -353,18 +353,19 @@ module crb_tr (
   // The measured phase is rounded to the nearest step, and the move to the
   // target is read as a signed 7-bit number.
   // The second pair of a pass without a seed moves the phase only while its
-  // estimate stands, and aims ahead by the drift until its new F acts. With
-  // ZPS_EN clear the schedule stays on the first pair.
+  // estimate stands, and aims ahead by the drift until its new F acts. That
+  // move is made with ZPS_EN clear too, because acquisition alone cannot pull
+  // in the phase of a large offset before TR_SWITCH.
   wire [CRB_TR_ANGLE_W-1:0] drift_lead;
   wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
   wire tr_drift_result = tr_zps_result & angle_tag[TAG_DRIFT] & drift_pending;
-  wire tr_drift_wait = drift_pending & tr_zps_en;
+  wire tr_drift_wait = drift_pending;
   wire tr_move_result = tr_zps_result & ~tr_no_move & (~angle_tag[TAG_DRIFT] | tr_drift_wait);
   wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = angle + (tr_drift_result ? drift_lead : {CRB_TR_ANGLE_W{1'b0}});
   wire [CRB_PHASE_W-1:0] tr_zps_phase = tr_zps_angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
       {{(CRB_PHASE_W - 1) {1'b0}}, tr_zps_angle[CRB_TR_ANGLE_W-CRB_PHASE_W-1]};
   wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
-  wire tr_zps_apply_now = tr_move_result & tr_zps_en & ~tr_held;
+  wire tr_zps_apply_now = tr_move_result & (tr_zps_en | tr_drift_result) & ~tr_held;
 
   wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
       -{tr_zps_diff[CRB_PHASE_W-1], tr_zps_diff} : {1'b0, tr_zps_diff};
@@ -379,8 +380,8 @@ module crb_tr (
   // count starts with the move in the accumulator, so it reaches 1 in the
   // clock before the last step leaves the word register. A pass that waits
   // for its second move starts its schedule from it, or from the clock after
-  // a freeze drops that move.
-  wire tr_drift_restart = drift_drop & tr_drift_meas_second_s1 & tr_zps_en;
+  // a freeze drops the estimate where no first move follows.
+  wire tr_drift_restart = drift_drop & (tr_drift_meas_second_s1 | ~tr_zps_en);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

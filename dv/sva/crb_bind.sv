@@ -247,7 +247,6 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_retimed_pass_q(tr_retimed_pass_q),
     .tr_int_s1(tr_int_s1),
     .tr_err_sample(tr_err_sample),
-    .tr_zps_en(tr_zps_en),
     .tr_beat(tr_beat),
     .tr_eos(tr_eos),
     .tr_beat_index(tr_beat_index),

@@ -17,7 +17,6 @@ module crb_tr_sva (
     tr_retimed_pass_q,
     tr_int_s1,
     tr_err_sample,
-    tr_zps_en,
     tr_beat,
     tr_eos,
     tr_beat_index,
@@ -51,7 +50,6 @@ module crb_tr_sva (
   input logic tr_retimed_pass_q;
   input logic [CRB_TR_ERR_W-1:0] tr_int_s1;
   input logic tr_err_sample;
-  input logic tr_zps_en;
   input logic tr_beat;
   input logic tr_eos;
   input logic [CRB_BEAT_IDX_W-1:0] tr_beat_index;
@@ -128,16 +126,15 @@ module crb_tr_sva (
   ) ? FREQ_LIMIT_RETIMED : FREQ_LIMIT));
 
   // RETIMED PASS WITHOUT A SEED
-  // With ZPS_EN set no detector error is used and F holds from the pass
-  // start until the second pair's angle sets it. With ZPS_EN clear the
-  // acquisition runs beside the estimate.
+  // No detector error is used and F holds from the pass start until the
+  // second pair's angle sets it.
   a_drift_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) drift_pending && tr_zps_en |-> !tr_err_sample);
+  assert property (@(posedge clk) disable iff (!rst_n) drift_pending |-> !tr_err_sample);
 
   a_drift_freq_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       drift_pending && $past(drift_pending) && $past(drift_pending, 2) && tr_loop_en && $past(tr_loop_en) &&
-      tr_zps_en && $past(tr_zps_en) && !$past(tr_sos) |-> $stable(tr_freq));
+      !$past(tr_sos) |-> $stable(tr_freq));
 
   // Both pairs must lie below TR_SWITCH, so the estimate starts only when
   // beat b + 18 does.
