@@ -1652,8 +1652,14 @@ Lane *l* of beat *m* is the interpolated value at instant
 
 The coefficients ``c[p][j]`` are 10-bit signed with 8 fraction bits (256 is
 1.0). They form a constant table of 32 rows of 8 taps, a Kaiser-windowed
-sinc (half-width 4.0 samples, shape 10.0) with each row scaled to a DC gain
-of exactly 256 after rounding. The table is the generated include
+sinc (half-width 4.0 samples, shape 4.0) with each row scaled to a DC gain
+of exactly 256 after rounding. The shape keeps the delay of every row
+within 0.004 UI of *p*/32 up to 0.625 of the Nyquist frequency, the band
+that the equalizer boosts and the Mueller-Muller detector weights, at the
+cost of more error at low frequencies (0.58 codes RMS on a PW50 2.0
+read-back). A retimed pass at a frequency offset turns through every row
+once per raw-sample slip, and a shape of 10.0 (0.036 UI there) made the
+retimed phase swing by 0.13 UI at 500 ppm. The table is the generated include
 ``rtl/include/crb_itp_coef.vh``, in which ``c[p][j]`` is the 10-bit field
 at bit ``(8p + j) * 10`` of ``CRB_ITP_COEF``. Its generator is
 ``dv/model/itp_coef.py``. Row 0 is the unit impulse ``c[0][3]`` = 256, so

@@ -1259,9 +1259,10 @@ repeated on the release tree:
 - scratch runs of the fault model for the span merge distance (400 draws of
   the 64-code asperity) and for false asperity faults at the reset
   ``FLT_TA`` (3 of 403 clean sectors);
-- ``python3 dv/model/itp_coef.py --error`` for the interpolation error of
-  the coefficient table (0.21 codes RMS). Neither the generator nor the
-  table has changed since that figure was written;
+- ``python3 dv/model/itp_coef.py --error --delay`` for the interpolation
+  error and the row delay error of the coefficient table (0.58 codes RMS
+  on PW50 2.0, 0.0036 UI at 0.625 and 0.0232 UI at 0.75 of the Nyquist
+  frequency), run on this tree's generator;
 - one simulation that measured 75 clocks from a sector's last beat to its
   status, behind the depth of the lock queue;
 - a retimed pass of a seeded capture at -1,000 ppm, whose phase stayed 0.13

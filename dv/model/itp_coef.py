@@ -3,8 +3,12 @@
 
 Each row is an 8-tap Kaiser-windowed sinc for one of the 32 table phases,
 scaled to a DC gain of exactly 1.0 after quantization, so row 0 is the unit
-impulse on tap 3. The window shape was picked for the lowest interpolation
-error on a Lorentzian read-back of PW50 2.0 to 3.0 UI, which --error prints.
+impulse on tap 3. The window shape is set by the delay error of the rows
+between 0.5 and 0.75 of the Nyquist frequency, which the equalizer boosts
+and the Mueller-Muller detector weights. A retimed pass at a frequency
+offset turns through every row once per raw-sample slip, so a row delay
+error there becomes a phase disturbance of the timing loop. --delay prints
+it, and --error prints the interpolation error on a Lorentzian read-back.
 Run from the repository root:
   python3 dv/model/itp_coef.py --emit-vh rtl/include/crb_itp_coef.vh
 """
@@ -19,7 +23,7 @@ CENTER = 3           # tap on raw sample n for output instant n + p/32
 COEF_W = 10          # signed
 COEF_FRAC = 8        # 256 is 1.0
 HALF_WIDTH = 4.0     # window half-width in samples
-BETA = 10.0          # Kaiser shape
+BETA = 4.0           # Kaiser shape
 
 
 def ideal_row(phase):
@@ -65,6 +69,22 @@ def interpolation_error(pw50, symbols=600, seed=1):
     return float(np.sqrt(np.mean(errors ** 2))), float(np.max(np.abs(errors)))
 
 
+def delay_error(band):
+    """Largest delay error over the rows, in UI, at a fraction of the Nyquist frequency."""
+    omega = np.pi * band
+    codes = table() / (1 << COEF_FRAC)
+    taps = np.arange(TAPS)
+    worst = 0.0
+    for phase in range(PHASES):
+        response = np.sum(codes[phase] * np.exp(-1j * omega * taps))
+        delay = -np.angle(response) / omega
+        error = delay - (CENTER + phase / PHASES)
+        period = 2.0 * np.pi / omega
+        error = (error + period / 2.0) % period - period / 2.0
+        worst = max(worst, abs(error))
+    return worst
+
+
 def packed(codes):
     """Row p, tap j at bits (p*TAPS + j)*COEF_W, two's complement."""
     value = 0
@@ -101,6 +121,7 @@ def main():
     parser.add_argument("--emit-vh", help="write the include file")
     parser.add_argument("--show", action="store_true", help="print the rows")
     parser.add_argument("--error", action="store_true", help="print the interpolation error")
+    parser.add_argument("--delay", action="store_true", help="print the row delay error")
     args = parser.parse_args()
     if args.show:
         for phase, row in enumerate(table()):
@@ -109,6 +130,9 @@ def main():
         for pw50 in (2.0, 2.5, 3.0):
             rms, worst = interpolation_error(pw50)
             print(f"PW50 {pw50} UI: rms {rms:.3f} codes, largest {worst:.3f} codes")
+    if args.delay:
+        for band in (0.25, 0.5, 0.625, 0.75):
+            print(f"{band:.3f} of Nyquist: largest row delay error {delay_error(band):.4f} UI")
     if args.emit_vh:
         emit_vh(args.emit_vh, f"python3 dv/model/itp_coef.py --emit-vh {args.emit_vh}")
 

@@ -436,9 +436,10 @@ Open points and weaknesses:
   samples against 90 of headroom) holds only while neither timing loop is
   held at its integrator limit.
 - The interpolator's coefficient table (a Kaiser-windowed sinc, 10 bits)
-  gives 0.21 codes RMS error on a PW50 2.0 read-back signal, and more on
-  full-band signals. The figure is printed by the table's generator
-  (`python3 dv/model/itp_coef.py --error`), which no make target runs.
+  gives 0.58 codes RMS error on a PW50 2.0 read-back signal, and up to
+  0.023 UI of row delay error at 0.75 of the Nyquist frequency. The figures
+  are printed by the table's generator (`python3 dv/model/itp_coef.py
+  --error --delay`), which no make target runs.
 - The baseline loop is driven by the detector's error, which reaches it 15
   clocks (120 symbols) after the sample, so it removes only slow wander.
   Step sizes depend on the channel. The gain, baseline and LMS loops start
