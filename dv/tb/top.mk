@@ -20,20 +20,19 @@ TOP_SEED := 20261220
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
 # retimed_noseed_ppm: every pass delivers every bit right (no unerased wrong
-# bit) and decides the preamble right from TR_SWITCH on, but 7 of the 12
-# passes at -1,000 and +1,000 ppm and 2 of the 8 at -500 and +500 ppm post
-# loss of lock and erase from it (6,659 to 15,595 data bits). At 1,000 ppm
-# the second-pair estimate puts F at the limit L = 67,109, which is the
-# offset itself, so the integrator has no headroom. At 500 ppm F swings
-# between about 22,000 and 46,000 with the period of one raw-sample slip.
-# By the phase half of the rule all 8 passes at -500 and +500 ppm (worst
-# excursion 0.129 to 0.139 UI, the phase swinging with the same period) and
-# 2 of the 12 at -1,000 and +1,000 ppm (0.102 and 0.113 UI) are not locked.
-# retimed_noseed_zps_off: with ZPS_EN = 0 no move takes out the captured
-# phase, and acquisition uses no error before TR_SWITCH, because S follows
-# the second pair (about beat 40). Tracking starts up to 0.5 UI off, five of
-# the six passes miss the mark, and the sixth posts loss of lock. Their
-# phase excursions after TR_SWITCH are 0.115 to 0.617 UI.
+# bit) and decides the preamble right from TR_SWITCH on, but 2 of the 23
+# passes post loss of lock and erase from it (noseed4 at -1,000 ppm, 15,675
+# bits, and noseed6 at -500 ppm, 4,723 bits), and by the phase half of the
+# rule 3 are not locked (worst excursions 0.122 UI at symbol 391 at -500
+# ppm, 0.106 UI at symbol 7,000 at +500 ppm and 0.105 UI at symbol 576 at
+# +1,000 ppm). The Mueller-Muller detector's zero still moves by a few
+# hundredths of a UI with the interpolator row, which a pass at an offset
+# turns through once per raw-sample slip, and the retimed loop amplifies
+# it near 500 ppm.
+# retimed_noseed_zps_off: no sync miss and no unerased wrong bit, but 3 of
+# the 6 passes are not locked: two start tracking 0.35 and 0.36 UI off
+# (1 and 3 preamble decision errors from TR_SWITCH on), and one swings to
+# 0.146 UI at symbol 591.
 # slip_declared: phase steps of 0.25 to 0.6 UI either way are declared as
 # loss of lock, and its erasures start 141 to 389 data symbols after the
 # step, so the wrong bits decided before them reach the decoder unerased (2
@@ -47,12 +46,12 @@ TOP_SEED := 20261220
 # fault on. The same faults without the step deliver every unerased bit right.
 # retimed_seed_kept: every pass delivers every byte and decides the
 # preamble right from TR_SWITCH on, but the sampling phase of all three
-# passes (seeded at +-1,000 ppm) is 0.134 to 0.164 UI from its settled value
+# passes (seeded at +-1,000 ppm) is 0.130 to 0.153 UI from its settled value
 # after TR_SWITCH. The seed is the live limit, half the offset, and the
-# phase crosses its settled value only at about symbol 1,300 to 1,500.
-# retimed_noseed_next: the -1,000 ppm pass runs about 0.1 UI early from
-# TR_SWITCH to about symbol 1,000 before it settles, a worst excursion of
-# 0.120 UI. The +1,000 ppm pass meets both halves of the rule.
+# loop pulls in the rest only after the lock symbol.
+# retimed_noseed_next: the -1,000 ppm pass is 0.129 UI from its settled
+# phase at symbol 559 before it settles. The +1,000 ppm pass meets both
+# halves of the rule.
 TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off slip_declared slip_after_coast \
 	retimed_seed_kept retimed_noseed_next
 
