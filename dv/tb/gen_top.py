@@ -1274,6 +1274,10 @@ import gen_fest  # noqa: E402
 
 gen_fest.register(globals())
 
+import gen_trv  # noqa: E402
+
+gen_trv.register(globals())
+
 import gen_fltcfg  # noqa: E402
 
 gen_fltcfg.register(globals())
