@@ -3,6 +3,7 @@ import math
 import numpy as np
 
 import crb_model as cm
+import fault_model as fm
 import gen_fest as gf
 import gen_loops as gl
 import gen_retry as gr
@@ -12,6 +13,24 @@ ZPS_BYTES = 256
 FAR_WORD = 0x56  # 86 steps, 0.33 UI from word 0 the short way
 CORDIC_ERROR = 5  # 2^-10 UI, the specified bound for vectors of magnitude 32 or more
 ZPS_BEATS = (2, 3)  # beats of a live sector measured for zero-phase start
+
+# RETIMED PASS WITHOUT A SEED
+NOSEED_BYTES = 1024
+SLEW_BEAT_OFF = 16  # slew beat of a capture with zero-phase start off (a one-clock slew)
+SLEW_BEAT_MAX = 19  # slew beat of a capture whose live move takes four clocks
+PAIR_OFFSETS = ((1, 2), (17, 18))  # measured beats after the slew beat
+ESTIMATE_PREAMBLE = 8 * (SLEW_BEAT_MAX + PAIR_OFFSETS[-1][-1] + 1)
+ESTIMATE_SWITCH = ESTIMATE_PREAMBLE - 16
+SHORT_PREAMBLE = 256  # symbols, shorter than the estimate needs
+SHORT_SWITCH = SHORT_PREAMBLE - 16
+EARLY_BEATS = (12, 26, 34)  # pass lengths that end before, between and inside the pairs
+DROPOUT = 0x00040008  # envelope below 8 on 4 beats, which no data run of these sectors reaches
+DROPOUT_BEATS = 4
+SPAN_LEAD = 2
+DROP_KIND = 1 << 18
+SECT_FAULT = 1 << 13
+SECT_SYNC_MISS = 1 << 9
+LOCKED_PASS = gl.SECT_SYNC_FOUND | cm.SECT_REPLAY | gl.SECT_LOCKED | cm.SECT_RETIMED
 
 
 # ZERO-PHASE START
@@ -100,6 +119,96 @@ def zps_landing(stim, rng, delay, name, previous, phase_word):
     expect_word(stim, low, high)
 
 
+# RETIMED PASS HELPERS
+def noseed_setup(stim, count=NOSEED_BYTES):
+    """Loop channel, retimed passes by request, no auto-lock, spans off."""
+    return gf.fest_setup(stim, count)
+
+
+def noseed_sector(rng, name, ppm, phase, preamble, switch, events=(), count=NOSEED_BYTES):
+    data = gr.top.random_data(rng, count)
+    channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)),
+                         events=list(events))
+    sector = gl.loop_sector(rng, name, data, channel, preamble=preamble, pattern=gs.MARK)
+    sector.lock_from = switch
+    return data, sector
+
+
+def capture(stim, delay, sector, ctrl, switch):
+    """A live pass with the loop off that misses the inverted mark and stays held."""
+    tag = stim.take_tag()
+    channel = sector.channel
+    stim.note(f"{sector.name}: disk {channel.ppm:+.0f} ppm, start {channel.phase:+.2f} UI, "
+              f"live TR_CTRL {ctrl}, preamble {sector.preamble}, TR_SWITCH {switch}, "
+              f"{sector.beats} beats, tag {tag}")
+    stim.write(cm.TR_SWITCH, switch)
+    gf.live_settings(stim, ctrl)
+    gr.play_closed(stim, sector, delay)
+    stim.poll(gr.top.SECT_STATUS, tag | gr.top.SECT_SYNC_MISS,
+              0xFF | gr.top.SECT_SYNC_MISS | cm.SECT_REPLAY, timeout=8000)
+    gr.buffer_is(stim, gr.HELD, tag)
+    return tag
+
+
+def judged_replay(stim, data, sector, tag, status, fields=gf.STATUS_FIELDS, lock=True,
+                  erasures=False, ctrl=gf.REPLAY_CTRL):
+    """A retimed pass whose every byte must come out right, with its sector status.
+
+    With lock set the preamble decisions are judged from TR_SWITCH on
+    (XRPLLOCK). With erasures set any bit may be erased, but none may be
+    wrong and unerased.
+    """
+    stim.write(cm.TR_CTRL, ctrl)
+    stim.write(cm.TR_FREQ, 0)
+    stim.write(gr.top.SYNC_PATTERN, gs.MARK)
+    stim.commit()
+    stim.write(gr.top.IRQ_STATUS, gr.top.IRQ_ALL)
+    stim.add("XWCLR")
+    gr.expect_written(stim, data, tag, True, [0xFF if erasures else 0] * len(data))
+    if lock:
+        stim.add("XRPLLOCK")
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add("WXW 6000", sector.beats + 300)
+    stim.add("XWCHK 0 0 0")
+    if lock:
+        stim.add("XRPLLOCKCHK")
+    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY)
+    stim.read(gr.top.SECT_STATUS, status | tag, fields)
+    stim.read(gr.top.SECT_BYTES, len(data))
+    lost = gr.top.IRQ_LOCK_LOST if status & gr.SECT_LOL else 0
+    stim.read(gr.top.IRQ_STATUS, lost, gr.top.IRQ_LOCK_LOST)
+    stim.wait(200)
+
+
+def dropout_events(first_beat):
+    """A dropout of DROPOUT_BEATS beats from first_beat, signal gain 0 with the noise left."""
+    return [gr.dropout(cm.LANES * first_beat, cm.LANES * DROPOUT_BEATS - 1)]
+
+
+def expect_one_span(stim, sector, first_beat):
+    """The live detectors must record exactly the dropout as one span.
+
+    The live word holds at 0, so the replica of the head model gives the
+    captured codes, and the fault model gives their spans.
+    """
+    codes, _ = gl.replica(sector).codes(sector.beats)
+    settings = fm.FaultSettings(flt_sat=gr.QUIET[cm.FLT_SAT], flt_ta=gr.QUIET[cm.FLT_TA],
+                                alt_flt_ta=gr.QUIET[cm.ALT_FLT_TA], flt_drop=DROPOUT)
+    faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
+                              settings)
+    want = [(first_beat, first_beat + DROPOUT_BEATS - 1, 1 << fm.DROP)]
+    if faults.spans != want:
+        raise cm.ModelError(f"{sector.name}: the model records spans {faults.spans}, not {want}")
+
+
+def short_sector(rng, name, beats, phase):
+    """A sector of preamble alone that the read gate ends after beats beats."""
+    channel = gl.Channel(phase=phase, seed=int(rng.integers(1, 1 << 30)))
+    sector = gl.loop_sector(rng, name, np.zeros(0, dtype=np.uint8), channel)
+    sector.bits = sector.bits[: cm.LANES * beats]
+    return sector
+
+
 # TESTS
 def test_live_zps_loop_off(stim, rng):
     """Zero-phase start with the timing loop off, after sectors that left the word far off."""
@@ -119,7 +228,92 @@ def test_live_zps_loop_off(stim, rng):
     stim.check_irq()
 
 
+SHORT_CASES = (
+    (-1000.0, 0.30, False),
+    (-500.0, -0.20, True),
+    (0.0, 0.45, False),
+    (500.0, -0.40, True),
+    (1000.0, 0.15, False),
+)
+FALLBACK_CASES = (
+    (0.0, 0.25, False),
+    (1000.0, -0.30, True),
+)
+
+
+def test_retimed_noseed_short_preamble(stim, rng):
+    """Retimed passes without a seed on the shortest preamble the estimate fits, and on a shorter one."""
+    delay = noseed_setup(stim)
+    for index, (ppm, phase, live_zps) in enumerate(SHORT_CASES):
+        name = f"short{index}_{int(ppm):+d}"
+        data, sector = noseed_sector(rng, name, ppm, phase, ESTIMATE_PREAMBLE, ESTIMATE_SWITCH)
+        tag = capture(stim, delay, sector, gl.TR_ZPS_EN if live_zps else 0, ESTIMATE_SWITCH)
+        judged_replay(stim, data, sector, tag, LOCKED_PASS)
+
+    # Fallback
+    for index, (ppm, phase, live_zps) in enumerate(FALLBACK_CASES):
+        name = f"fallback{index}_{int(ppm):+d}"
+        data, sector = noseed_sector(rng, name, ppm, phase, SHORT_PREAMBLE, SHORT_SWITCH)
+        tag = capture(stim, delay, sector, gl.TR_ZPS_EN if live_zps else 0, SHORT_SWITCH)
+        judged_replay(stim, data, sector, tag, LOCKED_PASS)
+    stim.add(f"XLIVE {len(SHORT_CASES) + len(FALLBACK_CASES):x}")
+
+
+FREEZE_CASES = (
+    (0.0, 0.30, 0),
+    (0.0, -0.25, 1),
+    (500.0, 0.20, 1),
+)
+
+
+def test_retimed_noseed_freeze(stim, rng):
+    """A dropout on the beats of one pair, recorded as a span that freezes timing in the pass."""
+    delay = noseed_setup(stim)
+    stim.write(cm.FLT_DROP, DROPOUT)
+    stim.write(cm.ALT_SPAN, 0x101 | SPAN_LEAD << 4)
+    stim.commit()
+    for index, (ppm, phase, pair) in enumerate(FREEZE_CASES):
+        first = SLEW_BEAT_OFF + PAIR_OFFSETS[pair][0] - 1
+        name = f"freeze{index}_pair{pair}_{int(ppm):+d}"
+        data, sector = noseed_sector(rng, name, ppm, phase, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL,
+                                     dropout_events(first))
+        expect_one_span(stim, sector, first)
+        tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
+        stim.read(gr.top.BUF_STATUS, 1 << 18, 0x7 << 18)
+        judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND)
+    stim.add(f"XLIVE {len(FREEZE_CASES):x}")
+
+
+def test_retimed_noseed_ends_early(stim, rng):
+    """Retimed passes without a seed that end before the estimate is complete."""
+    delay = noseed_setup(stim)
+    for beats in EARLY_BEATS:
+        sector = short_sector(rng, f"early_{beats}", beats, 0.35)
+        tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
+        stim.write(cm.TR_CTRL, gf.REPLAY_CTRL)
+        stim.write(gr.top.SYNC_PATTERN, gs.MARK)
+        stim.commit()
+        stim.write(gr.top.IRQ_STATUS, gr.top.IRQ_ALL)
+        gr.command(stim, gr.REPLAY, tag)
+        stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY)
+        miss = tag | SECT_SYNC_MISS | cm.SECT_REPLAY | cm.SECT_RETIMED
+        stim.read(gr.top.SECT_STATUS, miss, gf.STATUS_FIELDS)
+        stim.read(gr.top.SECT_BYTES, 0)
+        stim.read(gr.top.IRQ_STATUS, 0, gr.top.IRQ_LOCK_LOST)
+        gr.buffer_is(stim, gr.HELD, tag)
+        stim.wait(200)
+
+    # A complete pass after them
+    data, sector = noseed_sector(rng, "after_early", 0.0, 0.40, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL)
+    tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
+    judged_replay(stim, data, sector, tag, LOCKED_PASS)
+    stim.add(f"XLIVE {len(EARLY_BEATS) + 1:x}")
+
+
 TESTS = {
+    "retimed_noseed_short_preamble": test_retimed_noseed_short_preamble,
+    "retimed_noseed_freeze": test_retimed_noseed_freeze,
+    "retimed_noseed_ends_early": test_retimed_noseed_ends_early,
     "live_zps_loop_off": test_live_zps_loop_off,
 }
 
