@@ -180,12 +180,12 @@ def judged_replay(stim, data, sector, tag, status, fields=gf.STATUS_FIELDS, lock
     stim.wait(200)
 
 
-def dropout_events(first_beat):
-    """A dropout of DROPOUT_BEATS beats from first_beat, signal gain 0 with the noise left."""
-    return [gr.dropout(cm.LANES * first_beat, cm.LANES * DROPOUT_BEATS - 1)]
+def dropout_events(first_beat, beats):
+    """A dropout of beats beats from first_beat, signal gain 0 with the noise left."""
+    return [gr.dropout(cm.LANES * first_beat, cm.LANES * beats - 1)]
 
 
-def expect_one_span(stim, sector, first_beat):
+def expect_one_span(stim, sector, first_beat, beats):
     """The live detectors must record exactly the dropout as one span.
 
     The live word holds at 0, so the replica of the head model gives the
@@ -196,7 +196,7 @@ def expect_one_span(stim, sector, first_beat):
                                 alt_flt_ta=gr.QUIET[cm.ALT_FLT_TA], flt_drop=DROPOUT)
     faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
                               settings)
-    want = [(first_beat, first_beat + DROPOUT_BEATS - 1, 1 << fm.DROP)]
+    want = [(first_beat, first_beat + beats - 1, 1 << fm.DROP)]
     if faults.spans != want:
         raise cm.ModelError(f"{sector.name}: the model records spans {faults.spans}, not {want}")
 
@@ -259,25 +259,38 @@ def test_retimed_noseed_short_preamble(stim, rng):
     stim.add(f"XLIVE {len(SHORT_CASES) + len(FALLBACK_CASES):x}")
 
 
+# Disk ppm, start phase, measured pair, freeze by the recorded span (else by the pass's own fault)
 FREEZE_CASES = (
-    (0.0, 0.30, 0),
-    (0.0, -0.25, 1),
-    (500.0, 0.20, 1),
+    (0.0, 0.30, 0, True),
+    (0.0, -0.25, 1, True),
+    (0.0, 0.40, 1, False),
+    (500.0, 0.20, 1, True),
 )
 
 
 def test_retimed_noseed_freeze(stim, rng):
-    """A dropout on the beats of one pair, recorded as a span that freezes timing in the pass."""
+    """A dropout on the beats of one measured pair, so timing is frozen there in the pass.
+
+    The dropout starts a beat ahead of the pair, so the interpolator taps of
+    the measured samples see no signal either. With the span applied the
+    freeze covers the recorded span from its lead on. Without it the pass's
+    own dropout detector freezes timing only from the last of DROPOUT_BEATS
+    low beats, so that dropout starts DROPOUT_BEATS - 1 beats earlier.
+    """
     delay = noseed_setup(stim)
     stim.write(cm.FLT_DROP, DROPOUT)
-    stim.write(cm.ALT_SPAN, 0x101 | SPAN_LEAD << 4)
     stim.commit()
-    for index, (ppm, phase, pair) in enumerate(FREEZE_CASES):
+    for index, (ppm, phase, pair, by_span) in enumerate(FREEZE_CASES):
+        stim.write(cm.ALT_SPAN, (0x101 | SPAN_LEAD << 4) if by_span else 0)
         first = SLEW_BEAT_OFF + PAIR_OFFSETS[pair][0] - 1
-        name = f"freeze{index}_pair{pair}_{int(ppm):+d}"
+        beats = DROPOUT_BEATS
+        if not by_span:
+            first -= DROPOUT_BEATS - 1
+            beats += DROPOUT_BEATS - 1
+        name = f"freeze{index}_pair{pair}_{'span' if by_span else 'fault'}_{int(ppm):+d}"
         data, sector = noseed_sector(rng, name, ppm, phase, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL,
-                                     dropout_events(first))
-        expect_one_span(stim, sector, first)
+                                     dropout_events(first, beats))
+        expect_one_span(stim, sector, first, beats)
         tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
         stim.read(gr.top.BUF_STATUS, 1 << 18, 0x7 << 18)
         judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND)
