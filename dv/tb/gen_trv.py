@@ -24,6 +24,8 @@ ESTIMATE_SWITCH = ESTIMATE_PREAMBLE - 16
 SHORT_PREAMBLE = 256  # symbols, shorter than the estimate needs
 SHORT_SWITCH = SHORT_PREAMBLE - 16
 EARLY_BEATS = (12, 26, 34)  # pass lengths that end before, between and inside the pairs
+CUT_BEAT = 28  # pass beat at the front end when a live gate cuts it, between the pairs
+GATE_DELAY = 2  # clocks from a queued gate beat to the front end
 DROPOUT = 0x00040008  # envelope below 8 on 4 beats, which no data run of these sectors reaches
 DROPOUT_BEATS = 4
 SPAN_LEAD = 2
@@ -320,7 +322,44 @@ def test_retimed_noseed_ends_early(stim, rng):
     data, sector = noseed_sector(rng, "after_early", 0.0, 0.40, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL)
     tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
     judged_replay(stim, data, sector, tag, LOCKED_PASS)
-    stim.add(f"XLIVE {len(EARLY_BEATS) + 1:x}")
+
+    # A pass cut between its pairs, and its rerun
+    data, sector = noseed_sector(rng, "cut_capture", 0.0, -0.30, gl.LOCK_PREAMBLE,
+                                 gf.SWITCH_SYMBOL)
+    tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
+    live_data, live_sector = noseed_sector(rng, "cut_live", 0.0, 0.0, gl.LOCK_PREAMBLE,
+                                           gf.SWITCH_SYMBOL)
+    live_tag = stim.take_tag()
+    stim.note(f"cut_live: a live gate that pre-empts the pass of tag {tag} near beat {CUT_BEAT}, "
+              f"tag {live_tag}")
+    stim.write(cm.TR_CTRL, gf.REPLAY_CTRL)
+    stim.write(gr.top.SYNC_PATTERN, gs.MARK)
+    stim.commit()
+    stim.add("XWCLR")
+    gr.expect_written(stim, live_data, live_tag, False, [0] * len(live_data))
+    gr.expect_written(stim, data, tag, True, [0] * len(data))
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add(f"WRPLSTART {len(EARLY_BEATS) + 2:x} 1000", 100)
+
+    # The cut pass has passed the tentative detector by now, so only the rerun is judged.
+    stim.wait(CUT_BEAT - gr.LEAD - GATE_DELAY)
+    stim.add("XRPLLOCK")
+    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
+    gl.emit_sector(stim, live_sector, delay)
+    stim.add(f"I {gr.CLOSED_IDLE:x}", gr.CLOSED_IDLE)
+    cut = tag | cm.SECT_REPLAY | cm.SECT_RETIMED | cm.SECT_ABORT
+    stim.poll(gr.top.SECT_STATUS, cut, 0xFF | cm.SECT_REPLAY | cm.SECT_ABORT)
+    stim.read(gr.top.SECT_STATUS, cut, gf.STATUS_FIELDS)
+    stim.read(gr.top.SECT_BYTES, 0)
+    stim.add("WXW 16000", 16000)
+    stim.add("XWCHK 0 0 0")
+    stim.add("XRPLLOCKCHK")
+    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY | cm.SECT_ABORT)
+    stim.read(gr.top.SECT_STATUS, LOCKED_PASS | tag, gf.STATUS_FIELDS)
+    stim.read(gr.top.SECT_BYTES, len(data))
+    stim.read(gr.top.CNT_REPLAY, len(EARLY_BEATS) + 2)
+    gr.buffer_is(stim, gr.HELD, tag)
+    stim.add(f"XLIVE {len(EARLY_BEATS) + 2:x}")
 
 
 TESTS = {
