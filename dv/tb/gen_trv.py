@@ -19,13 +19,12 @@ NOSEED_BYTES = 1024
 SLEW_BEAT_OFF = 16  # slew beat of a capture with zero-phase start off (a one-clock slew)
 SLEW_BEAT_MAX = 19  # slew beat of a capture whose live move takes four clocks
 PAIR_OFFSETS = ((1, 2), (17, 18))  # measured beats after the slew beat
-ESTIMATE_PREAMBLE = 8 * (SLEW_BEAT_MAX + PAIR_OFFSETS[-1][-1] + 1)
-ESTIMATE_SWITCH = ESTIMATE_PREAMBLE - 16
-SHORT_PREAMBLE = 256  # symbols, shorter than the estimate needs
+SHORT_PREAMBLE = 256  # symbols, shorter than any estimate needs
 SHORT_SWITCH = SHORT_PREAMBLE - 16
 EARLY_BEATS = (12, 26, 34)  # pass lengths that end before, between and inside the pairs
 CUT_BEAT = 28  # pass beat at the front end when a live gate cuts it, between the pairs
 GATE_DELAY = 2  # clocks from a queued gate beat to the front end
+EARLY_INDEX = 20  # FLT_LOL beat index that the two longer early passes reach
 DROPOUT = 0x00040008  # envelope below 8 on 4 beats, which no data run of these sectors reaches
 DROPOUT_BEATS = 4
 SPAN_LEAD = 2
@@ -230,12 +229,19 @@ def test_live_zps_loop_off(stim, rng):
     stim.check_irq()
 
 
+def estimate_switch(slew_beat):
+    """Smallest TR_SWITCH, and so the shortest preamble, with which a pass estimates."""
+    return cm.LANES * (slew_beat + PAIR_OFFSETS[-1][-1] + 1)
+
+
+# Disk ppm, start phase, live zero-phase start, zero-phase start in the pass
 SHORT_CASES = (
-    (-1000.0, 0.30, False),
-    (-500.0, -0.20, True),
-    (0.0, 0.45, False),
-    (500.0, -0.40, True),
-    (1000.0, 0.15, False),
+    (-1000.0, 0.30, False, True),
+    (-500.0, -0.20, True, True),
+    (0.0, 0.45, False, True),
+    (500.0, -0.40, True, True),
+    (1000.0, 0.15, False, True),
+    (1000.0, -0.35, False, False),
 )
 FALLBACK_CASES = (
     (0.0, 0.25, False),
@@ -244,13 +250,22 @@ FALLBACK_CASES = (
 
 
 def test_retimed_noseed_short_preamble(stim, rng):
-    """Retimed passes without a seed on the shortest preamble the estimate fits, and on a shorter one."""
+    """Retimed passes without a seed on the shortest preamble with which they estimate.
+
+    The preamble ends at TR_SWITCH, which is 8 x (b + 19) for the slew beat
+    b: 16 with the live zero-phase start off, and at most 19 with it on.
+    No preamble symbol is left after TR_SWITCH, so these passes are judged
+    by their data and status alone. Two more passes have a 256-symbol
+    preamble, too short for any estimate, and run from F = 0.
+    """
     delay = noseed_setup(stim)
-    for index, (ppm, phase, live_zps) in enumerate(SHORT_CASES):
+    for index, (ppm, phase, live_zps, pass_zps) in enumerate(SHORT_CASES):
+        switch = estimate_switch(SLEW_BEAT_MAX if live_zps else SLEW_BEAT_OFF)
         name = f"short{index}_{int(ppm):+d}"
-        data, sector = noseed_sector(rng, name, ppm, phase, ESTIMATE_PREAMBLE, ESTIMATE_SWITCH)
-        tag = capture(stim, delay, sector, gl.TR_ZPS_EN if live_zps else 0, ESTIMATE_SWITCH)
-        judged_replay(stim, data, sector, tag, LOCKED_PASS)
+        data, sector = noseed_sector(rng, name, ppm, phase, switch, switch)
+        tag = capture(stim, delay, sector, gl.TR_ZPS_EN if live_zps else 0, switch)
+        ctrl = gf.REPLAY_CTRL if pass_zps else gl.TR_LOOP_EN
+        judged_replay(stim, data, sector, tag, LOCKED_PASS, lock=False, ctrl=ctrl)
 
     # Fallback
     for index, (ppm, phase, live_zps) in enumerate(FALLBACK_CASES):
@@ -261,12 +276,14 @@ def test_retimed_noseed_short_preamble(stim, rng):
     stim.add(f"XLIVE {len(SHORT_CASES) + len(FALLBACK_CASES):x}")
 
 
-# Disk ppm, start phase, measured pair, freeze by the recorded span (else by the pass's own fault)
+# Disk ppm, start phase, measured pair, freeze by the recorded span (else by the pass's own
+# fault), zero-phase start in the pass
 FREEZE_CASES = (
-    (0.0, 0.30, 0, True),
-    (0.0, -0.25, 1, True),
-    (0.0, 0.40, 1, False),
-    (500.0, 0.20, 1, True),
+    (0.0, 0.30, 0, True, True),
+    (0.0, -0.25, 1, True, True),
+    (0.0, 0.40, 1, False, True),
+    (500.0, 0.20, 1, True, True),
+    (0.0, -0.10, 1, True, False),
 )
 
 
@@ -277,12 +294,14 @@ def test_retimed_noseed_freeze(stim, rng):
     the measured samples see no signal either. With the span applied the
     freeze covers the recorded span from its lead on. Without it the pass's
     own dropout detector freezes timing only from the last of DROPOUT_BEATS
-    low beats, so that dropout starts DROPOUT_BEATS - 1 beats earlier.
+    low beats, so that dropout starts DROPOUT_BEATS - 1 beats earlier. The
+    estimate is dropped, F starts from 0, and the pass must still lock and
+    deliver every byte.
     """
     delay = noseed_setup(stim)
     stim.write(cm.FLT_DROP, DROPOUT)
     stim.commit()
-    for index, (ppm, phase, pair, by_span) in enumerate(FREEZE_CASES):
+    for index, (ppm, phase, pair, by_span, pass_zps) in enumerate(FREEZE_CASES):
         stim.write(cm.ALT_SPAN, (0x101 | SPAN_LEAD << 4) if by_span else 0)
         first = SLEW_BEAT_OFF + PAIR_OFFSETS[pair][0] - 1
         beats = DROPOUT_BEATS
@@ -295,15 +314,19 @@ def test_retimed_noseed_freeze(stim, rng):
         expect_one_span(stim, sector, first, beats)
         tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
         stim.read(gr.top.BUF_STATUS, 1 << 18, 0x7 << 18)
-        judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND)
+        ctrl = gf.REPLAY_CTRL if pass_zps else gl.TR_LOOP_EN
+        judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND, ctrl=ctrl)
     stim.add(f"XLIVE {len(FREEZE_CASES):x}")
 
 
-def test_retimed_noseed_ends_early(stim, rng):
-    """Retimed passes without a seed that end before the estimate is complete."""
-    delay = noseed_setup(stim)
+def early_passes(stim, rng, delay, index_beat):
+    """Passes of preamble-only captures that end before the second pair is complete.
+
+    They use no detector error, so tr_lock stays low. Loss of lock comes
+    only from the beat-index rule, in a pass that reaches beat index_beat.
+    """
     for beats in EARLY_BEATS:
-        sector = short_sector(rng, f"early_{beats}", beats, 0.35)
+        sector = short_sector(rng, f"early_{beats}_index{index_beat}", beats, 0.35)
         tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
         stim.write(cm.TR_CTRL, gf.REPLAY_CTRL)
         stim.write(gr.top.SYNC_PATTERN, gs.MARK)
@@ -311,12 +334,26 @@ def test_retimed_noseed_ends_early(stim, rng):
         stim.write(gr.top.IRQ_STATUS, gr.top.IRQ_ALL)
         gr.command(stim, gr.REPLAY, tag)
         stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY)
-        miss = tag | SECT_SYNC_MISS | cm.SECT_REPLAY | cm.SECT_RETIMED
-        stim.read(gr.top.SECT_STATUS, miss, gf.STATUS_FIELDS)
+        status = tag | SECT_SYNC_MISS | cm.SECT_REPLAY | cm.SECT_RETIMED
+        lost = beats > index_beat
+        if lost:
+            status |= SECT_FAULT | gr.SECT_LOL
+        stim.read(gr.top.SECT_STATUS, status, gf.STATUS_FIELDS)
         stim.read(gr.top.SECT_BYTES, 0)
-        stim.read(gr.top.IRQ_STATUS, 0, gr.top.IRQ_LOCK_LOST)
+        stim.read(gr.top.IRQ_STATUS, gr.top.IRQ_LOCK_LOST if lost else 0, gr.top.IRQ_LOCK_LOST)
         gr.buffer_is(stim, gr.HELD, tag)
         stim.wait(200)
+
+
+def test_retimed_noseed_ends_early(stim, rng):
+    """Retimed passes without a seed that end before the estimate is complete."""
+    delay = noseed_setup(stim)
+    early_passes(stim, rng, delay, cm.reset_value("FLT_LOL") >> 16)
+    stim.write(cm.FLT_LOL, EARLY_INDEX << 16 | cm.reset_value("FLT_LOL") & 0xFFFF)
+    stim.commit()
+    early_passes(stim, rng, delay, EARLY_INDEX)
+    stim.write(cm.FLT_LOL, cm.reset_value("FLT_LOL"))
+    stim.commit()
 
     # A complete pass after them
     data, sector = noseed_sector(rng, "after_early", 0.0, 0.40, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL)
@@ -339,7 +376,7 @@ def test_retimed_noseed_ends_early(stim, rng):
     gr.expect_written(stim, live_data, live_tag, False, [0] * len(live_data))
     gr.expect_written(stim, data, tag, True, [0] * len(data))
     gr.command(stim, gr.REPLAY, tag)
-    stim.add(f"WRPLSTART {len(EARLY_BEATS) + 2:x} 1000", 100)
+    stim.add(f"WRPLSTART {2 * len(EARLY_BEATS) + 2:x} 1000", 100)
 
     # The cut pass has passed the tentative detector by now, so only the rerun is judged.
     stim.wait(CUT_BEAT - gr.LEAD - GATE_DELAY)
@@ -357,9 +394,9 @@ def test_retimed_noseed_ends_early(stim, rng):
     stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY | cm.SECT_ABORT)
     stim.read(gr.top.SECT_STATUS, LOCKED_PASS | tag, gf.STATUS_FIELDS)
     stim.read(gr.top.SECT_BYTES, len(data))
-    stim.read(gr.top.CNT_REPLAY, len(EARLY_BEATS) + 2)
+    stim.read(gr.top.CNT_REPLAY, 2 * len(EARLY_BEATS) + 2)
     gr.buffer_is(stim, gr.HELD, tag)
-    stim.add(f"XLIVE {len(EARLY_BEATS) + 2:x}")
+    stim.add(f"XLIVE {2 * len(EARLY_BEATS) + 2:x}")
 
 
 TESTS = {
