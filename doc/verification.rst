@@ -873,6 +873,47 @@ failed on the RTL before it, except ``spans_follow_79``,
        capture, the second decodes live with no erasure, late start or
        fault, and the retimed pass of the first meets the checks of
        ``retimed_noseed_ppm``.
+   * - ``retimed_noseed_short_preamble``
+     - Retimed passes without a seed of 1,024-byte sectors whose preamble
+       ends at ``TR_SWITCH``, the shortest with which a pass estimates
+       (280 symbols with the live zero-phase start off, 304 with it on), at
+       -1,000, -500, 0, +500 and +1,000 ppm, one of them with ``ZPS_EN`` = 0
+       in the pass. Every byte must come out with no erasure, and the pass
+       must post ``LOCKED`` with no fault kind. No preamble symbol is left
+       after ``TR_SWITCH``, so the decision half of the lock rule has
+       nothing to judge there. Two more passes, at 0 and +1,000 ppm, have a
+       256-symbol preamble with ``TR_SWITCH`` at 240, too short for the
+       estimate, and must meet the same checks and ``XRPLLOCK``.
+   * - ``retimed_noseed_freeze``
+     - A four-beat dropout from the beat before a measured pair (*b* + 1 or
+       *b* + 17, with *b* = 16), which the live pass records as one span
+       (``SPAN_COUNT`` 1, the span that the fault model gives for the
+       played codes). The pass freezes timing on it through the span with
+       a lead of 2 beats, or in one case, with a longer dropout, through its
+       own dropout fault. Five passes at 0 and +500 ppm, one with
+       ``ZPS_EN`` = 0, must each deliver every byte, decide the preamble
+       right from ``TR_SWITCH`` on and post ``LOCKED`` with the fault bit
+       and the dropout kind.
+   * - ``retimed_noseed_ends_early``
+     - Passes of preamble-only captures of 12, 26 and 34 beats, which end
+       before, between and inside the pairs. Each posts a sync miss with
+       ``LOCKED`` clear. With ``FLT_LOL`` [31:16] at its reset value none
+       declares loss of lock, and at 20 the 26- and 34-beat passes do and
+       the 12-beat one does not. A complete pass then locks. Another is
+       cut by a live gate near beat 28, between its pairs, and posts
+       ``ABORT`` with ``LOCKED`` clear, and its rerun delivers every byte
+       and locks.
+   * - ``live_zps_loop_off``
+     - Live 256-byte sectors at 0 ppm with ``LOOP_EN`` = 0. A sector with
+       ``ZPS_EN`` = 0 and ``TR_PHASE`` 0x56 leaves ``RB_PHASE`` at exactly
+       0x56, and the next, with ``ZPS_EN`` = 1 and ``TR_PHASE`` 0, must
+       move the preamble to ``TR_ZPS_TARGET``. ``RB_PHASE`` must then hold
+       a word in the window that the generator computes from the head
+       model's codes of beats 2 and 3 at the previous word, the preamble DFT
+       and the CORDIC bound of 5 x 2^-10 UI, and the sector must decode
+       with no error and meet the lock monitor. The same follows with the
+       word at 0 and ``TR_PHASE`` at 0x56, and a sector with ``ZPS_EN`` = 0
+       after a move must again load ``TR_PHASE`` exactly.
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same
@@ -1181,10 +1222,9 @@ These cases have no test yet, although their features are built:
   capture that started inside a tail, and a waiting capture discarded in
   mid-tail;
 
-- retimed pass without a seed: a preamble shorter than the second pair, a
-  freeze or recorded span on a measured beat, a pass that ends or is
-  pre-empted before its second pair, back-to-back passes without a seed,
-  and a retimed pass with ``LOOP_EN`` = 0;
+- retimed pass without a seed: a pass pre-empted before its first pair,
+  back-to-back passes without a seed, and a retimed pass with
+  ``LOOP_EN`` = 0;
 
 - replay: a fault detected in the last beats of a sector with the next one
   at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
