@@ -735,8 +735,9 @@ Release tests
 
 Each test below was written from the specification before its fix and
 failed on the RTL before it, except ``spans_follow_79``,
-``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start`` and
-``retimed_seed_kept``, which delivered their data there too.
+``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start``,
+``retimed_seed_kept`` and ``retimed_noseed_ends_early``, which passed there
+too.
 
 .. list-table::
    :header-rows: 1
