@@ -735,9 +735,10 @@ Release tests
 
 Each test below was written from the specification before its fix and
 failed on the RTL before it, except ``spans_follow_79``,
-``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start``,
-``retimed_seed_kept`` and ``retimed_noseed_ends_early``, which passed there
-too.
+``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start`` and
+``retimed_seed_kept``, which delivered their data there too, and
+``retimed_noseed_ends_early``, which passed on the RTL before the preamble
+fit and freeze rules of the frequency estimate.
 
 .. list-table::
    :header-rows: 1
