@@ -84,8 +84,9 @@ def expect_word(stim, low, high):
         first, last, check = cm.signed(low, 7), cm.signed(low, 7) + span, "RRANGES"
     else:
         first, last, check = low, low + span, "RRANGE"
-    stim.add(f"{check} {cm.RB_PHASE:03x} {(first << 16) & 0x7FFFFF:x} {((last << 16) | 0xFFFF) & 0x7FFFFF:x} "
-             f"7fffff")
+    low_field = (first << 16) & 0x7FFFFF
+    high_field = ((last << 16) | 0xFFFF) & 0x7FFFFF
+    stim.add(f"{check} {cm.RB_PHASE:03x} {low_field:x} {high_field:x} 7fffff")
 
 
 def zps_sector(stim, rng, delay, name, ctrl, phase_word, channel_phase):
@@ -151,13 +152,11 @@ def capture(stim, delay, sector, ctrl, switch):
     return tag
 
 
-def judged_replay(stim, data, sector, tag, status, fields=gf.STATUS_FIELDS, lock=True,
-                  erasures=False, ctrl=gf.REPLAY_CTRL):
-    """A retimed pass whose every byte must come out right, with its sector status.
+def judged_replay(stim, data, sector, tag, status, lock=True, ctrl=gf.REPLAY_CTRL):
+    """A retimed pass that must deliver every byte with no erasure and post status.
 
     With lock set the preamble decisions are judged from TR_SWITCH on
-    (XRPLLOCK). With erasures set any bit may be erased, but none may be
-    wrong and unerased.
+    (XRPLLOCK).
     """
     stim.write(cm.TR_CTRL, ctrl)
     stim.write(cm.TR_FREQ, 0)
@@ -165,7 +164,7 @@ def judged_replay(stim, data, sector, tag, status, fields=gf.STATUS_FIELDS, lock
     stim.commit()
     stim.write(gr.top.IRQ_STATUS, gr.top.IRQ_ALL)
     stim.add("XWCLR")
-    gr.expect_written(stim, data, tag, True, [0xFF if erasures else 0] * len(data))
+    gr.expect_written(stim, data, tag, True, [0] * len(data))
     if lock:
         stim.add("XRPLLOCK")
     gr.command(stim, gr.REPLAY, tag)
@@ -174,7 +173,7 @@ def judged_replay(stim, data, sector, tag, status, fields=gf.STATUS_FIELDS, lock
     if lock:
         stim.add("XRPLLOCKCHK")
     stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY)
-    stim.read(gr.top.SECT_STATUS, status | tag, fields)
+    stim.read(gr.top.SECT_STATUS, status | tag, gf.STATUS_FIELDS)
     stim.read(gr.top.SECT_BYTES, len(data))
     lost = gr.top.IRQ_LOCK_LOST if status & gr.SECT_LOL else 0
     stim.read(gr.top.IRQ_STATUS, lost, gr.top.IRQ_LOCK_LOST)
