@@ -275,6 +275,32 @@ def test_retimed_noseed_short_preamble(stim, rng):
     stim.add(f"XLIVE {len(SHORT_CASES) + len(FALLBACK_CASES):x}")
 
 
+SWEEP_PPM = (500.0, -500.0, 1000.0, -1000.0)
+SWEEP_PASSES = 6  # per offset, live zero-phase start on every other one
+
+
+def test_retimed_noseed_sweep(stim, rng):
+    """Retimed passes without a seed at the reset TR_SWITCH and a 512-symbol preamble.
+
+    The checks of retimed_noseed_ppm on passes of their own: 1,024-byte
+    sectors at +-500 and +-1,000 ppm with start phases drawn within 0.48 UI
+    either way, each with its own noise seed and data.
+    """
+    delay = noseed_setup(stim)
+    index = 0
+    for ppm in SWEEP_PPM:
+        for count in range(SWEEP_PASSES):
+            phase = float(np.round(rng.uniform(-0.48, 0.48), 2))
+            name = f"sweep{index}_{int(ppm):+d}"
+            data, sector = noseed_sector(rng, name, ppm, phase, gl.LOCK_PREAMBLE,
+                                         gf.SWITCH_SYMBOL)
+            tag = capture(stim, delay, sector, gl.TR_ZPS_EN if count % 2 else 0,
+                          gf.SWITCH_SYMBOL)
+            judged_replay(stim, data, sector, tag, LOCKED_PASS)
+            index += 1
+    stim.add(f"XLIVE {index:x}")
+
+
 # Disk ppm, start phase, measured pair, freeze by the recorded span (else by the pass's own
 # fault), zero-phase start in the pass
 FREEZE_CASES = (
@@ -402,6 +428,7 @@ TESTS = {
     "retimed_noseed_short_preamble": test_retimed_noseed_short_preamble,
     "retimed_noseed_freeze": test_retimed_noseed_freeze,
     "retimed_noseed_ends_early": test_retimed_noseed_ends_early,
+    "retimed_noseed_sweep": test_retimed_noseed_sweep,
     "live_zps_loop_off": test_live_zps_loop_off,
 }
 
