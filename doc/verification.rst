@@ -905,6 +905,11 @@ fit and freeze rules of the frequency estimate.
        cut by a live gate near beat 28, between its pairs, and posts
        ``ABORT`` with ``LOCKED`` clear, and its rerun delivers every byte
        and locks.
+   * - ``retimed_noseed_sweep``
+     - The checks of ``retimed_noseed_ppm`` on 24 passes of their own,
+       1,024-byte sectors at +500, -500, +1,000 and -1,000 ppm (six each)
+       with start phases drawn within 0.48 UI either way, a 512-symbol
+       preamble and the reset ``TR_SWITCH``.
    * - ``live_zps_loop_off``
      - Live 256-byte sectors at 0 ppm with ``LOOP_EN`` = 0. A sector with
        ``ZPS_EN`` = 0 and ``TR_PHASE`` 0x56 leaves ``RB_PHASE`` at exactly
