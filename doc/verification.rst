@@ -901,7 +901,8 @@ fit and freeze rules of the frequency estimate.
        before, between and inside the pairs. Each posts a sync miss with
        ``LOCKED`` clear. With ``FLT_LOL`` [31:16] at its reset value none
        declares loss of lock, and at 20 the 26- and 34-beat passes do and
-       the 12-beat one does not. A complete pass then locks. Another is
+       the 12-beat one does not, with ``ZPS_EN`` set and clear in the pass.
+       A complete pass then locks. Another is
        cut by a live gate near beat 28, between its pairs, and posts
        ``ABORT`` with ``LOCKED`` clear, and its rerun delivers every byte
        and locks.

@@ -25,6 +25,7 @@ EARLY_BEATS = (12, 26, 34)  # pass lengths that end before, between and inside t
 CUT_BEAT = 28  # pass beat at the front end when a live gate cuts it, between the pairs
 GATE_DELAY = 2  # clocks from a queued gate beat to the front end
 EARLY_INDEX = 20  # FLT_LOL beat index that the two longer early passes reach
+EARLY_ROUNDS = 3  # reset FLT_LOL, then EARLY_INDEX with ZPS_EN set and clear
 DROPOUT = 0x00040008  # envelope below 8 on 4 beats, which no data run of these sectors reaches
 DROPOUT_BEATS = 4
 SPAN_LEAD = 2
@@ -344,16 +345,16 @@ def test_retimed_noseed_freeze(stim, rng):
     stim.add(f"XLIVE {len(FREEZE_CASES):x}")
 
 
-def early_passes(stim, rng, delay, index_beat):
+def early_passes(stim, rng, delay, index_beat, ctrl):
     """Passes of preamble-only captures that end before the second pair is complete.
 
     They use no detector error, so tr_lock stays low. Loss of lock comes
     only from the beat-index rule, in a pass that reaches beat index_beat.
     """
     for beats in EARLY_BEATS:
-        sector = short_sector(rng, f"early_{beats}_index{index_beat}", beats, 0.35)
+        sector = short_sector(rng, f"early_{beats}_index{index_beat}_ctrl{ctrl}", beats, 0.35)
         tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
-        stim.write(cm.TR_CTRL, gf.REPLAY_CTRL)
+        stim.write(cm.TR_CTRL, ctrl)
         stim.write(gr.top.SYNC_PATTERN, gs.MARK)
         stim.commit()
         stim.write(gr.top.IRQ_STATUS, gr.top.IRQ_ALL)
@@ -373,12 +374,14 @@ def early_passes(stim, rng, delay, index_beat):
 def test_retimed_noseed_ends_early(stim, rng):
     """Retimed passes without a seed that end before the estimate is complete."""
     delay = noseed_setup(stim)
-    early_passes(stim, rng, delay, cm.reset_value("FLT_LOL") >> 16)
+    early_passes(stim, rng, delay, cm.reset_value("FLT_LOL") >> 16, gf.REPLAY_CTRL)
     stim.write(cm.FLT_LOL, EARLY_INDEX << 16 | cm.reset_value("FLT_LOL") & 0xFFFF)
     stim.commit()
-    early_passes(stim, rng, delay, EARLY_INDEX)
+    early_passes(stim, rng, delay, EARLY_INDEX, gf.REPLAY_CTRL)
+    early_passes(stim, rng, delay, EARLY_INDEX, gl.TR_LOOP_EN)
     stim.write(cm.FLT_LOL, cm.reset_value("FLT_LOL"))
     stim.commit()
+    passes = EARLY_ROUNDS * len(EARLY_BEATS)
 
     # A complete pass after them
     data, sector = noseed_sector(rng, "after_early", 0.0, 0.40, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL)
@@ -401,7 +404,7 @@ def test_retimed_noseed_ends_early(stim, rng):
     gr.expect_written(stim, live_data, live_tag, False, [0] * len(live_data))
     gr.expect_written(stim, data, tag, True, [0] * len(data))
     gr.command(stim, gr.REPLAY, tag)
-    stim.add(f"WRPLSTART {2 * len(EARLY_BEATS) + 2:x} 1000", 100)
+    stim.add(f"WRPLSTART {passes + 2:x} 1000", 100)
 
     # The cut pass has passed the tentative detector by now, so only the rerun is judged.
     stim.wait(CUT_BEAT - gr.LEAD - GATE_DELAY)
@@ -419,9 +422,9 @@ def test_retimed_noseed_ends_early(stim, rng):
     stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY, 0xFF | cm.SECT_REPLAY | cm.SECT_ABORT)
     stim.read(gr.top.SECT_STATUS, LOCKED_PASS | tag, gf.STATUS_FIELDS)
     stim.read(gr.top.SECT_BYTES, len(data))
-    stim.read(gr.top.CNT_REPLAY, 2 * len(EARLY_BEATS) + 2)
+    stim.read(gr.top.CNT_REPLAY, passes + 2)
     gr.buffer_is(stim, gr.HELD, tag)
-    stim.add(f"XLIVE {2 * len(EARLY_BEATS) + 2:x}")
+    stim.add(f"XLIVE {passes + 2:x}")
 
 
 TESTS = {
