@@ -882,8 +882,8 @@ fit and freeze rules of the frequency estimate.
        -1,000, -500, 0, +500 and +1,000 ppm, one of them with ``ZPS_EN`` = 0
        in the pass. Every byte must come out with no erasure, and the pass
        must post ``LOCKED`` with no fault kind. No preamble symbol is left
-       after ``TR_SWITCH``, so the decision half of the lock rule has
-       nothing to judge there. Two more passes, at 0 and +1,000 ppm, have a
+       after ``TR_SWITCH`` for ``XRPLLOCK`` to compare, so it is not applied
+       to these passes. Two more passes, at 0 and +1,000 ppm, have a
        256-symbol preamble with ``TR_SWITCH`` at 240, too short for the
        estimate, and must meet the same checks and ``XRPLLOCK``.
    * - ``retimed_noseed_freeze``
@@ -893,9 +893,9 @@ fit and freeze rules of the frequency estimate.
        played codes). The pass freezes timing on it through the span with
        a lead of 2 beats, or in one case, with a longer dropout, through its
        own dropout fault. Five passes at 0 and +500 ppm, one with
-       ``ZPS_EN`` = 0, must each deliver every byte, decide the preamble
-       right from ``TR_SWITCH`` on and post ``LOCKED`` with the fault bit
-       and the dropout kind.
+       ``ZPS_EN`` = 0, must each deliver every byte, meet ``XRPLLOCK``
+       from ``TR_SWITCH`` on and post ``LOCKED`` with the fault bit and the
+       dropout kind.
    * - ``retimed_noseed_ends_early``
      - Passes of preamble-only captures of 12, 26 and 34 beats, which end
        before, between and inside the pairs. Each posts a sync miss with

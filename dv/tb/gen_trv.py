@@ -156,7 +156,7 @@ def capture(stim, delay, sector, ctrl, switch):
 def judged_replay(stim, data, sector, tag, status, lock=True, ctrl=gf.REPLAY_CTRL):
     """A retimed pass that must deliver every byte with no erasure and post status.
 
-    With lock set the preamble decisions are judged from TR_SWITCH on
+    With lock set the pass is judged by the lock rule from TR_SWITCH on
     (XRPLLOCK).
     """
     stim.write(cm.TR_CTRL, ctrl)
@@ -254,8 +254,8 @@ def test_retimed_noseed_short_preamble(stim, rng):
 
     The preamble ends at TR_SWITCH, which is 8 x (b + 19) for the slew beat
     b: 16 with the live zero-phase start off, and at most 19 with it on.
-    No preamble symbol is left after TR_SWITCH, so these passes are judged
-    by their data and status alone. Two more passes have a 256-symbol
+    No preamble symbol is left after TR_SWITCH for XRPLLOCK to compare, so
+    these passes are judged by their data and status alone. Two more passes have a 256-symbol
     preamble, too short for any estimate, and run from F = 0.
     """
     delay = noseed_setup(stim)
