@@ -52,8 +52,27 @@ TOP_SEED := 20261220
 # retimed_noseed_next: the -1,000 ppm pass is 0.129 UI from its settled
 # phase at symbol 559 before it settles. The +1,000 ppm pass meets both
 # halves of the rule.
+# retimed_noseed_short_preamble: the six passes whose preamble ends at
+# TR_SWITCH = 8 x (b + 19) deliver every byte and lock, but with a 256-symbol
+# preamble and TR_SWITCH 240 no estimate is made, and the +1,000 ppm pass
+# delivers 5 wrong bits unerased before it posts loss of lock (0.286 UI).
+# retimed_noseed_freeze: a dropout on the first measured pair, frozen by its
+# span, still moves the phase from the dropout's samples and keeps
+# acquisition errors out until about beat b + 11. At 0 ppm from +0.30 UI
+# the pass delivers 437 wrong bits unerased and posts loss of lock. With a
+# freeze on the second pair F stays 0, and the loop alone misses the phase
+# half of the rule (0.124 UI at +500 ppm with a late loss of lock, 0.125 UI
+# at 0 ppm with ZPS_EN clear).
+# retimed_noseed_sweep: the checks of retimed_noseed_ppm on 24 passes with
+# seeds of their own at +-500 and +-1,000 ppm. 6 miss the lock rule (0.102
+# to 0.212 UI), and two of them post loss of lock and erase 1,251 and 7,331
+# bits.
+# live_zps_loop_off: with LOOP_EN = 0 and ZPS_EN = 1 the move is measured at
+# the previous sector's word but added to TR_PHASE, so RB_PHASE lands at 45
+# where 2 or 3 is expected and the 0 ppm sector misses its mark.
 TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off slip_declared slip_after_coast \
-	retimed_seed_kept retimed_noseed_next
+	retimed_seed_kept retimed_noseed_next retimed_noseed_short_preamble retimed_noseed_freeze \
+	retimed_noseed_sweep live_zps_loop_off
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
