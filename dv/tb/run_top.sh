@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: run_top.sh SIM STIM_DIR OUT_DIR SEED JOBS "KNOWN_FAILURES" COVERAGE TEST...
 # COVERAGE is yes for an instrumented build, whose counters of passing runs
-# are kept in OUT_DIR/dat, and no otherwise.
+# are kept in OUT_DIR/dat, and no otherwise. OUT_DIR/times gets each test's
+# run time in milliseconds.
 set -u -o pipefail
 sim=$1
 stim=$2
@@ -16,7 +17,7 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
-rm -rf "$out/dat" "$out/run" "$out/log"
+rm -rf "$out/dat" "$out/run" "$out/log" "$out/times"
 mkdir -p "$out/dat" "$out/run" "$out/log"
 
 # RUNS
@@ -24,14 +25,17 @@ run_one() {
   local test=$1
   local log=$out/log/$test.log
   local counters=()
+  local begin result
   [ "$coverage" = yes ] && counters=("+verilator+coverage+file+$out/run/$test.dat")
+  begin=$(date +%s%3N)
   if "$sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+test=$test" "+stim=$stim/$test.stim" \
       "${counters[@]}" >"$log" 2>&1 &&
       grep -q "^TEST $test PASS" "$log"; then
-    echo "$test PASS"
+    result=PASS
   else
-    echo "$test FAIL"
+    result=FAIL
   fi
+  echo "$test $result $(($(date +%s%3N) - begin))"
 }
 export -f run_one
 export sim stim out seed coverage
@@ -42,7 +46,8 @@ printf '%s\n' "$@" | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"' >"$out/results
 # that passes fails the run.
 status=0
 for test in "$@"; do
-  result=$(sed -n "s/^$test \(PASS\|FAIL\)$/\1/p" "$out/results")
+  result=$(sed -n "s/^$test \(PASS\|FAIL\) [0-9]*$/\1/p" "$out/results")
+  sed -n "s/^$test \(PASS\|FAIL\) \([0-9]*\)$/$test \2/p" "$out/results" >>"$out/times"
   listed=no
   for name in $known; do [ "$name" = "$test" ] && listed=yes; done
   case $result/$listed in
