@@ -2,13 +2,21 @@
 # tools/mutants_run.sh runs this in place of test-top on a mutant's copy. It
 # runs the same tests with the same known failures, but stops at the first
 # result that would fail test-top, because that result alone kills the
-# mutant. The model and stimulus are made by a nested make, since top.mk is
-# read after this file.
+# mutant. The tests run shortest first by the times that the baseline's
+# test-top left in $(TOP_BUILD)/times, so that a mutant killed by a short
+# test does not wait for the long ones. A test with no time runs first. The
+# model and stimulus are made by a nested make, since top.mk is read after
+# this file.
 .PHONY: mutant-test-top
 
 mutant-test-top:
 	$(MAKE) --no-print-directory $(TOP_SIM) $(TOP_STIM)/stamp
-	@for test in $(TOP_TESTS); do \
+	@order=$$(for test in $(TOP_TESTS); do \
+	    time=$$(awk -v name=$$test '$$1 == name { print $$2 }' $(TOP_BUILD)/times 2>/dev/null); \
+	    echo "$${time:-0} $$test"; \
+	  done | sort -n -s -k1,1 | cut -d' ' -f2); \
+	test "$$(echo $$order | wc -w)" -eq $(words $(TOP_TESTS)) || { echo "FAIL the test order lost a test"; exit 1; }; \
+	for test in $$order; do \
 	  known=no; \
 	  for listed in $(TOP_KNOWN_FAIL); do [ "$$listed" = "$$test" ] && known=yes; done; \
 	  if $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$$test \
@@ -20,6 +28,27 @@ mutant-test-top:
 	  fi; \
 	done; \
 	echo "mutant-test-top: every result as test-top expects"
+
+# MUTANT MODEL BUILDS
+# The runner builds the model of a row's test on its own before the run, so
+# that a mutant that does not build is told apart from one that is killed.
+# A test with no entry here fails to build.
+.PHONY: mutant-build-test-top mutant-build-test-vit mutant-build-test-fdts mutant-build-test-itp
+
+mutant-build-test-top:
+	$(MAKE) --no-print-directory $(TOP_SIM) $(TOP_STIM)/stamp
+
+mutant-build-test-top-%: mutant-build-test-top
+	@:
+
+mutant-build-test-vit:
+	$(MAKE) --no-print-directory $(VIT_SIM)
+
+mutant-build-test-fdts:
+	$(MAKE) --no-print-directory $(FDTS_UNIT_DIR)/obj/Vcrb_fdts_tb $(FDTS_UNIT_DIR)/cases.list
+
+mutant-build-test-itp:
+	$(MAKE) --no-print-directory $(ITP_UNIT_SIM) $(ITP_UNIT_DIR)/all.list
 
 # TESTS FOR SURVIVING MUTANTS
 # Written by dv/tb/gen_mutants.py into the top-level suite.
