@@ -190,7 +190,6 @@ SLANG_LINT := slang --top $(TOP) -Weverything -Werror --error-limit 0 $(shell gr
 lint:
 	@$(call run_all,lint,lint-verilator lint-slang $(LINT_TARGETS))
 
-# The mutant runner checks that each mutant builds with lint-verilator-sim.
 .PHONY: lint-verilator-sim
 lint-verilator-sim:
 	$(VERILATOR_LINT) -f $(SIM_LIST)

@@ -70,13 +70,12 @@ git ls-files -z --cached --others --exclude-standard |
     [ -e "$file" ] || [ -L "$file" ] && printf '%s\0' "$file"
   done | xargs -0 cp -P --preserve=timestamps --parents -t "$work/source"
 
-# The model's C++ is compiled at -O0, in the baselines as in the mutants.
-# A mutant still recompiles the generated files its change touched, and
-# most mutants fail their first test, so the quicker compile is worth more
-# than the faster run.
+# The models are compiled with the flags of make test, so the baselines take
+# their objects from the cache that make test filled. At -O0 a top-level
+# mutant recompiled more of the generated files and its tests ran about four
+# times slower.
 run_target() { # directory target log
-  (cd "$1" && timeout "$timeout_s" make --no-print-directory "$2" BUILD="$1/build" \
-    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0) >"$3" 2>&1
+  (cd "$1" && timeout "$timeout_s" make --no-print-directory "$2" BUILD="$1/build") >"$3" 2>&1
 }
 
 # BASELINE
@@ -94,7 +93,7 @@ run_target() { # directory target log
 # by absolute path are left to make.
 seeds="top/stim unit/fdts/cases"
 baseline_one() { # target
-  local seed
+  local seed begin
   cp -a "$work/source" "$work/baseline-$1"
   for seed in $seeds; do
     if [ -d "$build/$seed" ]; then
@@ -102,11 +101,13 @@ baseline_one() { # target
       cp -a "$build/$seed" "$work/baseline-$1/build/$seed"
     fi
   done
+  begin=$(date +%s)
   if run_target "$work/baseline-$1" "$1" "$work/baseline-$1.log"; then
     echo pass >"$work/baseline-$1.part"
   else
     echo fail >"$work/baseline-$1.part"
   fi
+  echo "mutants_run: baseline $1 $(cat "$work/baseline-$1.part") in $(($(date +%s) - begin)) s"
   mv "$work/baseline-$1.part" "$work/baseline-$1.result"
 }
 # A single top-level test uses the baseline of the whole top-level suite,
@@ -129,7 +130,7 @@ done
 # file. A mutant starts once its test's baseline has finished.
 mutant_one() { # id file line old new target unit
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6 unit=$7
-  local copy=$work/$id result rc run_name baseline= base
+  local copy=$work/$id result rc run_name baseline= base begin build_s=- run_s=-
   base=$(baseline_of "$target")
   cp -a "$work/source" "$copy"
   result=
@@ -168,22 +169,32 @@ mutant_one() { # id file line old new target unit
       close $out;
       exit($at >= 0 ? 0 : 1);' "$copy/$file"; then
     result=line-gone
-  elif ! (cd "$copy" && make --no-print-directory lint-verilator-sim BUILD="$copy/build") \
-    >"$copy/build.log" 2>&1; then
-    result=no-build
   else
+    # Build on its own first, because a build that fails is no kill.
     rm -rf "$copy/build"
     cp -a "$work/baseline-$base/build" "$copy/build"
-    # test-top stops at its first failure here, see dv/tb/mutants.mk
-    run_name=$target
-    [ "$target" = test-top ] && run_name=mutant-test-top
+    begin=$(date +%s)
     rc=0
-    run_target "$copy" "$run_name" "$copy/test.log" || rc=$?
-    case $rc in
-      0) result=survived ;;
-      124) result=timeout ;;
-      *) result=killed ;;
-    esac
+    run_target "$copy" "mutant-build-$target" "$copy/build.log" || rc=$?
+    build_s=$(($(date +%s) - begin))
+    if [ "$rc" = 124 ]; then
+      result=timeout
+    elif [ "$rc" != 0 ]; then
+      result=no-build
+    else
+      # test-top stops at its first failure here, see dv/tb/mutants.mk
+      run_name=$target
+      [ "$target" = test-top ] && run_name=mutant-test-top
+      begin=$(date +%s)
+      rc=0
+      run_target "$copy" "$run_name" "$copy/test.log" || rc=$?
+      run_s=$(($(date +%s) - begin))
+      case $rc in
+        0) result=survived ;;
+        124) result=timeout ;;
+        *) result=killed ;;
+      esac
+    fi
   fi
 
   # A survivor with a committed eqy proof is equivalent only if the proof
@@ -206,7 +217,7 @@ mutant_one() { # id file line old new target unit
     grep -m 1 -E '^(  )?FAIL|%Error|Assertion failed|FAIL' "$copy/test.log" >"$work/$id.why" || true
     rm -rf "$copy"
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$target" "$result" >"$work/$id.result"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$target" "$result" "$build_s" "$run_s" >"$work/$id.result"
 }
 
 # Rows with a proof go first, because the proof is the longest step.
@@ -244,11 +255,11 @@ for target in $targets; do
 done
 
 results=$work/results.tsv
-printf 'id\tunit\ttest\tresult\n' >"$results"
+printf 'id\tunit\ttest\tresult\tbuild_s\trun_s\n' >"$results"
 status=0
 while IFS=$'\t' read -r id rest; do
   if [ ! -f "$work/$id.result" ]; then
-    printf '%s\t-\t-\tno-result\n' "$id" | tee -a "$results"
+    printf '%s\t-\t-\tno-result\t-\t-\n' "$id" | tee -a "$results"
     status=1
     continue
   fi
