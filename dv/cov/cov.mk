@@ -9,10 +9,11 @@
 
 COV_DIR := $(BUILD)/cov
 COV_TARGET := 90
-# The instrumented models are compiled at -O0, because at -Os the top-level
-# build takes longer than its faster runs save.
+# The instrumented models are compiled at -O1. At -Os the top-level build
+# takes longer than its faster runs save, and at -O0 it builds no faster
+# than at -O1 while its tests run four times slower.
 COV_FLAGS := --coverage-line --coverage-user dv/cov/cov_off.vlt \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_REPORT := python3 dv/cov/cov_report.py
 COV_UNITS := itp vit fdts
 COV_JOBS ?= $(JOBS)
