@@ -721,14 +721,18 @@ The uncovered points fall into a few groups:
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one.
 
-The figures above come from ``make coverage JOBS=2`` on the merged tree,
-in a folder where ``make test`` had already written the stimulus and case
+The figures above come from ``make coverage JOBS=2`` on the merged tree, in
+a folder where ``make test`` had already written the stimulus and case
 files, on the 8-core machine of the development flow while a layout and a
-synthesis run shared it. The models are compiled at -O0 with two build
-jobs, and ``COV_JOBS`` top-level tests run at a time, by default as many as
-the machine has cores (``JOBS``). ``make ci`` runs ``make coverage`` in the
-same build folder as ``make test``, in a pool of ``JOBS`` slots with the test
-targets, ``make elab``, the two proofs and the mutants.
+synthesis run shared it, with the models compiled at -O0. They are now
+compiled at -O1 with two build jobs. On commit c285370, ``make coverage
+JOBS=2`` pinned to two cores (``taskset -c 0,1``), with none of their
+objects in the C++ cache, wrote the same report, every count included, in
+365 s at -O1 against 523 s at -O0 just before, beside layouts and other
+simulations. ``COV_JOBS`` top-level tests run at a time, by default as many
+as the machine has cores (``JOBS``). ``make ci`` runs ``make coverage`` in
+the same build folder as ``make test``, in a pool of ``JOBS`` slots with
+the test targets, ``make elab``, the two proofs and the mutants.
 
 Release tests
 -------------
@@ -1221,21 +1225,30 @@ We classify a row as follows:
   source (a proof that fails or cannot run leaves the row a survivor);
 - waived: a survivor listed in ``dv/mutants/waivers.tsv`` with its reason
   (at most two rows);
-- no-build, line-gone, timeout: the mutant does not pass Verilator lint, its
-  text is no longer in the file, or the run hit the wall-clock limit of
-  ``MUTANT_TIMEOUT`` (900 s). None of these is a kill.
+- no-build, line-gone, timeout: the model of the catching test does not
+  build from the mutant (Verilator runs with ``-Wall``, so a warning stops
+  the build), its text is no longer in the file, or the build or run hit
+  the wall-clock limit of ``MUTANT_TIMEOUT`` (900 s). None of these is a
+  kill.
 
 ``make mutants`` fails on any row that is not killed, equivalent or waived.
 A row whose line has moved takes the line nearest its recorded number that
 holds exactly its text. Each catching test first runs on the unchanged copy,
 and its build folder seeds every mutant of that test, so only the Verilator
-model is rebuilt per mutant. Mutant builds and their baselines compile the
-model's C++ at ``-O0``. A row whose test is ``test-top`` runs
-``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the same tests with
-the same known failures and stops at the first result that would fail
-``test-top``. A row can instead name one top-level test
-(``test-top-<name>``), which shares the baseline of the whole suite. ``MUTANT_JOBS`` (6)
-baselines, and then mutants, run at a time.
+model is rebuilt per mutant. The model is built on its own
+(``mutant-build-<test>`` in ``dv/tb/mutants.mk``) before the test runs, so
+that a build failure is never taken for a kill. Mutant builds and their
+baselines use the compiler flags of ``make test``, so the baselines take
+their objects from the C++ cache that ``make test`` filled and a mutant
+recompiles only the generated files its change touched. A row whose test is
+``test-top`` runs ``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the
+same tests with the same known failures and stops at the first result that
+would fail ``test-top``. It runs them shortest first, by the times of the
+baseline's ``test-top`` run. A row can instead name one top-level test
+(``test-top-<name>``), which shares the baseline of the whole suite.
+``MUTANT_JOBS`` (6) baselines, and then mutants, run at a time.
+``$(BUILD)/mutants/results.tsv`` gives each row's build and run time in
+seconds.
 
 Results
 ~~~~~~~
@@ -1243,7 +1256,14 @@ Results
 The table holds 64 rows, 38 of them in control logic, and the CI run of
 the release tree (commit 0dfeb47, ``.ci/run`` pinned to two cores beside
 layout, synthesis and gate-level jobs) ran every row in 2,696 s with two
-jobs.
+jobs. With the mutant builds at the flags of ``make test``, ``make mutants
+JOBS=2`` on its own (commit 893c399, pinned to two cores after ``make
+ci-shared``, while layouts and other simulations kept the load average of
+the 8-core machine near 25) ran every row in 1,733 s with the same results.
+The C++ cache already held the objects of three of the rows from a trial
+run. The rows' builds took 2,587 s and their runs 349 s, summed over both
+jobs, so a row's cost is now its model build, of which Verilator's own
+conversion is about half.
 
 .. list-table::
    :header-rows: 1

@@ -314,6 +314,19 @@ frequency estimate are each killed only by `retimed_slip_short_pad`, one
 of the slower tests. How much of the difference is theirs and how much is
 the heavier load was not measured.
 
+Since that run, the mutant models are built with the compiler flags of
+`make test`, so their baselines take every object from its C++ cache. A
+mutant's own build of its test's model replaces its separate lint, and the
+mutant top-level suite runs shortest test first. The coverage models are
+compiled at -O1. We measured the two changed steps on their own, pinned to
+two cores with `JOBS=2` while layouts and other simulations shared the
+machine (load average near 25 during the mutant run), so again not on a
+machine to themselves.
+`make mutants` ran all 64 rows in 1,733 s with the same results (2,696 s in
+the CI run above). `make coverage` wrote the same report in 365 s, against
+523 s at -O0 in the same conditions just before (667 s in the CI run). A
+full `.ci/run` of this tree was not made.
+
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input.
 
