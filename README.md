@@ -324,8 +324,16 @@ machine (load average near 25 during the mutant run), so again not on a
 machine to themselves.
 `make mutants` ran all 64 rows in 1,733 s with the same results (2,696 s in
 the CI run above). `make coverage` wrote the same report in 365 s, against
-523 s at -O0 in the same conditions just before (667 s in the CI run). A
-full `.ci/run` of this tree was not made.
+523 s at -O0 in the same conditions just before (667 s in the CI run).
+
+A full `.ci/run` on a clean clone of commit 56728f8 with an empty home
+folder, pinned to two cores, then passed in 2,610 s (44 minutes): lint 27 s,
+the shared models and stimulus 213 s, then in the pool formal-replay 500 s,
+coverage 469 s, formal-fdts 269 s, the test targets 365 s summed, elab 63 s
+and the mutants 1,551 s (all 64 rows, 61 killed, 2 proved equivalent and 1
+waived). Coverage met every measure with the figures above. Two layouts and
+other simulations shared the machine (load average about 9 to 10), a
+lighter load than in the 3,925 s run, so part of the difference is the load.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input.
