@@ -333,8 +333,8 @@ coverage 469 s, formal-fdts 269 s, the test targets 365 s summed, elab 63 s
 and the mutants 1,551 s (all 64 rows, 61 killed, 2 proved equivalent and 1
 waived). Coverage met every measure with the figures above. Layouts and
 other simulations shared the machine (load average about 9 to 10 when we
-looked), a
-lighter load than in the 3,925 s run, so part of the difference is the load.
+looked), a lighter load than in the 3,925 s run, so part of the difference
+is the load.
 
 Each BER point uses about a million bits. The SNR is the target energy over
 the noise variance at the Viterbi input.
