@@ -287,9 +287,9 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` of commit 0dfeb47 pinned to two cores passed in 3,925 s
-beside layout jobs. The verification notes (Release runs) give the time of
-each step.
+A full `.ci/run` of commit 56728f8 on a clean clone with an empty home
+folder, pinned to two cores, passed in 2,610 s (44 minutes) beside layout
+jobs. The verification notes (Release runs) give the time of each step.
 
 ## Known issues
 
