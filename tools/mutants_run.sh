@@ -139,6 +139,12 @@ mutant_one() { # id file line old new target unit
     result=no-test
   elif [ "$baseline" != pass ]; then
     result=baseline-fail
+  elif [[ $target == test-top-* ]] &&
+    ! grep -q "^TEST ${target#test-top-} PASS" \
+      "$work/baseline-$base/build/top/log/${target#test-top-}.log" 2>/dev/null; then
+    # The suite's baseline passes with its listed known failures, but a
+    # test that fails without the mutant cannot catch one.
+    result=baseline-fail
   elif ! OLD=$old NEW=$new LINE=$line perl -e '
       # The row names its line by number and text. Edits above it move the
       # text, so a row whose number no longer matches takes the line that

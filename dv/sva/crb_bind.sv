@@ -253,7 +253,20 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .frc_slew_beat(frc_slew_beat),
     .frc_freeze(frc_freeze),
     .regs_tr_switch(regs_tr_switch),
-    .drift_pending(drift_pending)
+    .drift_pending(drift_pending),
+    .tr_retimed_start(tr_retimed_start),
+    .frc_freq_seed_valid(frc_freq_seed_valid),
+    .tr_zps_en(tr_zps_en),
+    .tr_first_angle(tr_zps_result & ~angle_tag[TAG_DRIFT]),
+    .tr_move_result(tr_move_result)
+);
+
+bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .drift_pending(drift_pending),
+    .drift_phase_change(drift_phase_change),
+    .drift_lead(drift_lead)
 );
 
 // MAIN DETECTOR

@@ -23,7 +23,12 @@ module crb_tr_sva (
     frc_slew_beat,
     frc_freeze,
     regs_tr_switch,
-    drift_pending
+    drift_pending,
+    tr_retimed_start,
+    frc_freq_seed_valid,
+    tr_zps_en,
+    tr_first_angle,
+    tr_move_result
 );
 
   `include "crb_defs.vh"
@@ -57,6 +62,11 @@ module crb_tr_sva (
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
   input logic [CRB_TR_SWITCH_W-1:0] regs_tr_switch;
   input logic drift_pending;
+  input logic tr_retimed_start;
+  input logic frc_freq_seed_valid;
+  input logic tr_zps_en;
+  input logic tr_first_angle;
+  input logic tr_move_result;
 
   // CLOCKS SINCE RESET
   logic settled_q;
@@ -142,6 +152,12 @@ module crb_tr_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(drift_pending) |-> $past(tr_sos) && (int'(frc_slew_beat) + PAIR_SPACING + 3) * 8 <= int'(regs_tr_switch));
 
+  // A pass without a seed whose pairs fit below TR_SWITCH estimates.
+  a_drift_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_sos && tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
+      (int'(frc_slew_beat) + PAIR_SPACING + 3) * 8 <= int'(regs_tr_switch) |=> drift_pending);
+
   a_drift_end :
   assert property (@(posedge clk) disable iff (!rst_n) tr_eos |=> !drift_pending);
 
@@ -172,6 +188,13 @@ module crb_tr_sva (
 
   a_drift_freeze_drops :
   assert property (@(posedge clk) disable iff (!rst_n) frozen_seen_q && drop_due |-> !drift_pending);
+
+  // ZERO-PHASE START OF A RETIMED PASS
+  // With ZPS_EN set the first pair's angle moves the replay accumulator at
+  // once.
+  a_retimed_first_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_retimed_q && tr_zps_en && tr_first_angle && !tr_sos |-> tr_move_result);
 
   c_drift_pass :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(drift_pending) && tr_retimed_pass_q);
