@@ -635,33 +635,32 @@ before its fix.
        ``frc_beat_fault``) against -7.0 ps for the earlier RTL in the same
        run. ``make test-top``, and ``make pnr-crb_frc`` (see the README).
    * - 44
-     - A retimed pass without a seed at 1,000 ppm sets *F* to the limit
-       *L* = 67,109, which equals the offset, so its integrator has no
-       headroom, and at 500 ppm *F* swings between about 22,000 and 46,000
-       with the period of one raw-sample slip. The pair estimate is noisy
-       (two beats per pair, the interpolator resolves the phase to 4
-       steps), so *F* can start 150 to 250 ppm off. Every bit is delivered
-       right, but the lock detector declares loss of lock and the pass
-       erases from there.
+     - A retimed pass without a seed at 1,000 ppm set *F* to the limit
+       *L* = 67,109, which equals the offset, so its integrator had no
+       headroom, and at 500 ppm *F* swung between about 22,000 and 46,000
+       with the period of one raw-sample slip. The pair estimate was noisy
+       and biased, because the first move was counted in whole steps while
+       the interpolator applies it in 1/32 UI rows.
      - High (erasures on a retry that should be clean)
-     - Open. A retimed limit above 1,000 ppm and a longer estimate (more
-       beats per pair) are the candidates.
+     - *L* is 83,886 (1,250 ppm), and the drift counts the phase that the
+       interpolator applied to the second pair. The swing is row 55. What
+       remains is listed there.
      - ``make test-top`` (``retimed_noseed_ppm``, a listed known failure:
-       7 of 12 passes at +-1,000 ppm and 2 of 8 at +-500 ppm post loss of
-       lock, 3 of 3 at 0 ppm pass, no unerased wrong bit in any). On the RTL
-       before the estimate, run on a copy without the checker of row 46,
-       2 of 12 and 6 of 8 posted loss of lock, so the estimate helps at
-       500 ppm and makes 1,000 ppm worse.
+       2 of 23 passes post loss of lock, 3 more miss the phase half of the
+       rule, no unerased wrong bit).
    * - 45
-     - With ``ZPS_EN`` = 0 a retimed pass without a seed makes no move, and
-       because its schedule starts from the second pair, acquisition gets
-       about one beat before ``TR_SWITCH``, so tracking starts up to 0.5 UI
-       off.
+     - With ``ZPS_EN`` = 0 a retimed pass without a seed made no move, and
+       because its schedule started from the second pair, acquisition got
+       about one beat before ``TR_SWITCH``, so tracking started up to
+       0.5 UI off and 5 of 6 passes missed the mark.
      - High (a missed sync mark on a retry)
-     - Open. Taking *S* from the first pair when ``ZPS_EN`` = 0, or
-       counting ``TR_SWITCH`` from *S*, are the candidates.
+     - A pass without a seed makes the estimate's move whatever ``ZPS_EN``
+       is, and a ``ZPS_EN``-clear pass that makes no estimate acquires from
+       beat *b* + 1. Without the move, 6 of 16 probe passes gave 1 to 336
+       unerased wrong bits.
      - ``make test-top`` (``retimed_noseed_zps_off``, a listed known
-       failure: 5 of 6 passes miss the mark, the sixth posts loss of lock).
+       failure: no sync miss and no unerased wrong bit, but 3 of 6 passes
+       miss the lock rule, two with 1 and 3 preamble decision errors).
    * - 46
      - The bound checker ``a_itp_idle`` required the replay phase to hold
        at 0 from the clock the pass flag falls, while the specification
@@ -698,36 +697,39 @@ before its fix.
      - ``.ci/run`` pinned to two cores (see Release runs in the
        verification notes).
    * - 49
-     - A retimed pass without a seed measures its second pair on beats
-       *b* + 17 and *b* + 18 (up to symbol 303 for the slew beats of live
-       captures), and no rule ties the preamble length to that, so a legal
-       preamble of 256 symbols would give *F* from the sync mark or data.
+     - A retimed pass without a seed measured its second pair on beats
+       *b* + 17 and *b* + 18, and no rule tied the preamble length to that,
+       so a legal preamble of 256 symbols would give *F* from the sync mark
+       or data.
      - High (a lost retry)
-     - Open. A rule that the preamble holds at least 8 (*b* + 19) symbols,
-       or a fallback to the first pair when it does not, is the candidate.
-     - *planned*: a pass without a seed on a preamble shorter than its
-       second pair. Found by reading the RTL against the specification.
+     - A pass estimates only when 8 x (*b* + 19) <= ``TR_SWITCH``, so both
+       pairs lie before ``TR_SWITCH``, which must not exceed the preamble,
+       and otherwise runs as a pass with a seed of 0. ``a_drift_fits``
+       checks it. The fallback still misses the lock target at 1,000 ppm
+       (row 58).
+     - ``make test-top`` (``retimed_noseed_short_preamble``: the passes
+       whose preamble ends at 8 x (*b* + 19) deliver every byte and lock).
    * - 50
-     - The zero-phase-start pairs ignore the timing freeze, so a fault or a
-       recorded span on beat *b* + 1, *b* + 2, *b* + 17 or *b* + 18 still
-       feeds the angle. Before the estimate that gave only a wrong move,
-       which acquisition pulls back. In a pass without a seed it also sets
-       *F*, which nothing integrates away.
+     - The zero-phase-start pairs ignored the timing freeze, so a fault or
+       a recorded span on a measured beat set a wrong *F*, which nothing
+       integrates away.
      - High (a lost retry)
-     - Open. Gating the estimate on a clean freeze line for the four beats,
-       with the fallback of row 49, is the candidate.
-     - *planned*: a freeze or recorded span on a measured beat. Found by
-       reading.
+     - A timing freeze on a measured beat drops the estimate, *F* stays 0,
+       and the loop pulls in the offset. ``a_drift_freeze_drops`` checks
+       it. A freeze on the first pair still lets the move follow the
+       frozen samples (row 59).
+     - ``make test-top`` (``retimed_noseed_freeze``, a listed known
+       failure, see row 59).
    * - 51
-     - The lead of the second move adds a path from the CORDIC angle
-       register through the drift, clamp, product by 25, rounding and move
-       to the replay accumulator and the slew count, about 57 generic gate
-       levels against 21 without the lead in a scratch synthesis of those
-       lines. The drift block also repeats the pair spacing and the
-       retimed limit of ``crb_tr`` as constants of its own.
+     - The lead of the second move added a path of about 57 generic gate
+       levels from the CORDIC angle register to the replay accumulator, and
+       the drift block repeated the pair spacing and the retimed limit of
+       ``crb_tr`` as constants of its own.
      - Low
-     - Open. The lead can be formed from *d* in parallel with the clamp,
-       and the constants can move to ``crb_defs.vh``.
+     - The lead is formed from *d* beside the clamp (66 to 49 generic gate
+       levels from the angle to the accumulator in a scratch synthesis of
+       the unit), the constants are ``crb_defs.vh`` entries, and one named
+       wire replaces the repeated replay-and-retimed term.
      - ``make pnr-crb_tr`` (see the README) times the unit after routing.
    * - 52
      - A read gate first sampled high in the first clock after the reset
@@ -767,19 +769,33 @@ before its fix.
        ``retimed_noseed_ppm`` (every pass at +-500 ppm, 0.129 to 0.139 UI)
        are listed known failures.
    * - 55
-     - A retimed pass at a large offset holds its phase within 0.1 UI only
-       in some cases. At +-500 ppm the phase swings by about 0.13 UI, and
-       *F* by about 10,000 either side of the offset, with the period of one
-       raw-sample slip, also with a noise-free channel. A seeded pass at
-       +-1,000 ppm starts from half the offset and settles only at about
-       symbol 1,300 to 1,500.
+     - A retimed pass at a large offset did not hold its phase within
+       0.1 UI. At +-500 ppm the phase swung by about 0.13 UI, and *F* by
+       about 10,000 either side of the offset, with the period of one
+       raw-sample slip, also with a noise-free channel. The Mueller-Muller
+       detector's zero moves with the interpolator row (about 0.046 UI
+       times the sine of one turn of the row with the Kaiser 10.0 table, in
+       an open-loop scratch run), because the rows' delay error grows above
+       half the Nyquist frequency, where the equalizer boosts. A pass at an
+       offset turns through every row once per slip, and the retimed loop
+       at the reset alternate gains (about 22 clocks, phase margin about 28
+       degrees in a linear model) doubles a disturbance that repeats every
+       250 beats.
      - High (retries of good sectors erased or off the lock rule)
-     - Open. The interpolator's table gives at most about 0.006 UI of
-       delay error after the equalizer on the loop channel in the model,
-       so it does not explain a swing of 0.13 UI. Other tracking gains (kp
-       6 to 8, ki 12 to 14) made it worse in probe runs.
-     - ``retimed_noseed_ppm``, ``retimed_seed_kept`` and
-       ``retimed_noseed_next`` (listed known failures).
+     - The table's window shape is 4.0, which keeps every row's delay
+       within 0.004 UI up to 0.625 of the Nyquist frequency (0.036 UI
+       before). Scratch runs of ``retimed_noseed_ppm`` on the earlier
+       estimate gave 2 passes with erasures against 9. About 0.03 UI of the
+       detector offset has another cause, not found, and the loop's peaking
+       remains. A seeded pass at +-1,000 ppm starts from half the offset
+       and pulls in the rest only after the lock symbol. Other tracking
+       gains shrink the swing but slow the pull-in, and a table with rows
+       moved to cancel the measured offset was tuned to this channel and
+       delivered 10 wrong bits unerased in one pass, so neither was taken.
+     - ``make test-top`` (``retimed_noseed_ppm``, ``retimed_seed_kept``,
+       ``retimed_noseed_next``, ``retimed_noseed_sweep``, listed known
+       failures). ``python3 dv/model/itp_coef.py --delay`` prints the row
+       delay error.
    * - 56
      - Timing slips reach the decoder as wrong bits with no erasure. Steps
        of 0.25 to 0.6 UI are declared 141 to 389 symbols late (2 to 121
@@ -797,3 +813,61 @@ before its fix.
        is not visible to timing recovery at all.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
        known failures).
+   * - 57
+     - A retimed pass without a seed whose ``TR_SWITCH`` is below
+       8 x (*b* + 19) makes no estimate and runs from *F* = 0, and the
+       specification still promised lock at any offset up to 1,000 ppm.
+       With a 256-symbol preamble and ``TR_SWITCH`` 240 the +1,000 ppm pass
+       delivers 5 wrong bits unerased before it posts loss of lock.
+     - High (wrong bits on a retry)
+     - Open. The lock promise can be limited to passes that estimate, or
+       the estimate can use a shorter spacing.
+     - ``make test-top`` (``retimed_noseed_short_preamble``, a listed
+       known failure).
+   * - 58
+     - A dropout on the first measured pair, frozen by its span, still
+       moves the phase from the dropout's samples, and the freeze keeps
+       acquisition errors out until about beat *b* + 11. At 0 ppm from
+       +0.30 UI the pass delivers 437 wrong bits unerased and posts loss of
+       lock, 405 with no move at all. With a freeze on the second pair
+       *F* stays 0, and the loop alone misses the phase half of the rule
+       (0.124 UI at +500 ppm with a late loss of lock).
+     - High (wrong bits on a retry)
+     - Open. No move from a frozen pair, and acquisition time after the
+       holdoff, are the candidates.
+     - ``make test-top`` (``retimed_noseed_freeze``, a listed known
+       failure).
+   * - 59
+     - With ``LOOP_EN`` = 0 and ``ZPS_EN`` = 1 the zero-phase-start move is
+       measured at the previous sector's word but added to ``TR_PHASE``,
+       which the accumulator loads at *c0* - 1, so the preamble lands
+       0.33 UI off and a 0 ppm sector misses its mark.
+     - Medium (a missed sector with the loop off)
+     - Open. Any rule that lands the move at ``TR_ZPS_TARGET`` makes the
+       final accumulator depend on the word before the sector, which
+       ``zps_half_turn_down`` does not allow as written, so the two must
+       be decided together.
+     - ``make test-top`` (``live_zps_loop_off``, a listed known failure).
+   * - 60
+     - The retimed limit of 1,250 ppm raises the slip bound to 81.2
+       samples, 8.8 below the interpolator's headroom (20 before), and the
+       capture tail then needs 11 beats, so the reset ``CAPT_TAIL`` of 12
+       leaves one beat of margin.
+     - Low
+     - None. The bound still holds while neither integrator is held at its
+       limit.
+     - ``make test-top`` (``retimed_slip_limit``, the headroom checker
+       quiet).
+   * - 61
+     - A mutant row that names one top-level test shared the baseline of
+       the whole suite, which passes with its listed known failures, so a
+       row whose test had become a known failure counted every mutant as
+       killed. Four rows named ``retimed_noseed_next`` when the phase check
+       made it fail. A mutant whose test model failed to build also counted
+       as killed.
+     - Medium (kills that prove nothing)
+     - The runner takes such a row's baseline as failed unless that test
+       itself passed in it, and builds the model before the test, so a
+       build failure is recorded as no-build. Rows M073 to M077 name
+       ``test-top``.
+     - ``make mutants``.

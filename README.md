@@ -66,13 +66,18 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Retimed replays of captures that offer no
-frequency seed can still post loss of lock and erase good data at 500 and
-1,000 ppm, and miss the sync mark with `ZPS_EN` = 0 (`retimed_noseed_ppm`
-and `retimed_noseed_zps_off`, listed known failures). The FDTS lane and
-context offset miss setup when laid out alone, and the detailed routes of
-`crb_regs`, `crb_ram_sp` and `crb_vit` did not finish (see Layout and the
-known issues).
+Release 1.0 is not declared. Ten top-level tests are listed known failures
+(`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and four of them deliver wrong bits
+without erasure:
+
+- timing slips that loss of lock declares late or never (`slip_declared`,
+  `slip_after_coast`);
+- retimed passes without a seed whose estimate is skipped or frozen
+  (`retimed_noseed_short_preamble`, `retimed_noseed_freeze`).
+
+The other six miss the lock rule or a sector in retimed passes at large
+offsets and with the timing loop off (see the known issues). The FDTS lane
+and context offset miss setup when laid out alone (see Layout).
 
 ## Running
 
@@ -295,50 +300,46 @@ jobs. The verification notes (Release runs) give the time of each step.
 
 Features and targets that are not met:
 
-- The layouts on the derived input delays pass after routing for
-  `crb_sync`, `crb_sfe`, `crb_tr`, `crb_itp`, `crb_frc` and the FDTS
-  lookahead chain (`make pnr`), and for `crb_eq` whole (`make
-  pnr-crb_eq`). The detailed routes of `crb_regs`, `crb_ram_sp` and
-  `crb_vit` (one engine) did not finish for memory and time on the shared
-  machine, so they have only global-route figures, with every slack met.
-  The FDTS lane misses setup by 358.5 ps and the context offset by
-  591.1 ps after global route, on paths from port to port that get only
-  786 ps between the port delays when they are laid out alone, and neither
-  has a detailed route. `crb_fdts` at three lanes, its smallest size, was
-  not laid out.
+- LAYOUT_BULLET
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
-- `retimed_noseed_ppm` fails and is listed as a known failure in
-  `dv/tb/top.mk`. A retimed pass whose capture offers no seed (the live
-  loop off) sets its frequency from the drift between two zero-phase-start
-  pairs 16 beats apart. Every pass of the test delivers every bit right,
-  but 7 of the 12 passes at +-1,000 ppm and 2 of the 8 at +-500 ppm post
-  loss of lock and erase from there. At 1,000 ppm the estimate puts *F* at
-  the retimed limit, which is the offset itself, so the loop has no
-  headroom. At 500 ppm *F* swings between about 22,000 and 46,000 with the
-  period of one raw-sample slip, and the two-beat pairs leave the estimate
-  150 to 250 ppm off. On the RTL before the estimate 8 of the 23 failed
-  (6 of the 8 at +-500 ppm, 2 of the 12 at +-1,000 ppm, seen with the
-  checker `a_itp_idle` removed on a copy), so the estimate helps at 500 ppm
-  and makes 1,000 ppm worse.
-- `retimed_noseed_zps_off` fails and is listed as a known failure. With
-  `ZPS_EN` = 0 a pass without a seed makes no move, and its schedule starts
-  from the second pair, so acquisition gets about one beat before
-  `TR_SWITCH` and tracking starts up to 0.5 UI off. 5 of 6 passes miss the
-  sync mark and the sixth posts loss of lock.
-- A retimed pass without a seed measures its second pair on beats *b* + 17
-  and *b* + 18, and no rule ties the preamble length to that, so a legal
-  256-symbol preamble would set *F* from the sync mark or data. The pairs
-  also ignore the timing freeze, so a defect on a measured beat sets a
-  wrong *F*. A pass that ends before its second pair posts no lock and no
-  loss of lock. None of these has a test (review rows 49 and 50).
-- A seeded retimed pass at -1,000 ppm misses the lock target. Its seed is
-  only the live limit, so the retimed phase stays 0.13 to 0.27 UI off until
-  about beat 160, and its preamble decisions are not all right by symbol
-  256. This was seen on an earlier tree. No test of the suite judges a
-  seeded pass by symbol 256 (`retimed_seed_kept` judges from `TR_SWITCH`,
-  `retimed_ppm` not at all), so the release tree was not measured.
+- Timing slips reach the decoder as wrong bits with no erasure
+  (`slip_declared` and `slip_after_coast`, listed known failures). At the
+  reset settings, steps of 0.25 to 0.6 UI are declared as loss of lock 141
+  to 389 symbols late, so 2 to 121 wrong bits per sector pass unerased. A
+  step of a whole symbol leaves the sampling phase right and is never
+  declared, so every later bit comes one symbol early or late. A 0.5 UI
+  step inside a fault that freezes timing is never declared, because the
+  freeze disarms the threshold rule (313 to 841 wrong bits unerased). A
+  bound on the errors after a coast was tried and rejected, because harmless
+  coasts in retimed replays also stay unarmed (review row 56).
+- A retimed pass without a seed can deliver wrong bits unerased when its
+  estimate is skipped or frozen. With a 256-symbol preamble and
+  `TR_SWITCH` 240 no estimate is made, and the +1,000 ppm pass delivers 5
+  wrong bits unerased before it posts loss of lock
+  (`retimed_noseed_short_preamble`). A dropout on the first measured pair
+  still moves the phase from the dropout's samples, and at 0 ppm from
+  +0.30 UI the pass delivers 437 wrong bits unerased
+  (`retimed_noseed_freeze`). Both are listed known failures (review rows
+  57 and 58).
+- Retimed passes at large offsets do not all meet the lock rule. Every
+  pass of `retimed_noseed_ppm` delivers every bit right, but 2 of 23 post
+  loss of lock and erase from there, and 3 more stray 0.105 to 0.122 UI
+  from their settled phase. `retimed_noseed_sweep` (24 more passes) has 6
+  that miss the rule, two of them with loss of lock. `retimed_seed_kept`
+  starts from a seed of half the offset and stays 0.130 to 0.153 UI off
+  after `TR_SWITCH`, and `retimed_noseed_next` strays 0.129 UI at
+  -1,000 ppm. With `ZPS_EN` = 0, 3 of 6 passes of `retimed_noseed_zps_off`
+  miss the rule, two with 1 and 3 preamble decision errors. All are listed
+  known failures. The Mueller-Muller detector's zero still moves by about
+  0.03 UI with the interpolator row, which a pass at an offset turns
+  through once per raw-sample slip, and the retimed loop amplifies that
+  near 500 ppm (review row 55).
+- With `LOOP_EN` = 0 and `ZPS_EN` = 1 the live zero-phase-start move is
+  measured at the previous sector's word but added to `TR_PHASE`, so the
+  preamble lands 0.33 UI off and a 0 ppm sector misses its mark
+  (`live_zps_loop_off`, a listed known failure, review row 59).
 - The recovery target after a thermal asperity is measured only in part.
   `fault_recovery` checks the tentative decisions and the sampling phase
   from 64 symbols and the decoder bits from 66 symbols after the asperity
@@ -414,27 +415,13 @@ Open points and weaknesses:
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
-- With `LOOP_EN` = 0 and `ZPS_EN` = 1, the accumulator is loaded with
-  `TR_PHASE` at clock *c0* - 1, after beats 2 and 3 were sampled with the
-  previous sector's word, so the live move is off by the difference. An
-  identical 0 ppm sector decoded alone but missed its mark after a sector
-  that left the word at 0x56. This was a probe on a copy of an earlier
-  tree, not a test of the suite, and its stimulus was not kept.
-- A read gate first sampled high in the first clock after the reset is
-  released starts no sector, and one raised a clock later starts one
-  normally (a probe on a copy of an earlier tree, not kept). The
-  specification does not say which is meant.
-- `CNT_FAULT` and `IRQ_STATUS.FAULT` count a sector with a flagged beat, so
-  a saturation fault whose erase bit is clear in `FLT_MASK` is not counted.
-  The fault-settings tests skip those two reads in that case.
-- `CNT_FAULT` and `IRQ_STATUS.FAULT` count a replay pass that is flagged only
-  by its recorded spans. The specification does not say whether they
-  should.
 - If the replay buffer missed a clock while `crb_itp` is ready, the missing
   beat would be read as zeros. The buffer's reader keeps up by design and a
-  bound checker flags a gap. The slip bound of the specification (69.7
-  samples against 90 of headroom) holds only while neither timing loop is
-  held at its integrator limit.
+  bound checker flags a gap. The slip bound of the specification (81.2
+  samples against 90 of headroom, with the retimed limit at 1,250 ppm)
+  holds only while neither timing loop is held at its integrator limit, and
+  the reset `CAPT_TAIL` of 12 beats leaves one beat over the 11 the bound
+  needs.
 - The interpolator's coefficient table (a Kaiser-windowed sinc, 10 bits)
   gives 0.58 codes RMS error on a PW50 2.0 read-back signal, and up to
   0.023 UI of row delay error at 0.75 of the Nyquist frequency. The figures
@@ -457,10 +444,6 @@ Open points and weaknesses:
   Viterbi engines.
 - The adaptation start is counted by two copies of the same error-beat
   counter, one in `crb_sfe` and one in `crb_eq_lms`.
-- The lead of the second move of a retimed pass without a seed lengthens a
-  path in `crb_tr`, and `crb_tr_drift` repeats the pair spacing and the
-  retimed limit of `crb_tr` as constants of its own (review row 51, open).
-  `crb_tr` meets timing after routing (`make pnr-crb_tr`).
 - `SECT_STATUS.LOCKED` is taken one clock after the sector's last beat,
   while `BUF_STATUS.LOCK_LOST` waits for the loop's judgement of the last
   beats, so a sector that loses lock in its last few detector errors can
@@ -468,9 +451,6 @@ Open points and weaknesses:
   simulation of an earlier tree (75 clocks from a last beat to its status,
   about ten one-beat sectors in flight), which no make target repeats, and
   its overflow is checked only in simulation.
-- `crb_frc_buf.v` is past the split limit of the house rules (684 lines
-  with its ports and comments, after the capture tail and the frequency
-  seed moved to modules of their own).
 
 The limits of the tests themselves (checker scope and the assumptions of a
 test) are listed in the verification notes (Limits of the tests).
