@@ -1004,6 +1004,21 @@ fit and freeze rules of the frequency estimate.
        with no error and meet the lock monitor. The same follows with the
        word at 0 and ``TR_PHASE`` at 0x56, and a sector with ``ZPS_EN`` = 0
        after a move must again load ``TR_PHASE`` exactly.
+   * - ``slip_declared``
+     - Live 512-byte sectors on the loop channel at +0.3 UI and +150 ppm
+       with the reset lock, loss-of-lock, mask and timing settings, each
+       with one phase event in the data area: steps of 0.25, 0.4, 0.5, 0.6
+       and 1.0 UI either way at data symbol 1,600, and ramps of one symbol
+       either way over 100 beats. A sector without an event must stay
+       locked with no erasure. In every case no bit may reach the decoder
+       wrong and unerased, nothing ahead of the event may be erased, and
+       the status, byte count, counters and interrupts are read. The
+       loss-of-lock bits are logged only, because either outcome is
+       allowed.
+   * - ``slip_after_coast``
+     - The same sectors with a 30-beat dropout (``FLT_DROP`` 0x00020006) or
+       overdrive (``FLT_SAT`` 0x0401) that freezes timing, alone and with a
+       0.5 UI step either way in its middle, with the same checks.
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same
