@@ -1551,7 +1551,9 @@ recompiles only the generated files its change touched. A row whose test is
 same tests with the same known failures and stops at the first result that
 would fail ``test-top``. It runs them shortest first, by the times of the
 baseline's ``test-top`` run. A row can instead name one top-level test
-(``test-top-<name>``), which shares the baseline of the whole suite.
+(``test-top-<name>``), which shares the baseline of the whole suite, and
+that test must itself have passed in the baseline, or the row counts as a
+failed baseline. A listed known failure therefore cannot catch a mutant.
 ``MUTANT_JOBS`` baselines, and then mutants, run at a time (by default
 ``JOBS``, the core count).
 ``$(BUILD)/mutants/results.tsv`` gives each row's build and run time in
@@ -1848,13 +1850,20 @@ with their 5 baselines in 12 min 34 s. Every row was killed.
      - ``tail_retimed_ppm``
      - killed, ``a_raw_data``
 
-Rows M070 to M073 were chosen by hand on the drift estimate of a retimed
-pass without a seed (``crb_tr_drift.v`` and ``crb_tr.v``). They ran with
-``MUTANT_ROWS``, ``MUTANT_JOBS=2`` and their one baseline (``test-top``)
-in 5 min 10 s, and every row was killed. The wrong-bit counts come from
-reruns of the same faults on copies of the tree. M072 is caught by the
-bound checker ``crb_tr_sva``, which asserts that no detector error is used
-and that *F* holds while such a pass waits for its second pair.
+Rows M070 to M078 were chosen by hand on the frequency estimate of a
+retimed pass without a seed (``crb_tr_drift.v`` and ``crb_tr.v``). Rows M070
+to M073 were first drawn on the earlier estimate and were moved to the
+rewritten lines. M073, M074, M076 and M077 named ``retimed_noseed_next``,
+which became a listed known failure when the replay phase check was added,
+so they now name the whole suite. On the final RTL, M073, M076 and M077
+first survived the whole suite, and three checks were added to
+``crb_tr_sva`` and ``crb_tr_drift_sva`` from the specification's rules:
+``a_drift_starts`` (a pass without a seed whose pairs fit below
+``TR_SWITCH`` estimates), ``a_drift_lead`` (the lead is floor(25 *d* / 32)
+of the drift) and ``a_retimed_first_move`` (with ``ZPS_EN`` set, the first
+pair moves the replay phase at once). M075 survives and is waived (see
+``dv/mutants/waivers.tsv``), because the only test that freezes a measured
+pair is a listed known failure.
 
 .. list-table::
    :header-rows: 1
@@ -1866,25 +1875,51 @@ and that *F* holds while such a pass waits for its second pair.
      - Test
      - Result
    * - M070
-     - ``crb_tr_drift.v`` 69
+     - ``crb_tr_drift.v`` 118
      - drift not negated, so *F* takes the sign of the drift
      - ``retimed_slip_short_pad``
-     - killed, no mark found at -1,000 ppm, 8,150 wrong bits at +1,000 ppm
+     - killed
    * - M071
      - ``crb_tr.v`` 56
      - second pair 8 beats after the first, scaled as 16
      - ``retimed_slip_short_pad``
-     - killed, no mark found at -1,000 ppm, 8,085 wrong bits at +1,000 ppm
+     - killed
    * - M072
-     - ``crb_tr.v`` 372
+     - ``crb_tr.v`` 399
      - schedule starts from the first move, not the second
      - ``retimed_slip_short_pad``
-     - killed, ``a_drift_quiet``
+     - killed
    * - M073
-     - ``crb_tr_drift.v`` 85
+     - ``crb_tr_drift.v`` 135
      - phase lead of the second move with the wrong sign
-     - ``retimed_slip_short_pad``
-     - killed, 7 wrong bits at +1,000 ppm
+     - ``test-top``
+     - killed in ``late_seed``, after ``a_drift_lead`` was added
+   * - M074
+     - ``crb_tr_drift.v`` 114
+     - applied phase added to the drift instead of taken off
+     - ``test-top``
+     - killed in ``tail_zero``
+   * - M075
+     - ``crb_tr_drift.v`` 62
+     - estimate dropped only when both beats of a pair are frozen
+     - ``test-top``
+     - survived, waived
+   * - M076
+     - ``crb_tr.v`` 224
+     - fit to ``TR_SWITCH`` inverted
+     - ``test-top``
+     - killed in ``late_seed``, after ``a_drift_starts`` was added
+   * - M077
+     - ``crb_tr.v`` 288
+     - a pass with ``ZPS_EN`` set taken for one that makes no move
+     - ``test-top``
+     - killed in ``retimed_six_defects``, after ``a_retimed_first_move``
+       was added
+   * - M078
+     - ``crb_tr.v`` 363
+     - the move taken from the second pair's angle instead of the first's
+     - ``retimed_lock``
+     - killed
 
 Four rows survived their first runs, made before the capture tail was
 added, and each got a test in ``dv/tb/gen_mutants.py``

@@ -258,8 +258,8 @@ give the source copy, threads, memory and restarts of each run.
 | `crb_tr` | full | 15,980 / 16,850 | 4,183.76 | +137.29 / +26.75 | +1,017.62 / +26.62 | 0 | 0 of 16,491 | pass | `make pnr-crb_tr` |
 | `crb_itp` | full | 24,478 / 24,971 | 6,635.24 | +571.20 / +44.96 | +1,211.63 / +31.92 | 0 | 0 of 24,064 | pass | `make pnr-crb_itp` |
 | `crb_frc` | full | 10,685 / 15,093 | 4,165.67 | +63.80 / +19.98 | +458.04 / +19.77 | 0 | 0 of 14,913 | pass | `make pnr-crb_frc` |
-| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +695.71 (all corners) / +26.77 (BC) after global route | | | | detailed route not finished | `make pnr-crb_regs` |
-| `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +309.32 (all corners) / +62.67 (BC) after global route | | | | detailed route not finished | `make pnr-crb_ram_sp` |
+| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | pass | `make pnr-crb_regs` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +347.89 / +123.42 | +277.28 / +58.33 | 0 | 0 of 4,958 | pass | `make pnr-crb_ram_sp` |
 | `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,240.47 (all corners) / +16.70 (BC) after global route | | | | detailed route not finished | `make pnr-crb_vit` |
 | `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +35.87 / +212.83 | +449.67 / +153.86 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
 | `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
