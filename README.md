@@ -182,26 +182,31 @@ at the Viterbi input.
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this tree (commit 0e09856; later commits change no RTL).
+of this tree (commit 75457f1; later commits change no RTL).
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 252,371 | 70,000 |
-| `crb_fdts` | 208,427 | 90,000 |
-| `crb_eq` | 60,838 | 20,000 |
+| `crb_vit` | 252,043 | 70,000 |
+| `crb_fdts` | 203,795 | 90,000 |
+| `crb_eq` | 60,893 | 20,000 |
+| `crb_itp` | 31,729 | 15,000 |
 | `crb_regs` | 25,160 | 12,000 |
-| `crb_itp` | 25,028 | 15,000 |
-| `crb_tr` | 17,597 | |
+| `crb_tr` | 17,770 | |
 | `crb_sfe` | 14,220 | |
-| `crb_frc` | 11,468 | |
+| `crb_frc` | 11,453 | |
 | `crb_sync` | 4,086 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 621,449 | about 225,000 |
+| Total | 623,403 | about 225,000 |
 
-The worst setup slack is +511.4 ps at 3,125 ps with 50 ps of uncertainty and
-the derived input delays, on the half-clock path from the capture tail's
-state in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
+The worst setup slack is +505.4 ps at 3,125 ps with 50 ps of uncertainty and
+the derived input delays, on the half-clock path from the sector length in
+`crb_frc` to the falling-edge request register of `crb_ram_sp`. The
+interpolator grew by 6,701 cells with the new coefficient table, which has
+245 nonzero coefficients against 181 and 1,383 one bits in their 10-bit
+codes against 795. The other units changed by less than 2.3 % against
+the synthesis of the tree before (commit 0e09856), `crb_fdts` among them,
+whose RTL did not change.
 
 ### Layout
 
@@ -445,7 +450,7 @@ Open points and weaknesses:
   adapted coefficients from the table after any write to it, so firmware
   that rewrites every register before each commit restarts adaptation each
   time.
-- Synthesized area is far over the plan's budget (621,449 cells against
+- Synthesized area is far over the plan's budget (623,403 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
