@@ -1287,31 +1287,34 @@ erasures, because the stimulus is open-loop and noiseless.
 Release runs
 ------------
 
-For the release tree we ran the following:
+For this tree we ran the following:
 
-- ``.ci/run`` on a clean clone of commit 0dfeb47 with an empty home
-  folder, pinned to two cores, beside layouts, the synthesis and the
-  gate-level runs on the other six: passed in 3,925 s (lint, every ``make
-  test`` target, coverage, elab, both proofs, all 64 mutants). Later
-  commits change documents, two stimulus generators (all 107 top-level
-  stimulus files byte-identical, their tests rerun) and the runner of
-  ``make checks`` (rerun on eight cores, passed). No eight-core CI run of
-  this tree was made.
-- ``make test-top`` on the merged tree before that, and each new test on
-  its own while it was written. ``make test-top-retimed_noseed_ppm`` was
-  also run with the checker ``a_itp_idle`` removed, on a copy, to see every
-  pass on the RTL before and after the frequency estimate.
-- ``make synth`` on commit 0e09856 (no RTL change since), then ``make
-  gls-reset`` and ``make gls-sector`` on its netlist (above).
-- ``make pnr-<unit>`` for every unit but ``crb_fdts``, whose parts were run
-  instead (below).
+- ``.ci/run`` on a clean clone of commit 7e340bc with an empty home
+  folder, pinned to two cores, beside two layouts and the gate-level runs
+  on the other six (CI_RESULT). Later commits change only documents.
+- ``make test-top`` on the merged tree with the new estimate and
+  interpolator table (104 passed, 10 listed known failures), and each new
+  test on its own while it was written.
+- ``make mutants JOBS=3`` on commit ee44972 (69 rows: 65 killed, 2 proved
+  equivalent, 2 waived) and the rows M073 to M077 on their own with
+  ``MUTANT_ROWS`` before and after the checks of the estimate were added.
+- ``make test-itp``, ``make test-itp-model`` and ``make lint`` after the
+  new interpolator table.
+- ``make synth`` on commit 75457f1 (no RTL change since), then ``make
+  gls-reset`` and ``make gls-sector`` on its netlist (GLS_RESULT).
+- ``make pnr-crb_tr`` and ``make pnr-crb_itp`` on commit a6bb51e (the same
+  RTL), and the detailed routes of ``crb_regs`` and ``crb_ram_sp`` resumed
+  from their global routes of the same RTL and SDC. The detailed route of
+  ``crb_vit`` was resumed too and stopped for memory in its first pass.
+- Scratch runs on copies of the tree, whose changes were not kept: the
+  retimed limit at 1,500 ppm, other alternate tracking gains, a noise-free
+  channel, an open retimed loop, extra loop latency, a detector offset
+  correction and a corrected interpolator table, which located the phase
+  swing of review row 55, and a bound on the errors after a coast
+  (review row 56).
 - ``make formal-replay-induct`` was not rerun for the capture tail, and its
   harness holds ``CAPT_TAIL`` at 0, so the tail is checked only in
   simulation.
-- The retimed frequency estimate was read against the specification and
-  its arithmetic checked exhaustively in a scratch testbench (0 mismatches
-  over 430,080 cases of drift, first move and lead). The open findings of
-  that reading are rows 49 to 51 of the review table.
 
 The README also quotes these runs on earlier trees, none of which was
 repeated on the release tree:
@@ -1335,13 +1338,16 @@ repeated on the release tree:
   status, behind the depth of the lock queue;
 - a retimed pass of a seeded capture at -1,000 ppm, whose phase stayed 0.13
   to 0.27 UI off until about beat 160 and whose preamble decisions were not
-  all right by symbol 256;
-- two probes on copies of the tree, whose stimulus was not kept: the
-  ``LOOP_EN`` = 0 move after a sector that left the word at 0x56, and a
-  read gate in the first clock after the reset is released.
+  all right by symbol 256 (``retimed_seed_kept`` now judges such passes by
+  both halves of the rule from ``TR_SWITCH`` on).
 
-Synthesis took 59 minutes with three jobs on a machine shared with layouts
-and a CI run, and peaked at 3.0 GB.
+The two probes that an earlier tree quoted, the ``LOOP_EN`` = 0 move after a
+sector that left the word at 0x56 and a read gate in the first clock after
+the reset is released, are now the tests ``live_zps_loop_off`` and
+``reset_gate_edge``.
+
+Synthesis took 63 minutes with two jobs on a machine shared with layouts
+and simulations, and peaked at 3.0 GB.
 
 Layout runs
 ~~~~~~~~~~~
