@@ -120,7 +120,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one module per file, file lists `crb_rdc.f` (simulation) and `crb_rdc_syn.f` (synthesis, ASAP7 RAM macros) |
+| `rtl/` | RTL, one module per file, file lists `crb_rdc.f` (simulation) and `crb_rdc_syn.f` (synthesis, ASAP7 RAM macros), and the RAM bank in `rtl/sim/` (behavioral) and `rtl/asap7/` (macros) |
 | `rtl/include/` | `crb_defs.vh` (widths, sideband, latencies), `crb_regmap.vh` (register map), `crb_fdts_defaults.vh` and `crb_itp_coef.vh` (generated tables) |
 | `dv/model/` | Python reference models (main path, fault detectors, replay interpolator, head channel), FDTS table derivation, brute-force FDTS, floating-point Viterbi, interpolator coefficient generator |
 | `dv/unit/` | unit testbenches of `crb_fdts`, `crb_vit` and `crb_itp` |
@@ -129,9 +129,12 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | `dv/formal/` | SymbiYosys proofs of the FDTS lane and the replay controller |
 | `dv/mutants/` | mutant table (deliberate test bugs applied to copies) |
 | `dv/gls/` | gate-level testbench, its stimulus generator and a testbench model of the RAM macro |
+| `dv/cov/` | coverage make fragment, report script, exclusions and the coverage-off file |
+| `dv/lint/` | Verilator waivers and slang arguments |
 | `doc/` | `interface.rst` (ports, registers, behaviour), `architecture.rst`, `design_review.rst`, `verification.rst` |
 | `sw/` | C register header |
 | `syn/` | flow config for synthesis and layout, SDC, timing script and make fragments |
+| `tools/` | mutant draw and run scripts, synthesis and layout report readers |
 
 ## Measured results
 
@@ -152,11 +155,11 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 81.2 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
-| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves; 2 post loss of lock (15,675 and 4,723 bits erased), and 3 stray 0.105 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
-| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 18 of 24 locked; 6 stray 0.102 to 0.212 UI, two of them with loss of lock (1,251 and 7,331 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
-| The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | no sync miss and no unerased wrong bit, 3 of 6 locked; two start tracking 0.35 and 0.36 UI off with 1 and 3 preamble decision errors, a listed known failure | `make test-top-retimed_noseed_zps_off` |
-| Retimed passes without a seed on the shortest preamble that lets them estimate, and on a 256-symbol preamble that does not | every byte, lock | the six estimating passes deliver every byte and lock; at 256 symbols the +1,000 ppm pass delivers 5 wrong bits unerased and posts loss of lock, a listed known failure | `make test-top-retimed_noseed_short_preamble` |
-| Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | 2 of 5 locked; a freeze on the first pair at 0 ppm gives 437 wrong bits unerased, a listed known failure | `make test-top-retimed_noseed_freeze` |
+| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves. 2 post loss of lock (15,675 and 4,723 bits erased), and 3 stray 0.105 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
+| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 18 of 24 locked, and 6 stray 0.102 to 0.212 UI, two of them with loss of lock (1,251 and 7,331 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
+| The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | no sync miss and no unerased wrong bit, 3 of 6 locked. Two start tracking 0.35 and 0.36 UI off with 1 and 3 preamble decision errors, a listed known failure | `make test-top-retimed_noseed_zps_off` |
+| Retimed passes without a seed on the shortest preamble that lets them estimate, and on a 256-symbol preamble that does not | every byte, lock | the six estimating passes deliver every byte and lock. At 256 symbols the +1,000 ppm pass delivers 5 wrong bits unerased and posts loss of lock, a listed known failure | `make test-top-retimed_noseed_short_preamble` |
+| Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | 2 of 5 locked. A freeze on the first pair at 0 ppm gives 437 wrong bits unerased, a listed known failure | `make test-top-retimed_noseed_freeze` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, whole-symbol steps and steps inside a freeze are never declared (313 to 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
@@ -164,7 +167,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
 | One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) was chosen as the smallest that merges these 40, and in 400 model draws of the same asperity 20 still record two spans at 40 (a scratch run of the fault model, not a make target) | `make test-top-spans_asperity` |
-| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits; the replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 829 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
+| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits. The replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 829 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
@@ -174,15 +177,21 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,308 of 2,323), branches 97.6 % (1,129 of 1,157), cover points 55 of 55 | `make coverage` |
 | Mutants, 64 rows over every unit (38 in control logic, 27 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 61 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
 
-Every figure of this table is from the CI run of commit 0dfeb47 (see Release
-runs in the verification notes), whose logs give them. Each BER point uses
+The rows of `retimed_lock`, of the retimed passes without a seed or with a
+kept seed, of the timing slips, of `live_zps_loop_off` and of
+`reset_gate_edge` come from the top-level runs on this tree's RTL, with the
+new frequency estimate and interpolator table (see Release runs in the
+verification notes). Every other figure of this table is from the CI run of
+commit 0dfeb47, whose logs give them, on RTL before the estimate and the
+table changed. The mutant table of that run had 64 rows. It now has 69 (M074
+to M078 on the new estimate), and M075 is waived too. Each BER point uses
 about a million bits. The SNR is the target energy over the noise variance
 at the Viterbi input.
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this tree (commit 75457f1; later commits change no RTL).
+of this tree (commit 75457f1, and later commits change no RTL).
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
@@ -252,8 +261,11 @@ delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
 sit between registers. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. Every run below used this tree's
-RTL of its unit and this tree's SDC. The verification notes (Release runs)
-give the source copy, threads, memory and restarts of each run.
+SDC, and all but `crb_tr` and `crb_itp` used this tree's RTL of their unit.
+Those two ran on their RTL of commit 0e09856, before the frequency estimate
+of `crb_tr` changed (d0201ad, 584c545) and before the interpolator's new
+coefficient table (75457f1). The verification notes (Release runs) give the
+source copy, threads, memory and restarts of each run.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -276,10 +288,10 @@ earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 73.0 ps at
 BC, after the 67.9 ps that the minimum input delay assumes, and those of
 `crb_sync` at 56.6 ps, before it (see above).
 
-The detailed routes of `crb_regs`, `crb_ram_sp`, `crb_vit`, `crb_fdts_lane`
-and `crb_fdts_ctx_offset` did not finish for memory and time on the shared
-machine. Their rows give the global-route figures, which the flow reports as
-the worst setup over both corners and the worst hold at BC. The lane and
+The detailed routes of `crb_vit`, `crb_fdts_lane` and `crb_fdts_ctx_offset`
+did not finish for memory and time on the shared machine. Their rows give
+the global-route figures, which the flow reports as the worst setup over
+both corners and the worst hold at BC. The lane and
 the context offset miss setup there on paths from port to port (offset
 inputs to conditional decisions, decision feedback to offsets), which get
 only 786 ps between the port delays when they are laid out alone and sit
@@ -294,9 +306,10 @@ The last full layout of `crb_vit` used the earlier SDC, with input delays of
 
 ### Gate-level simulation
 
-The synthesized netlist of this tree's RTL (commit 0e09856) runs in Icarus
-Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
-macro, from unknown initial values (details in the verification notes).
+The synthesized netlist of the RTL of commit 0e09856, before the latest
+changes to `crb_tr` and the interpolator table, runs in Icarus Verilog 13
+with the ASAP7 cell models and a testbench model of the RAM macro, from
+unknown initial values (details in the verification notes).
 
 | Check | Result | Make target |
 |---|---|---|
@@ -305,9 +318,10 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` of commit 56728f8 on a clean clone with an empty home
-folder, pinned to two cores, passed in 2,610 s (44 minutes) beside layout
-jobs. The verification notes (Release runs) give the time of each step.
+A full `.ci/run` of commit 56728f8, a tree before the new frequency estimate
+and interpolator table, on a clean clone with an empty home folder, pinned
+to two cores, passed in 2,610 s (44 minutes) beside layout jobs. The
+verification notes (Release runs) give the time of each step.
 
 ## Known issues
 
