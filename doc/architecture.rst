@@ -97,10 +97,11 @@ sequencer latency counts from the register that samples the ADC bus.
      - 6
    * - Timing recovery
      - ``crb_tr``, ``crb_tr_det``, ``crb_tr_cordic``, ``crb_tr_lock``,
-       ``crb_tr_slew``
+       ``crb_tr_slew``, ``crb_tr_drift``
      - Zero-phase start, preamble and Mueller-Muller detectors, CORDIC,
        second-order loop, live and replay phase accumulators, slew-limited
-       phase word and replay phase, lock and loss of lock.
+       phase word and replay phase, lock and loss of lock, and the
+       frequency estimate of a retimed pass without a seed.
      - 1 (phase register)
    * - Main detector
      - ``crb_vit``, ``crb_vit_engine``, ``crb_vit_acs``, ``crb_vit_bm``,
@@ -240,7 +241,8 @@ were made with.
      - 6 to the replay accumulator, 1 phase register, 3 in ``crb_itp``, 3
        to the front-end output = 13
      -
-     - coasts, restarts from frequency 0
+     - coasts, restarts from the captured seed (0 without one, then the
+       preamble estimate)
    * - Retimed, tracking
      - as live
      - 15 + 7 = 22
@@ -269,7 +271,7 @@ register and the accumulator. Each CORDIC stage holds three rotations. The track
 tentative detector (10 clocks) and three stages of Mueller-Muller products
 and sums ahead of the same two registers. The phase accumulator has 7
 integer and 16 fraction bits, and the integrator is clamped at 500 ppm live
-and 1,000 ppm retimed. With the loop enabled the live phase carries over from
+and 1,250 ppm retimed. With the loop enabled the live phase carries over from
 one sector to the next, and only the frequency restarts.
 
 Zero-phase start measures beats 2 and 3 of a live sector. The second beat's
@@ -351,7 +353,7 @@ buffer. Its headroom covers a net forward slip of 90 samples, about 2,200 ppm
 over the longest sector. A retimed pass ends with the sector's last beat, so
 it has as many beats as the live pass. A capture that slipped forward against
 the disk leaves the last written symbols outside its gate, and the pass reads
-them from the tail, which covers the slip bound with 10 of its 12 reset
+them from the tail, which covers the slip bound with 11 of its 12 reset
 beats. Only a tail cut short by the end of the buffer, or a smaller
 ``CAPT_TAIL``, ends the pass early, when the next beat would reach past the
 raw beats read.
@@ -364,10 +366,13 @@ carry the disk's own timing after the live zero-phase start, whatever the
 live loop did later, including a slip inside a defect. Timing recovery runs
 the same detectors and filter on the replayed beats with the alternate
 gains, but adds to a separate replay accumulator that starts at 0 with the
-frequency at the captured seed (0 without one), and the live phase word
-holds. Zero-phase start measures beats *b* + 1 and *b* + 2, where *b* is the
-recorded slew beat, because the captured samples already carry the live
-move. ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
+frequency at the captured seed, and the live phase word holds. Zero-phase
+start measures beats *b* + 1 and *b* + 2, where *b* is the recorded slew
+beat, because the captured samples already carry the live move. A pass
+without a seed starts from frequency 0, measures a second pair at beats
+*b* + 17 and *b* + 18 in ``crb_tr_drift`` and sets the frequency from the
+drift between the two pairs, when both lie before ``TR_SWITCH``.
+``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
 clock, so the interpolator can tell the wrap direction, and a move takes one
 to three clocks. A held pass keeps the loop open and feeds its errors to the
 lock detector alone.
@@ -408,8 +413,8 @@ The logic that must close in one clock is:
      - met with positive setup slack before placement in the README's
        ``make synth`` results
    * - Area
-     - about 210,000 cells plus four RAM macros (an estimate, not a
-       requirement)
+     - about 225,000 cells with the replay interpolator (210,000 before
+       it) plus four RAM macros, an estimate and not a requirement
      - well over the estimate in the same results
    * - RAM
      - one port, with one 256-bit access every five clocks for capture and
