@@ -320,8 +320,8 @@ keeps:
   holds it), written in the 16 bits above the five beats, and the live
   phase of the slew beat,
 - the live loop's frequency as a seed, offered once by timing recovery
-  after its first lock (or at beat 192 when the loop is pinned at its
-  limit),
+  when its loss-of-lock threshold rule first arms (or after beat 192 when
+  the loop is pinned at its limit),
 - the defect spans, which ``crb_frc_fault_span`` hands over in the clock
   after the sector's last beat, with their count and overflow,
 - whether the sector lost lock or never locked.

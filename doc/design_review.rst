@@ -208,12 +208,11 @@ had only the requirements and the changed plan.
      - High (lock missed on most retimed passes)
      - The capture records the beat at which the live slew took effect, and
        the replay's zero-phase start measures the two preamble beats after
-       it. The retimed loop has its own gains for its 19-clock latency.
+       it. The retimed loop has its own gains for its longer latency.
      - ``make test-top`` (``retimed_lock``: captures at -0.5, -0.25, 0,
        +0.25 and +0.5 UI at 200 ppm, the replay's preamble decisions from
-       symbol 256 and its data). Only the decision half of the lock rule is
-       checked, because the testbench does not know the sampling phase of a
-       replayed sample.
+       symbol 256 and its data). Both halves of the lock rule are checked
+       since row 54.
    * - 17
      - An asperity at beats 1,500 to 1,560 makes the live loop lose lock from
        beat 1,600 to the end. A recorded loss-of-lock span, replayed as an
@@ -449,8 +448,8 @@ before its fix.
        beat (0x1E8, reset 12), taking whatever the ADC delivers. A held pass
        reads only the sector's *N* beats. A retimed pass reads the tail as
        look-ahead and ends at beat *N* - 1, so it gives the live pass's *N*
-       beats while *D* + 4 < 8 ``CAPT_TAIL``, and 10 beats cover the slip
-       bound. The tail stops early only where it would wrap onto the
+       beats while *D* + 4 < 8 ``CAPT_TAIL``, and 10 beats covered the slip
+       bound of that time (11 since row 60). The tail stops early only where it would wrap onto the
        capture's first word, and fault detection and spans never see tail
        beats. The extra-pad rule of the specification is removed.
      - ``make test-top`` (``retimed_slip_short_pad`` at -1,000 ppm,
@@ -506,8 +505,8 @@ before its fix.
        the clock tree. The setup miss of ``crb_frc`` that these delays
        exposed (8.15 ps at WC) is row 43 and is fixed there.
      - ``make pnr-crb_frc`` (hold and setup met at both corners after
-       routing), ``make pnr-crb_ram_sp`` (hold met after the clock tree and
-       global route, detailed route not finished). Figures in the README.
+       routing), ``make pnr-crb_ram_sp`` (hold and setup met at both
+       corners after routing). Figures in the README.
    * - 37
      - With ``EQ_LMS`` [5] set, a coefficient table committed by firmware
        was never used. The adapted set held the reset table after reset,
@@ -612,7 +611,7 @@ before its fix.
        ``loop_freeze_acquisition``, and M060 is killed in that test's
        holdoff-4 sector (``a_timing_frozen_error``, run alone with
        ``MUTANT_ROWS=M060 tools/mutants_run.sh``).
-     - ``make mutants`` (64 rows).
+     - ``make mutants`` (rows M047 to M069).
    * - 43
      - ``crb_frc`` missed setup by 8.15 ps at WC after routing, on the path
        from ``regs_flt_sat`` through the saturation count compare to
@@ -706,7 +705,7 @@ before its fix.
        pairs lie before ``TR_SWITCH``, which must not exceed the preamble,
        and otherwise runs as a pass with a seed of 0. ``a_drift_fits``
        checks it. The fallback still misses the lock target at 1,000 ppm
-       (row 58).
+       (row 57).
      - ``make test-top`` (``retimed_noseed_short_preamble``: the passes
        whose preamble ends at 8 x (*b* + 19) deliver every byte and lock).
    * - 50
@@ -717,9 +716,9 @@ before its fix.
      - A timing freeze on a measured beat drops the estimate, *F* stays 0,
        and the loop pulls in the offset. ``a_drift_freeze_drops`` checks
        it. A freeze on the first pair still lets the move follow the
-       frozen samples (row 59).
+       frozen samples (row 58).
      - ``make test-top`` (``retimed_noseed_freeze``, a listed known
-       failure, see row 59).
+       failure, see row 58).
    * - 51
      - The lead of the second move added a path of about 57 generic gate
        levels from the CORDIC angle register to the replay accumulator, and
@@ -763,11 +762,14 @@ before its fix.
        ``tr_itp_phase``, the offered live record and the head model's
        record, and ``XRPLLOCKCHK`` applies both halves of the lock rule.
        The design cases it found are open (rows 44, 45 and 55).
-     - ``make test-top`` (``retimed_lock`` passes, worst 0.047 UI).
+     - ``make test-top``. On the RTL before commits d0201ad and 75457f1
+       (the reworked estimate and the interpolator table),
+       ``retimed_lock`` passed with a worst 0.047 UI, and
        ``retimed_seed_kept`` (0.134 to 0.164 UI at +-1,000 ppm),
        ``retimed_noseed_next`` (0.120 UI at -1,000 ppm) and
        ``retimed_noseed_ppm`` (every pass at +-500 ppm, 0.129 to 0.139 UI)
-       are listed known failures.
+       became listed known failures. The README gives their figures on
+       this tree.
    * - 55
      - A retimed pass at a large offset did not hold its phase within
        0.1 UI. At +-500 ppm the phase swung by about 0.13 UI, and *F* by
