@@ -423,10 +423,10 @@ pdr) that a pass that starts posts its status by *c* + 3 + *N* + *X* + *Q*,
 the bound of the Pass duration section of the specification, at the 10-beat
 buffer. Seven progress lemmas carry the induction: a waiting pass is being
 read, is ending at the front end or waits for its status and nothing else
-waits; its bound is fixed by the held capture while it is read; the reader
-offers a beat in every clock from the third; its age before and after the
-last raw beat is bounded by the beats taken, the stalls and the tail; Q
-clocks remain when its end enters the front end; and while it waits for its
+waits. Its bound is fixed by the held capture while it is read. The reader
+offers a beat in every clock from the third. Its age before and after the
+last raw beat is bounded by the beats taken, the stalls and the tail. *Q*
+clocks remain when its end enters the front end, and while it waits for its
 status it is the oldest sector in framing. They assume a framing stage that
 posts each sector within 4 clocks of its end and an interpolator that holds
 off at most 2 clocks and ends within 3 clocks of its last raw beat, so the
@@ -740,7 +740,8 @@ We count as follows:
   boundaries, the engine checker on every Viterbi engine) is one point.
 
 The targets are 90 % of lines, 90 % of branches and every cover point hit.
-``make coverage`` in the CI run of the release tree (commit 0dfeb47) gave:
+``make coverage`` in the CI run of commit 0dfeb47, on RTL before the new
+frequency estimate and interpolator table, gave:
 
 .. list-table::
    :header-rows: 1
@@ -818,10 +819,12 @@ Release tests
 
 Each test below was written from the specification before its fix and
 failed on the RTL before it, except ``spans_follow_79``,
-``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start`` and
-``retimed_seed_kept``, which delivered their data there too, and
-``retimed_noseed_ends_early``, which passed on the RTL before the preamble
-fit and freeze rules of the frequency estimate.
+``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start``,
+``retimed_tail_buffer_end`` and ``retimed_seed_kept``, which delivered
+their data there too, and ``retimed_noseed_ends_early``, which passed on
+the RTL before the preamble fit and freeze rules of the frequency
+estimate. The tests that are listed known failures have no fix yet and
+still fail.
 
 .. list-table::
    :header-rows: 1
@@ -930,6 +933,11 @@ fit and freeze rules of the frequency estimate.
        captured from slot 3 of the word the first one's tail reached and
        becomes held. A retimed and a held replay of it deliver every byte,
        and the live record monitor checks its words from that slot.
+   * - ``retimed_tail_buffer_end``
+     - Retimed replays of captures that end at the end of the buffer. A
+       sector of 5,117 beats keeps a 3-beat tail and its pass has all its
+       beats. A sector of 5,120 beats keeps no tail, so its pass ends one
+       beat early, inside the pad. Both deliver every byte.
    * - ``retimed_noseed_ppm``
      - 23 retimed passes of 2,048-byte sectors captured with the live loop
        off, so that no seed is offered, at -1,000, -500, 0, +500 and
@@ -1262,7 +1270,8 @@ same files on the simulation list.
   written byte with no erasure and the right flags and tag, and the status,
   counters, ``BUF_STATUS`` and ``irq`` are read after each pass.
 
-On the netlist of this tree's RTL (commit 0e09856):
+On the netlist of the RTL of commit 0e09856, before the latest changes to
+``crb_tr`` and the interpolator table:
 
 .. list-table::
    :header-rows: 1
@@ -1317,7 +1326,15 @@ For this tree we ran the following:
   simulation.
 
 The README also quotes these runs on earlier trees, none of which was
-repeated on the release tree:
+repeated on this tree:
+
+- the CI run of commit 0dfeb47 (CI time, below), for every measured result
+  but those of the retimed passes, the slips, ``live_zps_loop_off`` and
+  ``reset_gate_edge``;
+- ``make pnr-crb_tr`` and ``make pnr-crb_itp`` on the RTL of commit
+  0e09856, before the changes to the estimate and the interpolator table;
+- ``make gls-reset`` and ``make gls-sector`` on the netlist of commit
+  0e09856 (Gate-level simulation, above);
 
 - the clock arrivals behind the SDC's input delays: the flow's own ``cts``
   step, run per unit with ``syn/config.mk`` on the earlier port delays with
@@ -1352,11 +1369,12 @@ and simulations, and peaked at 3.0 GB.
 Layout runs
 ~~~~~~~~~~~
 
-Every layout in the README used the RTL of its unit in the release tree and
-the release SDC. A unit whose files did not change ran from an earlier copy
-of the source (the equalizer and ``crb_sync`` from the source of the SDC
-change), and some detailed routes were restarted from the global route of
-an earlier run with the same RTL after they had been stopped for memory.
+Every layout in the README used this tree's SDC, and every one but those of
+``crb_tr`` and ``crb_itp`` (RTL of commit 0e09856) used this tree's RTL of
+its unit. A unit whose files did not change ran from an earlier copy of the
+source (the equalizer and ``crb_sync`` from the source of the SDC change),
+and some detailed routes were restarted from the global route of an earlier
+run with the same RTL after they had been stopped for memory.
 
 The equalizer's detailed route ran with no other detailed route beside it
 (1 hour 44 minutes with six threads, peaking at 18.4 GB). Simulations ran
@@ -1377,23 +1395,24 @@ The detailed routes of ``crb_regs``, ``crb_ram_sp``, ``crb_vit``,
 global route two to four times, and each time killed by the kernel's
 out-of-memory killer or stopped by us when several routes together ran out
 of memory (``crb_regs`` needs 7.4 GB in its first routing pass) or out of
-time.
+time. Those of ``crb_regs`` and ``crb_ram_sp`` were later resumed once more
+from the same global routes and finished.
 
 CI time
 ~~~~~~~
 
-A full ``.ci/run`` (``make ci``) on a clean clone of this tree (commit 0dfeb47;
-later commits change documents, two stimulus generators whose output stays
-byte-identical and the runner of ``make checks``) with an empty home folder,
-pinned to two cores (``taskset -c 0,1``, so ``JOBS`` is 2), passed in 3,925 s (65
-minutes) with 6,921 s of user CPU time: lint 31 s, the shared models and
-stimulus 270 s, then a pool of two slots in which formal-replay took 529 s,
-coverage 667 s, formal-fdts 256 s, the test targets 370 s summed, elab 44 s
-and the mutants 2,696 s. Four layouts, the synthesis and the gate-level
-runs had the other six cores and most of the memory the whole time, so this
-is not the time of a two-core machine to itself. In it ``make coverage`` met
-every measure and ``make mutants`` ran all 64 rows: 61 killed, 2 proved
-equivalent and 1 waived.
+A full ``.ci/run`` (``make ci``) on a clean clone of commit 0dfeb47, a tree
+before the new frequency estimate, the interpolator table and the last tests
+and mutant rows, with an empty home folder, pinned to two cores
+(``taskset -c 0,1``, so ``JOBS`` is 2), passed in 3,925 s (65 minutes) with
+6,921 s of user CPU time: lint 31 s, the shared models and stimulus 270 s,
+then a pool of two slots in which formal-replay took 529 s, coverage 667 s,
+formal-fdts 256 s, the test targets 370 s summed, elab 44 s and the mutants
+2,696 s. Four layouts, the synthesis and the gate-level runs had the other
+six cores and most of the memory the whole time, so this is not the time of
+a two-core machine to itself. In it ``make coverage`` met every measure and
+``make mutants`` ran all 64 rows: 61 killed, 2 proved equivalent and 1
+waived.
 
 The same run on the tree before the last four mutant rows and the last
 seven top-level tests (commit 817c3c4, beside other layouts) passed in
@@ -1568,17 +1587,17 @@ seconds.
 Results
 ~~~~~~~
 
-The table holds 64 rows, 38 of them in control logic, and the CI run of
-the release tree (commit 0dfeb47, ``.ci/run`` pinned to two cores beside
-layout, synthesis and gate-level jobs) ran every row in 2,696 s with two
-jobs. With the mutant builds at the flags of ``make test``, ``make mutants
-JOBS=2`` on its own (commit 893c399, pinned to two cores after ``make
-ci-shared``, while layouts and other simulations kept the load average of
-the 8-core machine near 25) ran every row in 1,733 s with the same results.
-The C++ cache already held the objects of three of the rows from a trial
-run. The rows' builds took 2,587 s and their runs 349 s, summed over both
-jobs, so a row's cost is now its model build, of which Verilator's own
-conversion is about half.
+The per-unit figures below are from the table of commit 0dfeb47, which held
+64 rows, 38 of them in control logic. The CI run of that tree (``.ci/run``
+pinned to two cores beside layout, synthesis and gate-level jobs) ran every
+row in 2,696 s with two jobs. With the mutant builds at the flags of ``make
+test``, ``make mutants JOBS=2`` on its own (commit 893c399, pinned to two
+cores after ``make ci-shared``, while layouts and other simulations kept the
+load average of the 8-core machine near 25) ran every row in 1,733 s with
+the same results. The C++ cache already held the objects of three of the
+rows from a trial run. The rows' builds took 2,587 s and their runs 349 s,
+summed over both jobs, so a row's cost is now its model build, of which
+Verilator's own conversion is about half.
 
 .. list-table::
    :header-rows: 1
@@ -1669,6 +1688,10 @@ conversion is about half.
      - 1
      - 0
 
+Rows M074 to M078 were added since, so the table now holds 69 rows, 42 of
+them in control logic, with 15 rows (10 in control logic) in ``crb_tr``.
+Release runs gives the run of all 69, and M075 is waived (below).
+
 The rows that are not killed:
 
 - M004 (``crb_fdts``, reset value of the last-decision register) is waived
@@ -1700,17 +1723,17 @@ held pass.
 
 Nine rows were removed, because their lines are gone from the files they
 name: M041 (``crb_tr.v``, the second zero-phase-start sum, now formed on its
-way into the CORDIC; the same fault on the new line, applied to a copy, is
-killed by ``lock_target``), M044 (``crb_eq_lms.v``, the LMS freeze, now
-applied to the error of its own beat), M001 (``crb_eq.v``, the line moved to ``crb_eq_lms.v``), M006
-(``crb_frc.v``, the tied-off replay data), M017 (``crb_sfe.v``, the zero
-fraction bits of a live code) and M023 to M026 (``crb_tr.v``, rewritten
-with the detectors). No row failed to build. M020 (``crb_sync``, the
-pre-empted replay path) was waived as unreachable before the replay buffer
-existed. It is now killed by ``replay_preempt`` and its waiver is gone.
-Rows M035 to M042 (seed ``crb-mutants-2``, ``crb_tr`` and ``crb_frc``) and
-M043 to M046 (seed ``crb-mutants-3``, ``crb_eq`` and ``crb_sfe``) were
-drawn and committed before their first run.
+way into the CORDIC, and the same fault on the new line, applied to a copy,
+is killed by ``lock_target``), M044 (``crb_eq_lms.v``, the LMS freeze, now
+applied to the error of its own beat), M001 (``crb_eq.v``, the line moved to
+``crb_eq_lms.v``), M006 (``crb_frc.v``, the tied-off replay data), M017
+(``crb_sfe.v``, the zero fraction bits of a live code) and M023 to M026
+(``crb_tr.v``, rewritten with the detectors). No row failed to build. M020
+(``crb_sync``, the pre-empted replay path) was waived as unreachable before
+the replay buffer existed. It is now killed by ``replay_preempt`` and its
+waiver is gone. Rows M035 to M042 (seed ``crb-mutants-2``, ``crb_tr`` and
+``crb_frc``) and M043 to M046 (seed ``crb-mutants-3``, ``crb_eq`` and
+``crb_sfe``) were drawn and committed before their first run.
 
 Rows chosen by hand
 ~~~~~~~~~~~~~~~~~~~
@@ -1806,17 +1829,17 @@ with their 5 baselines in 12 min 34 s. Every row was killed.
      - ``freeze_alignment``
      - killed, ``a_gain_before_fault``
    * - M060
-     - ``crb_tr.v`` 47
+     - ``crb_tr.v`` 48
      - acquisition freeze delay one clock long (3 to 4)
      - ``loop_freeze_acquisition``
      - killed, ``a_timing_frozen_error``
    * - M061
-     - ``crb_tr.v`` 48
+     - ``crb_tr.v`` 49
      - tracking freeze delay one clock short
      - ``freeze_alignment``
      - killed, ``a_timing_released``
    * - M062
-     - ``crb_tr.v`` 388
+     - ``crb_tr.v`` 433
      - acquisition and tracking freeze taps swapped
      - ``freeze_alignment``
      - killed, ``a_timing_released``
@@ -1950,6 +1973,11 @@ added, and each got a test in ``dv/tb/gen_mutants.py``
 - ``spans_merge_kinds`` for M064, which passed ``random_spans``. At the
   reset merge distance, a dropout followed 12 beats later by a saturation
   run records two spans, and by a second dropout one.
+
+``held_lock``, in the same file, plays two clean sectors at -0.5 and +0.25
+UI and 200 ppm with the timing loop closed and replays each held. The live
+and the held pass must both deliver the written data and report
+``SECT_STATUS.LOCKED``, and the held pass must not be marked retimed.
 
 ``spans_merge_edge`` was written with M063 and M066, because the span tests
 keep their cases far enough from the edge of the merge distance that
