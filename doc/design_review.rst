@@ -429,7 +429,8 @@ before its fix.
      - The interpolator's raw buffer has 90 samples of headroom for a
        forward slip, but no bound on the slip of a pass was stated, so an
        overrun could not be ruled out.
-     - Low (the bound is 69.7 samples)
+     - Low (the bound was 69.7 samples at the retimed limit of that time,
+       81.2 since row 60)
      - The specification derives the largest net slip of a pass from the
        retimed integrator limit, the proportional path, the zero-phase start
        and the de-rotation of a live loop inside its limit (Slip bound).

@@ -500,8 +500,10 @@ count of such positions is printed. Every judged pass prints its settled
 phase and worst excursion, and ``REPLAY LOCK SUMMARY`` gives the worst of a
 test.
 
-We checked the rebuilt phase on copies of the testbench or the RTL, with a
-probe or a deliberate test bug that is not part of the suite:
+We checked the rebuilt phase on copies of the testbench or the RTL of a
+tree before the reworked estimate (commit d0201ad) and the interpolator
+table of commit 75457f1, with a probe or a deliberate test bug that is not
+part of the suite:
 
 - With ``ALT_TR_MODE`` set to held in ``retimed_lock``, the rebuilt phase of
   all 3,768 symbols of each of the five held passes equals the live record
