@@ -1337,7 +1337,6 @@ repeated on this tree:
   0e09856, before the changes to the estimate and the interpolator table;
 - ``make gls-reset`` and ``make gls-sector`` on the netlist of commit
   0e09856 (Gate-level simulation, above);
-
 - the clock arrivals behind the SDC's input delays: the flow's own ``cts``
   step, run per unit with ``syn/config.mk`` on the earlier port delays with
   timing repair skipped, for ``crb_sync``, ``crb_sfe``, ``crb_tr``,
@@ -1349,16 +1348,17 @@ repeated on this tree:
 - scratch runs of the fault model for the span merge distance (400 draws of
   the 64-code asperity) and for false asperity faults at the reset
   ``FLT_TA`` (3 of 403 clean sectors);
-- ``python3 dv/model/itp_coef.py --error --delay`` for the interpolation
-  error and the row delay error of the coefficient table (0.58 codes RMS
-  on PW50 2.0, 0.0036 UI at 0.625 and 0.0232 UI at 0.75 of the Nyquist
-  frequency), run on this tree's generator;
 - one simulation that measured 75 clocks from a sector's last beat to its
   status, behind the depth of the lock queue;
 - a retimed pass of a seeded capture at -1,000 ppm, whose phase stayed 0.13
   to 0.27 UI off until about beat 160 and whose preamble decisions were not
   all right by symbol 256 (``retimed_seed_kept`` now judges such passes by
   both halves of the rule from ``TR_SWITCH`` on).
+
+The interpolation error and the row delay error of the coefficient table
+(0.58 codes RMS on PW50 2.0, 0.0036 UI at 0.625 and 0.0232 UI at 0.75 of
+the Nyquist frequency) come from this tree's generator, run outside the
+make targets as ``python3 dv/model/itp_coef.py --error --delay``.
 
 The two probes that an earlier tree quoted, the ``LOOP_EN`` = 0 move after a
 sector that left the word at 0x56 and a read gate in the first clock after
@@ -1886,7 +1886,7 @@ retimed pass without a seed (``crb_tr_drift.v`` and ``crb_tr.v``). Rows M070
 to M073 were first drawn on the earlier estimate and were moved to the
 rewritten lines. M073, M074, M076 and M077 named ``retimed_noseed_next``,
 which became a listed known failure when the replay phase check was added,
-so they now name the whole suite. On the final RTL, M073, M076 and M077
+so they now name the whole suite. On this tree's RTL, M073, M076 and M077
 first survived the whole suite, and three checks were added to
 ``crb_tr_sva`` and ``crb_tr_drift_sva`` from the specification's rules:
 ``a_drift_starts`` (a pass without a seed whose pairs fit below
