@@ -8,9 +8,9 @@ data. Two kinds of check compare the block with a second run of itself,
 because the rule they check is a relation between two runs: ``XHELD``
 (a held pass gives the same front-end beats as its live pass) and
 ``zps_half_turn_down`` (``RB_PHASE`` against a reference run). Each test that
-uses one says so below. Only the tentative detector and the Viterbi detector
-have testbenches of their own. Everything else is checked at the ports of
-``crb_rdc``.
+uses one says so below. Only the tentative detector, the Viterbi detector
+and the replay interpolator have testbenches of their own. Everything else
+is checked at the ports of ``crb_rdc``.
 
 The RTL simulations run in Verilator with assertions on, random initial state
 (``+verilator+rand+reset+2``), fixed seeds and a cycle watchdog. The
