@@ -311,7 +311,7 @@ after the change was built.
 Release review
 --------------
 
-A review of the landed RTL and of the known issues before the release raised
+A review of the RTL and of the known issues before the release raised
 the cases below. Each has a top-level test or run that fails on the RTL
 before its fix. The cases marked open have no fix yet, and their tests are
 listed known failures.

@@ -151,8 +151,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Recovery after a thermal asperity (the testbench's asperity model with an 8-symbol rise, a 500-symbol decay and an end at 10 % of the preamble peak, 48 and 64 codes at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6: no tentative error and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.058 UI), decoder bits right from 66 symbols on. The gain, baseline and LMS states are not measured | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm, reset adapt mask 0x3F7 | coefficient centroid within 0.25 tap of the table's, data phase within 0.1 UI of its value at symbol 256, error-free data | centroid within 0.009 tap, phase within 0.041 UI, no data error | `make test-top-eq_delay_long` |
-| Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (finding 16) | 5 of 5 replays locked by both halves of the rule (worst phase excursion 0.048 UI from symbol 256, no preamble decision error) and the written data delivered | `make test-top-retimed_lock` |
-| Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
+| Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (review row 16) | 5 of 5 replays locked by both halves of the rule (worst phase excursion 0.048 UI from symbol 256, no preamble decision error) and the written data delivered | `make test-top-retimed_lock` |
+| Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (review row 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 81.2 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
 | Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves. 2 post loss of lock (15,675 and 4,723 bits erased), and 3 stray 0.105 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
