@@ -952,8 +952,8 @@ still fail.
        must stay within 0.1 UI of its settled value from ``TR_SWITCH`` on.
    * - ``retimed_noseed_zps_off``
      - The same checks on six captures at +1,000 and -1,000 ppm, replayed
-       with ``ZPS_EN`` = 0, so the pass moves no phase and only estimates
-       the frequency.
+       with ``ZPS_EN`` = 0, so the pass makes no first move and moves its
+       phase only with the estimate's second move.
    * - ``retimed_seed_kept``
      - Captures at +1,000 and -1,000 ppm with the live loop on, so that a
        seed is offered, under the checks of ``retimed_noseed_ppm``. In the
