@@ -1331,7 +1331,8 @@ The README also quotes these runs on earlier trees, none of which was
 repeated on this tree:
 
 - the CI run of commit 0dfeb47 (CI time, below), for every measured result
-  but those of the retimed passes, the slips, ``live_zps_loop_off`` and
+  but those of ``retimed_lock``, the ``retimed_noseed_`` tests,
+  ``retimed_seed_kept``, the slips, ``live_zps_loop_off`` and
   ``reset_gate_edge``;
 - ``make pnr-crb_tr`` and ``make pnr-crb_itp`` on the RTL of commit
   0e09856, before the changes to the estimate and the interpolator table;

@@ -177,8 +177,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,308 of 2,323), branches 97.6 % (1,129 of 1,157), cover points 55 of 55 | `make coverage` |
 | Mutants, 64 rows over every unit (38 in control logic, 27 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 61 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
 
-The rows of `retimed_lock`, of the retimed passes without a seed or with a
-kept seed, of the timing slips, of `live_zps_loop_off` and of
+The rows of `retimed_lock`, of the `retimed_noseed_` tests, of
+`retimed_seed_kept`, of the timing slips, of `live_zps_loop_off` and of
 `reset_gate_edge` come from the top-level runs on this tree's RTL, with the
 new frequency estimate and interpolator table (see Release runs in the
 verification notes). Every other figure of this table is from the CI run of
