@@ -286,7 +286,7 @@ offset.
    * - ``loop_lms``
      - the LMS measure of the specification (Equalizer): a table within 16
        LSB of the least-squares coefficients, ``EQ_LMS`` = 0x18, a sector of
-       33,336 symbols; the coefficients read back after the sector give at
+       33,336 symbols. The coefficients read back after the sector give at
        most 1.2 times the mean squared error of the rounded least-squares
        coefficients over the last 8,192 symbols
    * - ``loop_lms_detuned``
@@ -306,7 +306,7 @@ offset.
    * - ``loop_baseline``
      - the baseline measure of the specification (Front-end loops):
        {1.0, 0.4, -0.1} behind a high-pass corner at 1/2,000 of the symbol
-       rate, ``FE_BLW`` = 0x106; the RMS of the 2,048-symbol means of the
+       rate, ``FE_BLW`` = 0x106. The RMS of the 2,048-symbol means of the
        detector error from symbol 4,096 is at most 0.4. The model first
        shows that the same sector misses it without the loop.
    * - ``loop_baseline_offset``
@@ -551,8 +551,8 @@ part of the suite:
    * - ``replay_overflow``
      - read gate held past 5,120 beats with a REPLAY and a LOCK accepted
        during the capture: both cancelled, ``OVERFLOW`` and ``CANCELLED``,
-       the interrupt, Invalid, no pass, the live sector delivered; then
-       overflow with no command and a capture that fits
+       the interrupt, Invalid, no pass, the live sector delivered. Then an
+       overflow with no command, and a capture that fits
    * - ``replay_gap``
      - a live sector entering the front end exactly 8 clocks after a
        replay's last beat (not late), and one whose gate rises 5 clocks
@@ -565,7 +565,7 @@ part of the suite:
        rerun delivers the whole sector once, two passes enter the front end
    * - ``replay_preempt_pad``
      - a live gate after the replay's last decoder beat, during its pad:
-       no abort, nothing pending, no second pass; with ``AUTO_RELEASE`` the
+       no abort, nothing pending, no second pass. With ``AUTO_RELEASE`` the
        buffer is Held after such a cut
    * - ``replay_commit_drained``
      - a REPLAY and a COMMIT waiting for the same drained clock: the commit
@@ -643,7 +643,7 @@ because the model has no loops.
        without freezing timing, and loss of lock has its reset settings.
        Checks: the live pass has ``LOCK_LOST``, the loss-of-lock kind,
        erasures to the end of the sector and wrong bits further than 96
-       symbols from the defect; the automatic auto-retry runs retimed, no
+       symbols from the defect. The automatic auto-retry runs retimed, no
        unerased bit of the replay is wrong, and every erasure lies within
        the recorded spans with lead and guard. The testbench derives the
        spans from the played codes by the saturation rule (checked against
@@ -689,7 +689,7 @@ because the model has no loops.
        the declaration less the guard to the end of the sector with none
        before, then a clean sector. With the reset mask the LMS, gain and
        baseline readbacks hold between beats 320 and 440 and the frequency
-       moves; with a mask that only erases some LMS coefficients move there.
+       moves. With a mask that only erases, some LMS coefficients move there.
 
 The replay tests with the loops off set ``ALT_TR_MODE`` to held. The clock checks have limits that follow from watching the ports and
 the front-end stream:
