@@ -450,10 +450,11 @@ listed known failures.
        beat (0x1E8, reset 12), taking whatever the ADC delivers. A held pass
        reads only the sector's *N* beats. A retimed pass reads the tail as
        look-ahead and ends at beat *N* - 1, so it gives the live pass's *N*
-       beats while *D* + 4 < 8 ``CAPT_TAIL``, and 10 beats covered the slip
-       bound of that time (11 since row 60). The tail stops early only where it would wrap onto the
-       capture's first word, and fault detection and spans never see tail
-       beats. The extra-pad rule of the specification is removed.
+       beats while *D* + 4 < 8 ``CAPT_TAIL``, and 10 beats covered the
+       slip bound of that time (11 since row 60). The tail stops early
+       only where it would wrap onto the capture's first word, and fault
+       detection and spans never see tail beats. The extra-pad rule of
+       the specification is removed.
      - ``make test-top`` (``retimed_slip_short_pad`` at -1,000 ppm,
        ``tail_retimed_ppm``, ``tail_buffer_end``, ``tail_next_sector``,
        ``tail_zero``, ``tail_held_exact``, ``retimed_tail_buffer_end``),
