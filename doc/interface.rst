@@ -678,12 +678,12 @@ and compares the integer part of *M*.
   from acquisition to tracking nor a dip while the loop still pulls in a
   frequency offset is taken for a locked loop. A loop whose *M* never gets
   that low is not armed and is judged by the second rule alone. A timing
-  freeze disarms the first rule, and it is armed again by the same rule, so
-  the resettling after a coast is not taken for a loss either. A loop that
-  comes out of a coast without resettling is therefore not declared by the
-  first rule. Once declared, loss of lock holds until the next sector
-  starts. A sector
-  shorter than ``FLT_LOL[31:16]`` beats is never judged by the second rule.
+  freeze restarts the count of a rule that is not yet armed. Once armed,
+  the first rule stays armed until the next sector starts, through any
+  timing freeze, so a loop that comes out of a coast off its phase is
+  declared as soon as *M* rises above ``FLT_LOL[15:0]``. Once declared, loss
+  of lock holds until the next sector starts. A sector shorter than
+  ``FLT_LOL[31:16]`` beats is never judged by the second rule.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
@@ -696,7 +696,10 @@ The reset values of ``TR_LOCK`` and ``FLT_LOL`` are set for the
 detector's slope, and with it *M*, is about 2.5 times that of the reset
 target. The threshold rule declares a slip that holds *M* above
 ``FLT_LOL[15:0]``, but it can miss a quick one-symbol slip whose *M* peaks
-lower. Another target needs its own values.
+lower, and a step of a whole symbol leaves the sampling phase right and is
+not seen at all. Because the rule stays armed through a freeze,
+``FLT_LOL[15:0]`` must also clear the rise of *M* while the loop resettles
+after a harmless coast. Another target needs its own values.
 
 Replay passes
 ~~~~~~~~~~~~~

@@ -1025,6 +1025,13 @@ fit and freeze rules of the frequency estimate.
        lock rule as ``lock_target``. It is not in the coverage and mutant
        runs.
 
+``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
+threshold rule from the specification, with an armed rule kept through a
+timing freeze, and ``a_lol_threshold`` asserts that every tracking error
+that leaves the average above ``FLT_LOL[15:0]`` in an armed sector raises
+``tr_lol`` in the next clock. Against a lock detector that disarms the
+rule on a freeze it fails in ``slip_after_coast``.
+
 Two bound checkers came with these fixes. ``crb_frc_span_sva`` checks that
 the held sector's span record arrives by its status and equals its own
 capture's record, and that a capture waits only on an undecided held sector.

@@ -82,8 +82,9 @@ module crb_tr_lock (
   // at or below half the lock threshold for twice the lock count. A loop that
   // pulls in a large frequency offset dips below the lock threshold for a
   // while before it settles, and must not arm on that dip. A timing freeze
-  // disarms it, because the loop resettles after the coast. A sector that
-  // never locks is caught by the acquisition limit.
+  // restarts the count but leaves an armed threshold armed, so a slip inside
+  // the coast is still declared once the loop comes out. A sector that never
+  // locks is caught by the acquisition limit.
   localparam ARM_COUNT_W = CRB_TR_LOCK_COUNT_W + 1;
   localparam ARM_COUNT_MAX = (1 << ARM_COUNT_W) - 1;
 
@@ -98,9 +99,11 @@ module crb_tr_lock (
     if (!rst_n) begin
       lol_count_q <= {ARM_COUNT_W{1'b0}};
       lol_armed_q <= 1'b0;
-    end else if (lock_start || lock_coast) begin
+    end else if (lock_start) begin
       lol_count_q <= {ARM_COUNT_W{1'b0}};
       lol_armed_q <= 1'b0;
+    end else if (lock_coast) begin
+      lol_count_q <= {ARM_COUNT_W{1'b0}};
     end else if (lock_sample && lock_tracking) begin
       lol_count_q <= lol_count_next;
       if (lol_arm_good && lol_count_next >= lol_count_min) begin

@@ -7,6 +7,11 @@ module crb_tr_sva (
     tr_freq,
     tr_lock,
     tr_lol,
+    tr_lock_mag,
+    tr_trk_use,
+    tr_coast,
+    regs_tr_lock,
+    tr_lol_threshold,
     tr_slew_done,
     tr_seed_take,
     tr_loop_en,
@@ -45,6 +50,11 @@ module crb_tr_sva (
   input logic [CRB_FREQ_W-1:0] tr_freq;
   input logic tr_lock;
   input logic tr_lol;
+  input logic [CRB_TR_MAG_W-1:0] tr_lock_mag;
+  input logic tr_trk_use;
+  input logic tr_coast;
+  input logic [CRB_TR_LOCK_W-1:0] regs_tr_lock;
+  input logic [CRB_TR_MAG_W-1:0] tr_lol_threshold;
   input logic tr_slew_done;
   input logic tr_seed_take;
   input logic tr_loop_en;
@@ -208,6 +218,48 @@ module crb_tr_sva (
 
   a_lol_holds :
   assert property (@(posedge clk) disable iff (!rst_n) tr_lol && !tr_sos && tr_loop_en |=> tr_lol);
+
+  // THRESHOLD RULE
+  // The average and the arming are rebuilt from the specification. Once
+  // armed, the rule stays armed through a timing freeze until the next
+  // sector starts.
+  logic [CRB_TR_MAG_W+4:0] lol_avg_q;
+  int lol_run_q;
+  logic lol_armed_q;
+
+  wire lock_restart = tr_sos || !tr_loop_en;
+  wire [CRB_TR_MAG_W+4:0] lol_avg_next = $unsigned(
+      $signed(lol_avg_q) + ($signed({1'b0, tr_lock_mag, 4'b0} - lol_avg_q) >>> 4)
+  );
+  wire [CRB_TR_MAG_W-1:0] lol_mean = lol_avg_next[4+:CRB_TR_MAG_W];
+  wire lol_arm_good = lol_mean <= (regs_tr_lock[CRB_TR_MAG_W-1:0] >> 1);
+  wire lol_tracking = tr_err_sample && tr_trk_use;
+  wire [CRB_TR_LOCK_COUNT_W:0] lol_run_min =
+      {regs_tr_lock[CRB_TR_LOCK_COUNT_LSB+:CRB_TR_LOCK_COUNT_W], 1'b0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lol_avg_q   <= '0;
+      lol_run_q   <= 0;
+      lol_armed_q <= 1'b0;
+    end else if (lock_restart) begin
+      lol_avg_q   <= '0;
+      lol_run_q   <= 0;
+      lol_armed_q <= 1'b0;
+    end else begin
+      if (tr_err_sample) lol_avg_q <= lol_avg_next;
+      if (tr_coast) begin
+        lol_run_q <= 0;
+      end else if (lol_tracking) begin
+        lol_run_q <= lol_arm_good ? lol_run_q + 1 : 0;
+        if (lol_arm_good && lol_run_q + 1 >= int'(lol_run_min)) lol_armed_q <= 1'b1;
+      end
+    end
+  end
+
+  a_lol_threshold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lock_restart && lol_armed_q && lol_tracking && lol_mean > tr_lol_threshold |=> tr_lol);
 
   // SLEW DONE
   a_slew_done_pulse :

@@ -41,9 +41,10 @@ TOP_SEED := 20261220
 # bits, none erased). The one-symbol ramps over 100 beats are declared with
 # 4 and 2 wrong bits unerased.
 # slip_after_coast: a 0.5 UI step inside a 30-beat dropout or overdrive that
-# freezes timing is never declared, because the freeze disarms the threshold
-# rule. 313 to 841 wrong bits reach the decoder unerased from the end of the
-# fault on. The same faults without the step deliver every unerased bit right.
+# freezes timing is declared as loss of lock once the loop is out of the
+# coast, but its erasures start 366 to 1,182 data symbols after the fault
+# ends, so 81 to 342 wrong bits per sector reach the decoder unerased. The
+# same faults without the step deliver every unerased bit right.
 # retimed_seed_kept: every pass delivers every byte and decides the
 # preamble right from TR_SWITCH on, but the sampling phase of all three
 # passes (seeded at +-1,000 ppm) is 0.130 to 0.153 UI from its settled value

@@ -159,7 +159,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | 2 of 5 locked; a freeze on the first pair at 0 ppm gives 437 wrong bits unerased, a listed known failure | `make test-top-retimed_noseed_freeze` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
-| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, whole-symbol steps and steps inside a freeze are never declared (313 to 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
+| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, a 0.5 UI step inside a freeze 81 to 342, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 45 where 2 or 3 is expected, the sector misses its mark, a listed known failure | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
@@ -323,10 +323,9 @@ Features and targets that are not met:
   to 389 symbols late, so 2 to 121 wrong bits per sector pass unerased. A
   step of a whole symbol leaves the sampling phase right and is never
   declared, so every later bit comes one symbol early or late. A 0.5 UI
-  step inside a fault that freezes timing is never declared, because the
-  freeze disarms the threshold rule (313 to 841 wrong bits unerased). A
-  bound on the errors after a coast was tried and rejected, because harmless
-  coasts in retimed replays also stay unarmed (review row 56).
+  step inside a fault that freezes timing is declared only once the error
+  average rises after the coast, 366 to 1,182 symbols after the fault ends
+  (81 to 342 wrong bits unerased, review row 56).
 - A retimed pass without a seed can deliver wrong bits unerased when its
   estimate is skipped or frozen. With a 256-symbol preamble and
   `TR_SWITCH` 240 no estimate is made, and the +1,000 ppm pass delivers 5
@@ -382,11 +381,11 @@ Open points and weaknesses:
   a live sector's first beat relies on timing recovery never offering a
   seed in the first clocks of its own sector.
 - The loss-of-lock threshold rule arms only after twice the lock count of
-  tracking errors at half the lock threshold, and a timing freeze disarms
-  it. A loop that comes out of a coast without settling again, or a quick
-  slip whose error average peaks below the threshold, is not declared by
-  it. The never-locked check at beat 256 does not judge a sector shorter
-  than that. A loss of lock freezes the adaptation loops only on the beats
+  tracking errors at half the lock threshold, and it stays armed through a
+  timing freeze, so the resettling after a harmless coast must keep the
+  error average below the threshold. A quick slip whose error average peaks
+  below the threshold is not declared by it. The never-locked check at beat
+  256 does not judge a sector shorter than that. A loss of lock freezes the adaptation loops only on the beats
   that leave the front end after it is declared, so the errors already in
   their pipelines still update the LMS, gain and baseline loops.
 - The request and data properties of the replay proof are bounded (depth
