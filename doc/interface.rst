@@ -491,6 +491,8 @@ received first. The mark is found at the first symbol *m* such that the
 decided bits m-SYNC_LEN+1 to m differ from the pattern in at most
 ``SYNC_TOL`` places and ``SYNC_WIN_START <= m < SYNC_WIN_START +
 SYNC_WIN_LEN``. Symbol *m* is the sync position reported in the status.
+A ``SYNC_LEN`` above 32 acts as 32. Symbols from 65,536 on are never
+searched, so a window that reaches past them ends there.
 
 The sector data starts at symbol m+1 and is delivered as ``SECTOR_BYTES``
 beats of eight bits, so lane 0 of the first beat is symbol m+1 and that beat
@@ -888,8 +890,9 @@ Decoder stream
 
 The decoder stream has no ready. Within a sector ``dec_valid`` is high in
 every clock from the first to the last beat. Every beat carries the tag and
-the replay flag of its sector. ``dec_first`` and ``dec_last`` are on the same
-beat for a one-byte sector.
+the replay flag of its sector. In a clock without a beat every decoder
+stream output is 0. ``dec_first`` and ``dec_last`` are on the same beat for
+a one-byte sector.
 
 A replay pass that is pre-empted after its first beat was delivered ends with
 one beat carrying ``dec_last`` and ``dec_abort``, with NRZ 0 and every
@@ -909,12 +912,19 @@ APB4
 The APB port follows AMBA APB4 with ``clk`` as PCLK.
 
 - Writes complete with no wait state (``pready`` high in the access phase).
-- Reads have one wait state (``pready`` low in the first access cycle).
+- Reads have one wait state (``pready`` low in the first access cycle). A
+  read returns the register as it is in that first access cycle.
+- A transfer whose setup phase falls in reset waits until its address has
+  been registered after the release. It completes, read or write, with
+  ``pready`` high in the third clock after the release.
 - An unmapped address, read or write, completes with ``pslverr`` high and
   has no effect. A read of an unmapped address returns 0.
-- ``pstrb`` selects the bytes written. A write with ``pstrb`` = 0 has no
-  effect. A command or write-one-to-clear bit acts only when the strobe of
-  its byte is set.
+- ``pstrb`` selects the bytes written. A write with ``pstrb`` = 0 leaves
+  the register unchanged, but it still counts as a write of an ``EQ_COEF``
+  register (see Equalizer). A command or write-one-to-clear bit acts only
+  when the strobe of its byte is set.
+- A write to an RO register completes without ``pslverr`` and has no
+  effect.
 - Bits not listed in a register read as 0 and ignore writes. Readback
   fields are zero-extended.
 - ``irq`` rises in the clock after the status bit that causes it is set.
@@ -930,9 +940,13 @@ to ``COMMIT`` with bit 0 set requests a copy of the whole shadow set into the
 active set and sets ``COMMIT_PENDING``. The copy is made in one clock, on the
 first clock in which the data path is drained and no replay pass is running,
 and ``COMMIT_PENDING`` clears in that clock. The data path is drained when no
-sector is in flight between the ADC input and the decoder stream. A sector
-whose first beat is sampled in the clock of the copy uses the new settings. A
-pending replay does not hold off the copy.
+sector is in flight between the ADC input and the decoder stream.
+``STATUS.DRAINED`` goes low in the clock after the first beat of a live
+sector is sampled, or after the first beat of a pass is taken from the
+replay interpolator, and goes high in the clock after the status of the
+last sector in flight is posted. A sector whose first beat is sampled in the
+clock of the copy uses the new settings. A pending replay does not hold off
+the copy.
 
 A write to a shadow register while a sector is in flight changes the shadow
 copy only. Writing ``COMMIT`` again while it is pending has no further
@@ -1095,11 +1109,10 @@ never sets the overflow. A run merged into a dropped span stays dropped.
 
 The spans of a live sector, their count and its overflow belong to that
 sector's own capture, whatever sectors follow it. The capture also records
-whether the sector lost lock or never locked (its loss-of-lock bit, or
-timing recovery not locked in the clock that ends the loss-of-lock window
-above). With the timing loop disabled timing recovery never reports lock,
-so every captured sector then counts as never locked. The spans of a replay
-pass are counted for its span overflow but not kept.
+whether the sector lost lock or never locked, by the rule given for
+``BUF_STATUS.LOCK_LOST``. With the timing loop disabled timing recovery
+never reports lock, so every captured sector then counts as never locked.
+The spans of a replay pass are counted for its span overflow but not kept.
 
 Spans in a replay pass
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1179,11 +1192,16 @@ pass starts, including while the REPLAY waits for its capture to complete,
 and again from the posted status of a pass that a pre-emption cut short.
 ``BUF_STATUS.LOCK_LOST``, ``SPAN_OVERFLOW`` and ``SPAN_COUNT`` describe the
 held sector and read 0 while no sector is held. ``LOCK_LOST`` is set when the
-capture completes if loss of lock was seen during it or the timing unit is
-not locked at its last beat, and also when its status is posted with loss of
-lock. The fault detectors' span record of a sector arrives a few clocks
-after its last beat and is kept by that sector's capture only, whether it is
-held by then or still waiting as described under Captures and overflow.
+capture completes if timing recovery has declared loss of lock for this
+sector by then or ``tr_lock`` is low in the clock its last beat enters the
+front end. It is also set when the sector's status is posted if its
+loss-of-lock fault kind is set or ``tr_lock`` was low in the clock that ends
+its loss-of-lock window (see Sector fault status). A loss of lock declared
+for the sector before it never counts, although it holds until this
+sector's first beat has left the front end. The fault detectors' span record
+of a sector arrives a few clocks after its last beat and is kept by that
+sector's capture only, whether it is held by then or still waiting as
+described under Captures and overflow.
 ``SPAN_COUNT`` shows it once the sector is held and the record has arrived,
 and ``SPAN_OVERFLOW`` is set when the sector's status is posted.
 
@@ -1192,12 +1210,13 @@ Commands
 
 Commands are written to ``BUF_CMD`` with an operation and a tag. Their
 ``BUF_ERR`` bits are set in the clock after the command reaches the buffer,
-so a read that follows the write sees them.
+so a read that follows the write sees them. A command rejected with
+``BUF_ERR.TAG`` or ``BUF_ERR.BUSY`` also sets the ``CMD_ERROR`` interrupt
+status bit and counts in ``CNT_CMD_ERR``.
 
 - LOCK and REPLAY are accepted only when the tag matches the sector being
-  captured or the held sector. Otherwise they set ``BUF_ERR.TAG`` and the
-  ``CMD_ERROR`` interrupt status bit. LOCK of a sector that is already
-  locked is accepted and changes nothing.
+  captured or the held sector. Otherwise they set ``BUF_ERR.TAG``. LOCK of
+  a sector that is already locked is accepted and changes nothing.
 - A REPLAY while another replay is pending or running sets ``BUF_ERR.BUSY``
   whatever its tag. A replay is running from its start until its pass has
   posted its status.
@@ -1264,9 +1283,10 @@ The tail does not change the state, the status queue or the commands.
 - A pending replay starts only once no tail is being written. The minimum
   gap, the drained rule and the status of the sector come later than the
   longest tail (31 clocks), so this never delays a pass.
-- The fault detectors, their spans and the sector status see only live
-  sectors. A fault in a tail beat that lies in the next sector belongs to
-  that sector, and one in the gap is seen by nothing. The tail beats of a
+- The tail beats are not part of the captured sector for the fault
+  detectors, their spans or the sector status. A fault in a tail beat that
+  lies in the next sector belongs to that sector, and one in the gap is seen
+  by nothing. The tail beats of a
   capture are never flagged in its replay, and a retimed pass reaches them
   only through the interpolator's taps of its last beats.
 - A reset clears the tail with the rest of the buffer state.
@@ -1842,7 +1862,8 @@ Control and status
      - RO
      - 0x2
      - [0] ``COMMIT_PENDING``, [1] ``DRAINED``, [2] ``IN_SECTOR`` (a live read
-       gate sector is entering), [3] ``REPLAY_PENDING``, [4] ``REPLAYING``,
+       gate sector is entering), [3] ``REPLAY_PENDING``, [4] ``REPLAYING``
+       (the buffer is in the Replaying state),
        [15:8] ``NEXT_TAG``.
    * - 0x010
      - ``IRQ_STATUS``
@@ -1901,7 +1922,8 @@ Control and status
      - ``SECT_SYNC_POS``
      - RO
      - 0
-     - [15:0] sync position *m* of the last completed sector.
+     - [15:0] sync position *m* of the last completed sector, 0 when no
+       mark was found.
    * - 0x02C
      - ``SECT_BYTES``
      - RO
@@ -2193,8 +2215,8 @@ Tentative detector tables
      - Fields
    * - 0x400 + 0x20p
      - ``FDTS_PLANE_TRIT``
-     - [1:0] d0, [3:2] d1, [5:4] d2 (01 = +1, 11 = -1, 00 = 0, 10 reads
-       as 0)
+     - [1:0] d0, [3:2] d1, [5:4] d2 (01 = +1, 11 = -1, 00 = 0, 10 acts
+       as 0 and reads back as 10)
    * - 0x404 + 0x20p
      - ``FDTS_PLANE_BASE``
      - [19:0] base threshold, signed quarter units
@@ -2234,6 +2256,11 @@ Races and their outcomes
    * - ``COMMIT`` and a pending replay at drained
      - Commit first. The replay starts on a later clock and uses the
        committed settings, its timing mode and span settings included.
+   * - ``COMMIT`` written in the clock the first beat of a live sector is
+       sampled, or in the clock a pending replay starts
+     - The request is pending from the next clock, so the sector or pass
+       keeps the settings active before it, and the copy waits until it has
+       left the data path.
    * - ``COMMIT`` written while a replay pass runs
      - The commit waits until the pass has left the data path. The pass
        keeps the settings that were active when it started.
@@ -2246,9 +2273,10 @@ Races and their outcomes
    * - Read gate high in the clock a pending replay would start
      - The replay does not start. The live sector runs.
    * - Read gate rise during a replay
-     - The replay is pre-empted and stays pending. Its status has
-       ``SECT_STATUS.ABORT`` set, and its stream ends with ``dec_abort`` if
-       its output had started. The live sector starts after the gap.
+     - The replay is pre-empted. Its status has ``SECT_STATUS.ABORT`` set,
+       its stream ends with ``dec_abort`` if its output had started, and its
+       request is pending again from the clock after that status is posted.
+       The live sector starts after the gap.
    * - Read gate rise in the clock the pass's last data beat leaves the
        framing stage
      - The pass is complete. The pad reads stop and nothing stays pending.
@@ -2289,6 +2317,12 @@ Races and their outcomes
      - The command applies to the held sector, as before the capture.
    * - CANCEL in the clock a pending replay would start
      - The replay is withdrawn and does not start.
+   * - CANCEL in the clock auto-retry, or the completion of a capture with
+       an accepted REPLAY, makes a replay pending
+     - The replay is withdrawn, and the sector is locked.
+   * - Auto-lock of the held sector in the clock of a RELEASE, or LOCK in the
+       clock of an auto-release
+     - The lock wins.
    * - LOCK or REPLAY for the held sector, or its auto-lock, while a later
        capture runs
      - The held sector is locked and the later capture is discarded. A LOCK
