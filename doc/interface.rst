@@ -1197,13 +1197,13 @@ sector by then or ``tr_lock`` is low in the clock its last beat enters the
 front end. It is also set when the sector's status is posted if its
 loss-of-lock fault kind is set or ``tr_lock`` was low in the clock that ends
 its loss-of-lock window (see Sector fault status). A loss of lock declared
-for the sector before it never counts, although it holds until this
-sector's first beat has left the front end. The fault detectors' span record
-of a sector arrives a few clocks after its last beat and is kept by that
-sector's capture only, whether it is held by then or still waiting as
-described under Captures and overflow.
-``SPAN_COUNT`` shows it once the sector is held and the record has arrived,
-and ``SPAN_OVERFLOW`` is set when the sector's status is posted.
+for an earlier sector never counts, although timing recovery still shows it
+while the first beats of this sector enter the front end. The fault
+detectors' span record of a sector arrives a few clocks after its last beat
+and is kept by that sector's capture only, whether it is held by then or
+still waiting as described under Captures and overflow. ``SPAN_COUNT``
+shows it once the sector is held and the record has arrived, and
+``SPAN_OVERFLOW`` is set when the sector's status is posted.
 
 Commands
 ~~~~~~~~
