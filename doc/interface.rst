@@ -167,9 +167,9 @@ While the replay buffer holds a locked sector the counter skips that sector's
 tag, so no live sector starts with the tag of a sector that is locked then.
 A held sector that is not locked is not skipped. When 256 live sectors start
 without replacing it (with ``CTRL.CAPTURE_EN`` clear, for example), the next
-one takes its tag, and a LOCK of that tag taken in or after the clock that
-sector starts locks the held sector while a live sector with the same tag is
-in flight.
+one takes its tag, and a LOCK of that tag that reaches the buffer in or
+after the clock in which that sector's first beat is sampled locks the held
+sector while a live sector with the same tag is in flight.
 
 Symbols of a sector are numbered from 0, the lane 0 sample of its first beat.
 
