@@ -564,11 +564,13 @@ must move later. With the shifts *kp* and *ki* of the gain register in use,
   *A* in clock *t* + 6 during acquisition and *t* + 15 during tracking.
 
 With ``TR_CTRL.LOOP_EN`` = 0 no detector error is used, *F* is ``TR_FREQ``
-in every clock, and *A* is loaded with ``TR_PHASE`` and zero fraction in the
-clock after the first beat of a live sector enters the front end (clock
-*c0* - 1). Zero-phase start still moves *A* when ``ZPS_EN`` is set, and
-``tr_lock`` and the loss of lock stay low. With ``LOOP_EN`` = 1, *A* is not
-loaded at a sector start and *F* is ``TR_FREQ`` again from clock *c0* + 1.
+in every clock, and ``tr_lock`` and the loss of lock stay low. With
+``ZPS_EN`` clear, *A* is then loaded with ``TR_PHASE`` and zero fraction in
+the clock after the first beat of a live sector enters the front end (clock
+*c0* - 1). With ``ZPS_EN`` set, *A* is not loaded and keeps adding *F*
+through the sector start, and zero-phase start moves it as with the loop
+on, so ``TR_PHASE`` has no effect. With ``LOOP_EN`` = 1, *A* is not loaded
+at a sector start and *F* is ``TR_FREQ`` again from clock *c0* + 1.
 
 Sector schedule
 ~~~~~~~~~~~~~~~
@@ -629,6 +631,14 @@ move of -64 steps turns the word up by 64, which is the same phase. Because
 within one step in clock *S*. ``TR_ZPS_TARGET`` must be
 programmed to the preamble phase, as defined here, that the channel has at
 the sampling phase the tracking detector settles at.
+
+Beats 2 and 3 are sampled with the words that leave the port in clocks
+*c0* - 5 and *c0* - 4. A sector start with ``ZPS_EN`` set does not load
+*A*, so the move is made from that word and the preamble lands at
+``TR_ZPS_TARGET`` whatever word the previous sector left. With the loop off,
+*A* in clock *c0* + 8 is *A* in clock *c0* - 6 plus 14 *F* plus the move.
+With ``TR_FREQ`` = 0 and no slew in progress, ``RB_PHASE`` then holds the
+word that sampled the two beats plus the move, with the fraction *A* had.
 
 Detectors
 ~~~~~~~~~
@@ -824,7 +834,8 @@ Registers
        detector. [1] ``ZPS_EN`` enables the zero-phase-start move.
    * - ``TR_PHASE``
      - 0
-     - [6:0] phase loaded at a live sector start while ``LOOP_EN`` is 0.
+     - [6:0] phase loaded at a live sector start while ``LOOP_EN`` and
+       ``ZPS_EN`` are 0.
    * - ``TR_FREQ``
      - 0
      - [19:0] frequency, signed, 2^-16 steps per clock. The loop starts

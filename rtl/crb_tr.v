@@ -550,7 +550,9 @@ module crb_tr (
 
   // LIVE PHASE ACCUMULATOR
   // A disabled loop adds TR_FREQ itself, so a new value acts in its first
-  // clock, and loads TR_PHASE at every live sector start.
+  // clock, and loads TR_PHASE at a live sector start only with zero-phase
+  // start off. The measured beats are sampled with the word the previous
+  // sector left, so the move must be added to that word, not to TR_PHASE.
   reg [CRB_PHASE_ACC_W-1:0] tr_acc_q;
   wire [CRB_FREQ_W-1:0] tr_acc_freq = tr_loop_en ? tr_freq_q : regs_tr_freq;
   wire [CRB_PHASE_ACC_W-1:0] tr_acc_step = {
@@ -562,7 +564,7 @@ module crb_tr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_acc_q <= {CRB_PHASE_ACC_W{1'b0}};
-    end else if (tr_frc_live_sos && !tr_loop_en) begin
+    end else if (tr_frc_live_sos && !tr_loop_en && !tr_zps_en) begin
       tr_acc_q <= {regs_tr_phase, {CRB_PHASE_FRAC{1'b0}}};
     end else if (!tr_live_hold) begin
       tr_acc_q <= tr_acc_q + tr_acc_step + tr_live_prop + tr_live_move;

@@ -258,7 +258,10 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .frc_freq_seed_valid(frc_freq_seed_valid),
     .tr_zps_en(tr_zps_en),
     .tr_first_angle(tr_zps_result & ~angle_tag[TAG_DRIFT]),
-    .tr_move_result(tr_move_result)
+    .tr_move_result(tr_move_result),
+    .tr_phase(tr_phase),
+    .tr_live_move(tr_live_move),
+    .regs_tr_freq(regs_tr_freq)
 );
 
 bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (

@@ -28,7 +28,10 @@ module crb_tr_sva (
     frc_freq_seed_valid,
     tr_zps_en,
     tr_first_angle,
-    tr_move_result
+    tr_move_result,
+    tr_phase,
+    tr_live_move,
+    regs_tr_freq
 );
 
   `include "crb_defs.vh"
@@ -67,6 +70,9 @@ module crb_tr_sva (
   input logic tr_zps_en;
   input logic tr_first_angle;
   input logic tr_move_result;
+  input logic [CRB_PHASE_ACC_W-1:0] tr_phase;
+  input logic [CRB_PHASE_ACC_W-1:0] tr_live_move;
+  input logic [CRB_FREQ_W-1:0] regs_tr_freq;
 
   // CLOCKS SINCE RESET
   logic settled_q;
@@ -109,6 +115,21 @@ module crb_tr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) settled_q && tr_live_hold |=> $stable(
       phase_word
   ));
+
+  // LIVE ACCUMULATOR WITH THE LOOP OFF
+  // With zero-phase start on, a live sector start loads no TR_PHASE, so A
+  // only adds TR_FREQ and the move.
+  logic [CRB_PHASE_ACC_W-1:0] free_phase_next;
+  assign free_phase_next = tr_phase + {{(CRB_PHASE_ACC_W - CRB_FREQ_W) {regs_tr_freq[CRB_FREQ_W-1]}},
+                                       regs_tr_freq} + tr_live_move;
+
+  a_zps_loop_off_no_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q && !tr_loop_en && !$past(tr_loop_en) && tr_zps_en && !tr_live_hold |=>
+      tr_phase == $past(free_phase_next));
+
+  c_zps_loop_off_move :
+  cover property (@(posedge clk) disable iff (!rst_n) !tr_loop_en && tr_live_move != '0);
 
   // REPLAY PHASE
   // The interpolator tells the wrap direction only from steps under a

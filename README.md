@@ -75,8 +75,10 @@ without erasure:
 - retimed passes without a seed whose estimate is skipped or frozen
   (`retimed_noseed_short_preamble`, `retimed_noseed_freeze`).
 
-The other six miss the lock rule or a sector in retimed passes at large
-offsets and with the timing loop off (see the known issues). The FDTS lane
+Five of the other six miss the lock rule in retimed passes at large
+offsets, and `zps_half_turn_down` expects a rule of zero-phase start with
+the timing loop off that the specification no longer has (see the known
+issues). The FDTS lane
 and context offset miss setup when laid out alone (see Layout).
 
 ## Running
@@ -160,7 +162,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, whole-symbol steps and steps inside a freeze are never declared (313 to 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
-| Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 45 where 2 or 3 is expected, the sector misses its mark, a listed known failure | `make test-top-live_zps_loop_off` |
+| Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
 | One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) was chosen as the smallest that merges these 40, and in 400 model draws of the same asperity 20 still record two spans at 40 (a scratch run of the fault model, not a make target) | `make test-top-spans_asperity` |
@@ -349,10 +351,12 @@ Features and targets that are not met:
   0.03 UI with the interpolator row, which a pass at an offset turns
   through once per raw-sample slip, and the retimed loop amplifies that
   near 500 ppm (review row 55).
-- With `LOOP_EN` = 0 and `ZPS_EN` = 1 the live zero-phase-start move is
-  measured at the previous sector's word but added to `TR_PHASE`, so the
-  preamble lands 0.33 UI off and a 0 ppm sector misses its mark
-  (`live_zps_loop_off`, a listed known failure, review row 59).
+- `zps_half_turn_down` fails and is listed. Its reference run expects to
+  end on the accumulator of the first run, which holds only if a sector
+  with `LOOP_EN` = 0 and `ZPS_EN` = 1 loads `TR_PHASE`. Such a sector now
+  keeps the word the previous one left, so that its move lands the
+  preamble at `TR_ZPS_TARGET`, and the test must be rewritten to that rule
+  (review row 59).
 - The recovery target after a thermal asperity is measured only in part.
   `fault_recovery` checks the tentative decisions and the sampling phase
   from 64 symbols and the decoder bits from 66 symbols after the asperity
