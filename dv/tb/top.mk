@@ -19,11 +19,9 @@ TOP_SEED := 20261220
 # Known failures: tests of features that are not finished. Each stays in the
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
-# retimed_noseed_ppm: every pass delivers every bit right (no unerased wrong
-# bit) and decides the preamble right from TR_SWITCH on, but 2 of the 23
-# passes post loss of lock and erase from it (noseed4 at -1,000 ppm, 15,675
-# bits, and noseed6 at -500 ppm, 4,723 bits), and by the phase half of the
-# rule 3 are not locked (worst excursions 0.122 UI at symbol 391 at -500
+# retimed_noseed_ppm: every pass delivers every bit right with no erasure
+# and no loss of lock, and decides the preamble right from TR_SWITCH on,
+# but by the phase half of the rule 3 of the 23 passes are not locked (worst excursions 0.122 UI at symbol 391 at -500
 # ppm, 0.106 UI at symbol 7,000 at +500 ppm and 0.105 UI at symbol 576 at
 # +1,000 ppm). The Mueller-Muller detector's zero still moves by a few
 # hundredths of a UI with the interpolator row, which a pass at an offset
@@ -31,8 +29,8 @@ TOP_SEED := 20261220
 # it near 500 ppm.
 # retimed_noseed_zps_off: no sync miss and no unerased wrong bit, but 3 of
 # the 6 passes are not locked: two start tracking 0.35 and 0.36 UI off
-# (1 and 3 preamble decision errors from TR_SWITCH on), and one swings to
-# 0.146 UI at symbol 591.
+# (1 and 3 preamble decision errors from TR_SWITCH on), and one is 0.126 UI
+# off at symbol 391.
 # slip_declared: phase steps of 0.25 to 0.6 UI either way are declared as
 # loss of lock, and its erasures start 141 to 389 data symbols after the
 # step, so the wrong bits decided before them reach the decoder unerased (2
