@@ -75,8 +75,10 @@ without erasure:
 - retimed passes without a seed whose estimate is skipped or frozen
   (`retimed_noseed_short_preamble`, `retimed_noseed_freeze`).
 
-The other six miss the lock rule or a sector in retimed passes at large
-offsets and with the timing loop off (see the known issues). The FDTS lane
+Five of the other six miss the lock rule in retimed passes at large
+offsets, and `zps_half_turn_down` expects a rule of zero-phase start with
+the timing loop off that the specification no longer has (see the known
+issues). The FDTS lane
 and context offset miss setup when laid out alone (see Layout).
 
 ## Running
@@ -155,7 +157,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (review row 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 81.2 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
-| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves. 2 post loss of lock (15,675 and 4,723 bits erased), and 3 stray 0.105 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
+| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no wrong or erased bit and no loss of lock in any pass, 20 of 23 locked by both halves. 3 stray 0.105 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
 | The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 18 of 24 locked, and 6 stray 0.102 to 0.212 UI, two of them with loss of lock (1,251 and 7,331 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | no sync miss and no unerased wrong bit, 3 of 6 locked. Two start tracking 0.35 and 0.36 UI off with 1 and 3 preamble decision errors, a listed known failure | `make test-top-retimed_noseed_zps_off` |
 | Retimed passes without a seed on the shortest preamble that lets them estimate, and on a 256-symbol preamble that does not | every byte, lock | the six estimating passes deliver every byte and lock. At 256 symbols the +1,000 ppm pass delivers 5 wrong bits unerased and posts loss of lock, a listed known failure | `make test-top-retimed_noseed_short_preamble` |
@@ -163,7 +165,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, a 0.5 UI step inside a freeze 81 to 342, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
-| Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 45 where 2 or 3 is expected, the sector misses its mark, a listed known failure | `make test-top-live_zps_loop_off` |
+| Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
 | One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) was chosen as the smallest that merges these 40, and in 400 model draws of the same asperity 20 still record two spans at 40 (a scratch run of the fault model, not a make target) | `make test-top-spans_asperity` |
@@ -350,9 +352,8 @@ Features and targets that are not met:
   (`retimed_noseed_freeze`). Both are listed known failures (review rows
   57 and 58).
 - Retimed passes at large offsets do not all meet the lock rule. Every
-  pass of `retimed_noseed_ppm` delivers every bit right, but 2 of 23 post
-  loss of lock and erase from there, and 3 more stray 0.105 to 0.122 UI
-  from their settled phase. `retimed_noseed_sweep` (24 more passes) has 6
+  pass of `retimed_noseed_ppm` delivers every bit right with no erasure,
+  but 3 of 23 stray 0.105 to 0.122 UI from their settled phase. `retimed_noseed_sweep` (24 more passes) has 6
   that miss the rule, two of them with loss of lock. `retimed_seed_kept`
   starts from a seed of half the offset and stays 0.130 to 0.153 UI off
   after `TR_SWITCH`, and `retimed_noseed_next` strays 0.129 UI at
@@ -362,10 +363,12 @@ Features and targets that are not met:
   0.03 UI with the interpolator row, which a pass at an offset turns
   through once per raw-sample slip, and the retimed loop amplifies that
   near 500 ppm (review row 55).
-- With `LOOP_EN` = 0 and `ZPS_EN` = 1 the live zero-phase-start move is
-  measured at the previous sector's word but added to `TR_PHASE`, so the
-  preamble lands 0.33 UI off and a 0 ppm sector misses its mark
-  (`live_zps_loop_off`, a listed known failure, review row 59).
+- `zps_half_turn_down` fails and is listed. Its reference run expects to
+  end on the accumulator of the first run, which holds only if a sector
+  with `LOOP_EN` = 0 and `ZPS_EN` = 1 loads `TR_PHASE`. Such a sector now
+  keeps the word the previous one left, so that its move lands the
+  preamble at `TR_ZPS_TARGET`, and the test must be rewritten to that rule
+  (review row 59).
 - The recovery target after a thermal asperity is measured only in part.
   `fault_recovery` checks the tentative decisions and the sampling phase
   from 64 symbols and the decoder bits from 66 symbols after the asperity
