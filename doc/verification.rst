@@ -222,13 +222,21 @@ the model, as above.
        ``REPLAY`` set and ``SYNC_MISS`` clear, with no decoder beat, the
        request stays pending, and the rerun delivers the whole sector
    * - ``zps_half_turn_down``
-     - a zero-phase-start move of -57 steps with ``TR_FREQ`` at -2 steps per
-       clock, so that the word slews down by four full steps in a row, and a
-       reference run that starts 57 steps lower with a target giving no
-       move: ``RB_PHASE`` after the sector is the same in both runs. The
-       frequency is set to 0 by a COMMIT taken on the first drained clock,
-       so both runs stop the accumulator at the same clock. The expected
-       value is the block's own reference run, not a model value.
+     - ``LOOP_EN`` = 0 in two runs. Each first plays a sector with
+       ``ZPS_EN`` clear and ``TR_FREQ`` at 0, which must leave ``RB_PHASE``
+       at exactly its ``TR_PHASE`` with zero fraction (0x30, and 57 steps
+       lower for the reference run). A sector with ``ZPS_EN`` set and
+       ``TR_FREQ`` at -2 steps per clock follows. Its target gives a move
+       of -57 steps, so that the word slews down by four full steps in a
+       row, and none in the reference run. ``TR_PHASE`` is set to the same
+       other value in both runs, so a start that loaded it would end the
+       runs 57 steps apart. ``RB_PHASE`` after the second sector must have
+       zero fraction and be the same in both runs. The frequency starts
+       and stops with commits taken in drained clocks, so it runs for the
+       same clocks in both. The starts follow from the specification, and
+       the end is compared with the block's own reference run, because the
+       number of those clocks depends on APB and drain timing that the
+       specification does not fix.
    * - ``late_seed``
      - the loop open to errors (integral shift 31, every acquisition error
        positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat

@@ -1125,24 +1125,42 @@ def test_zps_half_turn_down(stim, rng):
 
     # The loop is open with F at -2 steps per clock, so the target keeps
     # falling while the word slews, and a move of -57 steps then takes four
-    # full steps down. The reference run moves by about 0 and starts 57
-    # steps lower, so both end on the same accumulator whatever step the
-    # angle rounds to, because both measure the same samples.
+    # full steps down. The reference run moves by about 0 from 57 steps
+    # lower. Both measure the same samples, so their moves differ by exactly
+    # the 57 steps of their targets whatever step the angle rounds to.
     move = -57
     freq = -2 << 16
     start = 0x30
+    decoy = 0x10
     runs = (
         ("a move of -57 steps with four full slew steps down", start, (step + move) % 128, "RS"),
         ("reference run with no move from 57 steps lower", (start + move) % 128, step, "RSAME"),
     )
     for text, phase, target, check in runs:
+        # A sector with ZPS_EN clear and F at 0 leaves A at its TR_PHASE
+        # with zero fraction, which is where the zero-phase-start sector
+        # then starts from.
+        stim.note(f"{text}: start at 0x{phase:02x}")
+        stim.write(TR_CTRL, 0)
+        stim.write(TR_FREQ, 0)
+        stim.write(TR_PHASE, phase)
+        stim.commit()
+        one_sector(stim, sector)
+        stim.read(RB_PHASE, phase << 16)
+
+        # TR_PHASE is the same decoy in both runs. A start that loaded it
+        # would end the runs 57 steps apart.
         stim.note(text)
         stim.write(TR_CTRL, TR_ZPS_EN)
         stim.write(TR_FREQ, freq & 0xFFFFF)
-        stim.write(TR_PHASE, phase)
+        stim.write(TR_PHASE, decoy)
         stim.write(TR_ZPS_TARGET, target)
         stim.commit()
         stim.segment([sector])
+
+        # F starts with the commit above and stops with a commit taken on
+        # the first drained clock after the sector. The stimulus and the
+        # sector are the same in both runs, so F runs for the same clocks.
         stim.wait(40)
         stim.write(TR_FREQ, 0)
         stim.write(COMMIT, 1)
@@ -1152,6 +1170,7 @@ def test_zps_half_turn_down(stim, rng):
         stim.check_status()
         stim.check_irq()
         stim.read(RB_FREQ, 0)
+        stim.read(RB_PHASE, 0, 0xFFFF)
         stim.add(f"{check} {RB_PHASE:03x}")
 
 

@@ -66,16 +66,9 @@ TOP_SEED := 20261220
 # seeds of their own at +-500 and +-1,000 ppm. 6 miss the lock rule (0.102
 # to 0.212 UI), and two of them post loss of lock and erase 1,251 and 7,331
 # bits.
-# zps_half_turn_down: its reference run expects RB_PHASE to end where the
-# first run ended, which holds only if a sector with ZPS_EN set loads
-# TR_PHASE. A sector start with ZPS_EN set loads nothing, so the reference
-# run starts from the word the first run left and, with F at -2 steps per
-# clock in both, ends at 0x0b where the first ended at 0x29. The test's
-# expectation disagrees with the zero-phase-start rule and must be rewritten
-# to it.
 TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off slip_declared slip_after_coast \
 	retimed_seed_kept retimed_noseed_next retimed_noseed_short_preamble retimed_noseed_freeze \
-	retimed_noseed_sweep zps_half_turn_down
+	retimed_noseed_sweep
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
