@@ -66,7 +66,7 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Ten top-level tests are listed known failures
+Release 1.0 is not declared. Nine top-level tests are listed known failures
 (`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and four of them deliver wrong bits
 without erasure:
 
@@ -75,11 +75,9 @@ without erasure:
 - retimed passes without a seed whose estimate is skipped or frozen
   (`retimed_noseed_short_preamble`, `retimed_noseed_freeze`).
 
-Five of the other six miss the lock rule in retimed passes at large
-offsets, and `zps_half_turn_down` expects a rule of zero-phase start with
-the timing loop off that the specification no longer has (see the known
-issues). The FDTS lane
-and context offset miss setup when laid out alone (see Layout).
+The other five miss the lock rule in retimed passes at large offsets (see
+the known issues). The FDTS lane and context offset miss setup when laid
+out alone (see Layout).
 
 ## Running
 
@@ -363,12 +361,6 @@ Features and targets that are not met:
   0.03 UI with the interpolator row, which a pass at an offset turns
   through once per raw-sample slip, and the retimed loop amplifies that
   near 500 ppm (review row 55).
-- `zps_half_turn_down` fails and is listed. Its reference run expects to
-  end on the accumulator of the first run, which holds only if a sector
-  with `LOOP_EN` = 0 and `ZPS_EN` = 1 loads `TR_PHASE`. Such a sector now
-  keeps the word the previous one left, so that its move lands the
-  preamble at `TR_ZPS_TARGET`, and the test must be rewritten to that rule
-  (review row 59).
 - The recovery target after a thermal asperity is measured only in part.
   `fault_recovery` checks the tentative decisions and the sampling phase
   from 64 symbols and the decoder bits from 66 symbols after the asperity
