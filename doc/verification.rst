@@ -1029,6 +1029,22 @@ still fail.
      - The same sectors with a 30-beat dropout (``FLT_DROP`` 0x00020006) or
        overdrive (``FLT_SAT`` 0x0401) that freezes timing, alone and with a
        0.5 UI step either way in its middle, with the same checks.
+   * - ``coast_no_false_lol``
+     - Live 1,024-byte sectors with the reset lock, loss-of-lock, mask,
+       holdoff and timing settings and a dropout (``FLT_DROP`` 0x00020006)
+       or 6x overdrive (``FLT_SAT`` 0x0401) of 30, 100, 200 and 400 beats
+       (three of 400) from beat 268, at +200 ppm from +0.3 UI and -200 ppm
+       from -0.3 UI, and 200- and 400-beat overdrives at +150 ppm with every
+       loop closed on the channel of ``loop_freeze``, each group after a
+       sector without a fault. Every sector must post no loss of lock in
+       ``SECT_STATUS`` or ``IRQ_STATUS``, be locked at its end, report its
+       fault kind alone and deliver every bit right that it does not erase.
+       Erasures must lie within the guard of a beat that the fault rules
+       flag on the head model's codes at any of 16 sampling phases, and the
+       generator rejects a fault that these rules leave with a gap at any
+       of them. Two 400-beat overdrive sectors are then replayed retimed
+       with the reset alternate settings and must meet the same status
+       checks, with erasures bounded by the recorded span (``XSPANCHK``).
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same
