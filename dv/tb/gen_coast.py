@@ -14,6 +14,7 @@ LOOPS_COAST_BEATS = (200, 400, 400, 400)
 SETTLE_BEATS = 300  # at least, between the end of the longest coast and the end of the sector
 WORD_STEPS = range(0, gl.PHASE_STEPS, 8)  # sampling phases over which the fault flags are modelled
 DRIFT_SLACK = 3  # symbols: settled phase and the drift of 200 ppm over the sector
+MODEL_TAIL = 32  # beats modelled past a fault, far more than a 4-beat saturation window adds
 
 # CHANNELS
 # The loop tests' channel at both ends of the offset range, and the channel
@@ -64,16 +65,22 @@ def flagged_beats(stim, sector):
     every word the flagged beats must form one run, so that no bit inside
     the fault is left to the detector unerased.
     """
+    modelled = sector.beats
+    if sector.channel.events:
+        last = max(event[2] for event in sector.channel.events) // cm.LANES
+        modelled = min(modelled, last + MODEL_TAIL)
     flagged = np.zeros(sector.beats, dtype=bool)
     kinds = 0
     for steps in WORD_STEPS:
-        codes, _ = gl.replica(sector).codes(sector.beats, steps)
+        codes, _ = gl.replica(sector).codes(modelled, steps)
         faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
                                   fault_settings())
         beats = np.flatnonzero(faults.flagged)
         if len(beats) and beats[-1] - beats[0] + 1 != len(beats):
             raise cm.ModelError(f"{sector.name}: the fault rules leave gaps at word {steps}")
-        flagged |= faults.flagged
+        if len(beats) and beats[-1] >= modelled - MODEL_TAIL // 2:
+            raise cm.ModelError(f"{sector.name}: flagged up to beat {beats[-1]} of {modelled} modelled")
+        flagged[:modelled] |= faults.flagged
         kinds |= faults.kinds
     return flagged, kinds
 
