@@ -806,18 +806,28 @@ listed known failures.
        of 0.25 to 0.6 UI are declared 141 to 389 symbols late (2 to 121
        wrong bits unerased), a whole-symbol step is never declared (every
        later bit is one symbol early or late), and a 0.5 UI step inside a
-       fault that freezes timing is never declared, because the freeze
-       disarms the threshold rule (313 to 841 wrong bits unerased).
+       fault that freezes timing was never declared, because the freeze
+       disarmed the threshold rule (313 to 841 wrong bits unerased).
      - High (data corruption)
-     - Open. A bound on the errors allowed after a coast before the rule
-       arms again was tried and rejected: harmless coasts in retimed
-       replays also stay unarmed until the pass ends (``retimed_lost_lock``
-       then erased 586 to 588 good bits in 3 of 15 passes), and any bound
-       leaves at least 2 x ``TR_LOCK[23:16]`` beats after the coast
-       undeclared. A whole-symbol step leaves the sampling phase right and
-       is not visible to timing recovery at all.
+     - In part. An armed threshold rule now stays armed through a timing
+       freeze, which restarts only the arming count, so a step inside the
+       freeze is declared once the loop is out of the coast (81 to 342
+       wrong bits unerased). A bound on the errors after a coast before the
+       rule rearms was tried first and rejected, because harmless coasts in
+       retimed replays also stay unarmed. Traces of the whole suite showed
+       that a shorter average at a higher threshold declares the 0.4 to
+       0.6 UI steps no earlier, and that a lower threshold has no margin
+       (clean armed sectors reach *M* = 939 against 1,024). A declaration
+       erases only ``ERASE_GUARD`` beats back while about 71 beats are
+       still in the block, so erasing back to the start of the excursion
+       would close most of the gap, but it changes the erasure rule and was
+       not made. A whole-symbol step leaves the sampling phase right and is
+       not visible to timing recovery, only to a second mark or the
+       decoder.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
-       known failures).
+       known failures, and ``coast_no_false_lol``, 34 harmless coasts of 30
+       to 400 beats with no loss of lock at the reset settings), and
+       ``a_lol_threshold`` in the timing checker.
    * - 57
      - A retimed pass without a seed whose ``TR_SWITCH`` is below
        8 x (*b* + 19) makes no estimate and runs from *F* = 0, and the
@@ -843,16 +853,20 @@ listed known failures.
      - ``make test-top`` (``retimed_noseed_freeze``, a listed known
        failure).
    * - 59
-     - With ``LOOP_EN`` = 0 and ``ZPS_EN`` = 1 the zero-phase-start move is
-       measured at the previous sector's word but added to ``TR_PHASE``,
-       which the accumulator loads at *c0* - 1, so the preamble lands
-       0.33 UI off and a 0 ppm sector misses its mark.
+     - With ``LOOP_EN`` = 0 and ``ZPS_EN`` = 1 the zero-phase-start move was
+       measured on beats sampled with the previous sector's word but added
+       to ``TR_PHASE``, which the accumulator loaded at *c0* - 1. After a
+       sector that left the word at 0x56 the preamble landed 0.33 UI off and
+       a 0 ppm sector missed its mark.
      - Medium (a missed sector with the loop off)
-     - Open. Any rule that lands the move at ``TR_ZPS_TARGET`` makes the
-       final accumulator depend on the word before the sector, which
-       ``zps_half_turn_down`` does not allow as written, so the two must
-       be decided together.
-     - ``make test-top`` (``live_zps_loop_off``, a listed known failure).
+     - A live sector start with ``ZPS_EN`` set no longer loads
+       ``TR_PHASE``, so the move lands the preamble at ``TR_ZPS_TARGET``
+       from whatever word the previous sector left, as with the loop on.
+       ``zps_half_turn_down`` was written to the old load and was rewritten
+       to start each run from a sector that loads ``TR_PHASE`` with
+       ``ZPS_EN`` clear.
+     - ``make test-top`` (``live_zps_loop_off``, ``zps_half_turn_down``),
+       ``a_zps_loop_off_no_load`` in the timing checker, mutant M081.
    * - 60
      - The retimed limit of 1,250 ppm raises the slip bound to 81.2
        samples, 8.8 below the interpolator's headroom (20 before), and the
