@@ -825,8 +825,9 @@ listed known failures.
        not visible to timing recovery, only to a second mark or the
        decoder.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
-       known failures, and ``coast_no_false_lol``, 34 harmless coasts of 30
-       to 400 beats with no loss of lock at the reset settings), and
+       known failures, and ``coast_no_false_lol``, harmless coasts of 30 to
+       400 beats in 35 sectors with no loss of lock at the reset settings),
+       and
        ``a_lol_threshold`` in the timing checker.
    * - 57
      - A retimed pass without a seed whose ``TR_SWITCH`` is below
