@@ -711,8 +711,10 @@ enters the front end until the first beat of the next live sector does.
 - Retimed pass. Zero-phase start measures beats *b* + 1 and *b* + 2 of the
   pass, where *b* is the recorded slew beat of the captured sector, and (with
   ``ZPS_EN`` set) moves a separate replay phase accumulator by the move at
-  once. *F* starts in clock *c0* from the frequency seed of the captured
-  sector when it has one, and the limit *L* is 83,886. Acquisition and
+  once. A pass that estimates its frequency (below) measures its first pair
+  where the estimate places it instead. *F* starts in clock *c0* from the
+  frequency seed of the captured sector when it has one, and the limit *L*
+  is 83,886. Acquisition and
   tracking follow as in a live sector with the alternate gains, on the
   replay accumulator. With ``ZPS_EN`` clear a pass that makes no frequency
   estimate (below) never moves, so it does not wait for a move: its
@@ -733,54 +735,80 @@ enters the front end until the first beat of the next live sector does.
 Frequency estimate
 ~~~~~~~~~~~~~~~~~~
 
-A retimed pass without a seed measures a second pair of beats, *b* + 17 and
-*b* + 18, the same way as the zero-phase-start pair, and sets *F* from the
-drift between the two. A retimed beat is interpolated at the value that
-``tr_itp_phase`` had six clocks before the beat is at the front-end output.
-Let *theta1* and *theta2* be the unrounded phases of the two pairs in
-2^-10 UI, and *h* the mean of the phases applied to beats *b* + 17 and
-*b* + 18, each taken as a signed 7-bit number with its two low bits cleared
-(the interpolator reads the table at 1/32 UI). The phase applied to the
-first pair is 0. The drift over the 16 beats is
+A retimed pass without a seed measures the preamble phase on two pairs of
+beats, the same way as the zero-phase-start pair, and sets *F* from the
+drift between them. The pairs are taken from a grid of candidates, beats
+*b* + 1 + 8\ *j* and *b* + 2 + 8\ *j* (*j* = 0, 1, 2 and so on). A
+candidate fits when its second beat is below ``TR_SWITCH``, that is when
+8 x (*b* + 3 + 8\ *j*) <= ``TR_SWITCH``. The estimate is made only on the
+preamble, and ``TR_SWITCH`` must not exceed the preamble length, so a pass
+estimates only when the first two candidates fit (8 x (*b* + 11) <=
+``TR_SWITCH``). A pass that does not estimate runs as a pass with a seed
+of 0.
+
+The pairs are chosen as follows, with a timing freeze on a measured beat
+counted on the beat itself (see Coasting).
+
+- The first pair is the first candidate with no frozen beat whose partner
+  8 beats on still fits. With ``ZPS_EN`` set it makes the zero-phase-start
+  move. A frozen candidate makes no move, because its samples need not
+  carry the preamble phase, and the estimate goes on to the next candidate.
+- The second pair is the candidate *D* = 16 beats after the first when it
+  fits, and otherwise the one *D* = 8 beats after it.
+- With *D* = 16 the candidate between them is measured as a spare. When the
+  second pair is frozen and the spare is not, the estimate is made from the
+  spare with *D* = 8.
+- The estimate ends without a value when a frozen candidate leaves no
+  later candidate whose partner fits, or when the second pair is frozen
+  and there is no unfrozen spare. *F* then stays at 0, no second move is
+  made, and *S* is two clocks after the second beat of the frozen pair is
+  at the front-end output, so the loop pulls in the offset alone.
+
+A retimed beat is interpolated at the value that ``tr_itp_phase`` had six
+clocks before the beat is at the front-end output. Let *theta1* and
+*theta2* be the unrounded phases of the first and the second pair (or the
+spare) in 2^-10 UI, and *h* the mean of the phases applied to the two beats
+of the second pair, each taken as a signed 7-bit number with its two low
+bits cleared (the interpolator reads the table at 1/32 UI). Nothing moves
+the phase before the first pair, so the phase applied to it is 0. The drift
+over *D* beats is
 
 - ``d = (theta2 - theta1 - 8 * h) mod 1024``, read as a signed 10-bit
   number.
 
-A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about 131) between
-the pairs. No detector error is used between the pairs, so *h* is the first
-move with its two low bits cleared, or 0 when ``ZPS_EN`` is clear and there
-is no first move.
+A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about 131) over 16
+beats and by half that over 8. No detector error is used between the pairs,
+so *h* comes from the first move alone.
 
-In the clock the second angle is ready, *F* becomes
-``clamp(-d * 2^9, -L, L)`` and the second move
-``(TR_ZPS_TARGET - m2) mod 128`` enters the replay accumulator. Here *m2* is
-``(theta2 + lead) mod 1024`` rounded half up to a step, and
-``lead = floor(25 * d / 32)`` in 2^-10 UI is the drift of 12.5 clocks at
-``-d * 2^9`` before the clamp. The lead is needed because the second pair
-shows the accumulator of clock *b* + 10.5, while *F* acts from clock
-*b* + 23. The second move is made whether or not ``ZPS_EN`` is set, because
-acquisition alone cannot pull in the phase of a large offset before
+In the clock the second pair's angle is ready, *F* becomes
+``clamp(-d * 2^9, -L, L)`` for *D* = 16 and ``clamp(-d * 2^10, -L, L)``
+for *D* = 8, and the second move enters the replay accumulator. An estimate
+from the spare is kept until it is needed and applied in the clock after
+the frozen second pair's second beat is at the front-end output.
+
+The second move sets the integer part of the replay accumulator to
+``(TR_ZPS_TARGET - m2) mod 128``, so the move is ``(TR_ZPS_TARGET - m2 -
+a) mod 128`` read as a signed 7-bit number, where *a* is that integer part
+before the move. Here *m2* is ``(theta1 + d + lead) mod 1024`` rounded half
+up to a step. The sum ``theta1 + d`` is the second pair's phase without the
+phase applied to it, so the first move is not counted twice, whether or not
+the second pair saw it. The lead is the drift at the unclamped *F* from the
+accumulator that the pair shows to the first clock in which the new *F*
+acts. A pair whose first beat is *k* shows the accumulator of clock
+*c0* + *k* - 6.5, so the lead covers 12.5 clocks for the second pair and
+17.5 clocks for the spare:
+
+- ``lead = floor(25 * d / 32)`` for *D* = 16,
+- ``lead = floor(25 * d / 16)`` for *D* = 8,
+- ``lead = floor(35 * d / 16)`` for the spare,
+
+all in 2^-10 UI. The second move is made whether or not ``ZPS_EN`` is set,
+because acquisition alone cannot pull in the phase of a large offset before
 ``TR_SWITCH``, and it aims at ``TR_ZPS_TARGET``, which is also the
 acquisition detector's target. *S* is then the clock of the second move's
 last step, and acquisition and tracking follow from it as above. Errors
 formed before this *S* + 7 are not used, and the lock detector starts from
 this *S* too.
-
-The estimate is made only on the preamble. ``TR_SWITCH`` must not exceed the
-preamble length, so a pass estimates only when 8 x (*b* + 19) <=
-``TR_SWITCH``, which puts both pairs before ``TR_SWITCH``. A pass that does
-not estimate runs as a pass with a seed of 0.
-
-A timing freeze on a measured beat (see Coasting, counted on the beat
-itself) drops the estimate, so *F* stays at 0 and the loop pulls in the
-offset alone.
-
-- A freeze on beat *b* + 1 or *b* + 2 is known before the first angle, and
-  the pass runs as a pass with a seed of 0. With ``ZPS_EN`` set the first
-  move is still made and *S* follows it. With ``ZPS_EN`` clear *S* is clock
-  *c0* + *b* + 4.
-- A freeze on beat *b* + 17 or *b* + 18 leaves *F* at 0 and makes no second
-  move. *S* is then clock *c0* + *b* + 20 and the schedule follows from it.
 
 A pass that ends before its estimate is complete has used no detector
 error. Its lock state follows the rules of Lock and loss of lock as in any
@@ -791,7 +819,10 @@ lock is declared only by the beat-index rule, when the pass reaches beat
 The estimate is exact for the interpolator's phase only when the
 de-rotation is a multiple of four steps, which holds for a capture whose
 live loop was off after its slew beat. Otherwise *h* can be off by up to
-three steps, about 180 ppm of *F*, which the loop pulls in.
+three steps, about 180 ppm of *F* over 16 beats and twice that over 8,
+which the loop pulls in. The noise on each pair's phase is doubled in *F*
+over 8 beats as well, so the 8-beat distance and the spare are a fallback
+for a short preamble or a frozen pair and not a replacement for 16 beats.
 
 Seed offer
 ~~~~~~~~~~

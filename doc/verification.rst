@@ -1291,7 +1291,12 @@ For this tree we ran the following:
 
 - ``.ci/run`` on a clean clone of commit 7e340bc with an empty home
   folder, pinned to two cores, beside two layouts and the gate-level runs
-  on the other six (CI_RESULT). Later commits change only documents.
+  on the other six (CI_RESULT). Later commits change only documents,
+  apart from the estimate's pair grid and spare below.
+- ``make test-top`` with the estimate's pair grid and spare (104 passed, 10
+  listed known failures), ``make lint``, and ``make mutants`` with
+  ``MUTANT_ROWS`` set to M070 to M077, M079 and M080 (9 killed, M075
+  waived). ``.ci/run``, synthesis and layout were not run on it.
 - ``make test-top`` on the merged tree with the new estimate and
   interpolator table (104 passed, 10 listed known failures), and each new
   test on its own while it was written.
@@ -1861,13 +1866,26 @@ retimed pass without a seed (``crb_tr_drift.v`` and ``crb_tr.v``). Rows M070
 to M073 were first drawn on the earlier estimate and were moved to the
 rewritten lines. M073, M074, M076 and M077 named ``retimed_noseed_next``,
 which became a listed known failure when the replay phase check was added,
-so they now name the whole suite. On the final RTL, M073, M076 and M077
+so they now name the whole suite. On that RTL, M073, M076 and M077
 first survived the whole suite, and three checks were added to
 ``crb_tr_sva`` and ``crb_tr_drift_sva`` from the specification's rules:
 ``a_drift_starts`` (a pass without a seed whose pairs fit below
-``TR_SWITCH`` estimates), ``a_drift_lead`` (the lead is floor(25 *d* / 32)
-of the drift) and ``a_retimed_first_move`` (with ``ZPS_EN`` set, the first
-pair moves the replay phase at once). M075 survives and is waived (see
+``TR_SWITCH`` estimates), ``a_drift_lead`` (the lead of the drift) and
+``a_retimed_first_move`` (with ``ZPS_EN`` set, the first pair moves the
+replay phase at once).
+
+The estimate was then rewritten for the grid of candidate pairs, the 8-beat
+distance and the spare. The line of M078 went with it, so its row left the
+table. ``DRIFT_BEATS`` (M071) now sets the grid through the drift unit's
+``PAIR_BEATS``, and ``tr_drift_wait`` (M072) also selects the measured pair.
+M079 and M080 were added by hand on the second move's aim and the pair
+grid. The checkers follow the new rule: ``a_drift_schedule`` keeps its own
+pair schedule and asserts when the estimate runs, ``a_drift_second_move``
+and ``a_drift_fallback`` assert the second move and the move from the
+spare, ``a_drift_freeze_drops`` asserts that a frozen pair never moves the
+phase, and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the
+lead. The results below are from ``make mutants`` with these ten rows on
+the rewritten RTL. M075 survives and is waived (see
 ``dv/mutants/waivers.tsv``), because the only test that freezes a measured
 pair is a listed known failure.
 
@@ -1881,51 +1899,55 @@ pair is a listed known failure.
      - Test
      - Result
    * - M070
-     - ``crb_tr_drift.v`` 118
+     - ``crb_tr_drift.v`` 241
      - drift not negated, so *F* takes the sign of the drift
      - ``retimed_slip_short_pad``
-     - killed
+     - killed, ``a_drift_freq``
    * - M071
-     - ``crb_tr.v`` 56
-     - second pair 8 beats after the first, scaled as 16
+     - ``crb_tr.v`` 55
+     - candidate grid of 4 beats and pairs 8 beats apart, scaled as 8 and 16
      - ``retimed_slip_short_pad``
-     - killed
+     - killed, ``a_drift_schedule``
    * - M072
      - ``crb_tr.v`` 399
      - schedule starts from the first move, not the second
      - ``retimed_slip_short_pad``
-     - killed
+     - killed, ``a_drift_quiet``
    * - M073
-     - ``crb_tr_drift.v`` 135
+     - ``crb_tr_drift.v`` 264
      - phase lead of the second move with the wrong sign
      - ``test-top``
-     - killed in ``late_seed``, after ``a_drift_lead`` was added
+     - killed in ``tail_zero``
    * - M074
-     - ``crb_tr_drift.v`` 114
+     - ``crb_tr_drift.v`` 237
      - applied phase added to the drift instead of taken off
      - ``test-top``
-     - killed in ``tail_zero``
+     - killed in ``retimed_slip_short_pad``
    * - M075
-     - ``crb_tr_drift.v`` 62
-     - estimate dropped only when both beats of a pair are frozen
+     - ``crb_tr_drift.v`` 93
+     - pair dropped only when both of its beats are frozen
      - ``test-top``
      - survived, waived
    * - M076
-     - ``crb_tr.v`` 224
+     - ``crb_tr.v`` 223
      - fit to ``TR_SWITCH`` inverted
      - ``test-top``
-     - killed in ``late_seed``, after ``a_drift_starts`` was added
+     - killed in ``late_seed``
    * - M077
-     - ``crb_tr.v`` 288
+     - ``crb_tr.v`` 282
      - a pass with ``ZPS_EN`` set taken for one that makes no move
      - ``test-top``
-     - killed in ``retimed_six_defects``, after ``a_retimed_first_move``
-       was added
-   * - M078
-     - ``crb_tr.v`` 363
-     - the move taken from the second pair's angle instead of the first's
-     - ``retimed_lock``
+     - killed in ``retimed_six_defects``
+   * - M079
+     - ``crb_tr_drift.v`` 271
+     - applied phase added to the second move's aim instead of taken off
+     - ``retimed_noseed_ends_early``
      - killed
+   * - M080
+     - ``crb_tr_drift.v`` 154
+     - candidate pairs 16 beats apart instead of 8
+     - ``retimed_slip_short_pad``
+     - killed, ``a_drift_second_move``
 
 Four rows survived their first runs, made before the capture tail was
 added, and each got a test in ``dv/tb/gen_mutants.py``

@@ -41,10 +41,9 @@ module crb_tr (
   localparam SYMBOL_W = CRB_BEAT_IDX_W + SYMBOL_SHIFT;
   localparam FREQ_SUM_W = CRB_TR_ERR_W + 1;
   localparam MOVE_W = CRB_PHASE_W + 1;
-  localparam TAG_W = 3;
+  localparam TAG_W = 2;
   localparam TAG_ACQ = 0;
   localparam TAG_ZPS = 1;
-  localparam TAG_DRIFT = 2;
   localparam ACQ_FREEZE_DELAY = 3;  // preamble DFT and CORDIC
   localparam TRK_FREEZE_DELAY = CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 2;  // and Mueller-Muller sum
   localparam POST_W = 6;
@@ -54,12 +53,11 @@ module crb_tr (
   // Measurement beats of a live sector, after two settling beats.
   localparam [CRB_BEAT_IDX_W-1:0] ZPS_BEAT = 2;
   localparam [CRB_BEAT_IDX_W-1:0] DRIFT_BEATS = 1 << CRB_TR_DRIFT_SHIFT;
-  localparam [CRB_BEAT_IDX_W-1:0] ITP_LEAD = CRB_TR_ITP_LEAD;
 
-  // A pass without a seed estimates only if the beats up to b + 18 lie
-  // below TR_SWITCH.
+  // A pass without a seed estimates only if the beats up to b + 10 lie
+  // below TR_SWITCH, enough for two pairs 8 beats apart.
   localparam DRIFT_END_W = CRB_BEAT_IDX_W + 1;
-  localparam [DRIFT_END_W-1:0] DRIFT_END = {1'b0, DRIFT_BEATS} + 3;
+  localparam [DRIFT_END_W-1:0] DRIFT_END = {1'b0, DRIFT_BEATS >> 1} + 3;
 
   // A live sector whose loss-of-lock threshold has not armed by this beat
   // offers its frequency as a seed only if the integrator sits at its limit.
@@ -211,35 +209,31 @@ module crb_tr (
   // ZERO-PHASE START
   // Two preamble beats are measured: beats 2 and 3 of a live sector, and in
   // a retimed pass the two beats after the recorded slew beat. A retimed
-  // pass without a seed measures a second pair 16 beats later for its
-  // frequency.
+  // pass without a seed measures its pairs where the estimate schedules
+  // them instead.
   wire drift_pending;
-  wire drift_drop;
+  wire tr_drift_wait = drift_pending;
+  wire [CRB_BEAT_IDX_W-1:0] drift_pair_beat;
   wire [CRB_BEAT_IDX_W-1:0] tr_zps_first = tr_retimed_q ? frc_slew_beat + 1'b1 : ZPS_BEAT;
-  wire [CRB_BEAT_IDX_W-1:0] tr_drift_first = tr_zps_first + DRIFT_BEATS;
-  wire [CRB_BEAT_IDX_W-1:0] tr_drift_applied = tr_drift_first - ITP_LEAD;
-  wire tr_drift_record = tr_beat & ~tr_sos &
-      ((tr_beat_index == tr_drift_applied) | (tr_beat_index == tr_drift_applied + 1'b1));
+  wire [CRB_BEAT_IDX_W-1:0] tr_pair_first = tr_drift_wait ? drift_pair_beat : tr_zps_first;
   wire [DRIFT_END_W-1:0] tr_drift_end = {1'b0, frc_slew_beat} + DRIFT_END;
+  wire [CRB_BEAT_IDX_W-1:0] tr_switch_beats = {
+    {(CRB_BEAT_IDX_W - CRB_TR_SWITCH_W + SYMBOL_SHIFT) {1'b0}}, regs_tr_switch[CRB_TR_SWITCH_W-1:SYMBOL_SHIFT]
+  };
   wire tr_drift_fits = tr_drift_end <=
       {{(DRIFT_END_W - CRB_TR_SWITCH_W + SYMBOL_SHIFT) {1'b0}}, regs_tr_switch[CRB_TR_SWITCH_W-1:SYMBOL_SHIFT]};
-  wire tr_meas_first = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first);
-  wire tr_meas_second = tr_beat & ~tr_sos & (tr_beat_index == tr_zps_first + 1'b1);
-  wire tr_drift_meas_first = drift_pending & tr_beat & ~tr_sos & (tr_beat_index == tr_drift_first);
-  wire tr_drift_meas_second = drift_pending & tr_beat & ~tr_sos & (tr_beat_index == tr_drift_first + 1'b1);
+  wire tr_meas_first = tr_beat & ~tr_sos & (tr_beat_index == tr_pair_first);
+  wire tr_meas_second = tr_beat & ~tr_sos & (tr_beat_index == tr_pair_first + 1'b1);
   reg tr_meas_first_s1;
   reg tr_meas_second_s1;
-  reg tr_drift_meas_second_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_meas_first_s1 <= 1'b0;
       tr_meas_second_s1 <= 1'b0;
-      tr_drift_meas_second_s1 <= 1'b0;
     end else begin
-      tr_meas_first_s1 <= tr_meas_first | tr_drift_meas_first;
-      tr_meas_second_s1 <= tr_meas_second | tr_drift_meas_second;
-      tr_drift_meas_second_s1 <= tr_drift_meas_second;
+      tr_meas_first_s1 <= tr_meas_first;
+      tr_meas_second_s1 <= tr_meas_second;
     end
   end
 
@@ -330,7 +324,6 @@ module crb_tr (
   wire [TAG_W-1:0] tr_cordic_tag;
   assign tr_cordic_tag[TAG_ACQ] = tr_acq_beat & ~tr_zps_go;
   assign tr_cordic_tag[TAG_ZPS] = tr_zps_go;
-  assign tr_cordic_tag[TAG_DRIFT] = tr_drift_meas_second_s1;
   wire angle_valid;
   wire [TAG_W-1:0] angle_tag;
   wire [CRB_TR_ANGLE_W-1:0] angle;
@@ -351,21 +344,28 @@ module crb_tr (
 
   // ZERO-PHASE MOVE
   // The measured phase is rounded to the nearest step, and the move to the
-  // target is read as a signed 7-bit number.
-  // The second pair of a pass without a seed moves the phase only while its
-  // estimate stands, and aims ahead by the drift until its new F acts. That
-  // move is made with ZPS_EN clear too, because acquisition alone cannot pull
-  // in the phase of a large offset before TR_SWITCH.
-  wire [CRB_TR_ANGLE_W-1:0] drift_lead;
+  // target is read as a signed 7-bit number. In a pass without a seed only
+  // the estimate's first pair makes this move, never a frozen one.
+  // The estimate's second move is made with ZPS_EN clear too, because
+  // acquisition alone cannot pull in the phase of a large offset before
+  // TR_SWITCH. It sets the replay phase outright, so it takes out the phase
+  // already in the accumulator.
+  wire drift_own;
+  wire drift_accept;
+  wire drift_quit;
+  wire drift_apply;
+  wire [CRB_TR_ANGLE_W-1:0] drift_aim;
+  reg [CRB_PHASE_ACC_W-1:0] tr_itp_acc_q;
   wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
-  wire tr_drift_result = tr_zps_result & angle_tag[TAG_DRIFT] & drift_pending;
-  wire tr_drift_wait = drift_pending;
-  wire tr_move_result = tr_zps_result & ~tr_no_move & (~angle_tag[TAG_DRIFT] | tr_drift_wait);
-  wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = angle + (tr_drift_result ? drift_lead : {CRB_TR_ANGLE_W{1'b0}});
+  wire tr_first_result = tr_zps_result & (~drift_own | drift_accept);
+  wire tr_move_result = (tr_first_result & ~tr_no_move) | drift_apply;
+  wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = drift_apply ? drift_aim : angle;
   wire [CRB_PHASE_W-1:0] tr_zps_phase = tr_zps_angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
       {{(CRB_PHASE_W - 1) {1'b0}}, tr_zps_angle[CRB_TR_ANGLE_W-CRB_PHASE_W-1]};
-  wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase;
-  wire tr_zps_apply_now = tr_move_result & (tr_zps_en | tr_drift_result) & ~tr_held;
+  wire [CRB_PHASE_W-1:0] tr_zps_from = drift_apply ? tr_itp_acc_q[CRB_PHASE_ACC_W-1-:CRB_PHASE_W] :
+      {CRB_PHASE_W{1'b0}};
+  wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase - tr_zps_from;
+  wire tr_zps_apply_now = tr_move_result & (tr_zps_en | drift_apply) & ~tr_held;
 
   wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
       -{tr_zps_diff[CRB_PHASE_W-1], tr_zps_diff} : {1'b0, tr_zps_diff};
@@ -380,8 +380,8 @@ module crb_tr (
   // count starts with the move in the accumulator, so it reaches 1 in the
   // clock before the last step leaves the word register. A pass that waits
   // for its second move starts its schedule from it, or from the clock after
-  // a freeze drops the estimate where no first move follows.
-  wire tr_drift_restart = drift_drop & (tr_drift_meas_second_s1 | ~tr_zps_en);
+  // a freeze ends the estimate.
+  wire tr_drift_restart = drift_quit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,24 +474,32 @@ module crb_tr (
   // The freeze of a measured beat arrives with its registered measure flag.
   wire [CRB_FREQ_W-1:0] drift_freq;
 
-  crb_tr_drift u_drift (
+  crb_tr_drift #(
+      .PAIR_BEATS(DRIFT_BEATS)
+  ) u_drift (
       .clk(clk),
       .rst_n(rst_n),
       .drift_start(tr_sos),
       .drift_stop(tr_eos),
       .drift_enable(tr_retimed_start & ~frc_freq_seed_valid & tr_drift_fits),
+      .drift_first_beat(frc_slew_beat + 1'b1),
+      .drift_switch_beats(tr_switch_beats),
+      .drift_beat(tr_beat & ~tr_sos),
+      .drift_beat_low(tr_beat_index[CRB_TR_DRIFT_SHIFT-2:0]),
       .drift_measured(tr_meas_first_s1 | tr_meas_second_s1),
       .drift_pair_end(tr_meas_second_s1),
       .drift_frozen(frc_freeze[CRB_FREEZE_TIMING]),
-      .drift_record(tr_drift_record),
       .drift_phase(tr_itp_phase),
-      .drift_first(tr_zps_result & ~angle_tag[TAG_DRIFT]),
-      .drift_second(tr_drift_result),
+      .drift_result(tr_zps_result),
       .drift_angle(angle),
       .drift_pending(drift_pending),
-      .drift_drop(drift_drop),
+      .drift_pair_beat(drift_pair_beat),
+      .drift_own(drift_own),
+      .drift_accept(drift_accept),
+      .drift_quit(drift_quit),
+      .drift_apply(drift_apply),
       .drift_freq(drift_freq),
-      .drift_lead(drift_lead)
+      .drift_aim(drift_aim)
   );
 
   // FREQUENCY INTEGRATOR
@@ -517,7 +525,7 @@ module crb_tr (
     end else if (tr_sos) begin
       tr_freq_q <= !tr_retimed_start ? regs_tr_freq :
           frc_freq_seed_valid ? frc_freq_seed : {CRB_FREQ_W{1'b0}};
-    end else if (tr_drift_result) begin
+    end else if (drift_apply) begin
       tr_freq_q <= drift_freq;
     end else begin
       tr_freq_q <= tr_freq_clamped;
@@ -584,7 +592,6 @@ module crb_tr (
   // REPLAY PHASE ACCUMULATOR
   // It runs only between the first and last beat of a retimed pass at the
   // front-end output and is zero otherwise.
-  reg [CRB_PHASE_ACC_W-1:0] tr_itp_acc_q;
   wire [CRB_PHASE_ACC_W-1:0] tr_itp_step = {
     {(CRB_PHASE_ACC_W - CRB_FREQ_W) {tr_freq_q[CRB_FREQ_W-1]}}, tr_freq_q
   };

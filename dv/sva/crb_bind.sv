@@ -257,15 +257,18 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_retimed_start(tr_retimed_start),
     .frc_freq_seed_valid(frc_freq_seed_valid),
     .tr_zps_en(tr_zps_en),
-    .tr_first_angle(tr_zps_result & ~angle_tag[TAG_DRIFT]),
+    .tr_first_angle(tr_first_result),
     .tr_move_result(tr_move_result)
 );
 
 bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .drift_pending(drift_pending),
+    .drift_measure(drift_measure),
+    .drift_measure_long(drift_measure_long),
     .drift_phase_change(drift_phase_change),
+    .drift_clamped(drift_clamped),
+    .drift_measure_spare(drift_measure_spare),
     .drift_lead(drift_lead)
 );
 

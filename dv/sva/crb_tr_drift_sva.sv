@@ -1,33 +1,58 @@
-// Bound checker of the lead that the retimed frequency estimate adds to its second move.
+// Bound checker of the frequency and lead that the retimed frequency estimate forms.
 module crb_tr_drift_sva (
     clk,
     rst_n,
-    drift_pending,
+    drift_measure,
+    drift_measure_long,
     drift_phase_change,
+    drift_clamped,
+    drift_measure_spare,
     drift_lead
 );
 
   `include "crb_defs.vh"
 
+  localparam int FREQ_LIMIT = CRB_TR_FREQ_LIMIT_RETIMED;
+
   input logic clk;
   input logic rst_n;
-  input logic drift_pending;
+  input logic drift_measure;
+  input logic drift_measure_long;
   input logic [CRB_TR_ANGLE_W-1:0] drift_phase_change;
+  input logic [CRB_FREQ_W:0] drift_clamped;
+  input logic drift_measure_spare;
   input logic [CRB_TR_ANGLE_W-1:0] drift_lead;
 
-  // floor(25 d / 32) of the signed drift, which stays inside the angle
-  // width for every 10-bit d
-  function automatic int lead_of(input logic [CRB_TR_ANGLE_W-1:0] change);
+  // -d x 2^9 per 16 beats or -d x 2^10 per 8 beats, within the retimed limit
+  function automatic int freq_of(input logic [CRB_TR_ANGLE_W-1:0] change, input logic long_pair);
+    int rate;
+    rate = -int'($signed(change)) * (long_pair ? 512 : 1024);
+    return (rate > FREQ_LIMIT) ? FREQ_LIMIT : (rate < -FREQ_LIMIT) ? -FREQ_LIMIT : rate;
+  endfunction
+
+  // Drift over 12.5 clocks for the second pair and 17.5 for the spare,
+  // floor(25 d / 32) or floor(35 d / 32), doubled for an 8-beat pair.
+  function automatic int lead_of(input logic [CRB_TR_ANGLE_W-1:0] change, input logic long_pair,
+                                 input logic spare);
     int travel;
-    travel = 25 * int'($signed(change));
+    travel = (spare ? 35 : 25) * int'($signed(change)) * (long_pair ? 1 : 2);
     return (travel >= 0) ? travel / 32 : -((-travel + 31) / 32);
+  endfunction
+
+  function automatic int angle_of(input int value);
+    return ((value % 1024) + 1024) % 1024;
   endfunction
 
   /* verilator lint_off SYNCASYNCNET */
 
+  a_drift_freq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drift_measure |-> int'($signed(drift_clamped)) == freq_of(drift_phase_change, drift_measure_long));
+
   a_drift_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drift_pending |-> int'($signed(drift_lead)) == lead_of(drift_phase_change));
+      drift_measure |->
+      int'(drift_lead) == angle_of(lead_of(drift_phase_change, drift_measure_long, drift_measure_spare)));
 
   /* verilator lint_on SYNCASYNCNET */
 

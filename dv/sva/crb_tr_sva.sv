@@ -36,7 +36,7 @@ module crb_tr_sva (
   localparam int ITP_STEP_MAX = 31;
   localparam int FREQ_LIMIT = CRB_TR_FREQ_LIMIT;
   localparam int FREQ_LIMIT_RETIMED = CRB_TR_FREQ_LIMIT_RETIMED;
-  localparam int PAIR_SPACING = 1 << CRB_TR_DRIFT_SHIFT;
+  localparam int GRID = 1 << (CRB_TR_DRIFT_SHIFT - 1);  // beats between candidate pairs
 
   input logic clk;
   input logic rst_n;
@@ -146,48 +146,124 @@ module crb_tr_sva (
       drift_pending && $past(drift_pending) && $past(drift_pending, 2) && tr_loop_en && $past(tr_loop_en) &&
       !$past(tr_sos) |-> $stable(tr_freq));
 
-  // Both pairs must lie below TR_SWITCH, so the estimate starts only when
-  // beat b + 18 does.
+  // The estimate starts only when two pairs 8 beats apart fit below
+  // TR_SWITCH, which puts beat b + 10 below it.
   a_drift_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(drift_pending) |-> $past(tr_sos) && (int'(frc_slew_beat) + PAIR_SPACING + 3) * 8 <= int'(regs_tr_switch));
+      $rose(drift_pending) |-> $past(tr_sos) && (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch));
 
   // A pass without a seed whose pairs fit below TR_SWITCH estimates.
   a_drift_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_sos && tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
-      (int'(frc_slew_beat) + PAIR_SPACING + 3) * 8 <= int'(regs_tr_switch) |=> drift_pending);
+      (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch) |=> drift_pending);
 
   a_drift_end :
   assert property (@(posedge clk) disable iff (!rst_n) tr_eos |=> !drift_pending);
 
-  // A timing freeze on a measured beat, which arrives in the clock after
-  // the beat, drops the estimate by the second beat after its pair.
-  logic measured_q;
-  logic frozen_seen_q;
-  int beat_after_slew;
-  assign beat_after_slew = int'(tr_beat_index) - int'(frc_slew_beat);
-  wire measured_beat = tr_beat && !tr_sos &&
-      (beat_after_slew == 1 || beat_after_slew == 2 || beat_after_slew == PAIR_SPACING + 1 ||
-       beat_after_slew == PAIR_SPACING + 2);
-  wire drop_due = tr_beat && !tr_sos && (beat_after_slew == 4 || beat_after_slew == PAIR_SPACING + 4);
+  // PAIR SCHEDULE OF THE ESTIMATE
+  // The checker keeps its own schedule. Pairs lie on the 8-beat grid from
+  // b + 1. The first pair is the first one without a frozen beat whose next
+  // grid pair still has a partner below TR_SWITCH. The second pair is 16
+  // beats on if it fits, with the pair between as a spare, and 8 beats on
+  // otherwise. A frozen second pair falls back to an unfrozen spare. The
+  // estimate is applied with the second pair's angle, three clocks after
+  // the pair ends, or at once on a fallback.
+  logic model_active;
+  logic model_have_first;
+  logic model_spare_due;
+  logic model_spare_ok;
+  logic model_frozen_q;
+  logic model_measured_q;
+  logic model_end_q;
+  logic [2:0] model_apply_q;
+  logic [2:0] model_frozen_line_q;
+  int model_next;
+  int switch_beats;
+  assign switch_beats = int'(regs_tr_switch) / 8;
+  wire model_beat = tr_beat && !tr_sos && model_active;
+  wire model_pair_beat = model_beat &&
+      (int'(tr_beat_index) == model_next || int'(tr_beat_index) == model_next + 1);
+  wire model_frozen = model_frozen_q || frc_freeze[CRB_FREEZE_TIMING];
+  wire model_room = model_next + 2 * GRID + 2 <= switch_beats;
+  wire model_last = model_have_first && !model_spare_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      measured_q <= 1'b0;
-      frozen_seen_q <= 1'b0;
+      model_active <= 1'b0;
+      model_have_first <= 1'b0;
+      model_spare_due <= 1'b0;
+      model_spare_ok <= 1'b0;
+      model_frozen_q <= 1'b0;
+      model_measured_q <= 1'b0;
+      model_end_q <= 1'b0;
+      model_apply_q <= '0;
+      model_frozen_line_q <= '0;
+      model_next <= 0;
+    end else if (tr_sos) begin
+      model_active <= tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
+          (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch);
+      model_have_first <= 1'b0;
+      model_spare_due <= 1'b0;
+      model_spare_ok <= 1'b0;
+      model_frozen_q <= 1'b0;
+      model_measured_q <= 1'b0;
+      model_end_q <= 1'b0;
+      model_apply_q <= '0;
+      model_frozen_line_q <= '0;
+      model_next <= int'(frc_slew_beat) + 1;
     end else begin
-      measured_q <= measured_beat;
-      if (tr_sos) begin
-        frozen_seen_q <= 1'b0;
-      end else if (measured_q && frc_freeze[CRB_FREEZE_TIMING] && drift_pending) begin
-        frozen_seen_q <= 1'b1;
+      model_measured_q <= model_pair_beat;
+      model_end_q <= model_beat && int'(tr_beat_index) == model_next + 1;
+      model_apply_q <= {model_apply_q[1:0], 1'b0};
+      model_frozen_line_q <= {model_frozen_line_q[1:0], 1'b0};
+      if (model_end_q) begin
+        model_frozen_q <= 1'b0;
+      end else if (model_measured_q && frc_freeze[CRB_FREEZE_TIMING]) begin
+        model_frozen_q <= 1'b1;
+      end
+      if (model_end_q && model_active) begin
+        model_next <= model_next + GRID;
+        model_frozen_line_q[0] <= model_frozen;
+        if (!model_have_first) begin
+          if (!model_frozen) begin
+            model_have_first <= 1'b1;
+            model_spare_due <= model_room;
+          end else if (!model_room) begin
+            model_active <= 1'b0;
+          end
+        end else if (model_spare_due) begin
+          model_spare_due <= 1'b0;
+          model_spare_ok <= !model_frozen;
+        end else if (!model_frozen) begin
+          model_apply_q[0] <= 1'b1;
+        end else begin
+          model_active <= 1'b0;
+        end
+      end
+      if (model_apply_q[2] || tr_eos) begin
+        model_active <= 1'b0;
       end
     end
   end
 
+  a_drift_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q |-> model_active == drift_pending);
+
+  // The second move is made when the estimate is applied, and a frozen
+  // second pair moves the phase at once only from an unfrozen spare.
+  a_drift_second_move :
+  assert property (@(posedge clk) disable iff (!rst_n) model_apply_q[2] && !tr_sos |-> tr_move_result);
+
+  a_drift_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_end_q && model_active && model_last && model_frozen && !tr_sos |-> tr_move_result == model_spare_ok);
+
+  // A frozen pair never moves the phase. Its angle leaves the CORDIC three
+  // clocks after its pair ends.
   a_drift_freeze_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) frozen_seen_q && drop_due |-> !drift_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_frozen_line_q[2] && !tr_sos && !$past(tr_sos) && !$past(tr_sos, 2) |-> !tr_move_result);
 
   // ZERO-PHASE START OF A RETIMED PASS
   // With ZPS_EN set the first pair's angle moves the replay accumulator at

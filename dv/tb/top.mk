@@ -21,10 +21,10 @@ TOP_SEED := 20261220
 # test that passes fails the run, so the list cannot go stale.
 # retimed_noseed_ppm: every pass delivers every bit right (no unerased wrong
 # bit) and decides the preamble right from TR_SWITCH on, but 2 of the 23
-# passes post loss of lock and erase from it (noseed4 at -1,000 ppm, 15,675
-# bits, and noseed6 at -500 ppm, 4,723 bits), and by the phase half of the
-# rule 3 are not locked (worst excursions 0.122 UI at symbol 391 at -500
-# ppm, 0.106 UI at symbol 7,000 at +500 ppm and 0.105 UI at symbol 576 at
+# passes post loss of lock and erase from it (noseed6 at -500 ppm, 4,723
+# bits, and noseed19 at +1,000 ppm, 15,539 bits), and by the phase half of
+# the rule 3 are not locked (worst excursions 0.122 UI at symbol 391 at -500
+# ppm, 0.106 UI at symbol 7,000 at +500 ppm and 0.113 UI at symbol 568 at
 # +1,000 ppm). The Mueller-Muller detector's zero still moves by a few
 # hundredths of a UI with the interpolator row, which a pass at an offset
 # turns through once per raw-sample slip, and the retimed loop amplifies
@@ -53,20 +53,22 @@ TOP_SEED := 20261220
 # phase at symbol 559 before it settles. The +1,000 ppm pass meets both
 # halves of the rule.
 # retimed_noseed_short_preamble: the six passes whose preamble ends at
-# TR_SWITCH = 8 x (b + 19) deliver every byte and lock, but with a 256-symbol
-# preamble and TR_SWITCH 240 no estimate is made, and the +1,000 ppm pass
-# delivers 5 wrong bits unerased before it posts loss of lock (0.286 UI).
-# retimed_noseed_freeze: a dropout on the first measured pair, frozen by its
-# span, still moves the phase from the dropout's samples and keeps
-# acquisition errors out until about beat b + 11. At 0 ppm from +0.30 UI
-# the pass delivers 437 wrong bits unerased and posts loss of lock. With a
-# freeze on the second pair F stays 0, and the loop alone misses the phase
-# half of the rule (0.124 UI at +500 ppm with a late loss of lock, 0.125 UI
-# at 0 ppm with ZPS_EN clear).
+# TR_SWITCH = 8 x (b + 19) deliver every byte and lock. With a 256-symbol
+# preamble and TR_SWITCH 240 both passes estimate over 8 beats and deliver
+# every bit, but neither meets the phase half of the lock rule. At 0 ppm the
+# 8-beat drift comes out at 26 (about 400 ppm) and the pass swings to 0.147 UI
+# at symbol 520. At +1,000 ppm the worst point is 0.250 UI at symbol 255, on
+# beats that the first move has not reached yet.
+# retimed_noseed_freeze: no pass delivers a wrong bit unerased, and a
+# freeze on the first pair moves the estimate to the next free pairs. With a
+# freeze on the second pair the estimate falls back to the 8-beat spare,
+# whose drift is too noisy for two of the passes. At +500 ppm it comes out
+# at 0 where about 33 is due, and the pass swings to 0.124 UI at symbol 551
+# and posts a late loss of lock. At 0 ppm with ZPS_EN clear it comes out at
+# -40 (about +600 ppm), and the pass swings to 0.151 UI at symbol 448.
 # retimed_noseed_sweep: the checks of retimed_noseed_ppm on 24 passes with
-# seeds of their own at +-500 and +-1,000 ppm. 6 miss the lock rule (0.102
-# to 0.212 UI), and two of them post loss of lock and erase 1,251 and 7,331
-# bits.
+# seeds of their own at +-500 and +-1,000 ppm. 6 miss the lock rule (0.101
+# to 0.212 UI), and one of them posts loss of lock and erases 1,251 bits.
 # live_zps_loop_off: with LOOP_EN = 0 and ZPS_EN = 1 the move is measured at
 # the previous sector's word but added to TR_PHASE, so RB_PHASE lands at 45
 # where 2 or 3 is expected and the 0 ppm sector misses its mark.

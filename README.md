@@ -67,16 +67,13 @@ checkers, and targets ASAP7 at 320 MHz.
 ## Status
 
 Release 1.0 is not declared. Ten top-level tests are listed known failures
-(`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and four of them deliver wrong bits
-without erasure:
+(`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and two of them deliver wrong bits
+without erasure: timing slips that loss of lock declares late or never
+(`slip_declared`, `slip_after_coast`).
 
-- timing slips that loss of lock declares late or never (`slip_declared`,
-  `slip_after_coast`);
-- retimed passes without a seed whose estimate is skipped or frozen
-  (`retimed_noseed_short_preamble`, `retimed_noseed_freeze`).
-
-The other six miss the lock rule or a sector in retimed passes at large
-offsets and with the timing loop off (see the known issues). The FDTS lane
+The other eight miss the lock rule or a sector in retimed passes at large
+offsets, on a short or frozen preamble estimate and with the timing loop
+off (see the known issues). The FDTS lane
 and context offset miss setup when laid out alone (see Layout).
 
 ## Running
@@ -152,11 +149,11 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (finding 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 81.2 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
-| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves; 2 post loss of lock (15,675 and 4,723 bits erased), and 3 stray 0.105 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
-| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 18 of 24 locked; 6 stray 0.102 to 0.212 UI, two of them with loss of lock (1,251 and 7,331 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
+| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves; 2 post loss of lock (4,723 and 15,539 bits erased), and 3 stray 0.106 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
+| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 18 of 24 locked; 6 stray 0.101 to 0.212 UI, one of them with loss of lock (1,251 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | no sync miss and no unerased wrong bit, 3 of 6 locked; two start tracking 0.35 and 0.36 UI off with 1 and 3 preamble decision errors, a listed known failure | `make test-top-retimed_noseed_zps_off` |
-| Retimed passes without a seed on the shortest preamble that lets them estimate, and on a 256-symbol preamble that does not | every byte, lock | the six estimating passes deliver every byte and lock; at 256 symbols the +1,000 ppm pass delivers 5 wrong bits unerased and posts loss of lock, a listed known failure | `make test-top-retimed_noseed_short_preamble` |
-| Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | 2 of 5 locked; a freeze on the first pair at 0 ppm gives 437 wrong bits unerased, a listed known failure | `make test-top-retimed_noseed_freeze` |
+| Retimed passes without a seed on the shortest preamble that lets them estimate, and on a 256-symbol preamble that does not | every byte, lock | the six passes with 16 beats between their pairs deliver every byte and lock; at 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
+| Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 3 of 5 locked; the two passes that fall back to the 8-beat spare miss the phase half (0.124 UI at +500 ppm with a late loss of lock, 0.151 UI at 0 ppm with `ZPS_EN` = 0), a listed known failure | `make test-top-retimed_noseed_freeze` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, whole-symbol steps and steps inside a freeze are never declared (313 to 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
@@ -327,20 +324,19 @@ Features and targets that are not met:
   freeze disarms the threshold rule (313 to 841 wrong bits unerased). A
   bound on the errors after a coast was tried and rejected, because harmless
   coasts in retimed replays also stay unarmed (review row 56).
-- A retimed pass without a seed can deliver wrong bits unerased when its
-  estimate is skipped or frozen. With a 256-symbol preamble and
-  `TR_SWITCH` 240 no estimate is made, and the +1,000 ppm pass delivers 5
-  wrong bits unerased before it posts loss of lock
-  (`retimed_noseed_short_preamble`). A dropout on the first measured pair
-  still moves the phase from the dropout's samples, and at 0 ppm from
-  +0.30 UI the pass delivers 437 wrong bits unerased
-  (`retimed_noseed_freeze`). Both are listed known failures (review rows
-  57 and 58).
+- A retimed pass without a seed whose estimate has only 8 beats between
+  its pairs can miss the phase half of the lock rule, because the noise on
+  each pair's phase weighs twice as much in its *F* as over 16 beats. With a 256-symbol preamble and `TR_SWITCH` 240 the 0 ppm pass
+  strays 0.147 UI, and the +1,000 ppm pass 0.250 UI on beats that its first
+  move has not yet reached (`retimed_noseed_short_preamble`). With a freeze
+  on the second pair the spare gives 0.124 UI at +500 ppm and 0.151 UI at
+  0 ppm (`retimed_noseed_freeze`). No pass of either test delivers a wrong
+  bit unerased. Both are listed known failures (review rows 57 and 58).
 - Retimed passes at large offsets do not all meet the lock rule. Every
   pass of `retimed_noseed_ppm` delivers every bit right, but 2 of 23 post
-  loss of lock and erase from there, and 3 more stray 0.105 to 0.122 UI
+  loss of lock and erase from there, and 3 more stray 0.106 to 0.122 UI
   from their settled phase. `retimed_noseed_sweep` (24 more passes) has 6
-  that miss the rule, two of them with loss of lock. `retimed_seed_kept`
+  that miss the rule, one of them with loss of lock. `retimed_seed_kept`
   starts from a seed of half the offset and stays 0.130 to 0.153 UI off
   after `TR_SWITCH`, and `retimed_noseed_next` strays 0.129 UI at
   -1,000 ppm. With `ZPS_EN` = 0, 3 of 6 passes of `retimed_noseed_zps_off`
