@@ -830,29 +830,45 @@ listed known failures.
        and
        ``a_lol_threshold`` in the timing checker.
    * - 57
-     - A retimed pass without a seed whose ``TR_SWITCH`` is below
-       8 x (*b* + 19) makes no estimate and runs from *F* = 0, and the
-       specification still promised lock at any offset up to 1,000 ppm.
-       With a 256-symbol preamble and ``TR_SWITCH`` 240 the +1,000 ppm pass
-       delivers 5 wrong bits unerased before it posts loss of lock.
+     - A retimed pass without a seed whose ``TR_SWITCH`` was below
+       8 x (*b* + 19) made no estimate and ran from *F* = 0. With a
+       256-symbol preamble and ``TR_SWITCH`` 240 the +1,000 ppm pass
+       delivered 5 wrong bits unerased before it posted loss of lock.
      - High (wrong bits on a retry)
-     - Open. The lock promise can be limited to passes that estimate, or
-       the estimate can use a shorter spacing.
+     - In part. Where 16 beats between the pairs do not fit below
+       ``TR_SWITCH``, the pairs are 8 beats apart (an estimate needs
+       8 x (*b* + 11) <= ``TR_SWITCH``), with *F* and the lead scaled to
+       the shorter distance. Both 256-symbol passes now deliver every byte,
+       but they miss the phase half of the lock rule. The noise of each
+       pair's phase weighs twice as much over 8 beats, and at +1,000 ppm the
+       worst point lies on beats that the first move has not reached. The
+       estimate is applied in the clock its angle arrives, because one or
+       two pipeline clocks cost the -1,000 ppm pass a wrong bit in a
+       scratch run.
      - ``make test-top`` (``retimed_noseed_short_preamble``, a listed
-       known failure).
+       known failure), ``a_drift_schedule`` and ``a_drift_fallback`` in
+       the timing checker, mutants M079 and M080.
    * - 58
      - A dropout on the first measured pair, frozen by its span, still
-       moves the phase from the dropout's samples, and the freeze keeps
+       moved the phase from the dropout's samples, and the freeze kept
        acquisition errors out until about beat *b* + 11. At 0 ppm from
-       +0.30 UI the pass delivers 437 wrong bits unerased and posts loss of
-       lock, 405 with no move at all. With a freeze on the second pair
-       *F* stays 0, and the loop alone misses the phase half of the rule
-       (0.124 UI at +500 ppm with a late loss of lock).
+       +0.30 UI the pass delivered 437 wrong bits unerased and posted loss
+       of lock. With a freeze on the second pair *F* stayed 0, and the loop
+       alone missed the phase half of the rule (0.124 UI at +500 ppm with a
+       late loss of lock).
      - High (wrong bits on a retry)
-     - Open. No move from a frozen pair, and acquisition time after the
-       holdoff, are the candidates.
+     - In part. Candidate pairs lie every 8 beats from *b* + 1. The first
+       pair is the first candidate with no frozen beat, and only it makes
+       the zero-phase-start move, so a frozen pair never moves the phase.
+       A frozen second pair falls back to the spare pair between the two,
+       over 8 beats. The second move sets the replay phase outright, so the
+       first move is never counted twice. No pass delivers a wrong bit
+       unerased now, but the two passes that fall back to the spare miss
+       the phase half of the rule. A seeded pass, or one without room to
+       estimate, still makes its first move from a frozen first pair.
      - ``make test-top`` (``retimed_noseed_freeze``, a listed known
-       failure).
+       failure), ``a_drift_freeze_drops`` in the timing checker. Mutant
+       M075 stays waived while its test is listed.
    * - 59
      - With ``LOOP_EN`` = 0 and ``ZPS_EN`` = 1 the zero-phase-start move was
        measured on beats sampled with the previous sector's word but added
