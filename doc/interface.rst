@@ -1323,13 +1323,15 @@ Replay passes
   sector status.
 - A read gate that rises during a pass pre-empts it. The pass stops reading
   the buffer and its stream into the front end ends with the beat of that
-  clock (a one-beat sector when no beat had entered yet). The live sector
-  starts after the minimum gap and reports a late start. If the pass was
-  not yet complete, its status has ``SECT_STATUS.ABORT`` set, its request
-  becomes pending again in the clock after that status is posted, and the
-  pass runs again from captured beat 0. Until then the request is running,
-  so ``REPLAY_PENDING`` is low. If the pass was complete, only its pad reads
-  stop and nothing becomes pending.
+  clock. When no beat had entered yet, that beat is a one-beat sector of
+  zero codes with no full-scale flag. No fault detector judges it, so it
+  sets no fault kind, span, erasure or freeze, and its status is not counted
+  in ``CNT_FAULT``. The live sector starts after the minimum gap and reports
+  a late start. If the pass was not yet complete, its status has
+  ``SECT_STATUS.ABORT`` set, its request becomes pending again in the clock
+  after that status is posted, and the pass runs again from captured beat 0.
+  Until then the request is running, so ``REPLAY_PENDING`` is low. If the
+  pass was complete, only its pad reads stop and nothing becomes pending.
 
 Each accepted REPLAY therefore ends in exactly one complete pass of the
 captured beats in order, or in a reported cancellation, and every partial

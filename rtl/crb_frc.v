@@ -205,6 +205,7 @@ module crb_frc (
   wire rpl_beat;
   wire rpl_eos;
   wire rpl_busy;
+  wire rpl_blank;
   wire [CRB_TAG_W-1:0] rpl_tag;
   wire rpl_sos;
   wire capt_write;
@@ -238,6 +239,7 @@ module crb_frc (
   wire [CRB_SPANS-1:0] flt_rec_valid;
   wire flt_span_overflow;
   reg rpl_span_q;
+  reg rpl_blank_q;
 
   wire [CRB_SPANS*CRB_SPAN_KINDS_W-1:0] flt_rec_kinds;
   wire [CRB_SPAN_COUNT_W-1:0] flt_rec_count;
@@ -258,6 +260,7 @@ module crb_frc (
       .regs_alt_span(regs_alt_span),
       .frc_sb(frc_sb),
       .frc_rpl_span(rpl_span_q),
+      .frc_rpl_blank(rpl_blank_q),
       .sfe_sb(sfe_sb),
       .sfe_fullscale(sfe_fullscale),
       .sfe_envelope(sfe_envelope),
@@ -383,6 +386,7 @@ module crb_frc (
       .flt_span_overflow(flt_span_overflow),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
+      .sfe_first(sfe_sb[CRB_SB_VALID] && sfe_sb[CRB_SB_SOS]),
       .tr_slew_done(tr_slew_done),
       .tr_seed_take(tr_seed_take),
       .tr_freq(tr_freq),
@@ -408,6 +412,7 @@ module crb_frc (
       .rpl_sos(rpl_sos),
       .rpl_eos(rpl_eos),
       .rpl_busy(rpl_busy),
+      .rpl_blank(rpl_blank),
       .rpl_tag(rpl_tag),
       .frc_pass_start(frc_pass_start),
       .frc_pass_retimed(frc_pass_retimed),
@@ -494,8 +499,13 @@ module crb_frc (
   assign ram_addr = capt_we ? capt_addr : read_addr;
 
   // REPLAY BEAT INTO THE FRONT END
+  // The close of a pass cut before its first beat has no interpolator beat
+  // behind it, so it carries zero codes.
   always @(posedge clk) begin
-    if (rpl_beat) begin
+    if (rpl_blank) begin
+      frc_rpl_data <= {CRB_RPL_BUS_W{1'b0}};
+      frc_rpl_fullscale <= {CRB_LANES{1'b0}};
+    end else if (rpl_beat) begin
       frc_rpl_data <= itp_data;
       frc_rpl_fullscale <= itp_fullscale;
     end
@@ -505,9 +515,11 @@ module crb_frc (
     if (!rst_n) begin
       frc_rpl_retimed <= 1'b0;
       rpl_span_q <= 1'b0;
+      rpl_blank_q <= 1'b0;
     end else begin
       frc_rpl_retimed <= rpl_beat && frc_pass_retimed;
-      rpl_span_q <= rpl_beat && itp_span;
+      rpl_span_q <= rpl_beat && !rpl_blank && itp_span;
+      rpl_blank_q <= rpl_blank;
     end
   end
 

@@ -42,6 +42,7 @@ module crb_frc_buf #(
     flt_span_overflow,
     tr_lock,
     tr_lol,
+    sfe_first,
     tr_slew_done,
     tr_seed_take,
     tr_freq,
@@ -67,6 +68,7 @@ module crb_frc_buf #(
     rpl_sos,
     rpl_eos,
     rpl_busy,
+    rpl_blank,
     rpl_tag,
     frc_pass_start,
     frc_pass_retimed,
@@ -139,6 +141,7 @@ module crb_frc_buf #(
   input wire flt_span_overflow;
   input wire tr_lock;
   input wire tr_lol;
+  input wire sfe_first;  // first beat of a sector at the front-end output
   input wire tr_slew_done;
   input wire tr_seed_take;  // the live integrator is taken as the seed now
   input wire [FREQ_W-1:0] tr_freq;
@@ -164,6 +167,7 @@ module crb_frc_buf #(
   output wire rpl_sos;
   output wire rpl_eos;
   output wire rpl_busy;  // a pass owns the front-end input
+  output wire rpl_blank;  // one-beat close of a pass cut before its first beat
   output wire [CRB_TAG_W-1:0] rpl_tag;
   output reg frc_pass_start;
   output reg frc_pass_retimed;
@@ -202,6 +206,7 @@ module crb_frc_buf #(
   reg cap_lock_req;  // LOCK or REPLAY accepted for this capture
   reg cap_rpl_req;  // REPLAY accepted for this capture
   reg cap_lol;  // loss of lock seen during the capture
+  reg cap_tr_own;  // timing recovery has taken the capture's first beat
   reg cap_lock_lost;  // lock state at the last beat
   reg cap_slew_seen;
   reg [IDX_W-1:0] cap_slew;
@@ -293,7 +298,11 @@ module crb_frc_buf #(
   wire cap_end = (cap_last && !cap_wait) || cap_release;
   wire cap_req_any = cap_lock_req || cap_rpl_req || lock_cap || replay_cap;
   wire [IDX_W-1:0] cap_total = cap_release ? cap_count : cap_index + IDX_ONE;
-  wire cap_lock_lost_now = (cap_lol && !cap_start_now) || tr_lol || !tr_lock;
+
+  // Timing recovery shows the loss of lock of the sector before until this
+  // sector's first beat reaches it, so tr_lol counts only after that.
+  wire cap_tr_lol = tr_lol && cap_tr_own && !cap_start_now;
+  wire cap_lock_lost_now = (cap_lol && !cap_start_now) || cap_tr_lol || !tr_lock;
 
   // Span records come a few clocks after the last beat, to the capture while
   // it waits and to the held sector after that.
@@ -387,11 +396,12 @@ module crb_frc_buf #(
   wire pass_retimed_pick = (regs_alt_tr_mode == CRB_TR_MODE_RETIMED) ||
       ((regs_alt_tr_mode == CRB_TR_MODE_AUTO) && held_lock_lost);
 
-  assign rpl_beat = pass_out || pass_empty_close;
-  assign rpl_sos  = pass_sos || pass_empty_close;
-  assign rpl_eos  = rpl_beat && (itp_eos || pass_preempt);
-  assign rpl_busy = rpl_run;
-  assign rpl_tag  = held_tag;
+  assign rpl_beat  = pass_out || pass_empty_close;
+  assign rpl_sos   = pass_sos || pass_empty_close;
+  assign rpl_eos   = rpl_beat && (itp_eos || pass_preempt);
+  assign rpl_busy  = rpl_run;
+  assign rpl_blank = pass_empty_close;
+  assign rpl_tag   = held_tag;
 
   // STATUS OF A REPLAY PASS
   wire verdict = sync_done && sync_replay && rpl_wait;
@@ -414,6 +424,7 @@ module crb_frc_buf #(
       cap_lock_req <= 1'b0;
       cap_rpl_req <= 1'b0;
       cap_lol <= 1'b0;
+      cap_tr_own <= 1'b0;
       cap_lock_lost <= 1'b0;
       cap_slew_seen <= 1'b0;
       cap_slew <= {IDX_W{1'b0}};
@@ -466,6 +477,7 @@ module crb_frc_buf #(
         cap_lock_req <= 1'b0;
         cap_rpl_req <= 1'b0;
         cap_lol <= 1'b0;
+        cap_tr_own <= 1'b0;
         cap_slew_seen <= 1'b0;
         cap_slew <= {IDX_W{1'b0}};
         cap_slew_live <= seq_live;
@@ -476,9 +488,12 @@ module crb_frc_buf #(
         cap_span_valid <= {CRB_SPANS{1'b0}};
         buf_invalid <= 1'b0;
       end
+      if (sfe_first && cap_active) begin
+        cap_tr_own <= 1'b1;
+      end
       if (capt_beat) begin
         cap_count <= cap_index + IDX_ONE;
-        if (tr_lol) begin
+        if (cap_tr_lol) begin
           cap_lol <= 1'b1;
         end
       end
@@ -551,7 +566,7 @@ module crb_frc_buf #(
       end
       if (cap_end) begin
         held_valid <= 1'b1;
-        held_locked <= cap_lock_req || lock_cap || replay_cap;
+        held_locked <= (cap_lock_req && !release_ok) || lock_cap || replay_cap;
         held_decided <= 1'b0;
         held_tag <= cap_start_now ? seq_tag : cap_tag;
         held_start <= cap_start_now ? capt_open_addr : cap_start;

@@ -14,6 +14,7 @@ module crb_frc_fault (
     regs_alt_span,
     frc_sb,
     frc_rpl_span,
+    frc_rpl_blank,
     sfe_sb,
     sfe_fullscale,
     sfe_envelope,
@@ -85,6 +86,7 @@ module crb_frc_fault (
   input wire [CRB_ALT_SPAN_W-1:0] regs_alt_span;
   input wire [CRB_SB_W-1:0] frc_sb;  // beat entering the front end
   input wire frc_rpl_span;  // replay beat inside a recorded span, with frc_sb
+  input wire frc_rpl_blank;  // zero-code close of a pass cut before its first beat, with frc_sb
   input wire [CRB_SB_W-1:0] sfe_sb;
   input wire [CRB_LANES-1:0] sfe_fullscale;
   input wire [CRB_FE_ENV_W-1:0] sfe_envelope;
@@ -164,23 +166,30 @@ module crb_frc_fault (
   wire frc_flt_replay = sfe_sb[CRB_SB_REPLAY];
   wire frc_flt_entry_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS];
 
-  // REPLAY SPAN FLAG
-  // The flag enters with the beat at the front-end input and is delayed
-  // here by the front-end latency to meet the beat's measures.
+  // REPLAY SPAN AND BLANK FLAGS
+  // The flags enter with the beat at the front-end input and are delayed
+  // here by the front-end latency to meet the beat's measures. No detector
+  // judges a blank beat, because its measures come from no captured code.
   reg [CRB_SFE_LATENCY-1:0] frc_flt_span_line;
+  reg [CRB_SFE_LATENCY-1:0] frc_flt_blank_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frc_flt_span_line <= {CRB_SFE_LATENCY{1'b0}};
+      frc_flt_span_line  <= {CRB_SFE_LATENCY{1'b0}};
+      frc_flt_blank_line <= {CRB_SFE_LATENCY{1'b0}};
     end else begin
       frc_flt_span_line <= {
         frc_flt_span_line[CRB_SFE_LATENCY-2:0], frc_rpl_span & frc_sb[CRB_SB_VALID]
       };
+      frc_flt_blank_line <= {
+        frc_flt_blank_line[CRB_SFE_LATENCY-2:0], frc_rpl_blank & frc_sb[CRB_SB_VALID]
+      };
     end
   end
 
+  wire frc_flt_judge = frc_flt_valid & ~frc_flt_blank_line[CRB_SFE_LATENCY-1];
   wire frc_flt_span_en = frc_cfg_alt_span_q[CRB_ALT_SPAN_EN];
-  wire frc_flt_span = frc_flt_valid & frc_flt_replay & frc_flt_span_en &
+  wire frc_flt_span = frc_flt_judge & frc_flt_replay & frc_flt_span_en &
       frc_flt_span_line[CRB_SFE_LATENCY-1];
 
   // SATURATION
@@ -222,7 +231,7 @@ module crb_frc_fault (
   wire frc_sat_reached_open = frc_sat_need_on & (frc_sat_met_q | (frc_sat_full_ext >= frc_sat_short_q));
   wire frc_sat_reached = frc_sat_new_window ? frc_sat_reached_fresh : frc_sat_reached_open;
   wire frc_sat_prev = frc_flt_sos ? 1'b0 : frc_sat_new_window ? frc_sat_reached_q : frc_sat_prev_q;
-  wire frc_sat_active = frc_flt_valid & (frc_sat_reached | frc_sat_prev);
+  wire frc_sat_active = frc_flt_judge & (frc_sat_reached | frc_sat_prev);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,7 +257,7 @@ module crb_frc_fault (
   reg frc_ta_q;  // asperity state after the last beat
 
   wire frc_ta_prev = frc_ta_q & ~frc_flt_sos;
-  wire frc_ta_active = frc_flt_valid & (frc_ta_prev ? ~frc_ta_below : frc_ta_above);
+  wire frc_ta_active = frc_flt_judge & (frc_ta_prev ? ~frc_ta_below : frc_ta_above);
   wire frc_ta_raise = frc_ta_active & ~frc_ta_prev;
 
   always @(posedge clk or negedge rst_n) begin
@@ -275,7 +284,7 @@ module crb_frc_fault (
   // known from the registers before its envelope compare is done.
   wire [DROP_TIME_W-1:0] frc_drop_run_more_q = (frc_drop_run_q == RUN_MAX) ? RUN_MAX : frc_drop_run_q + RUN_ONE;
   wire frc_drop_due = frc_flt_sos ? (RUN_ONE >= frc_drop_need) : (frc_drop_run_more_q >= frc_drop_need);
-  wire frc_drop_active = frc_flt_valid & frc_drop_low & frc_drop_due;
+  wire frc_drop_active = frc_flt_judge & frc_drop_low & frc_drop_due;
   wire frc_drop_prev = frc_flt_valid & (frc_drop_run_base >= frc_drop_need);
   wire frc_drop_raise = frc_drop_active & ~frc_drop_prev;
 
@@ -297,7 +306,7 @@ module crb_frc_fault (
   reg frc_lol_open_q;
   reg [TAIL_W-1:0] frc_lol_tail_q;  // clocks left after the last beat
 
-  wire frc_lol_active = frc_flt_valid & ~frc_flt_sos & tr_lol;
+  wire frc_lol_active = frc_flt_judge & ~frc_flt_sos & tr_lol;
   wire frc_lol_seen = frc_lol_seen_q | tr_lol;
   wire frc_lol_close = frc_lol_open_q & (frc_flt_sos | (frc_lol_tail_q == TAIL_ONE));
 

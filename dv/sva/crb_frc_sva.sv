@@ -12,6 +12,8 @@ module crb_frc_sva (
     input logic [7:0] regs_cmd_tag,
     input logic [4:0] regs_flt_autolock,
     input logic [1:0] regs_alt_tr_mode,
+    input logic tr_lock,
+    input logic tr_lol,
     input logic tr_slew_done,
     input logic [6:0] tr_phase_word,
     input logic tr_seed_take,
@@ -26,8 +28,14 @@ module crb_frc_sva (
     input logic dec_replay,
     input logic dec_abort,
     input logic itp_raw_ready,
+    input logic itp_valid,
     input logic [47:0] frc_adc_data,
     input logic [13:0] frc_sb,
+    input logic [13:0] sfe_sb,
+    input logic [63:0] frc_rpl_data,
+    input logic [7:0] frc_rpl_fullscale,
+    input logic [3:0] flt_active,  // detectors on the beat at the front-end output
+    input logic flt_span,
     input logic frc_drained,
     input logic frc_late_event,
     input logic frc_in_sector,
@@ -677,6 +685,71 @@ module crb_frc_sva (
 
   a_pass_progress :
   assert property (@(posedge clk) disable iff (!rst_n) pass_wait |-> pass_age <= pass_limit);
+
+  // LOCK_LOST OF A CAPTURE
+  // Timing recovery restarts tr_lol when a sector's first beat leaves the
+  // front end, so a loss of lock it shows before that belongs to the sector
+  // before and never reaches the capture.
+  logic lol_own;  // the capture's first beat has left the front end
+  logic lol_seen;
+  logic lol_last;  // the rule as it stood at the capture's last beat
+  wire sfe_first = sfe_sb[CRB_SB_VALID] && sfe_sb[CRB_SB_SOS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lol_own  <= 1'b0;
+      lol_seen <= 1'b0;
+      lol_last <= 1'b0;
+    end else begin
+      if (capt_beat && capt_first) begin
+        lol_own  <= 1'b0;
+        lol_seen <= 1'b0;
+      end else begin
+        if (sfe_first) lol_own <= 1'b1;
+        if (capt_beat && lol_own && tr_lol) lol_seen <= 1'b1;
+      end
+      if (capt_beat && eos) begin
+        lol_last <= ((lol_seen || (lol_own && tr_lol)) && !capt_first) || !tr_lock;
+      end
+    end
+  end
+
+  a_capture_lock_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) take_after |-> frc_capt_lock_lost == lol_last);
+
+  // COMMAND IN THE CLOCK A CAPTURE COMPLETES
+  // It applies to the capture, so a RELEASE withdraws the capture's LOCK.
+  wire release_taken = regs_cmd_valid && (regs_cmd_op == CRB_CMD_RELEASE) &&
+      !frc_buf_err[CRB_BUF_ERR_BUSY];
+
+  a_release_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) held_take && release_taken |=> !frc_tag_skip);
+
+  c_release_at_take :
+  cover property (@(posedge clk) disable iff (!rst_n) held_take && release_taken);
+
+  // CLOSE OF A PASS CUT BEFORE ITS FIRST BEAT
+  // The one-beat sector carries zero codes, and no detector judges it. A
+  // first beat that the interpolator offers in the clock of the read gate
+  // is a real beat.
+  logic itp_valid_q;
+  wire blank_beat = valid && replay && sos && frc_preempt && !itp_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) itp_valid_q <= 1'b0;
+    else itp_valid_q <= itp_valid;
+  end
+
+  a_blank_codes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_beat |-> frc_rpl_data == '0 && frc_rpl_fullscale == '0);
+
+  a_blank_no_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_beat |-> ##CRB_SFE_LATENCY flt_active == '0 && !flt_span);
+
+  c_blank_close :
+  cover property (@(posedge clk) disable iff (!rst_n) blank_beat);
 
   c_replay_done :
   cover property (@(posedge clk) disable iff (!rst_n) frc_replay_done && pass_all);
