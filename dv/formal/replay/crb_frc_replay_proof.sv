@@ -33,6 +33,7 @@ module crb_frc_replay_proof #(
     input logic frame_done,  // the framing stage delivers the pass's last data beat
     input logic tr_lock,
     input logic tr_lol,
+    input logic sfe_first,  // a sector's first beat leaves the front end
     input logic tr_slew_done,
     input logic tr_seed_take,
     input logic [FREQ_W-1:0] tr_freq,
@@ -82,7 +83,7 @@ module crb_frc_replay_proof #(
   logic drained, late_event, in_sector, gap_met;
   logic tag_skip;
   logic [CRB_TAG_W-1:0] skip_tag;
-  logic rpl_beat, rpl_sos, rpl_eos, rpl_busy;
+  logic rpl_beat, rpl_sos, rpl_eos, rpl_busy, rpl_blank;
   logic [CRB_TAG_W-1:0] rpl_tag;
   logic itp_valid, itp_sos, itp_eos;
   logic sync_done, sync_replay, sync_abort;
@@ -186,6 +187,7 @@ module crb_frc_replay_proof #(
       .flt_span_overflow(1'b0),
       .tr_lock(tr_lock),
       .tr_lol(tr_lol),
+      .sfe_first(sfe_first),
       .tr_slew_done(tr_slew_done),
       .tr_seed_take(tr_seed_take),
       .tr_freq(tr_freq),
@@ -211,6 +213,7 @@ module crb_frc_replay_proof #(
       .rpl_sos(rpl_sos),
       .rpl_eos(rpl_eos),
       .rpl_busy(rpl_busy),
+      .rpl_blank(rpl_blank),
       .rpl_tag(rpl_tag),
       .frc_pass_start(pass_start),
       .frc_pass_retimed(pass_retimed),
