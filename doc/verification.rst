@@ -596,6 +596,32 @@ part of the suite:
      - reset values, writable bits and byte strobes of ``TR_LOCK``,
        ``ALT_TR_MODE``, ``ALT_TR_GAIN_ACQ``, ``ALT_TR_GAIN_TRK`` and
        ``ALT_SPAN``, their commit, and the new status bits clear at reset
+   * - ``buf_lol_carry``
+     - closed loops, 400-byte sectors, ``FLT_AUTOLOCK`` without the
+       loss-of-lock kind, automatic ``ALT_TR_MODE``: a clean sector B
+       captured after a sector A that lost lock at a 4 UI ramp, at the
+       minimum gap and after A's status (A held with ``LOCK_LOST``), has
+       ``LOCKED``, ``LOCK_LOST`` clear and a held replay with every bit
+       right. Controls: A clean (the same), and B losing lock itself
+       (``LOCK_LOST`` and a retimed replay)
+   * - ``release_at_capture_end``
+     - a LOCK during a capture and a RELEASE swept over nine clocks around
+       the capture end: every case Held with no ``BUF_ERR`` and no
+       command error counted. Control: the LOCK alone ends Locked
+   * - ``lock_at_capture_start``
+     - a LOCK of the held sector swept over nine clocks around the start of
+       the next capture: every case Locked with the held sector's tag, no
+       ``BUF_ERR``, and a LOCK of the new sector's tag rejected
+
+The last three tests are written by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``).
+The specification does not give the clock in which a command reaches the
+buffer, only that ``BUF_ERR`` is set for the next read, which leaves the
+clock of the write's access phase or the one after it. The two command
+races therefore sweep the write so that the edge that registers it falls
+from four clocks before to four clocks after the start of the race clock.
+Whichever of the two clocks the command takes, the race clock and two
+clocks on either side of it are reached. Every case of a sweep has the
+same expected outcome.
 
 The fault tests with the loops off take their expected decoder beats, fault
 kinds and status from the model's fault detectors (``fault_model.py``:
@@ -1532,8 +1558,8 @@ These cases have no test yet, although their features are built:
   ``LOOP_EN`` = 0;
 
 - replay: a fault detected in the last beats of a sector with the next one
-  at the gap (the sync-miss form runs), ``BUF_CMD`` in the clock a capture
-  ends.
+  at the gap (the sync-miss form runs), and a write-one-to-clear of
+  ``IRQ_STATUS`` in the clock the hardware sets the same bit.
 
 Mutants
 -------

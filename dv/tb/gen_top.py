@@ -1292,6 +1292,10 @@ import gen_slipdecl  # noqa: E402
 
 gen_slipdecl.register(globals())
 
+import gen_races  # noqa: E402
+
+gen_races.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables

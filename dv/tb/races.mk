@@ -1,0 +1,3 @@
+# REPLAY BUFFER RACE TESTS
+# Written by dv/tb/gen_races.py into the top-level suite.
+TOP_TESTS += buf_lol_carry release_at_capture_end lock_at_capture_start
