@@ -1315,6 +1315,10 @@ import gen_coast  # noqa: E402
 
 gen_coast.register(globals())
 
+import gen_races  # noqa: E402
+
+gen_races.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
