@@ -907,3 +907,37 @@ listed known failures.
        build failure is recorded as no-build. Rows M073 to M077 name
        ``test-top``.
      - ``make mutants``.
+   * - 62
+     - Sector A declares loss of lock and is not auto-locked, and sector B
+       right after it locks and is captured. B's first beats were taken
+       while ``tr_lol`` still showed A's loss, so B's
+       ``BUF_STATUS.LOCK_LOST`` read 1, and with the automatic
+       ``ALT_TR_MODE`` its retry ran retimed instead of held.
+     - Medium (a wrong retry mode and status)
+     - The capture counts ``tr_lol`` only from its own first beat at the
+       front-end output on. This relies on the minimum gap, which keeps any
+       other sector's first beat out of the front end meanwhile.
+     - ``make test-top`` (``buf_lol_carry``), ``a_capture_lock_lost`` in
+       the replay checker, mutant M082.
+   * - 63
+     - LOCK during a capture, then a RELEASE that reaches the buffer in the
+       clock the capture ends, or in the clock a waiting capture completes
+       when the older sector's status is posted. The sector stayed Locked
+       with no ``BUF_ERR``, so firmware took the buffer for released and
+       captures stopped.
+     - Medium (captures stop until another command)
+     - An accepted RELEASE in that clock withdraws the capture's LOCK, so
+       the sector becomes Held, as the race table gives.
+     - ``make test-top`` (``release_at_capture_end``, a sweep of the
+       RELEASE over nine clocks around the capture end, and
+       ``lock_at_capture_start``), ``a_release_at_take``, mutant M083.
+   * - 64
+     - A pass pre-empted before its first beat closes with one beat, which
+       repeated the last interpolator output. After a pass with a dropout
+       and a one-beat dropout setting that beat posted the dropout kind
+       with ``FAULT`` set and counted in ``CNT_FAULT``.
+     - Low (a false fault count)
+     - The beat carries zero codes and no full-scale flags, and no fault
+       detector judges it.
+     - ``a_blank_codes`` and ``a_blank_no_fault`` in the replay checker.
+       No top-level test reaches the case yet.
