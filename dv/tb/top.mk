@@ -20,10 +20,9 @@ TOP_SEED := 20261220
 # suite and is listed in the README's known issues with its reason. A listed
 # test that passes fails the run, so the list cannot go stale.
 # retimed_noseed_ppm: every pass delivers every bit right (no unerased wrong
-# bit) and decides the preamble right from TR_SWITCH on, but 2 of the 23
-# passes post loss of lock and erase from it (noseed6 at -500 ppm, 4,723
-# bits, and noseed19 at +1,000 ppm, 15,539 bits), and by the phase half of
-# the rule 3 are not locked (worst excursions 0.122 UI at symbol 391 at -500
+# bit) and decides the preamble right from TR_SWITCH on, but one of the 23
+# passes posts loss of lock and erases from it (noseed19 at +1,000 ppm,
+# 15,539 bits), and by the phase half of the rule 3 are not locked (worst excursions 0.122 UI at symbol 391 at -500
 # ppm, 0.106 UI at symbol 7,000 at +500 ppm and 0.113 UI at symbol 568 at
 # +1,000 ppm). The Mueller-Muller detector's zero still moves by a few
 # hundredths of a UI with the interpolator row, which a pass at an offset

@@ -151,7 +151,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (review row 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 81.2 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
-| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves; 2 post loss of lock (4,723 and 15,539 bits erased), and 3 stray 0.106 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
+| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves. One posts loss of lock (15,539 bits erased), and 3 stray 0.106 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
 | The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 18 of 24 locked; 6 stray 0.101 to 0.212 UI, one of them with loss of lock (1,251 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | no sync miss and no unerased wrong bit, 3 of 6 locked; two start tracking 0.35 and 0.36 UI off with 1 and 3 preamble decision errors, a listed known failure | `make test-top-retimed_noseed_zps_off` |
 | Retimed passes without a seed on the shortest preamble that lets them estimate, and on a 256-symbol preamble that does not | every byte, lock | the six passes with 16 beats between their pairs deliver every byte and lock; at 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
@@ -345,8 +345,8 @@ Features and targets that are not met:
   0 ppm (`retimed_noseed_freeze`). No pass of either test delivers a wrong
   bit unerased. Both are listed known failures (review rows 57 and 58).
 - Retimed passes at large offsets do not all meet the lock rule. Every
-  pass of `retimed_noseed_ppm` delivers every bit right, but 2 of 23 post
-  loss of lock and erase from there, and 3 more stray 0.106 to 0.122 UI
+  pass of `retimed_noseed_ppm` delivers every bit right, but one of 23
+  posts loss of lock and erases from there, and 3 more stray 0.106 to 0.122 UI
   from their settled phase. `retimed_noseed_sweep` (24 more passes) has 6
   that miss the rule, one of them with loss of lock. `retimed_seed_kept`
   starts from a seed of half the offset and stays 0.130 to 0.153 UI off
