@@ -1092,6 +1092,17 @@ that leaves the average above ``FLT_LOL[15:0]`` in an armed sector raises
 ``tr_lol`` in the next clock. Against a lock detector that disarms the
 rule on a freeze it fails in ``slip_after_coast``.
 
+``a_zps_loop_off_no_load`` in ``crb_tr_sva`` asserts that with the loop off
+and ``ZPS_EN`` set the accumulator only adds ``TR_FREQ`` and the move
+through a live sector start. The replay checker bound to ``crb_frc`` models
+the rule of ``BUF_STATUS.LOCK_LOST`` (``a_capture_lock_lost``), requires a
+RELEASE accepted in the clock a capture completes to leave the sector Held
+(``a_release_at_take``), and checks that the one-beat close of a pass
+pre-empted before its first beat carries zero codes and raises no fault
+(``a_blank_codes``, ``a_blank_no_fault``). Each of the last three failed on
+the RTL before its fix in a scratch testbench of its case. No top-level
+test reaches the blank close beat.
+
 Two bound checkers came with these fixes. ``crb_frc_span_sva`` checks that
 the held sector's span record arrives by its status and equals its own
 capture's record, and that a capture waits only on an undecided held sector.
