@@ -222,13 +222,21 @@ the model, as above.
        ``REPLAY`` set and ``SYNC_MISS`` clear, with no decoder beat, the
        request stays pending, and the rerun delivers the whole sector
    * - ``zps_half_turn_down``
-     - a zero-phase-start move of -57 steps with ``TR_FREQ`` at -2 steps per
-       clock, so that the word slews down by four full steps in a row, and a
-       reference run that starts 57 steps lower with a target giving no
-       move: ``RB_PHASE`` after the sector is the same in both runs. The
-       frequency is set to 0 by a COMMIT taken on the first drained clock,
-       so both runs stop the accumulator at the same clock. The expected
-       value is the block's own reference run, not a model value.
+     - ``LOOP_EN`` = 0 in two runs. Each first plays a sector with
+       ``ZPS_EN`` clear and ``TR_FREQ`` at 0, which must leave ``RB_PHASE``
+       at exactly its ``TR_PHASE`` with zero fraction (0x30, and 57 steps
+       lower for the reference run). A sector with ``ZPS_EN`` set and
+       ``TR_FREQ`` at -2 steps per clock follows. Its target gives a move
+       of -57 steps, so that the word slews down by four full steps in a
+       row, and none in the reference run. ``TR_PHASE`` is set to the same
+       other value in both runs, so a start that loaded it would end the
+       runs 57 steps apart. ``RB_PHASE`` after the second sector must have
+       zero fraction and be the same in both runs. The frequency starts
+       and stops with commits taken in drained clocks, so it runs for the
+       same clocks in both. The starts follow from the specification, and
+       the end is compared with the block's own reference run, because the
+       number of those clocks depends on APB and drain timing that the
+       specification does not fix.
    * - ``late_seed``
      - the loop open to errors (integral shift 31, every acquisition error
        positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat
@@ -1055,6 +1063,22 @@ still fail.
      - The same sectors with a 30-beat dropout (``FLT_DROP`` 0x00020006) or
        overdrive (``FLT_SAT`` 0x0401) that freezes timing, alone and with a
        0.5 UI step either way in its middle, with the same checks.
+   * - ``coast_no_false_lol``
+     - Live 1,024-byte sectors with the reset lock, loss-of-lock, mask,
+       holdoff and timing settings and a dropout (``FLT_DROP`` 0x00020006)
+       or 6x overdrive (``FLT_SAT`` 0x0401) of 30, 100, 200 and 400 beats
+       (three of 400) from beat 268, at +200 ppm from +0.3 UI and -200 ppm
+       from -0.3 UI, and 200- and 400-beat overdrives at +150 ppm with every
+       loop closed on the channel of ``loop_freeze``, each group after a
+       sector without a fault. Every sector must post no loss of lock in
+       ``SECT_STATUS`` or ``IRQ_STATUS``, be locked at its end, report its
+       fault kind alone and deliver every bit right that it does not erase.
+       Erasures must lie within the guard of a beat that the fault rules
+       flag on the head model's codes at any of 16 sampling phases, and the
+       generator rejects a fault that these rules leave with a gap at any
+       of them. Two 400-beat overdrive sectors are then replayed retimed
+       with the reset alternate settings and must meet the same status
+       checks, with erasures bounded by the recorded span (``XSPANCHK``).
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same
