@@ -620,8 +620,34 @@ part of the suite:
      - a LOCK of the held sector swept over nine clocks around the start of
        the next capture: every case Locked with the held sector's tag, no
        ``BUF_ERR``, and a LOCK of the new sector's tag rejected
+   * - ``commit_between_preempt_rerun``
+     - a held pass cut by a live gate, with ``SECTOR_BYTES`` and
+       ``ALT_FE_GAIN`` committed while the live sector is in flight, once
+       before the cut pass has posted its ``ABORT`` status and once after
+       it with the rerun pending: the commit comes before the rerun starts
+       and the rerun has the committed length and gain. Then a retimed pass
+       cut the same way with the held ``ALT_TR_MODE`` committed: the rerun
+       runs held with every bit right
+   * - ``cancel_at_pending_start``
+     - a REPLAY during a capture and a CANCEL with its access phase one to
+       three clocks before the clock the pass would start: no pass, Locked,
+       nothing pending, no ``BUF_ERR``. One or two clocks after that clock:
+       the pass runs complete and the CANCEL has no effect
+   * - ``alt_write_during_pass``
+     - closed loops, a clean 400-byte capture at 200 ppm, retimed
+       ``ALT_TR_MODE``: the held mode, gain shifts of 0 and spans off
+       written during the capture and again during a retimed pass, and
+       read back. The pass in flight and the next one stay retimed with
+       every bit right. After a COMMIT two passes run held, the retimed
+       values written during the first, and after the next COMMIT the pass
+       is retimed again
+   * - ``shadow_write_at_commit``
+     - a ``SECTOR_BYTES`` write with its access phase from two clocks
+       before to two clocks after the clock a pending commit is applied:
+       an earlier write is copied, one in that clock or later is not, and
+       its length applies after the next COMMIT
 
-The last three tests are written by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``).
+The last seven tests are written by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``).
 The specification does not give the clock in which a command reaches the
 buffer, only that ``BUF_ERR`` is set for the next read, which leaves the
 clock of the write's access phase or the one after it. The two command
@@ -630,6 +656,22 @@ from four clocks before to four clocks after the start of the race clock.
 Whichever of the two clocks the command takes, the race clock and two
 clocks on either side of it are reached. Every case of a sweep has the
 same expected outcome.
+
+A CANCEL at the start of a pass and a shadow write at a commit have
+different outcomes on either side of the race clock. Both sweeps are timed
+from the first drained clock that ``WDRAIN`` measures, in which a live gate
+holds a pending pass off (``replay_gate_at_start``) and a pending commit is
+copied (``commit_with_gate_rise``). A shadow write is in the shadow from the
+end of its access phase, so the write whose access phase falls in the clock
+of the copy is the race, and every offset of that sweep has one outcome.
+A CANCEL with its access phase in the start clock could reach the buffer on
+either side of the start, so that case is not played. The race clock is
+then reached only by the CANCEL one clock earlier, and only when a command
+takes the clock after its access phase. The cases of
+``alt_write_during_pass`` see the timing mode through
+``SECT_STATUS.RETIMED``. Its gain and span writes are checked by their
+readback and by the pass's data only, because a clean capture records no
+span.
 
 The fault tests with the loops off take their expected decoder beats, fault
 kinds and status from the model's fault detectors (``fault_model.py``:

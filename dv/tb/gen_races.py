@@ -1,3 +1,5 @@
+import dataclasses
+
 import crb_model as cm
 from crb_model import FLT_AUTOLOCK, FLT_LOL
 import gen_loops as gl
@@ -248,10 +250,347 @@ def test_lock_at_capture_start(stim, rng):
         gr.buffer_is(stim, gr.HELD, held.tag)
 
 
+# PRE-EMPTION, CANCEL AND SHADOW WRITES
+PREEMPT_BYTES = 400
+RERUN_BYTES = 200
+RERUN_FE_GAIN = 0x0E0
+DRAIN_BYTES = 150
+CANCEL_WITHDRAWN = (-3, -2, -1)  # access phases from the start clock
+CANCEL_TOO_LATE = (1, 2)
+SHADOW_SWEEP = range(-2, 3)
+COMMITTED_BYTES = 120
+LATE_BYTES = 90
+GOOD_GAINS = (cm.reset_value("ALT_TR_GAIN_ACQ"), cm.reset_value("ALT_TR_GAIN_TRK"))
+SHIFTS_ZERO = 0x0000
+SPAN_OFF = 0x000
+
+
+def write_in_clock(stim, offset):
+    """Place the next write's access phase offset clocks from the first drained clock.
+
+    WOFF n resumes in the clock n before the first drained clock that
+    WDRAIN measured, the clock in which a gate queued next is high. A write
+    then has its setup phase in that clock and its access phase in the
+    next, and a wait of k clocks after WOFF 0 moves it k clocks later.
+    """
+    stim.add("WQ", 0)
+    if offset <= 1:
+        stim.add(f"WOFF {1 - offset:x}", 400)
+    else:
+        stim.add("WOFF 0", 400)
+        stim.wait(offset - 1)
+
+
+def drained_clock(stim, rng):
+    """Time the first drained clock after a lone sector of DRAIN_BYTES."""
+    top = gr.top
+    top.set_bytes(stim, DRAIN_BYTES)
+    top.commit_at_drain(stim, rng)
+
+
+def cut_pass(stim, rng, codes, tag, data):
+    """A held pass of the locked sector cut by a live gate after its first decoder beat."""
+    result = gr.model_pass(codes, tag, stim.active)
+    gr.check_frame(result.frame, data, "cut pass")
+    gr.expect_beats(stim, result.frame, tag, True)
+    stim.add("XABORT 1")
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add("WRPL 4000", 200)
+    stim.wait(30)
+    gr.live_late(stim, gr.sector(stim, rng, PREEMPT_BYTES, preamble=128), 6, emit_lead=False)
+
+
+def abort_posted(stim, tag):
+    stim.counts["sectors"] += 1
+    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY | cm.SECT_ABORT,
+              0xFF | cm.SECT_REPLAY | cm.SECT_ABORT, 400)
+    gr.buffer_is(stim, gr.LOCKED, tag, pending=True)
+
+
+def commit_rerun_settings(stim):
+    top = gr.top
+    stim.write(top.SECTOR_BYTES, RERUN_BYTES)
+    stim.write(cm.ALT_FE_GAIN, RERUN_FE_GAIN)
+    stim.write(top.COMMIT, 1)
+    stim.read(top.COMMIT, 1)
+
+
+def rerun_case(stim, rng, name, after_abort):
+    top = gr.top
+    gr.setup(stim, PREEMPT_BYTES)
+    stim.write(cm.ALT_FE_GAIN, cm.reset_value("ALT_FE_GAIN"))
+    stim.commit()
+    stim.note(f"{name}: a held pass cut by a live gate, a COMMIT before its rerun")
+    first = gr.sector(stim, rng, PREEMPT_BYTES)
+    [(captured, codes)] = gr.live(stim, first)
+    stim.wait_sectors()
+    gr.check_all(stim)
+    cut_pass(stim, rng, codes, captured.tag, first.data)
+    stim.wait(8)
+    if after_abort:
+        abort_posted(stim, captured.tag)
+        commit_rerun_settings(stim)
+    else:
+        commit_rerun_settings(stim)
+        stim.read(top.SECT_STATUS, 0, cm.SECT_ABORT)
+        abort_posted(stim, captured.tag)
+    stim.read(top.STATUS, 0x1, 0x1)
+    stim.active = dataclasses.replace(stim.shadow)
+
+    # The rerun waits for the live sector to drain and for the commit
+    stim.note(f"{name}: the rerun has the committed length and gain")
+    gr.replay_pass(stim, codes, captured.tag, first.data[:RERUN_BYTES])
+    gr.wait_replays(stim)
+    stim.add("XABORTCHK")
+    stim.add("XCOMMIT")
+    stim.read(top.COMMIT, 0)
+    gr.buffer_is(stim, gr.LOCKED, captured.tag)
+    gr.check_all(stim)
+    gr.command(stim, gr.RELEASE, captured.tag)
+
+
+def retimed_rerun_case(stim, rng):
+    """A retimed pass cut by a live gate, with the held mode committed before its rerun."""
+    top = gr.top
+    stim.write(cm.ALT_FE_GAIN, cm.reset_value("ALT_FE_GAIN"))
+    delay = gr.judged_pass_setup(stim, cm.TR_MODE_RETIMED)
+    channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
+    data, sector_bits = gr.closed_sector(stim, rng, "rerun_mode_capture", channel)
+    tag = stim.take_tag()
+    stim.note("mode: a retimed pass cut by a live gate, the held mode committed before its rerun")
+    gr.live_closed(stim, data, tag, sector_bits, delay)
+    stim.add("XWCLR")
+    gr.expect_written(stim, data, tag, True, gr.CLEAN)
+    stim.add("XABORT 1")
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add("WRPL 6000", 600)
+    stim.wait(30)
+    live_data, live_bits = gr.closed_sector(
+        stim, rng, "rerun_mode_live", gl.Channel(phase=-0.25, ppm=-150.0,
+                                                 seed=int(rng.integers(1, 1 << 30))))
+    live_tag = stim.take_tag()
+    gr.expect_written(stim, live_data, live_tag, False, gr.CLEAN)
+    stim.add(f"I {gr.LEAD:x}", gr.LEAD)
+    gl.emit_sector(stim, live_bits, delay)
+    stim.add("I 28", 40)
+    stim.wait(40)
+    stim.write(cm.ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.write(top.COMMIT, 1)
+    stim.read(top.COMMIT, 1)
+    stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | cm.SECT_RETIMED | cm.SECT_ABORT,
+              0xFF | cm.SECT_REPLAY | cm.SECT_RETIMED | cm.SECT_ABORT, 400)
+    stim.active = dataclasses.replace(stim.shadow)
+    gr.expect_written(stim, data, tag, True, gr.CLEAN)
+    stim.add("WXW 16000", 16000)
+    stim.add("XABORTCHK")
+    stim.add("XCOMMIT")
+    stim.add("XWCHK 0 0 0")
+    stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY,
+              0xFF | cm.SECT_REPLAY | cm.SECT_RETIMED | cm.SECT_ABORT)
+    stim.replays += 1
+    stim.read(top.CNT_REPLAY, stim.replays)
+    stim.add("XLIVE 1")
+
+
+def test_commit_between_preempt_rerun(stim, rng):
+    """A COMMIT between the pre-emption of a replay pass and its rerun.
+
+    The rerun takes the settings active when it starts again, and a commit
+    that is pending then is applied first, so the rerun has the committed
+    SECTOR_BYTES and ALT_FE_GAIN. The COMMIT is written once while the cut
+    pass still runs (its aborted status not yet posted) and once after that
+    status, with the rerun pending. Both are written while the live sector
+    that cut the pass is in flight. A closed-loop case then cuts a retimed
+    pass and commits the held mode, so the rerun runs held.
+    """
+    rerun_case(stim, rng, "before the abort status", False)
+    rerun_case(stim, rng, "after the abort status", True)
+    retimed_rerun_case(stim, rng)
+
+
+def test_cancel_at_pending_start(stim, rng):
+    """A CANCEL around the clock a pending replay would start.
+
+    The REPLAY is written during the capture, so the pass would start in
+    the first drained clock after the sector, which WDRAIN measures and in
+    which a live gate holds it off (replay_gate_at_start). A CANCEL that
+    reaches the buffer in that clock or before withdraws the replay, which
+    never starts, and the buffer stays Locked. One that reaches it later
+    finds the pass running and has no effect. The specification lets a
+    command reach the buffer in the clock of its access phase or the next
+    one. An access phase one to three clocks before the start clock is
+    therefore withdrawn either way, and one or two clocks after it is too
+    late either way. An access phase in the start clock could go either
+    way, so it is not played. The access phase one clock before reaches
+    the start clock when the command takes the later of its two clocks.
+    """
+    gr.setup(stim, DRAIN_BYTES)
+    stim.note("time the first drained clock")
+    gr.live(stim, gr.sector(stim, rng, DRAIN_BYTES))
+    stim.add("WQ", 0)
+    stim.add("WDRAIN 2000", 400)
+    stim.wait_sectors()
+    gr.check_all(stim)
+    starts = 0
+
+    for offset in CANCEL_WITHDRAWN + CANCEL_TOO_LATE:
+        withdrawn = offset < 0
+        stim.note(f"CANCEL access phase {offset:+d} clocks from the start clock, "
+                  f"{'withdrawn' if withdrawn else 'too late'}")
+        first = gr.sector(stim, rng, DRAIN_BYTES)
+        [(captured, codes)] = gr.live(stim, first)
+        if not withdrawn:
+            gr.replay_pass(stim, codes, captured.tag, first.data)
+            starts += 1
+        stim.wait(40)
+        gr.command(stim, gr.REPLAY, captured.tag)
+        write_in_clock(stim, offset)
+        gr.command(stim, gr.CANCEL, captured.tag)
+        stim.read(gr.top.BUF_ERR, 0)
+        if withdrawn:
+            stim.wait_sectors()
+            stim.wait(400)
+        else:
+            gr.wait_replays(stim)
+        stim.add(f"XSTARTS {starts:x}")
+        gr.buffer_is(stim, gr.LOCKED, captured.tag)
+        stim.read(gr.top.STATUS, 0, gr.STATUS_PENDING | gr.STATUS_REPLAYING)
+        gr.check_all(stim)
+        gr.command(stim, gr.RELEASE, captured.tag)
+        gr.buffer_is(stim, gr.HELD, captured.tag)
+
+
+def pass_with_mode(stim, data, tag, retimed, writes=()):
+    """A replay of the locked sector, the writes made while it runs."""
+    stim.add("XWCLR")
+    gr.expect_written(stim, data, tag, True, gr.CLEAN)
+    gr.command(stim, gr.REPLAY, tag)
+    stim.add("WRPL 6000", 600)
+    for addr, value in writes:
+        stim.write(addr, value)
+    for addr, value in writes:
+        stim.read(addr, value)
+    stim.read(gr.top.STATUS, gr.STATUS_REPLAYING, gr.STATUS_REPLAYING)
+    stim.add("WXW 12000", 12000)
+    stim.add("XWCHK 0 0 0")
+    stim.poll(gr.top.SECT_STATUS, tag | cm.SECT_REPLAY | (cm.SECT_RETIMED if retimed else 0),
+              0xFF | cm.SECT_REPLAY | cm.SECT_RETIMED | cm.SECT_ABORT)
+
+
+def test_alt_write_during_pass(stim, rng):
+    """Writes to the pass's timing and span settings with the gate high and during a pass.
+
+    They change the shadow copy only, so the sector or pass in flight and
+    every pass after it keep the active values until a COMMIT. The pass
+    mode shows in SECT_STATUS.RETIMED, and every pass must deliver every
+    bit of a clean 200 ppm capture. The gains are written with shifts of 0
+    and ALT_SPAN with the spans off. Their effect on a running pass is not
+    observed apart from that data check, and a clean capture records no
+    span, so they are checked by their readback and that check only.
+    """
+    delay = gr.judged_pass_setup(stim, cm.TR_MODE_RETIMED)
+    held_values = ((cm.ALT_TR_MODE, cm.TR_MODE_HELD), (cm.ALT_TR_GAIN_ACQ, SHIFTS_ZERO),
+                   (cm.ALT_TR_GAIN_TRK, SHIFTS_ZERO), (cm.ALT_SPAN, SPAN_OFF))
+    retimed_values = ((cm.ALT_TR_MODE, cm.TR_MODE_RETIMED), (cm.ALT_TR_GAIN_ACQ, GOOD_GAINS[0]),
+                      (cm.ALT_TR_GAIN_TRK, GOOD_GAINS[1]),
+                      (cm.ALT_SPAN, cm.reset_value("ALT_SPAN")))
+    channel = gl.Channel(phase=0.5, ppm=200.0, seed=int(rng.integers(1, 1 << 30)))
+    data, sector_bits = gr.closed_sector(stim, rng, "alt_write_capture", channel)
+    tag = stim.take_tag()
+
+    # Writes with the read gate high
+    stim.note("held mode, zero shifts and spans off written during the capture")
+    stim.add("XWCLR")
+    gr.expect_written(stim, data, tag, False, gr.CLEAN)
+    gr.play_closed(stim, sector_bits, delay)
+    stim.wait(400)
+    stim.read(gr.top.STATUS, 0x4, 0x5)
+    for addr, value in held_values:
+        stim.write(addr, value)
+    for addr, value in held_values:
+        stim.read(addr, value)
+    stim.add("WXW 8000", 8000)
+    stim.add("XWCHK 0 0 0")
+    gr.command(stim, gr.LOCK, tag)
+
+    stim.note("the next pass is retimed with the active gains")
+    pass_with_mode(stim, data, tag, True)
+
+    # Writes during a retimed pass
+    stim.note("the same writes during a retimed pass, which stays retimed")
+    for addr, value in retimed_values:
+        stim.write(addr, value)
+    pass_with_mode(stim, data, tag, True, held_values)
+    stim.note("without a COMMIT the next pass is still retimed")
+    pass_with_mode(stim, data, tag, True)
+
+    # Writes during a held pass
+    stim.commit()
+    stim.note("after the COMMIT the pass runs held")
+    pass_with_mode(stim, data, tag, False, retimed_values)
+    stim.note("without a COMMIT the next pass is still held")
+    pass_with_mode(stim, data, tag, False)
+    stim.commit()
+    stim.note("after the COMMIT the pass is retimed again")
+    pass_with_mode(stim, data, tag, True)
+    stim.read(gr.top.CNT_REPLAY, 6)
+    stim.add("XLIVE 1")
+
+
+def test_shadow_write_at_commit(stim, rng):
+    """A shadow write swept across the clock a pending commit is applied.
+
+    A COMMIT with SECTOR_BYTES at COMMITTED_BYTES is written during a
+    sector and copied in the first drained clock after it, which WDRAIN
+    measures. A second write, of LATE_BYTES, has its access phase from two
+    clocks before to two clocks after that clock. Writes complete with no
+    wait state, so a write is in the shadow from the end of its access
+    phase. One in an earlier clock is copied, and the next sector has
+    LATE_BYTES. One in the clock of the copy or later is not, the next
+    sector has COMMITTED_BYTES, and the value reaches the active set with
+    the next COMMIT.
+    """
+    stim.quiet_faults()
+    drained_clock(stim, rng)
+    top = gr.top
+    for offset in SHADOW_SWEEP:
+        copied = offset < 0
+        stim.note(f"SECTOR_BYTES access phase {offset:+d} clocks from the commit, "
+                  f"{'copied' if copied else 'not copied'}")
+        stim.segment([top.make_sector(rng, top.random_data(rng, DRAIN_BYTES))])
+        stim.wait(40)
+        stim.write(top.SECTOR_BYTES, COMMITTED_BYTES)
+        stim.write(top.COMMIT, 1)
+        stim.read(top.COMMIT, 1)
+        committed = dataclasses.replace(stim.shadow)
+        write_in_clock(stim, offset)
+        stim.write(top.SECTOR_BYTES, LATE_BYTES)
+        stim.wait_sectors()
+        stim.read(top.COMMIT, 0)
+        stim.read(top.SECTOR_BYTES, LATE_BYTES)
+        stim.add("CHKAFTER")
+        stim.check_status()
+        stim.check_irq()
+        stim.active = dataclasses.replace(stim.shadow) if copied else committed
+        stim.note(f"the next sector has {LATE_BYTES if copied else COMMITTED_BYTES} bytes")
+        top.one_sector(stim, top.make_sector(rng, top.random_data(rng, DRAIN_BYTES),
+                                             check_data=False))
+        stim.commit()
+        stim.note(f"after the next COMMIT it has {LATE_BYTES}")
+        top.one_sector(stim, top.make_sector(rng, top.random_data(rng, DRAIN_BYTES),
+                                             check_data=False))
+        stim.write(top.SECTOR_BYTES, DRAIN_BYTES)
+        stim.commit()
+
+
 TESTS = {
     "buf_lol_carry": test_buf_lol_carry,
     "release_at_capture_end": test_release_at_capture_end,
     "lock_at_capture_start": test_lock_at_capture_start,
+    "commit_between_preempt_rerun": test_commit_between_preempt_rerun,
+    "cancel_at_pending_start": test_cancel_at_pending_start,
+    "alt_write_during_pass": test_alt_write_during_pass,
+    "shadow_write_at_commit": test_shadow_write_at_commit,
 }
 
 
