@@ -663,7 +663,8 @@ from the first drained clock that ``WDRAIN`` measures, in which a live gate
 holds a pending pass off (``replay_gate_at_start``) and a pending commit is
 copied (``commit_with_gate_rise``). A shadow write is in the shadow from the
 end of its access phase, so the write whose access phase falls in the clock
-of the copy is the race, and every offset of that sweep has one outcome.
+of the copy is the race, and the outcome of every offset in that sweep is
+fixed.
 A CANCEL with its access phase in the start clock could reach the buffer on
 either side of the start, so that case is not played. The race clock is
 then reached only by the CANCEL one clock earlier, and only when a command
