@@ -385,6 +385,17 @@ Open points and weaknesses:
   retimed pass starts from 0. The seed's ownership window of 8 clocks after
   a live sector's first beat relies on timing recovery never offering a
   seed in the first clocks of its own sector.
+- A retimed pass with a seed, or one without room below `TR_SWITCH` for
+  an estimate, still makes its zero-phase-start move from a frozen first
+  pair. The estimate over 8 beats weighs the noise of each pair's phase
+  twice as much as over 16 (drifts off by up to about 40 of 1,024 in the
+  passes traced). The estimate and the second move are applied in the
+  clock the angle arrives, because a pipeline clock there cost a pass a
+  wrong bit in a scratch run.
+- The erasures of a loss of lock reach back only `ERASE_GUARD` beats from
+  the declaration, while about 71 beats of the sector are still inside the
+  block, so the bits decided between a slip and its declaration are not
+  erased.
 - The loss-of-lock threshold rule arms only after twice the lock count of
   tracking errors at half the lock threshold, and it stays armed through a
   timing freeze, so the resettling after a harmless coast must keep the
@@ -432,6 +443,19 @@ Open points and weaknesses:
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
+- A capture that waits for the held sector's status takes
+  `BUF_STATUS.LOCK_LOST` at its last beat, so a loss of lock declared for
+  it between its last beat and its completion shows only in its own
+  status. A capture counts `tr_lol` only from its own first beat at the
+  front-end output on, which relies on the minimum gap.
+- The one-beat close of a pass pre-empted before its first beat carries
+  zero codes and no fault detector judges it, but the beat still enters
+  the front end and the adaptive loops. No top-level test reaches it, and
+  the checkers `a_blank_codes` and `a_blank_no_fault` only watch it.
+- A command reaches the buffer in its access-phase clock or the next, so
+  `cancel_at_pending_start` leaves out the offset where a CANCEL's access
+  phase falls in the clock the pass would start, and the exact race clock
+  is covered only if a command acts in the clock after its access phase.
 - If the replay buffer missed a clock while `crb_itp` is ready, the missing
   beat would be read as zeros. The buffer's reader keeps up by design and a
   bound checker flags a gap. The slip bound of the specification (81.2
