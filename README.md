@@ -274,7 +274,7 @@ source copy, threads, memory and restarts of each run.
 | `crb_frc` | full | 10,685 / 15,093 | 4,165.67 | +63.80 / +19.98 | +458.04 / +19.77 | 0 | 0 of 14,913 | pass | `make pnr-crb_frc` |
 | `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | pass | `make pnr-crb_regs` |
 | `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +347.89 / +123.42 | +277.28 / +58.33 | 0 | 0 of 4,958 | pass | `make pnr-crb_ram_sp` |
-| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,240.47 (all corners) / +16.70 (BC) after global route | | | | detailed route not finished | `make pnr-crb_vit` |
+| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | pass | `make pnr-crb_vit` |
 | `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +35.87 / +212.83 | +449.67 / +153.86 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
 | `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
 | `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
@@ -285,21 +285,14 @@ earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 73.0 ps at
 BC, after the 67.9 ps that the minimum input delay assumes, and those of
 `crb_sync` at 56.6 ps, before it (see above).
 
-The detailed routes of `crb_vit`, `crb_fdts_lane` and `crb_fdts_ctx_offset`
-did not finish for memory and time on the shared machine. Their rows give
+The detailed routes of `crb_fdts_lane` and `crb_fdts_ctx_offset` did not
+finish for memory and time on the shared machine. Their rows give
 the global-route figures, which the flow reports as the worst setup over
 both corners and the worst hold at BC. The lane and
 the context offset miss setup there on paths from port to port (offset
 inputs to conditional decisions, decision feedback to offsets), which get
 only 786 ps between the port delays when they are laid out alone and sit
 between the registers of `crb_fdts` in the design.
-
-The last full layout of `crb_vit` used the earlier SDC, with input delays of
-0 and 937.5 ps, on RTL that has not changed since (e209a98).
-
-| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Make target |
-|---|---|---|---|---|---|---|---|---|
-| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 35,712 | 9,254.44 | +1,322.79 / +44.91 | +1,796.35 / +16.55 | 0 | 0 of 34,420 | `make pnr-crb_vit` |
 
 ### Gate-level simulation
 
