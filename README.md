@@ -317,7 +317,11 @@ verification notes (Release runs) give the time of each step.
 
 Features and targets that are not met:
 
-- LAYOUT_BULLET
+- The FDTS lane and context offset, laid out alone, miss setup on paths
+  from port to port (-358.54 and -591.12 ps after global route, where
+  only 786 ps lie between the port delays), and their detailed routes did
+  not finish, so the tentative detector has no passing layout of its own
+  (see Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
