@@ -773,8 +773,17 @@ counted on the beat itself (see Coasting).
   8 beats on still fits. With ``ZPS_EN`` set it makes the zero-phase-start
   move. A frozen candidate makes no move, because its samples need not
   carry the preamble phase, and the estimate goes on to the next candidate.
-- The second pair is the candidate *D* = 16 beats after the first when it
-  fits, and otherwise the one *D* = 8 beats after it.
+- The second pair is the candidate *D* = 16 beats after the first when its
+  second move reaches the samples below ``TR_SWITCH``, and otherwise the one
+  *D* = 8 beats after it. For a first pair at candidate *j* the long
+  distance is used when 8 x (*b* + 31 + 8\ *j*) <= ``TR_SWITCH``. The move
+  is in the replay accumulator in clock *c0* + *b* + 23 + 8\ *j*, the first
+  in which the new *F* acts (see the lead below), ``tr_itp_phase`` takes a
+  move of up to 31 steps in the next clock, and a beat is interpolated at
+  the value of six clocks before it, so beat *b* + 30 + 8\ *j* is the first
+  one sampled after the move. A move that lands later leaves tracking to
+  start from a phase that still drifts at the whole offset. A move of more
+  than 31 steps reaches the samples one or two beats later.
 - With *D* = 16 the candidate between them is measured as a spare. When the
   second pair is frozen and the spare is not, the estimate is made from the
   spare with *D* = 8.
@@ -842,7 +851,8 @@ live loop was off after its slew beat. Otherwise *h* can be off by up to
 three steps, about 180 ppm of *F* over 16 beats and twice that over 8,
 which the loop pulls in. The noise on each pair's phase is doubled in *F*
 over 8 beats as well, so the 8-beat distance and the spare are a fallback
-for a short preamble or a frozen pair and not a replacement for 16 beats.
+for a late slew beat, a short preamble or a frozen pair and not a
+replacement for 16 beats.
 
 Seed offer
 ~~~~~~~~~~

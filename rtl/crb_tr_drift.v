@@ -40,6 +40,13 @@ module crb_tr_drift (
   localparam ROOM_W = CRB_BEAT_IDX_W + 1;
   localparam [ROOM_W-1:0] ROOM = PAIR_BEATS + 2;  // the next pair and its own partner
 
+  // The long distance is taken only when the first beat sampled after a
+  // one-clock second move, 13 beats after the second pair's first beat, is
+  // still below TR_SWITCH. Otherwise tracking starts on a phase that still
+  // drifts at the whole offset.
+  localparam MOVE_BEATS = 13;
+  localparam [ROOM_W-1:0] LONG_ROOM = PAIR_BEATS + MOVE_BEATS + 1;
+
   // Roles of a measured pair
   localparam ROLE_W = 2;
   localparam [ROLE_W-1:0] ROLE_SKIP = 0;
@@ -104,7 +111,7 @@ module crb_tr_drift (
 
   // PAIR SCHEDULE
   // The first pair is the first one that is not frozen and leaves room for a
-  // partner 8 beats on. The partner is 16 beats on when that pair still fits
+  // partner 8 beats on. The partner is 16 beats on when its move still lands
   // below TR_SWITCH, and the pair between them is then kept as a spare.
   reg drift_have_first_q;
   reg drift_long_q;
@@ -112,6 +119,7 @@ module crb_tr_drift (
   reg drift_spare_ok_q;
   wire drift_pair_done = drift_pending & drift_pair_end;
   wire drift_room = {1'b0, drift_pair_beat} + ROOM <= {1'b0, drift_switch_beats};
+  wire drift_room_long = {1'b0, drift_pair_beat} + LONG_ROOM <= {1'b0, drift_switch_beats};
   wire drift_last = drift_have_first_q & ~drift_spare_due_q;
   wire drift_fallback = drift_drop & drift_last & drift_spare_ok_q;
 
@@ -154,8 +162,8 @@ module crb_tr_drift (
         drift_pair_beat <= drift_pair_beat + GRID_BEATS;
         if (!drift_have_first_q) begin
           drift_have_first_q <= ~drift_drop;
-          drift_long_q <= drift_room;
-          drift_spare_due_q <= drift_room;
+          drift_long_q <= drift_room_long;
+          drift_spare_due_q <= drift_room_long;
         end else if (drift_spare_due_q) begin
           drift_spare_due_q <= 1'b0;
           drift_spare_ok_q <= ~drift_drop;

@@ -196,10 +196,11 @@ module crb_tr_sva (
   // The checker keeps its own schedule. Pairs lie on the 8-beat grid from
   // b + 1. The first pair is the first one without a frozen beat whose next
   // grid pair still has a partner below TR_SWITCH. The second pair is 16
-  // beats on if it fits, with the pair between as a spare, and 8 beats on
-  // otherwise. A frozen second pair falls back to an unfrozen spare. The
-  // estimate is applied with the second pair's angle, three clocks after
-  // the pair ends, or at once on a fallback.
+  // beats on if the first beat sampled after its move (the pair's first beat
+  // plus 13) is below TR_SWITCH, with the pair between as a spare, and 8
+  // beats on otherwise. A frozen second pair falls back to an unfrozen
+  // spare. The estimate is applied with the second pair's angle, three
+  // clocks after the pair ends, or at once on a fallback.
   logic model_active;
   logic model_have_first;
   logic model_spare_due;
@@ -217,6 +218,7 @@ module crb_tr_sva (
       (int'(tr_beat_index) == model_next || int'(tr_beat_index) == model_next + 1);
   wire model_frozen = model_frozen_q || frc_freeze[CRB_FREEZE_TIMING];
   wire model_room = model_next + 2 * GRID + 2 <= switch_beats;
+  wire model_long = model_next + 2 * GRID + 13 < switch_beats;
   wire model_last = model_have_first && !model_spare_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,7 +261,7 @@ module crb_tr_sva (
         if (!model_have_first) begin
           if (!model_frozen) begin
             model_have_first <= 1'b1;
-            model_spare_due <= model_room;
+            model_spare_due <= model_long;
           end else if (!model_room) begin
             model_active <= 1'b0;
           end
