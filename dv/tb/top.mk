@@ -22,16 +22,12 @@ TOP_SEED := 20261220
 # retimed_noseed_ppm: every pass delivers every bit right (no unerased wrong
 # bit) and decides the preamble right from TR_SWITCH on, but one of the 23
 # passes posts loss of lock and erases from it (noseed19 at +1,000 ppm,
-# 15,539 bits), and by the phase half of the rule 3 are not locked (worst excursions 0.122 UI at symbol 391 at -500
-# ppm, 0.106 UI at symbol 7,000 at +500 ppm and 0.113 UI at symbol 568 at
-# +1,000 ppm). The Mueller-Muller detector's zero still moves by a few
+# 15,539 bits), and by the phase half of the rule 2 are not locked (worst
+# excursions 0.105 UI at symbol 7,064 at +500 ppm and 0.113 UI at symbol
+# 568 at +1,000 ppm). The Mueller-Muller detector's zero still moves by a few
 # hundredths of a UI with the interpolator row, which a pass at an offset
 # turns through once per raw-sample slip, and the retimed loop amplifies
 # it near 500 ppm.
-# retimed_noseed_zps_off: no sync miss and no unerased wrong bit, but 3 of
-# the 6 passes are not locked: two start tracking 0.35 and 0.36 UI off
-# (1 and 3 preamble decision errors from TR_SWITCH on), and one is 0.126 UI
-# off at symbol 391.
 # slip_declared: phase steps of 0.25 to 0.6 UI either way are declared as
 # loss of lock, and its erasures start 141 to 389 data symbols after the
 # step, so the wrong bits decided before them reach the decoder unerased (2
@@ -53,11 +49,11 @@ TOP_SEED := 20261220
 # phase at symbol 559 before it settles. The +1,000 ppm pass meets both
 # halves of the rule.
 # retimed_noseed_short_preamble: the six passes whose preamble ends at
-# TR_SWITCH = 8 x (b + 19) deliver every byte and lock. With a 256-symbol
-# preamble and TR_SWITCH 240 both passes estimate over 8 beats and deliver
-# every bit, but neither meets the phase half of the lock rule. At 0 ppm the
-# 8-beat drift comes out at 26 (about 400 ppm) and the pass swings to 0.147 UI
-# at symbol 520. At +1,000 ppm the worst point is 0.250 UI at symbol 255, on
+# TR_SWITCH = 8 x (b + 19) estimate over 8 beats, deliver every byte and
+# lock. With a 256-symbol preamble and TR_SWITCH 240 both passes estimate
+# over 8 beats and deliver every bit, but neither meets the phase half of the
+# lock rule. At 0 ppm the 8-beat drift comes out at 26 (about 400 ppm) and
+# the pass swings to 0.147 UI at symbol 520. At +1,000 ppm the worst point is 0.250 UI at symbol 255, on
 # beats that the first move has not reached yet.
 # retimed_noseed_freeze: no pass delivers a wrong bit unerased, and a
 # freeze on the first pair moves the estimate to the next free pairs. With a
@@ -67,9 +63,12 @@ TOP_SEED := 20261220
 # and posts a late loss of lock. At 0 ppm with ZPS_EN clear it comes out at
 # -40 (about +600 ppm), and the pass swings to 0.151 UI at symbol 448.
 # retimed_noseed_sweep: the checks of retimed_noseed_ppm on 24 passes with
-# seeds of their own at +-500 and +-1,000 ppm. 6 miss the lock rule (0.101
-# to 0.212 UI), and one of them posts loss of lock and erases 1,251 bits.
-TOP_KNOWN_FAIL := retimed_noseed_ppm retimed_noseed_zps_off slip_declared slip_after_coast \
+# seeds of their own at +-500 and +-1,000 ppm. 5 miss the lock rule (0.101
+# to 0.136 UI), and one of them posts loss of lock and erases 1,251 bits.
+# Two of the misses are +500 ppm passes with slew beats 19 and 18, which
+# estimate over 8 beats and are 0.136 UI off at symbol 512 and 0.105 UI off
+# at symbol 440.
+TOP_KNOWN_FAIL := retimed_noseed_ppm slip_declared slip_after_coast \
 	retimed_seed_kept retimed_noseed_next retimed_noseed_short_preamble retimed_noseed_freeze \
 	retimed_noseed_sweep
 
