@@ -66,13 +66,13 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Nine top-level tests are listed known failures
-(`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and two of them deliver wrong bits
-without erasure: timing slips that loss of lock declares late or never
-(`slip_declared`, `slip_after_coast`).
+Release 1.0 is not declared. Eight top-level tests are listed known
+failures (`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and two of them deliver
+wrong bits without erasure: timing slips that loss of lock declares late
+or never (`slip_declared`, `slip_after_coast`).
 
-The other seven miss the lock rule in retimed passes at large offsets or
-on an estimate over 8 beats (see the known issues). The FDTS lane and
+The other six miss the lock rule in retimed passes at large offsets or on
+an estimate over 8 beats, and deliver every byte (see the known issues). The FDTS lane and
 context offset miss setup when laid out alone (see Layout).
 
 ## Running
@@ -151,10 +151,10 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (review row 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 81.2 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
-| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 20 of 23 locked by both halves. One posts loss of lock (15,539 bits erased), and 3 stray 0.106 to 0.122 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
-| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 18 of 24 locked; 6 stray 0.101 to 0.212 UI, one of them with loss of lock (1,251 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
-| The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | no sync miss and no unerased wrong bit, 3 of 6 locked; two start tracking 0.35 and 0.36 UI off with 1 and 3 preamble decision errors, a listed known failure | `make test-top-retimed_noseed_zps_off` |
-| Retimed passes without a seed on the shortest preamble that lets them estimate, and on a 256-symbol preamble that does not | every byte, lock | the six passes with 16 beats between their pairs deliver every byte and lock; at 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
+| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 21 of 23 locked by both halves. One posts loss of lock (15,539 bits erased), and 2 stray 0.105 and 0.113 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
+| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 19 of 24 locked, and 5 stray 0.101 to 0.136 UI, one of them with loss of lock (1,251 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
+| The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 6 of 6 locked by both halves (worst excursion 0.099 UI), no preamble decision error, every byte | `make test-top-retimed_noseed_zps_off` |
+| Retimed passes without a seed on the shortest preamble that lets them estimate over 16 beats by the earlier rule, 8 x (*b* + 19) symbols, and on a 256-symbol preamble | every byte, lock | the six passes on the shorter preambles now estimate over 8 beats, deliver every byte and lock. At 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
 | Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 3 of 5 locked; the two passes that fall back to the 8-beat spare miss the phase half (0.124 UI at +500 ppm with a late loss of lock, 0.151 UI at 0 ppm with `ZPS_EN` = 0), a listed known failure | `make test-top-retimed_noseed_freeze` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
@@ -344,17 +344,20 @@ Features and targets that are not met:
   bit unerased. Both are listed known failures (review rows 57 and 58).
 - Retimed passes at large offsets do not all meet the lock rule. Every
   pass of `retimed_noseed_ppm` delivers every bit right, but one of 23
-  posts loss of lock and erases from there, and 3 more stray 0.106 to 0.122 UI
-  from their settled phase. `retimed_noseed_sweep` (24 more passes) has 6
-  that miss the rule, one of them with loss of lock. `retimed_seed_kept`
-  starts from a seed of half the offset and stays 0.130 to 0.153 UI off
-  after `TR_SWITCH`, and `retimed_noseed_next` strays 0.129 UI at
-  -1,000 ppm. With `ZPS_EN` = 0, 3 of 6 passes of `retimed_noseed_zps_off`
-  miss the rule, two with 1 and 3 preamble decision errors. All are listed
-  known failures. The Mueller-Muller detector's zero still moves by about
-  0.03 UI with the interpolator row, which a pass at an offset turns
-  through once per raw-sample slip, and the retimed loop amplifies that
-  near 500 ppm (review row 55).
+  posts loss of lock and erases from there, and 2 more stray 0.105 and
+  0.113 UI from their settled phase. `retimed_noseed_sweep` (24 more
+  passes) has 5 that miss the rule, one of them with loss of lock, and two
+  of them miss it because their estimate is over 8 beats.
+  `retimed_seed_kept` starts from a seed of half the offset and stays
+  0.130 to 0.153 UI off after `TR_SWITCH`, and `retimed_noseed_next`
+  strays 0.129 UI at -1,000 ppm. All are listed known failures. The
+  Mueller-Muller detector's zero still moves by about 0.03 UI with the
+  interpolator row, which a pass at an offset turns through once per
+  raw-sample slip, and the retimed loop amplifies that near 500 ppm (review
+  row 55). A pass uses 16 beats between its pairs only when its second
+  move reaches the samples before `TR_SWITCH`, so passes with a late slew
+  beat estimate over 8 beats, and no test now runs the shortest preamble
+  that still allows 16.
 - The recovery target after a thermal asperity is measured only in part.
   `fault_recovery` checks the tentative decisions and the sampling phase
   from 64 symbols and the decoder bits from 66 symbols after the asperity
