@@ -72,8 +72,9 @@ wrong bits without erasure: timing slips that loss of lock declares late
 or never (`slip_declared`, `slip_after_coast`).
 
 The other six miss the lock rule in retimed passes at large offsets or on
-an estimate over 8 beats, and deliver every byte (see the known issues). The FDTS lane and
-context offset miss setup when laid out alone (see Layout).
+an estimate over 8 beats, with no wrong bit left unerased (see the known
+issues). The FDTS lane and context offset miss setup when laid out alone
+(see Layout).
 
 ## Running
 
