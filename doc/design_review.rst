@@ -707,8 +707,9 @@ listed known failures.
      - A pass estimates only when 8 x (*b* + 19) <= ``TR_SWITCH``, so both
        pairs lie before ``TR_SWITCH``, which must not exceed the preamble,
        and otherwise runs as a pass with a seed of 0. ``a_drift_fits``
-       checks it. The fallback still misses the lock target at 1,000 ppm
-       (row 57).
+       checks it. The fallback still missed the lock target at 1,000 ppm
+       (row 57). The rules of rows 57 and 65 have since replaced this fit
+       rule.
      - ``make test-top`` (``retimed_noseed_short_preamble``: the passes
        whose preamble ends at 8 x (*b* + 19) deliver every byte and lock).
    * - 50
@@ -827,16 +828,15 @@ listed known failures.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
        known failures, and ``coast_no_false_lol``, harmless coasts of 30 to
        400 beats in 35 sectors with no loss of lock at the reset settings),
-       and
-       ``a_lol_threshold`` in the timing checker.
+       and ``a_lol_threshold`` in the timing checker.
    * - 57
      - A retimed pass without a seed whose ``TR_SWITCH`` was below
        8 x (*b* + 19) made no estimate and ran from *F* = 0. With a
        256-symbol preamble and ``TR_SWITCH`` 240 the +1,000 ppm pass
        delivered 5 wrong bits unerased before it posted loss of lock.
      - High (wrong bits on a retry)
-     - In part. Where 16 beats between the pairs do not fit below
-       ``TR_SWITCH``, the pairs are 8 beats apart (an estimate needs
+     - In part. Where 16 beats between the pairs do not fit (row 65), the
+       pairs are 8 beats apart (an estimate needs
        8 x (*b* + 11) <= ``TR_SWITCH``), with *F* and the lead scaled to
        the shorter distance. Both 256-symbol passes now deliver every byte,
        but they miss the phase half of the lock rule. The noise of each
@@ -941,3 +941,26 @@ listed known failures.
        detector judges it.
      - ``a_blank_codes`` and ``a_blank_no_fault`` in the replay checker.
        No top-level test reaches the case yet.
+   * - 65
+     - A retimed pass without a seed chose 16 beats between its pairs
+       whenever both pairs fit below ``TR_SWITCH``, but its second move and
+       *F* reach the interpolated samples only at beat *b* + 30. Until then
+       *F* is 0 and the phase drifts at the whole offset, so a pass with a
+       slew beat of 19 at the reset ``TR_SWITCH`` of 384 started tracking
+       up to 0.36 UI off (worst points at symbol 391 in
+       ``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
+       ``retimed_noseed_zps_off``, with 1 and 3 preamble decision errors).
+       Traces of *F*, the replay accumulator and the applied phase showed
+       that the estimate acts when the specification says.
+     - Medium (retries off the lock rule)
+     - A pass uses 16 beats only when 8 x (*b* + 31 + 8 *j*) <=
+       ``TR_SWITCH`` for a first pair at candidate *j*, so that the second
+       move reaches the samples below ``TR_SWITCH``, and 8 beats
+       otherwise. ``retimed_noseed_zps_off`` now passes, and two passes of
+       ``retimed_noseed_sweep`` that now estimate over 8 beats miss the
+       rule instead. A move of more than 31 steps still lands one or two
+       beats later, and the 8-beat second move can land after
+       ``TR_SWITCH`` too.
+     - ``make test-top`` (``retimed_noseed_zps_off``, and the listed
+       ``retimed_noseed_ppm`` and ``retimed_noseed_sweep``),
+       ``a_drift_schedule`` in the timing checker.
