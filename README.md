@@ -272,7 +272,7 @@ source copy, threads, memory and restarts of each run.
 | `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +30.29 / +49.59 | +928.62 / +17.34 | 0 | 0 of 62,719 | pass | `make pnr-crb_eq` |
 | `crb_tr` | full | 15,980 / 16,850 | 4,183.76 | +137.29 / +26.75 | +1,017.62 / +26.62 | 0 | 0 of 16,491 | pass | `make pnr-crb_tr` |
 | `crb_itp` | full | 30,927 / 31,405 | 8,234.66 | +562.61 / +50.39 | +1,209.95 / +31.89 | 0 | 0 of 30,357 | pass | `make pnr-crb_itp` |
-| `crb_frc` | full | 10,685 / 15,093 | 4,165.67 | +63.80 / +19.98 | +458.04 / +19.77 | 0 | 0 of 14,913 | pass | `make pnr-crb_frc` |
+| `crb_frc` | full | 10,772 / 15,226 | 4,184.80 | +83.12 / +23.87 | +461.90 / +23.53 | 0 | 0 of 15,045 | pass | `make pnr-crb_frc` |
 | `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | pass | `make pnr-crb_regs` |
 | `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +347.89 / +123.42 | +277.28 / +58.33 | 0 | 0 of 4,958 | pass | `make pnr-crb_ram_sp` |
 | `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | pass | `make pnr-crb_vit` |
