@@ -1046,15 +1046,22 @@ still fail.
        ``retimed_noseed_ppm``.
    * - ``retimed_noseed_short_preamble``
      - Retimed passes without a seed of 1,024-byte sectors whose preamble
-       ends at ``TR_SWITCH``, the shortest with which a pass estimates
-       (280 symbols with the live zero-phase start off, 304 with it on), at
-       -1,000, -500, 0, +500 and +1,000 ppm, one of them with ``ZPS_EN`` = 0
-       in the pass. Every byte must come out with no erasure, and the pass
-       must post ``LOCKED`` with no fault kind. No preamble symbol is left
-       after ``TR_SWITCH`` for ``XRPLLOCK`` to compare, so it is not applied
-       to these passes. Two more passes, at 0 and +1,000 ppm, have a
-       256-symbol preamble with ``TR_SWITCH`` at 240, too short for the
-       estimate, and must meet the same checks and ``XRPLLOCK``.
+       ends at ``TR_SWITCH``, at -1,000, -500, 0, +500 and +1,000 ppm, one
+       of them with ``ZPS_EN`` = 0 in the pass. The slew beat *b* is 16
+       with the live zero-phase start off, and with it on the test takes
+       the latest slew beat, 19. Six passes end the preamble at
+       8 x (*b* + 19) symbols (280 and 304), which leaves the 16-beat second
+       pair below ``TR_SWITCH`` but not its move, so they estimate over 8
+       beats.
+       Six more with the same offsets and phases end it at 8 x (*b* + 31)
+       symbols (376 and 400), the shortest with which the 16-beat second
+       move reaches the samples below ``TR_SWITCH``. Every byte must come
+       out with no erasure, and the pass must post ``LOCKED`` with no fault
+       kind. No preamble symbol is left after ``TR_SWITCH`` for
+       ``XRPLLOCK`` to compare, so it is not applied to these twelve
+       passes. Two more passes, at 0 and +1,000 ppm, have a 256-symbol
+       preamble with ``TR_SWITCH`` at 240, which allows an 8-beat estimate
+       only, and must meet the same checks and ``XRPLLOCK``.
    * - ``retimed_noseed_freeze``
      - A four-beat dropout from the beat before a measured pair (*b* + 1 or
        *b* + 17, with *b* = 16), which the live pass records as one span

@@ -19,7 +19,8 @@ NOSEED_BYTES = 1024
 SLEW_BEAT_OFF = 16  # slew beat of a capture with zero-phase start off (a one-clock slew)
 SLEW_BEAT_MAX = 19  # slew beat of a capture whose live move takes four clocks
 PAIR_OFFSETS = ((1, 2), (17, 18))  # measured beats after the slew beat
-SHORT_PREAMBLE = 256  # symbols, shorter than any estimate needs
+MOVED_BEAT = 30  # first beat after the slew beat sampled after a 16-beat second move
+SHORT_PREAMBLE = 256  # symbols, an 8-beat estimate at any slew beat
 SHORT_SWITCH = SHORT_PREAMBLE - 16
 EARLY_BEATS = (12, 26, 34)  # pass lengths that end before, between and inside the pairs
 CUT_BEAT = 28  # pass beat at the front end when a live gate cuts it, between the pairs
@@ -229,9 +230,9 @@ def test_live_zps_loop_off(stim, rng):
     stim.check_irq()
 
 
-def estimate_switch(slew_beat):
-    """Smallest TR_SWITCH, and so the shortest preamble, with which a pass estimates."""
-    return cm.LANES * (slew_beat + PAIR_OFFSETS[-1][-1] + 1)
+def switch_after(beat):
+    """Smallest TR_SWITCH that leaves beat below it."""
+    return cm.LANES * (beat + 1)
 
 
 # Disk ppm, start phase, live zero-phase start, zero-phase start in the pass
@@ -249,23 +250,35 @@ FALLBACK_CASES = (
 )
 
 
-def test_retimed_noseed_short_preamble(stim, rng):
-    """Retimed passes without a seed on the shortest preamble with which they estimate.
-
-    The preamble ends at TR_SWITCH, which is 8 x (b + 19) for the slew beat
-    b: 16 with the live zero-phase start off, and at most 19 with it on.
-    No preamble symbol is left after TR_SWITCH for XRPLLOCK to compare, so
-    these passes are judged by their data and status alone. Two more passes have a 256-symbol
-    preamble, too short for any estimate, and run from F = 0.
-    """
-    delay = noseed_setup(stim)
+def short_passes(stim, rng, delay, last_beat, suffix):
+    """The SHORT_CASES passes with TR_SWITCH just above last_beat after the slew beat."""
     for index, (ppm, phase, live_zps, pass_zps) in enumerate(SHORT_CASES):
-        switch = estimate_switch(SLEW_BEAT_MAX if live_zps else SLEW_BEAT_OFF)
-        name = f"short{index}_{int(ppm):+d}"
+        slew_beat = SLEW_BEAT_MAX if live_zps else SLEW_BEAT_OFF
+        switch = switch_after(slew_beat + last_beat)
+        name = f"short{index}{suffix}_{int(ppm):+d}"
         data, sector = noseed_sector(rng, name, ppm, phase, switch, switch)
         tag = capture(stim, delay, sector, gl.TR_ZPS_EN if live_zps else 0, switch)
         ctrl = gf.REPLAY_CTRL if pass_zps else gl.TR_LOOP_EN
         judged_replay(stim, data, sector, tag, LOCKED_PASS, lock=False, ctrl=ctrl)
+
+
+def test_retimed_noseed_short_preamble(stim, rng):
+    """Retimed passes without a seed whose preamble ends at TR_SWITCH.
+
+    The slew beat b is 16 with the live zero-phase start off and at most 19
+    with it on, and TR_SWITCH is set for b = 19 there. The first six passes
+    end the preamble at 8 x (b + 19), where the second beat of the pair 16
+    beats on is just below TR_SWITCH but its move is not, so they estimate
+    over 8 beats. Six more with the same channels end it at 8 x (b + 31),
+    the shortest with which beat b + 30, the first sampled after the 16-beat
+    second move, is below TR_SWITCH, so they estimate over 16 beats. No
+    preamble symbol is left after TR_SWITCH for XRPLLOCK to compare, so
+    these passes are judged by their data and status alone. Two passes with
+    a 256-symbol preamble and TR_SWITCH 240 estimate over 8 beats and are
+    judged by XRPLLOCK as well.
+    """
+    delay = noseed_setup(stim)
+    short_passes(stim, rng, delay, PAIR_OFFSETS[-1][-1], "")
 
     # Fallback
     for index, (ppm, phase, live_zps) in enumerate(FALLBACK_CASES):
@@ -273,7 +286,11 @@ def test_retimed_noseed_short_preamble(stim, rng):
         data, sector = noseed_sector(rng, name, ppm, phase, SHORT_PREAMBLE, SHORT_SWITCH)
         tag = capture(stim, delay, sector, gl.TR_ZPS_EN if live_zps else 0, SHORT_SWITCH)
         judged_replay(stim, data, sector, tag, LOCKED_PASS)
-    stim.add(f"XLIVE {len(SHORT_CASES) + len(FALLBACK_CASES):x}")
+
+    # Shortest 16-beat estimate
+    # These run after the fallback passes so that the earlier passes keep their noise and data.
+    short_passes(stim, rng, delay, MOVED_BEAT, "_d16")
+    stim.add(f"XLIVE {2 * len(SHORT_CASES) + len(FALLBACK_CASES):x}")
 
 
 SWEEP_PPM = (500.0, -500.0, 1000.0, -1000.0)

@@ -49,12 +49,13 @@ TOP_SEED := 20261220
 # phase at symbol 559 before it settles. The +1,000 ppm pass meets both
 # halves of the rule.
 # retimed_noseed_short_preamble: the six passes whose preamble ends at
-# TR_SWITCH = 8 x (b + 19) estimate over 8 beats, deliver every byte and
-# lock. With a 256-symbol preamble and TR_SWITCH 240 both passes estimate
-# over 8 beats and deliver every bit, but neither meets the phase half of the
-# lock rule. At 0 ppm the 8-beat drift comes out at 26 (about 400 ppm) and
-# the pass swings to 0.147 UI at symbol 520. At +1,000 ppm the worst point is 0.250 UI at symbol 255, on
-# beats that the first move has not reached yet.
+# TR_SWITCH = 8 x (b + 19) estimate over 8 beats, the six at 8 x (b + 31)
+# over 16 beats, and all twelve deliver every byte and lock. With a
+# 256-symbol preamble and TR_SWITCH 240 both passes estimate over 8 beats
+# and deliver every bit, but neither meets the phase half of the lock rule.
+# At 0 ppm the 8-beat drift comes out at 26 (about 400 ppm) and the pass
+# swings to 0.147 UI at symbol 520. At +1,000 ppm the worst point is
+# 0.250 UI at symbol 255, on beats that the first move has not reached yet.
 # retimed_noseed_freeze: no pass delivers a wrong bit unerased, and a
 # freeze on the first pair moves the estimate to the next free pairs. With a
 # freeze on the second pair the estimate falls back to the 8-beat spare,
