@@ -155,7 +155,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 21 of 23 locked by both halves. One posts loss of lock (15,539 bits erased), and 2 stray 0.105 and 0.113 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
 | The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 19 of 24 locked, and 5 stray 0.101 to 0.136 UI, one of them with loss of lock (1,251 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 6 of 6 locked by both halves (worst excursion 0.099 UI), no preamble decision error, every byte | `make test-top-retimed_noseed_zps_off` |
-| Retimed passes without a seed on the shortest preamble that lets them estimate over 16 beats by the earlier rule, 8 x (*b* + 19) symbols, and on a 256-symbol preamble | every byte, lock | the six passes on the shorter preambles now estimate over 8 beats, deliver every byte and lock. At 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
+| Retimed passes without a seed on the shortest preambles that let them estimate over 8 beats (6 passes) and over 16 beats (6 passes, 376 and 400 symbols), and two passes on a 256-symbol preamble | every byte, lock | the twelve short passes deliver every byte and lock. At 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
 | Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 3 of 5 locked; the two passes that fall back to the 8-beat spare miss the phase half (0.124 UI at +500 ppm with a late loss of lock, 0.151 UI at 0 ppm with `ZPS_EN` = 0), a listed known failure | `make test-top-retimed_noseed_freeze` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
@@ -357,8 +357,9 @@ Features and targets that are not met:
   raw-sample slip, and the retimed loop amplifies that near 500 ppm (review
   row 55). A pass uses 16 beats between its pairs only when its second
   move reaches the samples before `TR_SWITCH`, so passes with a late slew
-  beat estimate over 8 beats, and no test now runs the shortest preamble
-  that still allows 16.
+  beat estimate over 8 beats. The short-preamble passes over 16 beats take
+  the latest slew beat, so only one of them sits exactly at the shortest
+  preamble its own slew beat allows.
 - The recovery target after a thermal asperity is measured only in part.
   `fault_recovery` checks the tentative decisions and the sampling phase
   from 64 symbols and the decoder bits from 66 symbols after the asperity
