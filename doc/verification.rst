@@ -646,8 +646,19 @@ part of the suite:
        before to two clocks after the clock a pending commit is applied:
        an earlier write is copied, one in that clock or later is not, and
        its length applies after the next COMMIT
+   * - ``preempt_blank_close``
+     - ``FLT_DROP`` with *T* = 1 and a locked capture whose last 12 beats
+       fade to 5 %, replayed once in full. A held pass started in the first
+       drained clock after a live sector is cut by a gate 1, 3 or 6 clocks
+       later, before its first beat: it enters the front end as one beat of
+       zero codes with no full-scale flag (``XBLANK``), gives no decoder or
+       abort beat, posts ``ABORT`` and ``REPLAY`` with no sync miss, fault
+       kind, ``FAULT`` or span overflow, and leaves ``CNT_FAULT``,
+       ``CNT_REPLAY``, the ``FAULT`` and ``REPLAY_DONE`` interrupts and the
+       buffer's span count alone. The late live sector and the rerun are
+       checked against the model
 
-The last seven tests are written by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``).
+The last eight tests are written by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``).
 The specification does not give the clock in which a command reaches the
 buffer, only that ``BUF_ERR`` is set for the next read, which leaves the
 clock of the write's access phase or the one after it. The two command
@@ -778,6 +789,15 @@ the front-end stream:
 - In ``replay_preempt`` and ``replay_preempt_pad`` the number of dropped
   preamble beats of the live sector is not predicted, so its sync position
   is not compared. Its data and late-start status are.
+- ``preempt_blank_close`` takes the same six dropped beats for its late
+  sector, whose 128-symbol preamble keeps the data independent of that
+  number. Its decoder beats and ``CNT_LATE_START`` are compared, its
+  status and sync position are not. The test cuts held passes only. The
+  model flags a one-beat pass of zero codes as a dropout under its
+  ``FLT_DROP``, which the generator asserts, but whether the detectors
+  judge the close beat is seen at the top level only through the status,
+  the counters and the interrupt, and otherwise by the bound checker's
+  ``a_blank_no_fault``.
 - The rebuilt phase of a replay pass assumes that ``crb_itp`` applies the
   phase, slips and de-rotation of its specification, which ``test-itp``
   checks bit for bit against the model but the top-level tests do not. It

@@ -1,6 +1,9 @@
 import dataclasses
 
+import numpy as np
+
 import crb_model as cm
+import fault_model as fm
 from crb_model import FLT_AUTOLOCK, FLT_LOL
 import gen_loops as gl
 import gen_retry as gr
@@ -583,6 +586,147 @@ def test_shadow_write_at_commit(stim, rng):
         stim.commit()
 
 
+# CLOSE OF A PASS CUT BEFORE ITS FIRST BEAT
+BLANK_BYTES = 200
+BLANK_DROP = 0x00010010  # T = 1, so a single low beat is a dropout
+BLANK_FADE_BEATS = 12
+BLANK_CUTS = (1, 3, 6)  # gate clocks after the pass start, ahead of its first beat
+BLANK_LATE_PREAMBLE = 128
+BLANK_LATE_DROP = 6
+SECT_SYNC_MISS = 1 << 9
+BLANK_ABORT_MASK = (0xFF | cm.SECT_REPLAY | cm.SECT_ABORT | SECT_SYNC_MISS | cm.SECT_FAULT
+                    | SECT_KINDS | cm.SECT_SPAN_OVERFLOW | cm.SECT_RETIMED)
+
+
+def blank_sector(rng, fade=False):
+    """A sector of BLANK_BYTES, its last BLANK_FADE_BEATS beats at 5 % with fade."""
+    data = gr.top.random_data(rng, BLANK_BYTES)
+    if not fade:
+        return gr.fault_sector(rng, data)
+    symbols = len(gr.fault_sector(rng, data).codes) * cm.LANES
+    return gr.fault_sector(rng, data, scale=(symbols - BLANK_FADE_BEATS * cm.LANES, symbols, 0.05))
+
+
+def clean_live(stim, sector, what):
+    result, faults = gr.live_faulty(stim, sector)
+    if faults.kinds:
+        raise cm.ModelError(f"preempt_blank_close: the {what} has a fault")
+    gr.check_frame(result.frame, sector.data, what)
+
+
+def replay_of(stim, codes, tag, spans):
+    stim.live_spans = spans
+    return gr.expect_faulty(stim, codes, tag, True)
+
+
+def span_status(state, tag, spans, pending=False):
+    value = state | tag << 8 | min(len(spans), cm.SPANS) << cm.BUF_SPAN_COUNT_LSB
+    value |= cm.BUF_PENDING if pending else 0
+    mask = (gr.BUF_STATE_MASK | cm.BUF_PENDING | gr.BUF_TAG_MASK | cm.BUF_SPAN_COUNT_MASK
+            | cm.BUF_SPAN_OVERFLOW)
+    return value, mask
+
+
+def test_preempt_blank_close(stim, rng):
+    """The close beat of a held pass cut by a live gate before its first beat.
+
+    The one-beat close of such a pass carries zero codes and no full-scale
+    flag, and no fault detector judges it. The dropout detector runs with
+    T = 1, so a judged beat of zero codes would be a dropout, and the
+    captured sector fades out over its last beats, so the interpolator's
+    last samples before the cut are those of a dropout too. The REPLAY is
+    written during a live sector and starts in the first drained clock
+    after it, which WDRAIN measures, and the cutting gate is high 1, 3 or
+    6 clocks later, before beat 0 of the pass enters the front end. The cut
+    pass must post ABORT and REPLAY with no sync miss, fault kind, FAULT or
+    span overflow, leave CNT_FAULT, CNT_REPLAY and the FAULT and
+    REPLAY_DONE interrupts alone, give no decoder beat and no abort beat,
+    and enter the front end as one beat of zero codes. The buffer keeps the
+    capture's span count, and the rerun delivers the sector.
+    """
+    top = gr.top
+    gr.fault_setup(stim, BLANK_BYTES, drop=BLANK_DROP)
+    stim.cmd_errors = 0
+    stim.replays = 0
+
+    # A judged close beat would be a dropout
+    zero = np.zeros((1, cm.LANES), dtype=np.int64)
+    judged = fm.sector_faults(zero, zero[0], True, stim.active, stim.faults)
+    if not judged.active[0, fm.DROP]:
+        raise cm.ModelError("preempt_blank_close: a beat of zero codes is no dropout")
+
+    stim.note("time the first drained clock after a clean sector")
+    clean_live(stim, blank_sector(rng), "timing sector")
+    stim.add("WQ", 0)
+    stim.add("WDRAIN 2000", 400)
+    stim.wait_sectors()
+    gr.check_faulty(stim)
+
+    stim.note(f"captured sector fading to 5 % over its last {BLANK_FADE_BEATS} beats")
+    faded = blank_sector(rng, fade=True)
+    result, faults = gr.live_faulty(stim, faded)
+    tag = result.tag
+    spans = list(faults.spans)
+    if not faults.active[-1, fm.DROP] or not spans:
+        raise cm.ModelError("preempt_blank_close: the fade is no dropout on the last beat")
+    gr.data_check(result, faded.data, faults, "faded sector")
+    stim.wait_sectors()
+    gr.check_faulty(stim)
+    # The dropout kind is in the reset FLT_AUTOLOCK, so the capture locks
+    value, mask = span_status(gr.LOCKED, tag, spans)
+    stim.read(top.BUF_STATUS, value, mask)
+
+    stim.note("a complete pass, whose last samples are the dropout")
+    replay_of(stim, faded.codes, tag, spans)
+    gr.command(stim, gr.REPLAY, tag)
+    gr.wait_replays(stim)
+    gr.check_faulty(stim)
+
+    for cut in BLANK_CUTS:
+        stim.note(f"REPLAY during a live sector, the pass cut {cut} clocks after it starts")
+        clean_live(stim, blank_sector(rng), "live sector")
+        stim.wait(40)
+        gr.command(stim, gr.REPLAY, tag)
+        stim.add("WQ", 0)
+        stim.add("WOFF 0", 400)
+        stim.wait(cut)
+
+        # Cutting sector, late after the gap that follows the close beat
+        late = gr.fault_sector(rng, top.random_data(rng, BLANK_BYTES),
+                               preamble=BLANK_LATE_PREAMBLE)
+        late_tag = stim.take_tag()
+        late_result, late_faults = gr.expect_faulty(stim, late.codes[BLANK_LATE_DROP:], late_tag,
+                                                    False, late=True)
+        if late_faults.kinds:
+            raise cm.ModelError("preempt_blank_close: the late sector has a fault")
+        gr.check_frame(late_result.frame, late.data, "late sector")
+        stim.counts["late"] += 1
+        stim.irq |= top.IRQ_LATE_START
+        gr.emit_beats(stim, late.codes, 1)
+        gr.zero_beats(stim, 12)
+
+        # Status of the cut pass
+        stim.counts["sectors"] += 1
+        stim.poll(top.SECT_STATUS, tag | cm.SECT_REPLAY | cm.SECT_ABORT, BLANK_ABORT_MASK, 400)
+        stim.add("XBLANK")
+        stim.read(top.CNT_FAULT, stim.fault_count)
+        stim.read(top.CNT_REPLAY, stim.replays)
+        stim.read(top.IRQ_STATUS, 0, gr.IRQ_FAULT | gr.IRQ_REPLAY_DONE)
+        value, mask = span_status(gr.LOCKED, tag, spans, pending=True)
+        stim.read(top.BUF_STATUS, value, mask)
+
+        stim.note("the rerun delivers the sector")
+        rerun, rerun_faults = replay_of(stim, faded.codes, tag, spans)
+        gr.data_check(rerun, faded.data, rerun_faults, "rerun")
+        gr.wait_replays(stim)
+        gr.check_faulty(stim)
+        stim.read(top.CNT_LATE_START, stim.counts["late"])
+        value, mask = span_status(gr.LOCKED, tag, spans)
+        stim.read(top.BUF_STATUS, value, mask)
+        stim.read(top.BUF_ERR, 0)
+    stim.add(f"XSTARTS {1 + 2 * len(BLANK_CUTS):x}")
+
+
 TESTS = {
     "buf_lol_carry": test_buf_lol_carry,
     "release_at_capture_end": test_release_at_capture_end,
@@ -591,6 +735,7 @@ TESTS = {
     "cancel_at_pending_start": test_cancel_at_pending_start,
     "alt_write_during_pass": test_alt_write_during_pass,
     "shadow_write_at_commit": test_shadow_write_at_commit,
+    "preempt_blank_close": test_preempt_blank_close,
 }
 
 

@@ -810,7 +810,11 @@ module tb_crb_rdc;
   logic [13:0] retry_sfe_sb;
   logic [63:0] retry_sfe_data;
   logic retry_replaying;
+  logic [63:0] retry_rpl_data;
+  logic [7:0] retry_rpl_fullscale;
   assign retry_frc_sb = dut.frc_sb;
+  assign retry_rpl_data = dut.frc_rpl_data;
+  assign retry_rpl_fullscale = dut.frc_rpl_fullscale;
   assign retry_sfe_sb = dut.sfe_sb;
   assign retry_sfe_data = dut.sfe_data;
   assign retry_replaying = dut.frc_replaying;
@@ -824,6 +828,7 @@ module tb_crb_rdc;
   int unsigned retry_replay_starts;
   int unsigned retry_gap_errors;
   int unsigned retry_aborts_armed;
+  logic retry_replay_blank;  // latest pass entered as one beat of zero codes, no full scale
   logic retry_previous_replaying;
   logic retry_previous_gate;
   longint unsigned retry_previous_eos;
@@ -841,6 +846,7 @@ module tb_crb_rdc;
     retry_replay_starts = 0;
     retry_gap_errors = 0;
     retry_aborts_armed = 0;
+    retry_replay_blank = 1'b0;
     retry_previous_replaying = 1'b0;
     retry_previous_gate = 1'b0;
     retry_previous_eos = 0;
@@ -869,6 +875,8 @@ module tb_crb_rdc;
         if (retry_frc_sb[SB_REPLAY]) begin
           retry_replay_sos = cycle;
           retry_replay_starts++;
+          retry_replay_blank = retry_frc_sb[SB_EOS] && retry_rpl_data == '0
+              && retry_rpl_fullscale == '0;
         end else begin
           retry_live_sos = cycle;
           if (!retry_frc_sb[SB_LATE] && retry_gate_rise != 0)
@@ -1725,6 +1733,13 @@ module tb_crb_rdc;
         if (retry_replay_starts != int'(a)) begin
           fail_command($sformatf("%0d replay passes started, expected %0d", retry_replay_starts, a
                        ));
+        end
+      end
+      // XBLANK: the latest replay pass entered the front end as the close
+      // beat of a pass cut before its first beat
+      "XBLANK": begin
+        if (!retry_replay_blank) begin
+          fail_command("the latest replay pass is not one beat of zero codes without full scale");
         end
       end
       // XGAP g: clocks from the end of the latest replay to the next live start
