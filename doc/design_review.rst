@@ -939,8 +939,9 @@ listed known failures.
      - Low (a false fault count)
      - The beat carries zero codes and no full-scale flags, and no fault
        detector judges it.
-     - ``a_blank_codes`` and ``a_blank_no_fault`` in the replay checker.
-       No top-level test reaches the case yet.
+     - ``make test-top`` (``preempt_blank_close``, three held passes cut
+       before their first beat with a one-beat dropout setting),
+       ``a_blank_codes`` and ``a_blank_no_fault`` in the replay checker.
    * - 65
      - A retimed pass without a seed chose 16 beats between its pairs
        whenever both pairs fit below ``TR_SWITCH``, but its second move and

@@ -1170,8 +1170,7 @@ RELEASE accepted in the clock a capture completes to leave the sector Held
 (``a_release_at_take``), and checks that the one-beat close of a pass
 pre-empted before its first beat carries zero codes and raises no fault
 (``a_blank_codes``, ``a_blank_no_fault``). Each of the last three failed on
-the RTL before its fix in a scratch testbench of its case. No top-level
-test reaches the blank close beat.
+the RTL before its fix in a scratch testbench of its case.
 
 Two bound checkers came with these fixes. ``crb_frc_span_sva`` checks that
 the held sector's span record arrives by its status and equals its own

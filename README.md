@@ -453,8 +453,8 @@ Open points and weaknesses:
   front-end output on, which relies on the minimum gap.
 - The one-beat close of a pass pre-empted before its first beat carries
   zero codes and no fault detector judges it, but the beat still enters
-  the front end and the adaptive loops. No top-level test reaches it, and
-  the checkers `a_blank_codes` and `a_blank_no_fault` only watch it.
+  the front end and the adaptive loops. `preempt_blank_close` cuts held
+  passes only, with the loops off.
 - A command reaches the buffer in its access-phase clock or the next, so
   `cancel_at_pending_start` leaves out the offset where a CANCEL's access
   phase falls in the clock the pass would start, and the exact race clock
