@@ -369,9 +369,11 @@ gains, but adds to a separate replay accumulator that starts at 0 with the
 frequency at the captured seed, and the live phase word holds. Zero-phase
 start measures beats *b* + 1 and *b* + 2, where *b* is the recorded slew
 beat, because the captured samples already carry the live move. A pass
-without a seed starts from frequency 0, measures a second pair at beats
-*b* + 17 and *b* + 18 in ``crb_tr_drift`` and sets the frequency from the
-drift between the two pairs, when both lie before ``TR_SWITCH``.
+without a seed starts from frequency 0 and, in ``crb_tr_drift``, sets the
+frequency from the drift between two unfrozen pairs of beats on a grid of
+8 beats from *b* + 1. The pairs are 16 beats apart when the second move
+still reaches the samples before ``TR_SWITCH``, and 8 beats apart
+otherwise. A frozen pair never moves the phase.
 ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
 clock, so the interpolator can tell the wrap direction, and a move takes one
 to three clocks. A held pass keeps the loop open and feeds its errors to the

@@ -58,8 +58,8 @@ checkers, and targets ASAP7 at 320 MHz.
   runs held (bit-exact with the live pass) or retimed, where the timing loop
   steers the eight-lane polyphase interpolator `crb_itp` over the buffered
   codes. A retimed pass starts from the live sector's frequency seed, or
-  without one estimates the frequency from two preamble measurements 16
-  beats apart.
+  without one estimates the frequency from two preamble measurements 8 or
+  16 beats apart.
 - APB4 registers with shadow and active copies committed between sectors,
   per-sector status, counters and interrupts. The C header is
   `sw/crb_regs.h`.
