@@ -936,8 +936,8 @@ the phase by 0.0016 UI per clock.
 
 A retimed pass without a seed must lock, by the same rule but from symbol
 ``TR_SWITCH`` on, on a sector captured at any offset up to 1,000 ppm either
-way (the slip bound's offset), and deliver every byte that a live pass at
-0 ppm would.
+way (the range the retimed integrator must cover), and deliver every byte
+that a live pass at 0 ppm would.
 
 The lock test runs 20 sectors (+0.5 and -0.5 UI, +200 and -200 ppm, five
 seeds each) through the testbench's Lorentzian head model at the reset gains.
