@@ -965,3 +965,17 @@ listed known failures.
      - ``make test-top`` (``retimed_noseed_zps_off``, and the listed
        ``retimed_noseed_ppm`` and ``retimed_noseed_sweep``),
        ``a_drift_schedule`` in the timing checker.
+   * - 66
+     - A retimed pass at +-1,000 ppm of a capture whose live loop offered a
+       seed pinned at +-33,554 (of the wrong sign when ``TR_FREQ`` sits at
+       the opposite limit) does not estimate, and is 0.130 to 0.153 UI from
+       its settled phase after ``TR_SWITCH``. Every bit is delivered right.
+     - Medium (retries off the lock rule)
+     - Open. A rule that takes a pinned seed for no seed where the preamble
+       allows an estimate was tried on a copy: 2 of the 3 passes then
+       locked (worst 0.107 UI), but ``late_seed``, which expects a pinned
+       seed to start *F* of a pass at 0 ppm, failed (its estimate came out
+       at 15,360). The two rules cannot both hold, so the specification
+       keeps the seed.
+     - ``make test-top`` (``retimed_seed_kept``, a listed known failure,
+       and ``late_seed``).
