@@ -259,18 +259,15 @@ delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
 sit between registers. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. Every run below used this tree's
-SDC, and all but `crb_tr` and `crb_itp` used this tree's RTL of their unit.
-Those two ran on their RTL of commit 0e09856, before the frequency estimate
-of `crb_tr` changed (d0201ad, 584c545) and before the interpolator's new
-coefficient table (75457f1). The verification notes (Release runs) give the
-source copy, threads, memory and restarts of each run.
+SDC and this tree's RTL of its unit. The verification notes (Release runs)
+give the source copy, threads, memory and restarts of each run.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
 | `crb_sync` | full | 4,041 / 4,851 | 2,071.34 | +1,140.41 / +7.80 | +1,476.12 / +26.57 | 0 | 0 of 4,546 | pass | `make pnr-crb_sync` |
 | `crb_sfe` | full | 14,572 / 15,474 | 3,785.57 | +142.03 / +37.08 | +1,010.64 / +28.32 | 0 | 0 of 15,127 | pass | `make pnr-crb_sfe` |
 | `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +30.29 / +49.59 | +928.62 / +17.34 | 0 | 0 of 62,719 | pass | `make pnr-crb_eq` |
-| `crb_tr` | full | 15,980 / 16,850 | 4,183.76 | +137.29 / +26.75 | +1,017.62 / +26.62 | 0 | 0 of 16,491 | pass | `make pnr-crb_tr` |
+| `crb_tr` | full | 16,555 / 17,482 | 4,334.38 | +146.49 / +29.69 | +1,007.64 / +24.85 | 0 | 0 of 17,105 | pass | `make pnr-crb_tr` |
 | `crb_itp` | full | 30,927 / 31,405 | 8,234.66 | +562.61 / +50.39 | +1,209.95 / +31.89 | 0 | 0 of 30,357 | pass | `make pnr-crb_itp` |
 | `crb_frc` | full | 10,772 / 15,226 | 4,184.80 | +83.12 / +23.87 | +461.90 / +23.53 | 0 | 0 of 15,045 | pass | `make pnr-crb_frc` |
 | `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | pass | `make pnr-crb_regs` |
