@@ -279,7 +279,7 @@ give the source copy, threads, memory and restarts of each run.
 
 Recovery and removal of the reset, checked after the clock tree, are met at
 both corners in every unit with reset flops. The routed clock reaches the
-earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 73.0 ps at
+earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 70.3 ps at
 BC, after the 67.9 ps that the minimum input delay assumes, and those of
 `crb_sync` at 56.6 ps, before it (see above).
 
