@@ -189,31 +189,32 @@ at the Viterbi input.
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this tree (commit 75457f1, and later commits change no RTL).
+of this tree (commit 7c26fd3, and later commits change no RTL).
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 252,043 | 70,000 |
-| `crb_fdts` | 203,795 | 90,000 |
-| `crb_eq` | 60,893 | 20,000 |
-| `crb_itp` | 31,729 | 15,000 |
+| `crb_vit` | 252,125 | 70,000 |
+| `crb_fdts` | 205,515 | 90,000 |
+| `crb_eq` | 60,903 | 20,000 |
+| `crb_itp` | 31,171 | 15,000 |
 | `crb_regs` | 25,160 | 12,000 |
-| `crb_tr` | 17,770 | |
+| `crb_tr` | 17,917 | |
 | `crb_sfe` | 14,220 | |
 | `crb_frc` | 11,453 | |
-| `crb_sync` | 4,086 | |
+| `crb_sync` | 4,111 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 623,403 | about 225,000 |
+| Total | 624,829 | about 225,000 |
 
-The worst setup slack is +505.4 ps at 3,125 ps with 50 ps of uncertainty and
-the derived input delays, on the half-clock path from the sector length in
-`crb_frc` to the falling-edge request register of `crb_ram_sp`. The
-interpolator grew by 6,701 cells with the new coefficient table, which has
-245 nonzero coefficients against 181 and 1,383 one bits in their 10-bit
-codes against 795. The other units changed by less than 2.3 % against
-the synthesis of the tree before (commit 0e09856), `crb_fdts` among them,
-whose RTL did not change.
+The worst setup slack is +538.0 ps at 3,125 ps with 50 ps of uncertainty and
+the derived input delays, on the half-clock path from the held sector's tail
+count in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
+Against the synthesis of the RTL before the changes to timing recovery and
+the replay buffer (commit 6e9c7e1, run in the same session with the same
+flow), `crb_tr` grew by 147 cells, and units whose RTL did not change
+moved by up to 1.8 % (`crb_itp` 31,171 against 31,729, `crb_fdts`
+205,515 against 203,795), which is the spread of the flow's own mapping
+between runs. `crb_frc` has 11,453 cells in both.
 
 ### Layout
 
