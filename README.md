@@ -296,21 +296,20 @@ between the registers of `crb_fdts` in the design.
 
 ### Gate-level simulation
 
-The synthesized netlist of the RTL of commit 0e09856, before the latest
-changes to `crb_tr` and the interpolator table, runs in Icarus Verilog 13
-with the ASAP7 cell models and a testbench model of the RAM macro, from
-unknown initial values (details in the verification notes).
+The synthesized netlist of this tree's RTL (commit 7c26fd3) runs in Icarus
+Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
+macro, from unknown initial values (details in the verification notes).
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 2 min 19 s after a 1 min 32 s compile that peaks at 6.9 GB, on a shared machine | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats, 0 errors, 844 clocks, 8 min 37 s on a shared machine | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 1 min 3 s after a 43 s compile that peaks at 6.9 GB | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats, 0 errors, 844 clocks, 3 min 53 s | `make gls-sector` |
 
 ### CI time
 
-A full `.ci/run` of commit 56728f8, a tree before the new frequency estimate
-and interpolator table, on a clean clone with an empty home folder, pinned
-to two cores, passed in 2,610 s (44 minutes) beside layout jobs. The
+A full `.ci/run` of commit b3913a5 (this tree's RTL and tests) on a clean
+clone with an empty home folder, pinned to two cores, passed in 1,563 s
+(26 minutes), while the synthesis and a layout ran on other cores. The
 verification notes (Release runs) give the time of each step.
 
 ## Known issues
