@@ -309,7 +309,8 @@ macro, from unknown initial values (details in the verification notes).
 
 A full `.ci/run` of commit b3913a5 (this tree's RTL and tests) on a clean
 clone with an empty home folder, pinned to two cores, passed in 1,563 s
-(26 minutes), while the synthesis and a layout ran on other cores. The
+(26 minutes), while the synthesis, a layout and other simulations ran on
+the other six cores. The
 verification notes (Release runs) give the time of each step.
 
 ## Known issues
