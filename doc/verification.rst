@@ -1409,8 +1409,7 @@ same files on the simulation list.
   written byte with no erasure and the right flags and tag, and the status,
   counters, ``BUF_STATUS`` and ``irq`` are read after each pass.
 
-On the netlist of the RTL of commit 0e09856, before the latest changes to
-``crb_tr`` and the interpolator table:
+On the netlist of this tree's RTL (commit 7c26fd3):
 
 .. list-table::
    :header-rows: 1
@@ -1421,11 +1420,14 @@ On the netlist of the RTL of commit 0e09856, before the latest changes to
      - Run time
    * - ``make gls-reset``
      - pass, 339 clocks, no unknown control output
-     - 2 min 19 s, after a 1 min 32 s compile that peaks at 6.9 GB, on a
-       machine shared with layouts and a CI run
+     - 1 min 3 s, after a 43 s compile that peaks at 6.9 GB
    * - ``make gls-sector``
      - pass, 256 beats over 844 clocks, 0 errors
-     - 8 min 37 s, on the same shared machine
+     - 3 min 53 s
+
+Both also passed on the netlist of commit 6e9c7e1, the RTL before the
+changes to timing recovery and the replay buffer (339 clocks, and 256
+beats with 0 errors).
 
 A planted unknown on ``dec_abort``, a wrong expected byte, a missing
 netlist and a stimulus line with missing fields each made a run fail, on
