@@ -1439,49 +1439,46 @@ Release runs
 
 For this tree we ran the following:
 
-- ``.ci/run`` on a clean clone of commit 7e340bc with an empty home
-  folder, pinned to two cores, beside two layouts and the gate-level runs
-  on the other six (CI_RESULT). Later commits change only documents,
-  apart from the estimate's pair grid and spare below.
-- ``make test-top`` with the estimate's pair grid and spare (104 passed, 10
-  listed known failures), ``make lint``, and ``make mutants`` with
-  ``MUTANT_ROWS`` set to M070 to M077, M079 and M080 (9 killed, M075
-  waived). ``.ci/run``, synthesis and layout were not run on it.
-- ``make test-top`` on the merged tree with the new estimate and
-  interpolator table (104 passed, 10 listed known failures), and each new
-  test on its own while it was written.
-- ``make mutants JOBS=3`` on commit ee44972 (69 rows: 65 killed, 2 proved
-  equivalent, 2 waived) and the rows M073 to M077 on their own with
-  ``MUTANT_ROWS`` before and after the checks of the estimate were added.
-- ``make test-itp``, ``make test-itp-model`` and ``make lint`` after the
-  new interpolator table.
-- ``make synth`` on commit 75457f1 (no RTL change since), then ``make
-  gls-reset`` and ``make gls-sector`` on its netlist (GLS_RESULT).
-- ``make pnr-crb_tr`` and ``make pnr-crb_itp`` on commit a6bb51e (the same
-  RTL), and the detailed routes of ``crb_regs`` and ``crb_ram_sp`` resumed
-  from their global routes of the same RTL and SDC. The detailed route of
-  ``crb_vit`` was resumed too and stopped for memory in its first pass.
-- Scratch runs on copies of the tree, whose changes were not kept: the
-  retimed limit at 1,500 ppm, other alternate tracking gains, a noise-free
-  channel, an open retimed loop, extra loop latency, a detector offset
-  correction and a corrected interpolator table, which located the phase
-  swing of review row 55, and a bound on the errors after a coast
-  (review row 56).
-- ``make formal-replay-induct`` was not rerun for the capture tail, and its
-  harness holds ``CAPT_TAIL`` at 0, so the tail is checked only in
-  simulation.
+- ``.ci/run`` on a clean clone of commit b3913a5 with an empty home folder,
+  pinned to two cores (see CI time). It passed in 1,563 s, with every
+  measure of ``make coverage`` met and all 73 mutant rows run (69 killed, 2
+  proved equivalent, 2 waived). Later commits change only documents.
+- ``make test-top`` on each merged tree while the changes of this tree went
+  in, the last on the tree with the rule for 16 beats between the
+  estimate's pairs (114 passed, 8 listed known failures), and each new or
+  changed test on its own while it was written.
+- ``make mutants`` with ``MUTANT_ROWS`` set to M081 to M083 (3 killed) and
+  to M070 to M074, M076, M077, M079 and M080 on the final estimate (9
+  killed), and ``make lint``.
+- ``make synth`` on commit 7c26fd3, then ``make gls-reset`` and ``make
+  gls-sector`` on its netlist (both passed), and the same three on commit
+  6e9c7e1, the RTL before the changes to timing recovery and the replay
+  buffer (623,403 cells, +505.4 ps, both gate-level runs passed). The
+  synthesis of 7c26fd3 took about 35 minutes with two jobs and peaked at
+  3.0 GB.
+- ``make pnr-crb_tr`` on commit 7c26fd3, ``make pnr-crb_frc`` on commit
+  dc9340a (the same RTL of ``crb_frc``), and ``make pnr-crb_itp`` and
+  ``make pnr-crb_vit`` on commit 6e9c7e1 (the same RTL of both units). All
+  four passed (see Layout runs). ``make pnr-crb_tr`` also passed on commit
+  6e9c7e1, whose figures the README does not give.
+- ``make formal-replay-induct`` on commit b3913a5 (see Replay controller
+  proof for its result).
+- Scratch runs on copies of the tree, whose changes were not kept: 77
+  settings of the alternate timing gains on the retimed tests (none made a
+  listed test pass), traces of every detector error of the suite behind
+  the loss-of-lock study of review row 56, probes of *F*, the replay
+  accumulator and the applied phase behind review row 65, a pinned seed
+  taken for no seed (review row 66), the loss-of-lock threshold lowered in
+  copies of the stimulus of ``coast_no_false_lol`` (declared at 832, none
+  at 864), and small testbenches that reproduced review rows 62 to 64 on
+  the RTL before their fixes.
 
 The README also quotes these runs on earlier trees, none of which was
 repeated on this tree:
 
-- the CI run of commit 0dfeb47 (CI time, below), for every measured result
-  but those of ``retimed_lock``, the ``retimed_noseed_`` tests,
-  ``retimed_seed_kept``, the slips, ``live_zps_loop_off`` and
-  ``reset_gate_edge``;
-- ``make pnr-crb_tr`` and ``make pnr-crb_itp`` on the RTL of commit
-  0e09856, before the changes to the estimate and the interpolator table;
-- ``make gls-reset`` and ``make gls-sector`` on the netlist of commit
-  0e09856 (Gate-level simulation, above);
+- the layouts of ``crb_sync``, ``crb_sfe``, ``crb_eq``, ``crb_regs``,
+  ``crb_ram_sp`` and the parts of ``crb_fdts``, whose RTL has not changed
+  since they ran;
 - the clock arrivals behind the SDC's input delays: the flow's own ``cts``
   step, run per unit with ``syn/config.mk`` on the earlier port delays with
   timing repair skipped, for ``crb_sync``, ``crb_sfe``, ``crb_tr``,
@@ -1494,100 +1491,53 @@ repeated on this tree:
   the 64-code asperity) and for false asperity faults at the reset
   ``FLT_TA`` (3 of 403 clean sectors);
 - one simulation that measured 75 clocks from a sector's last beat to its
-  status, behind the depth of the lock queue;
-- a retimed pass of a seeded capture at -1,000 ppm, whose phase stayed 0.13
-  to 0.27 UI off until about beat 160 and whose preamble decisions were not
-  all right by symbol 256 (``retimed_seed_kept`` now judges such passes by
-  both halves of the rule from ``TR_SWITCH`` on).
+  status, behind the depth of the lock queue.
 
 The interpolation error and the row delay error of the coefficient table
 (0.58 codes RMS on PW50 2.0, 0.0036 UI at 0.625 and 0.0232 UI at 0.75 of
-the Nyquist frequency) come from this tree's generator, run outside the
+the Nyquist frequency) come from the table's generator, run outside the
 make targets as ``python3 dv/model/itp_coef.py --error --delay``.
-
-The two probes that an earlier tree quoted, the ``LOOP_EN`` = 0 move after a
-sector that left the word at 0x56 and a read gate in the first clock after
-the reset is released, are now the tests ``live_zps_loop_off`` and
-``reset_gate_edge``.
-
-Synthesis took 63 minutes with two jobs on a machine shared with layouts
-and simulations, and peaked at 3.0 GB.
 
 Layout runs
 ~~~~~~~~~~~
 
-Every layout in the README used this tree's SDC, and every one but those of
-``crb_tr`` and ``crb_itp`` (RTL of commit 0e09856) used this tree's RTL of
-its unit. A unit whose files did not change ran from an earlier copy of the
-source (the equalizer and ``crb_sync`` from the source of the SDC change),
-and some detailed routes were restarted from the global route of an earlier
-run with the same RTL after they had been stopped for memory.
+Every layout in the README used this tree's SDC and this tree's RTL of its
+unit. A unit whose files did not change ran from an earlier copy of the
+source, and some detailed routes of earlier trees were restarted from the
+global route of an earlier run with the same RTL after they had been
+stopped for memory.
 
-The equalizer's detailed route ran with no other detailed route beside it
-(1 hour 44 minutes with six threads, peaking at 18.4 GB). Simulations ran
-beside it, the synthesis, placement, clock tree and global route of
-``crb_frc`` for about 40 of its minutes (the start of that unit's detailed
-route was paused and then stopped for memory), and the synthesis for its
-last 6 minutes. The other layouts ran two to five at a time on the 8-core,
-23 GB machine of the development flow, beside the synthesis, gate-level
-runs and a two-core CI run, so their times (``crb_tr`` 1 hour 4 minutes
-with two threads at 4.7 GB, the restarted detailed routes of ``crb_frc`` 51
-minutes, ``crb_sfe`` 40 minutes and ``crb_itp`` 1 hour 28 minutes at up to
-7.0 GB) are not those of a machine to themselves. A layout that ran short
-of memory was paused and resumed, or stopped and restarted from its global
-route, and the figures in the README are all from runs that finished.
+On this tree ``crb_tr`` took 26 minutes (4.9 GB), ``crb_frc`` 27 minutes
+(4.7 GB), ``crb_itp`` 1 hour 14 minutes (8.7 GB) and ``crb_vit`` 1 hour 26
+minutes (9.6 GB), each with two threads and none restarted. They ran two to
+four at a time on the 8-core, 23 GB machine of the development flow, beside
+the synthesis, the gate-level runs, simulations and a two-core CI run, so
+these are not the times of a machine to themselves.
 
-The detailed routes of ``crb_regs``, ``crb_ram_sp``, ``crb_vit``,
-``crb_fdts_lane`` and ``crb_fdts_ctx_offset`` were each started from their
-global route two to four times, and each time killed by the kernel's
-out-of-memory killer or stopped by us when several routes together ran out
-of memory (``crb_regs`` needs 7.4 GB in its first routing pass) or out of
-time. Those of ``crb_regs`` and ``crb_ram_sp`` were later resumed once more
-from the same global routes and finished.
+The equalizer's detailed route, on an earlier tree with the same RTL, ran
+with no other detailed route beside it (1 hour 44 minutes with six
+threads, peaking at 18.4 GB). The detailed routes of ``crb_regs`` and
+``crb_ram_sp`` were started from their global route several times, killed
+by the kernel's out-of-memory killer or stopped by us when several routes
+together ran out of memory, and finished when resumed once more from the
+same global routes (``crb_regs`` 1 hour 59 minutes at 10.3 GB, ``crb_ram_sp``
+1 hour 55 minutes at 7.2 GB). Those of ``crb_fdts_lane`` and
+``crb_fdts_ctx_offset`` never finished, and both miss setup from port to
+port after their global route.
 
 CI time
 ~~~~~~~
 
-A full ``.ci/run`` (``make ci``) on a clean clone of commit 0dfeb47, a tree
-before the new frequency estimate, the interpolator table and the last tests
-and mutant rows, with an empty home folder, pinned to two cores
-(``taskset -c 0,1``, so ``JOBS`` is 2), passed in 3,925 s (65 minutes) with
-6,921 s of user CPU time: lint 31 s, the shared models and stimulus 270 s,
-then a pool of two slots in which formal-replay took 529 s, coverage 667 s,
-formal-fdts 256 s, the test targets 370 s summed, elab 44 s and the mutants
-2,696 s. Four layouts, the synthesis and the gate-level runs had the other
-six cores and most of the memory the whole time, so this is not the time of
-a two-core machine to itself. In it ``make coverage`` met every measure and
-``make mutants`` ran all 64 rows: 61 killed, 2 proved equivalent and 1
-waived.
-
-The same run on the tree before the last four mutant rows and the last
-seven top-level tests (commit 817c3c4, beside other layouts) passed in
-3,086 s with a mutant step of 1,861 s. The four rows on the retimed
-frequency estimate are each killed only by ``retimed_slip_short_pad``, one
-of the slower tests. How much of the difference is theirs and how much is
-the heavier load was not measured.
-
-Since that run, the mutant models are built with the compiler flags of
-``make test``, so their baselines take every object from its C++ cache. A
-mutant's own build of its test's model replaces its separate lint, and the
-mutant top-level suite runs shortest test first. The coverage models are
-compiled at -O1. We measured the two changed steps on their own, pinned to
-two cores with ``JOBS=2`` while layouts and other simulations shared the
-machine (load average near 25 during the mutant run). ``make mutants`` ran
-all 64 rows in 1,733 s with the same results, and ``make coverage`` wrote
-the same report in 365 s, against 523 s at -O0 in the same conditions just
-before.
-
-A full ``.ci/run`` on a clean clone of commit 56728f8 with an empty home
-folder, pinned to two cores, then passed in 2,610 s (44 minutes): lint 27 s,
-the shared models and stimulus 213 s, then in the pool formal-replay 500 s,
-coverage 469 s, formal-fdts 269 s, the test targets 365 s summed, elab 63 s
-and the mutants 1,551 s (all 64 rows, 61 killed, 2 proved equivalent and 1
-waived). Coverage met every measure. Layouts and other simulations shared
-the machine (load average about 9 to 10 when we looked), a lighter load than
-in the 3,925 s run, so part of the difference is the load. That tree had
-neither the new estimate nor the tests added after it.
+A full ``.ci/run`` (``make ci``) on a clean clone of commit b3913a5 with an
+empty home folder, pinned to two cores (``taskset -c 0,1``, so ``JOBS`` is
+2), passed in 1,563 s (26 minutes): lint 14 s, the shared models and
+stimulus 136 s, then a pool of two slots in which the mutants took 966 s,
+coverage 262 s, formal-replay 255 s, formal-fdts 162 s, test-fdts-model
+85 s, test-vit-ber 53 s, test-top 36 s, elab 35 s and the other test
+targets 33 s together. The synthesis, a layout and other simulations ran
+on the other six cores, so this is not the time of a two-core machine to
+itself. Earlier two-core runs of earlier trees took 2,610 s and 3,925 s
+under heavier loads.
 
 Limits of the tests
 -------------------
