@@ -1534,7 +1534,7 @@ empty home folder, pinned to two cores (``taskset -c 0,1``, so ``JOBS`` is
 stimulus 136 s, then a pool of two slots in which the mutants took 966 s,
 coverage 262 s, formal-replay 255 s, formal-fdts 162 s, test-fdts-model
 85 s, test-vit-ber 53 s, test-top 36 s, elab 35 s and the other test
-targets 33 s together. The synthesis, a layout and other simulations ran
+targets 25 s together. The synthesis, a layout and other simulations ran
 on the other six cores, so this is not the time of a two-core machine to
 itself. Earlier two-core runs of earlier trees took 2,610 s and 3,925 s
 under heavier loads.
