@@ -1785,9 +1785,11 @@ Verilator's own conversion is about half.
      - 1
      - 0
 
-Rows M074 to M078 were added since, so the table now holds 69 rows, 42 of
-them in control logic, with 15 rows (10 in control logic) in ``crb_tr``.
-Release runs gives the run of all 69, and M075 is waived (below).
+Rows M074 to M083 were added since and the row of M078 left with its line,
+so the table now holds 73 rows, 45 of them in control logic, with 17 rows
+(11 in control logic) in ``crb_tr``. The CI run of Release runs ran all 73:
+69 killed, M033 and M037 proved equivalent, and M004 and M075 waived
+(below).
 
 The rows that are not killed:
 
@@ -2026,8 +2028,8 @@ pair is a listed known failure.
    * - M072
      - ``crb_tr.v`` 399
      - schedule starts from the first move, not the second
-     - ``retimed_slip_short_pad``
-     - killed, ``a_drift_quiet``
+     - ``test-top``
+     - killed in ``late_seed``
    * - M073
      - ``crb_tr_drift.v`` 264
      - phase lead of the second move with the wrong sign
@@ -2063,6 +2065,28 @@ pair is a listed known failure.
      - candidate pairs 16 beats apart instead of 8
      - ``retimed_slip_short_pad``
      - killed, ``a_drift_second_move``
+   * - M081
+     - ``crb_tr.v`` 575
+     - accumulator loaded with ``TR_PHASE`` when ``ZPS_EN`` is set
+     - ``live_zps_loop_off``
+     - killed, ``a_zps_loop_off_no_load``
+   * - M082
+     - ``crb_frc_buf.v`` 496
+     - capture takes ``tr_lol`` before its own first beat
+     - ``buf_lol_carry``
+     - killed, ``a_capture_lock_lost``
+   * - M083
+     - ``crb_frc_buf.v`` 569
+     - RELEASE in the clock a capture completes ignored
+     - ``release_at_capture_end``
+     - killed, ``a_release_at_take``
+
+With 16 beats between the pairs kept for a second move that lands before
+``TR_SWITCH``, ``retimed_slip_short_pad`` estimates over 8 beats and no
+longer catches M072, so its row names the whole suite, where ``late_seed``
+kills it. M081 to M083 were added by hand on the loop-off zero-phase start
+and on the two buffer fixes (review rows 59, 62 and 63). The results in
+this table are those of the CI run of Release runs.
 
 Four rows survived their first runs, made before the capture tail was
 added, and each got a test in ``dv/tb/gen_mutants.py``
