@@ -2024,7 +2024,7 @@ pair is a listed known failure.
      - ``crb_tr.v`` 55
      - candidate grid of 4 beats and pairs 8 beats apart, scaled as 8 and 16
      - ``retimed_slip_short_pad``
-     - killed, ``a_drift_schedule``
+     - killed, two checks of the test
    * - M072
      - ``crb_tr.v`` 399
      - schedule starts from the first move, not the second
@@ -2034,12 +2034,12 @@ pair is a listed known failure.
      - ``crb_tr_drift.v`` 264
      - phase lead of the second move with the wrong sign
      - ``test-top``
-     - killed in ``tail_zero``
+     - killed in ``retimed_noseed_ends_early``
    * - M074
      - ``crb_tr_drift.v`` 237
      - applied phase added to the drift instead of taken off
      - ``test-top``
-     - killed in ``retimed_slip_short_pad``
+     - killed in ``retimed_noseed_ends_early``
    * - M075
      - ``crb_tr_drift.v`` 93
      - pair dropped only when both of its beats are frozen
