@@ -1684,17 +1684,15 @@ seconds.
 Results
 ~~~~~~~
 
-The per-unit figures below are from the table of commit 0dfeb47, which held
-64 rows, 38 of them in control logic. The CI run of that tree (``.ci/run``
-pinned to two cores beside layout, synthesis and gate-level jobs) ran every
-row in 2,696 s with two jobs. With the mutant builds at the flags of ``make
-test``, ``make mutants JOBS=2`` on its own (commit 893c399, pinned to two
-cores after ``make ci-shared``, while layouts and other simulations kept the
-load average of the 8-core machine near 25) ran every row in 1,733 s with
-the same results. The C++ cache already held the objects of three of the
-rows from a trial run. The rows' builds took 2,587 s and their runs 349 s,
-summed over both jobs, so a row's cost is now its model build, of which
-Verilator's own conversion is about half.
+The per-unit figures below are from the CI run of commit b3913a5
+(``.ci/run`` pinned to two cores, see Release runs), which ran all 73 rows
+in 966 s with two jobs. Earlier, with the 64 rows of commit 0dfeb47, a CI
+run beside layout, synthesis and gate-level jobs took 2,696 s for the
+mutants, and ``make mutants JOBS=2`` on its own (commit 893c399) 1,733 s
+after the mutant builds moved to the flags of ``make test``. There the
+rows' builds took 2,587 s and their runs 349 s, summed over both jobs, so a
+row's cost is its model build, of which Verilator's own conversion is about
+half.
 
 .. list-table::
    :header-rows: 1
@@ -1722,9 +1720,9 @@ Verilator's own conversion is about half.
      - 1
      - 0
    * - ``crb_frc``
-     - 18
-     - 12
-     - 17
+     - 20
+     - 14
+     - 19
      - 1
      - 0
      - 0
@@ -1771,18 +1769,18 @@ Verilator's own conversion is about half.
      - 0
      - 0
    * - ``crb_tr``
-     - 10
-     - 6
-     - 10
+     - 17
+     - 11
+     - 16
      - 0
-     - 0
+     - 1
      - 0
    * - Total
-     - 64
-     - 38
-     - 61
+     - 73
+     - 45
+     - 69
      - 2
-     - 1
+     - 2
      - 0
 
 Rows M074 to M083 were added since and the row of M078 left with its line,
