@@ -1783,7 +1783,7 @@ half.
      - 2
      - 0
 
-Rows M074 to M083 were added since and the row of M078 left with its line,
+Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left with its line,
 so the table now holds 73 rows, 45 of them in control logic, with 17 rows
 (11 in control logic) in ``crb_tr``. The CI run of Release runs ran all 73:
 69 killed, M033 and M037 proved equivalent, and M004 and M075 waived
