@@ -165,7 +165,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
 | One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) was chosen as the smallest that merges these 40, and in 400 model draws of the same asperity 20 still record two spans at 40 (a scratch run of the fault model, not a make target) | `make test-top-spans_asperity` |
-| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits. The replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (54 to 829 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
+| Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits. The replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (58 to 829 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
 | Baseline measure, high-pass at 1/2,000 of the symbol rate | RMS of the 2,048-symbol error means from symbol 4,096 at most 0.4 | 0.211 (0.733 in the model without the loop) | `make test-top-loop_baseline` |
@@ -175,16 +175,15 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,308 of 2,323), branches 97.6 % (1,129 of 1,157), cover points 55 of 55 | `make coverage` |
 | Mutants, 64 rows over every unit (38 in control logic, 27 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 61 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived | `make mutants` |
 
-The rows of `retimed_lock`, of the `retimed_noseed_` tests, of
-`retimed_seed_kept`, of the timing slips, of `live_zps_loop_off` and of
-`reset_gate_edge` come from the top-level runs on this tree's RTL, with the
-new frequency estimate and interpolator table (see Release runs in the
-verification notes). Every other figure of this table is from the CI run of
-commit 0dfeb47, whose logs give them, on RTL before the estimate and the
-table changed. The mutant table of that run had 64 rows. It now has 69 (M074
-to M078 on the new estimate), and M075 is waived too. Each BER point uses
-about a million bits. The SNR is the target energy over the noise variance
-at the Viterbi input.
+The figures of this table are read from the logs of one `.ci/run` (`make
+ci`) on a clean clone of commit b3913a5, whose RTL is that of this tree.
+Two figures are not in those logs, and their rows say where they come from.
+The 20 of 400 model draws that still record two spans in the
+`spans_asperity` row are from a scratch run of the fault model, and the
+`FLT_LOL[15:0]` settings of 832 and 864 in the `coast_no_false_lol` row are
+from a scratch copy of its stimulus. Each BER point uses about a million
+bits. The SNR is the target energy over the noise variance at the Viterbi
+input.
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -354,9 +353,12 @@ Features and targets that are not met:
   raw-sample slip, and the retimed loop amplifies that near 500 ppm (review
   row 55). A pass uses 16 beats between its pairs only when its second
   move reaches the samples before `TR_SWITCH`, so passes with a late slew
-  beat estimate over 8 beats. The short-preamble passes over 16 beats take
-  the latest slew beat, so only one of them sits exactly at the shortest
-  preamble its own slew beat allows.
+  beat estimate over 8 beats. The short-preamble passes over 16 beats with
+  the live zero-phase start on are sized for the latest slew beat, 19. In
+  the CI run one of the two had its slew beat at 17, so its 400-symbol
+  preamble is 16 symbols longer than that beat needs. The four with the
+  live zero-phase start off (slew beat 16) sit exactly at their shortest
+  preamble of 376 symbols.
 - The recovery target after a thermal asperity is measured only in part.
   `fault_recovery` checks the tentative decisions and the sampling phase
   from 64 symbols and the decoder bits from 66 symbols after the asperity
