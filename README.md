@@ -173,7 +173,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,398 of 2,413), branches 97.7 % (1,177 of 1,205), cover points 58 of 58 | `make coverage` |
-| Mutants, 73 rows over every unit (45 in control logic, 36 of them chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 69 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with their reasons in `dv/mutants/waivers.tsv` (M004, M075), none survived unwaived | `make mutants` |
+| Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 69 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with their reasons in `dv/mutants/waivers.tsv` (M004, M075), none survived unwaived | `make mutants` |
 
 The figures of this table are read from the logs of one `.ci/run` (`make
 ci`) on a clean clone of commit b3913a5, whose RTL is that of this tree.
