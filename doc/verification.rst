@@ -839,8 +839,7 @@ We count as follows:
   boundaries, the engine checker on every Viterbi engine) is one point.
 
 The targets are 90 % of lines, 90 % of branches and every cover point hit.
-``make coverage`` in the CI run of commit 0dfeb47, on RTL before the new
-frequency estimate and interpolator table, gave:
+``make coverage`` in the CI run of commit b3913a5 (Release runs) gave:
 
 .. list-table::
    :header-rows: 1
@@ -853,20 +852,20 @@ frequency estimate and interpolator table, gave:
      - Target
      - Result
    * - Lines
-     - 2,308
-     - 2,323
+     - 2,398
+     - 2,413
      - 99.4 %
      - 90 %
      - met
    * - Branches
-     - 1,129
-     - 1,157
-     - 97.6 %
+     - 1,177
+     - 1,205
+     - 97.7 %
      - 90 %
      - met
    * - Cover points
-     - 55
-     - 55
+     - 58
+     - 58
      - 100 %
      - all
      - met
@@ -899,7 +898,11 @@ The uncovered points fall into a few groups:
   the clock it is taken, and the discard of a waiting capture that owns a
   frequency seed; in ``crb_frc_fault_span``, a merge of a run whose first
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
-  already equals the locked one.
+  already equals the locked one;
+- in ``crb_tr_drift``, the choice of the spare pair's frequency and aim.
+  ``retimed_noseed_freeze`` freezes a second pair so that the estimate
+  falls back to the spare, but the report shows that selection never
+  taken, which we did not trace. No cover point marks the fallback.
 
 The figures above are those of the CI run. They supersede an earlier run
 of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
