@@ -863,7 +863,7 @@ listed known failures.
        A frozen second pair falls back to the spare pair between the two,
        over 8 beats. The second move sets the replay phase outright, so the
        first move is never counted twice. No pass delivers a wrong bit
-       unerased now, but the two passes that fall back to the spare miss
+       unerased now, but two of the four passes that fall back to the spare miss
        the phase half of the rule. A seeded pass, or one without room to
        estimate, still makes its first move from a frozen first pair.
      - ``make test-top`` (``retimed_noseed_freeze``, a listed known

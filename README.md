@@ -156,7 +156,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 19 of 24 locked, and 5 stray 0.101 to 0.136 UI, one of them with loss of lock (1,251 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 6 of 6 locked by both halves (worst excursion 0.099 UI), no preamble decision error, every byte | `make test-top-retimed_noseed_zps_off` |
 | Retimed passes without a seed on the shortest preambles that let them estimate over 8 beats (6 passes) and over 16 beats (6 passes, 376 and 400 symbols), and two passes on a 256-symbol preamble | every byte, lock | the twelve short passes deliver every byte and lock. At 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
-| Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 3 of 5 locked; the two passes that fall back to the 8-beat spare miss the phase half (0.124 UI at +500 ppm with a late loss of lock, 0.151 UI at 0 ppm with `ZPS_EN` = 0), a listed known failure | `make test-top-retimed_noseed_freeze` |
+| Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 3 of 5 locked. Four passes fall back to the 8-beat spare, and two of them miss the phase half (0.124 UI at +500 ppm with a late loss of lock, 0.151 UI at 0 ppm with `ZPS_EN` = 0), a listed known failure | `make test-top-retimed_noseed_freeze` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, a 0.5 UI step inside a freeze 81 to 342, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
