@@ -1548,6 +1548,10 @@ Limits of the tests
 These limits of the checks and of the assumptions behind them come on top of
 those given with each test above.
 
+- A listed known failure ends in ``$fatal`` and writes no coverage data,
+  so ``make coverage`` counts nothing of the eight listed tests, and logic
+  that only they reach is reported as uncovered.
+
 - The Python model has no loops, so the closed-loop tests check against the
   written data and the lock rule, not against a bit-true model. The
   closed-loop head model is checked only against a Python replica written
