@@ -442,9 +442,11 @@ full-size *X* and *Q* are checked only in simulation (``a_pass_progress``).
 Tightening *X* by one clock makes the proof fail at step 20.
 
 ``make formal-replay-induct``, outside CI, tries the request and data
-properties by induction. It proves 28 of the 29 and fails on a 30-minute
-limit with the frequency seed at a pass start undecided (no counterexample
-up to pdr frame 61), so those properties stand as bounded to depth 30. Its
+properties by induction. On commit b3913a5 it proved 30 of the 31 and
+failed on its 30-minute limit with the frequency seed at a pass start
+(``crb_frc_replay_proof.sv`` line 832) undecided, with no counterexample up
+to pdr frame 53, so those properties stand as bounded to depth 30. An
+earlier tree gave 28 of 29 with the same property undecided. Its
 first run found a counterexample of 47 clocks in the checker's request
 shadow (a REPLAY accepted in the clock its capture was discarded stayed
 marked as waiting), which was fixed in the harness and the bound checker.
@@ -1464,8 +1466,9 @@ For this tree we ran the following:
   ``make pnr-crb_vit`` on commit 6e9c7e1 (the same RTL of both units). All
   four passed (see Layout runs). ``make pnr-crb_tr`` also passed on commit
   6e9c7e1, whose figures the README does not give.
-- ``make formal-replay-induct`` on commit b3913a5 (see Replay controller
-  proof for its result).
+- ``make formal-replay-induct`` on commit b3913a5: 30 of 31 properties
+  proved, one undecided at the 30-minute limit (see Replay controller
+  proof).
 - Scratch runs on copies of the tree, whose changes were not kept: 77
   settings of the alternate timing gains on the retimed tests (none made a
   listed test pass), traces of every detector error of the suite behind

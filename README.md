@@ -410,9 +410,8 @@ Open points and weaknesses:
   their pipelines still update the LMS, gain and baseline loops.
 - The request and data properties of the replay proof are bounded (depth
   30 from reset, `CAPT_TAIL` held at 0). `make formal-replay-induct`
-  (outside CI), run on a tree before the capture tail and not rerun since,
-  proved 28 of the 29 by induction and left the frequency seed at a pass
-  start undecided after 30 minutes. The pass bound is proved by induction
+  (outside CI) proved 30 of its 31 properties by induction on this tree
+  and left the frequency seed at a pass start undecided after 30 minutes. The pass bound is proved by induction
   under the harness's contract, so the full-size figures are checked only
   in simulation.
 - The lock margin of the live loop is 0.023 UI over 202 sectors (0.1 UI
