@@ -1095,6 +1095,14 @@ still fail.
        ``ZPS_EN`` = 0, must each deliver every byte, meet ``XRPLLOCK``
        from ``TR_SWITCH`` on and post ``LOCKED`` with the fault bit and the
        dropout kind.
+   * - ``retimed_spare_fallback``
+     - The second-pair freeze of ``retimed_noseed_freeze`` at small
+       offsets, so that the estimate is made from the spare (*b* + 9 and
+       *b* + 10) over 8 beats. Six passes with start phases, noise and data
+       of their own, two each at 0, +200 and -200 ppm, one of each pair
+       frozen through the span and one through the pass's own dropout
+       fault, all with ``ZPS_EN`` set. The checks are those of
+       ``retimed_noseed_freeze``.
    * - ``retimed_noseed_ends_early``
      - Passes of preamble-only captures of 12, 26 and 34 beats, which end
        before, between and inside the pairs. Each posts a sync miss with

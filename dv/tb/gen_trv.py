@@ -362,6 +362,45 @@ def test_retimed_noseed_freeze(stim, rng):
     stim.add(f"XLIVE {len(FREEZE_CASES):x}")
 
 
+# Disk ppm, start phase, freeze by the recorded span (else by the pass's own fault)
+SPARE_CASES = (
+    (0.0, 0.15, True),
+    (200.0, -0.35, True),
+    (-200.0, 0.45, True),
+    (0.0, -0.40, False),
+    (200.0, 0.05, False),
+    (-200.0, -0.20, False),
+)
+SPARE_PAIR = 1
+
+
+def test_retimed_spare_fallback(stim, rng):
+    """A freeze on the second pair at small offsets, so the estimate comes from the spare.
+
+    The dropouts are those of the second-pair cases of retimed_noseed_freeze
+    and leave the spare at b + 9 and b + 10 free. Every pass has ZPS_EN set
+    and must lock and deliver every byte.
+    """
+    delay = noseed_setup(stim)
+    stim.write(cm.FLT_DROP, DROPOUT)
+    stim.commit()
+    for index, (ppm, phase, by_span) in enumerate(SPARE_CASES):
+        stim.write(cm.ALT_SPAN, (0x101 | SPAN_LEAD << 4) if by_span else 0)
+        first = SLEW_BEAT_OFF + PAIR_OFFSETS[SPARE_PAIR][0] - 1
+        beats = DROPOUT_BEATS
+        if not by_span:
+            first -= DROPOUT_BEATS - 1
+            beats += DROPOUT_BEATS - 1
+        name = f"spare{index}_{'span' if by_span else 'fault'}_{int(ppm):+d}"
+        data, sector = noseed_sector(rng, name, ppm, phase, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL,
+                                     dropout_events(first, beats))
+        expect_one_span(stim, sector, first, beats)
+        tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
+        stim.read(gr.top.BUF_STATUS, 1 << 18, 0x7 << 18)
+        judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND)
+    stim.add(f"XLIVE {len(SPARE_CASES):x}")
+
+
 def early_passes(stim, rng, delay, index_beat, ctrl):
     """Passes of preamble-only captures that end before the second pair is complete.
 
@@ -447,6 +486,7 @@ def test_retimed_noseed_ends_early(stim, rng):
 TESTS = {
     "retimed_noseed_short_preamble": test_retimed_noseed_short_preamble,
     "retimed_noseed_freeze": test_retimed_noseed_freeze,
+    "retimed_spare_fallback": test_retimed_spare_fallback,
     "retimed_noseed_ends_early": test_retimed_noseed_ends_early,
     "retimed_noseed_sweep": test_retimed_noseed_sweep,
     "live_zps_loop_off": test_live_zps_loop_off,

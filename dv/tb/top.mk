@@ -69,9 +69,15 @@ TOP_SEED := 20261220
 # Two of the misses are +500 ppm passes with slew beats 19 and 18, which
 # estimate over 8 beats and are 0.136 UI off at symbol 512 and 0.105 UI off
 # at symbol 440.
+# retimed_spare_fallback: all six passes estimate from the spare and deliver
+# every byte with no preamble decision error from TR_SWITCH on, and five
+# lock (worst 0.066 UI). The -200 ppm pass that starts at +0.45 UI and
+# freezes through the span misses the phase half of the rule. Its spare
+# drift comes out at +14 where about -13 is due, so F starts at -14,336
+# (about +210 ppm), and the pass swings to 0.182 UI at symbol 535.
 TOP_KNOWN_FAIL := retimed_noseed_ppm slip_declared slip_after_coast \
 	retimed_seed_kept retimed_noseed_next retimed_noseed_short_preamble retimed_noseed_freeze \
-	retimed_noseed_sweep
+	retimed_noseed_sweep retimed_spare_fallback
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
