@@ -902,9 +902,12 @@ The uncovered points fall into a few groups:
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one;
 - in ``crb_tr_drift``, the choice of the spare pair's frequency and aim.
-  ``retimed_noseed_freeze`` freezes a second pair so that the estimate
-  falls back to the spare, but the report shows that selection never
-  taken, which we did not trace. No cover point marks the fallback.
+  ``retimed_noseed_freeze`` (four passes) and ``retimed_spare_fallback``
+  (six passes) fall back to the spare, but both are listed known failures
+  and add no coverage. No cover point marks the fallback, because one that
+  no passing test hits would fail ``make coverage``. A cover property on
+  it was hit six times in a scratch run of ``retimed_spare_fallback`` with
+  its failing lock check removed.
 
 The figures above are those of the CI run. They supersede an earlier run
 of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
