@@ -66,13 +66,13 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Eight top-level tests are listed known
+Release 1.0 is not declared. Nine top-level tests are listed known
 failures (`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and two of them deliver
 wrong bits without erasure: timing slips that loss of lock declares late
 or never (`slip_declared`, `slip_after_coast`).
 
-The other six miss the lock rule in retimed passes at large offsets or on
-an estimate over 8 beats, with no wrong bit left unerased (see the known
+The other seven miss the lock rule in retimed passes at large offsets or
+on an estimate over 8 beats, with no wrong bit left unerased (see the known
 issues). The FDTS lane and context offset miss setup when laid out alone
 (see Layout).
 
@@ -157,6 +157,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 6 of 6 locked by both halves (worst excursion 0.099 UI), no preamble decision error, every byte | `make test-top-retimed_noseed_zps_off` |
 | Retimed passes without a seed on the shortest preambles that let them estimate over 8 beats (6 passes) and over 16 beats (6 passes, 376 and 400 symbols), and two passes on a 256-symbol preamble | every byte, lock | the twelve short passes deliver every byte and lock. At 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
 | Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 3 of 5 locked. Four passes fall back to the 8-beat spare, and two of them miss the phase half (0.124 UI at +500 ppm with a late loss of lock, 0.151 UI at 0 ppm with `ZPS_EN` = 0), a listed known failure | `make test-top-retimed_noseed_freeze` |
+| Retimed passes without a seed whose second pair is frozen, so that they estimate from the spare pair, at 0, +200 and -200 ppm (6 passes, frozen by the span and by the pass's own fault) | every byte, lock | every byte and no preamble decision error from `TR_SWITCH` on, 5 of 6 locked (worst 0.066 UI). The -200 ppm pass from +0.45 UI measures a spare drift of +14 where about -13 is due and strays 0.182 UI, a listed known failure | `make test-top-retimed_spare_fallback` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, a 0.5 UI step inside a freeze 81 to 342, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
@@ -335,12 +336,17 @@ Features and targets that are not met:
   (81 to 342 wrong bits unerased, review row 56).
 - A retimed pass without a seed whose estimate has only 8 beats between
   its pairs can miss the phase half of the lock rule, because the noise on
-  each pair's phase weighs twice as much in its *F* as over 16 beats. With a 256-symbol preamble and `TR_SWITCH` 240 the 0 ppm pass
-  strays 0.147 UI, and the +1,000 ppm pass 0.250 UI on beats that its first
-  move has not yet reached (`retimed_noseed_short_preamble`). With a freeze
-  on the second pair the spare gives 0.124 UI at +500 ppm and 0.151 UI at
-  0 ppm (`retimed_noseed_freeze`). No pass of either test delivers a wrong
-  bit unerased. Both are listed known failures (review rows 57 and 58).
+  each pair's phase weighs twice as much in its *F* as over 16 beats. With
+  a 256-symbol preamble and `TR_SWITCH` 240 the 0 ppm pass strays
+  0.147 UI, and the +1,000 ppm pass 0.250 UI on beats that its first move
+  has not yet reached (`retimed_noseed_short_preamble`). With a freeze on
+  the second pair the spare gives 0.124 UI at +500 ppm and 0.151 UI at
+  0 ppm (`retimed_noseed_freeze`), and 0.182 UI at -200 ppm, where its
+  drift has the wrong sign (`retimed_spare_fallback`). No pass of these
+  tests delivers a wrong bit unerased. All three are listed known failures
+  (review rows 57 and 58). No model of the estimate checks the drift
+  against the measured phases, so whether such a drift is noise or an
+  error of the design is not known.
 - Retimed passes at large offsets do not all meet the lock rule. Every
   pass of `retimed_noseed_ppm` delivers every bit right, but one of 23
   posts loss of lock and erases from there, and 2 more stray 0.105 and
