@@ -866,8 +866,9 @@ listed known failures.
        unerased now, but two of the four passes that fall back to the spare miss
        the phase half of the rule. A seeded pass, or one without room to
        estimate, still makes its first move from a frozen first pair.
-     - ``make test-top`` (``retimed_noseed_freeze``, a listed known
-       failure), ``a_drift_freeze_drops`` in the timing checker. Mutant
+     - ``make test-top`` (``retimed_noseed_freeze`` and
+       ``retimed_spare_fallback``, listed known failures),
+       ``a_drift_freeze_drops`` in the timing checker. Mutant
        M075 stays waived while its test is listed.
    * - 59
      - With ``LOOP_EN`` = 0 and ``ZPS_EN`` = 1 the zero-phase-start move was
