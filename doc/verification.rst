@@ -1458,7 +1458,12 @@ For this tree we ran the following:
 - ``.ci/run`` on a clean clone of commit b3913a5 with an empty home folder,
   pinned to two cores (see CI time). It passed in 1,563 s, with every
   measure of ``make coverage`` met and all 73 mutant rows run (69 killed, 2
-  proved equivalent, 2 waived). Later commits change only documents.
+  proved equivalent, 2 waived).
+- ``.ci/run`` the same way on commit dbebca9, which adds
+  ``retimed_spare_fallback`` (a listed known failure) and has the same RTL.
+  It passed in 1,339 s with 115 top-level tests passed and 9 listed known
+  failures, and the same coverage and mutant results. Later commits change
+  only documents.
 - ``make test-top`` on each merged tree while the changes of this tree went
   in, the last on the tree with the rule for 16 beats between the
   estimate's pairs (114 passed, 8 listed known failures), and each new or
@@ -1545,16 +1550,20 @@ port after their global route.
 CI time
 ~~~~~~~
 
-A full ``.ci/run`` (``make ci``) on a clean clone of commit b3913a5 with an
+A full ``.ci/run`` (``make ci``) on a clean clone of commit dbebca9 with an
 empty home folder, pinned to two cores (``taskset -c 0,1``, so ``JOBS`` is
-2), passed in 1,563 s (26 minutes): lint 14 s, the shared models and
+2), passed in 1,339 s (22 minutes): lint 15 s, the shared models and
+stimulus 144 s, then a pool of two slots in which the mutants took 785 s,
+coverage 210 s, formal-replay 228 s, formal-fdts 144 s, test-fdts-model 84
+s, test-vit-ber 46 s, test-top 32 s, elab 27 s and the other test targets 22
+s together. No layout or synthesis ran beside it. The run of commit b3913a5
+before it passed in 1,563 s (26 minutes): lint 14 s, the shared models and
 stimulus 136 s, then a pool of two slots in which the mutants took 966 s,
-coverage 262 s, formal-replay 255 s, formal-fdts 162 s, test-fdts-model
-85 s, test-vit-ber 53 s, test-top 36 s, elab 35 s and the other test
-targets 25 s together. The synthesis, a layout and other simulations ran
-on the other six cores, so this is not the time of a two-core machine to
-itself. Earlier two-core runs of earlier trees took 2,610 s and 3,925 s
-under heavier loads.
+coverage 262 s, formal-replay 255 s, formal-fdts 162 s, test-fdts-model 85
+s, test-vit-ber 53 s, test-top 36 s, elab 35 s and the other test targets 25
+s together. The synthesis, a layout and other simulations ran on the other
+six cores, so this is not the time of a two-core machine to itself. Earlier
+two-core runs of earlier trees took 2,610 s and 3,925 s under heavier loads.
 
 Limits of the tests
 -------------------

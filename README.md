@@ -178,6 +178,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 
 The figures of this table are read from the logs of one `.ci/run` (`make
 ci`) on a clean clone of commit b3913a5, whose RTL is that of this tree.
+The `retimed_spare_fallback` row, a test added after it, is from the final
+run of commit dbebca9, which gave the same coverage and mutant results.
 Two figures are not in those logs, and their rows say where they come from.
 The 20 of 400 model draws that still record two spans in the
 `spans_asperity` row are from a scratch run of the fault model, and the
@@ -307,11 +309,12 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` of commit b3913a5 (this tree's RTL and tests) on a clean
-clone with an empty home folder, pinned to two cores, passed in 1,563 s
-(26 minutes), while the synthesis, a layout and other simulations ran on
-the other six cores. The
-verification notes (Release runs) give the time of each step.
+A full `.ci/run` of commit dbebca9 (this tree's RTL and tests) on a clean
+clone with an empty home folder, pinned to two cores, passed in 1,339 s
+(22 minutes). An earlier run of commit b3913a5, with the same RTL and one
+test fewer, passed in 1,563 s while the synthesis, a layout and other
+simulations ran on the other six cores. The verification notes (Release
+runs) give the time of each step.
 
 ## Known issues
 
