@@ -95,7 +95,8 @@ stimulus, the unit models and case lists) are made once, and then every
 test target, coverage, elaboration, the two proofs and the mutants run in a
 pool of `JOBS` slots (one per core), longest first. Verilator's C++ is
 compiled through ccache when it is installed. `.ci/run` installs ccache and
-SciPy and runs `make ci`. A single top-level test runs with `make test-top-<name>`.
+SciPy and runs `make ci`. A single top-level test runs with `make
+test-top-<name>`.
 
 These targets run outside `make ci` and need OpenROAD-flow-scripts in
 `$FLOW_HOME`:
@@ -174,7 +175,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,398 of 2,413), branches 97.7 % (1,177 of 1,205), cover points 58 of 58 | `make coverage` |
-| Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand on the release logic) | every mutant killed or proved equivalent, at most two waived | 69 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with their reasons in `dv/mutants/waivers.tsv` (M004, M075), none survived unwaived | `make mutants` |
+| Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 69 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with their reasons in `dv/mutants/waivers.tsv` (M004, M075), none survived unwaived | `make mutants` |
 
 The figures of this table are read from the logs of one `.ci/run` (`make
 ci`) on a clean clone of commit b3913a5, whose RTL is that of this tree.
@@ -414,15 +415,16 @@ Open points and weaknesses:
   timing freeze, so the resettling after a harmless coast must keep the
   error average below the threshold. A quick slip whose error average peaks
   below the threshold is not declared by it. The never-locked check at beat
-  256 does not judge a sector shorter than that. A loss of lock freezes the adaptation loops only on the beats
-  that leave the front end after it is declared, so the errors already in
-  their pipelines still update the LMS, gain and baseline loops.
+  256 does not judge a sector shorter than that. A loss of lock freezes the
+  adaptation loops only on the beats that leave the front end after it is
+  declared, so the errors already in their pipelines still update the LMS,
+  gain and baseline loops.
 - The request and data properties of the replay proof are bounded (depth
   30 from reset, `CAPT_TAIL` held at 0). `make formal-replay-induct`
-  (outside CI) proved 30 of its 31 properties by induction on this tree
-  and left the frequency seed at a pass start undecided after 30 minutes. The pass bound is proved by induction
-  under the harness's contract, so the full-size figures are checked only
-  in simulation.
+  (outside CI) proved 30 of its 31 properties by induction on this tree's
+  RTL and left the frequency seed at a pass start undecided after 30
+  minutes. The pass bound is proved by induction under the harness's
+  contract, so the full-size figures are checked only in simulation.
 - The lock margin of the live loop is 0.023 UI over 202 sectors (0.1 UI
   less the worst excursion of 0.077 UI in `make test-lock-many`). The worst
   sectors of that run start at about +-0.2 to 0.4 UI. The aliased third
