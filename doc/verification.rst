@@ -162,13 +162,13 @@ does the same for a replay pass with ``ALT_FLT_TA``, ``ALT_SPAN`` and
 ``FLT_DROP``, with the COMMIT written one clock before and in the clock the
 pending pass starts. ``fault_settings_after_reset`` resets the block with
 ``FLT_SAT`` committed to another value and checks that the first sector
-after the release is judged with the reset value. The holdoff case is judged on ``RB_GAIN`` by the
-freeze rule, because the model has no gain loop. The three tests read
-``CNT_FAULT`` and the ``FAULT`` interrupt after every sector and pass, and
-expect them to count a status with ``SECT_STATUS.FAULT`` set. The erase
-mask case (a saturation without its erase bit) must therefore leave both
-unchanged, and a pass flagged only by its recorded spans (``ALT_SPAN``)
-must count.
+after the release is judged with the reset value. The holdoff case is judged on
+``RB_GAIN`` by the freeze rule, because the model has no gain loop. The three
+tests read ``CNT_FAULT`` and the ``FAULT`` interrupt after every sector and
+pass, and expect them to count a status with ``SECT_STATUS.FAULT`` set. The
+erase mask case (a saturation without its erase bit) must therefore leave both
+unchanged, and a pass flagged only by its recorded spans (``ALT_SPAN``) must
+count.
 
 ``reset_gate_edge`` resets the block while it is idle, while a live sector
 is delivering with its gate high, and while a held replay pass is
@@ -196,12 +196,13 @@ the model, as above.
      - ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
        ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD``, ``ALT_FE_AGC``,
        ``ALT_FE_BLW``, ``ALT_EQ_LMS``, ``ALT_EQ_ADAPT_MASK``,
-       ``ALT_ERASE_GUARD`` and ``FLT_SPAN_MERGE``: reset value, writable bits, each byte strobe
-       alone and in pairs, a zero strobe, and read-back of the shadow copy
-       before and after COMMIT. A ``SYNC_WIN_START`` past the mark, written
-       with a COMMIT while a sector is in flight, reads back at once, leaves
-       that sector found and makes the next one miss. Two noisy sectors with
-       a changed ``VIT_CTRL`` and ``VIT_MASK`` match the model beat by beat.
+       ``ALT_ERASE_GUARD`` and ``FLT_SPAN_MERGE``: reset value, writable bits,
+       each byte strobe alone and in pairs, a zero strobe, and read-back of the
+       shadow copy before and after COMMIT. A ``SYNC_WIN_START`` past the mark,
+       written with a COMMIT while a sector is in flight, reads back at once,
+       leaves that sector found and makes the next one miss. Two noisy sectors
+       with a changed ``VIT_CTRL`` and ``VIT_MASK`` match the model beat by
+       beat.
    * - ``one_byte_sector``
      - ``SECTOR_BYTES`` = 1: each sector is one decoder beat with first and
        last set, alone and two at a short gap, then a read gate of a single
@@ -407,10 +408,10 @@ checker bound to ``crb_frc`` in every top-level test:
   beat of a short word, or the slew beat in slot 3 or 4, with words counted
   from the capture's start slot), the same for the beats of one word. The
   simulation checker skips a word whose slot 2 lies ahead of the sector or
-  past the beats of a stream that a later capture continued. The proof checks the word of the tracked beat with
-  live phases chosen by the environment. In simulation the checker unwraps
-  ``phase_word`` itself and checks every beat and the slew beat's phase,
-  which must not change during a pass;
+  past the beats of a stream that a later capture continued. The proof checks
+  the word of the tracked beat with live phases chosen by the environment. In
+  simulation the checker unwraps ``phase_word`` itself and checks every beat
+  and the slew beat's phase, which must not change during a pass;
 - a pass gets as its frequency seed the last take that belongs to its
   sector by the age rule of the specification, valid only when there was
   one, and the seed does not change during a pass. The proof's environment
@@ -442,14 +443,15 @@ full-size *X* and *Q* are checked only in simulation (``a_pass_progress``).
 Tightening *X* by one clock makes the proof fail at step 20.
 
 ``make formal-replay-induct``, outside CI, tries the request and data
-properties by induction. On commit b3913a5 it proved 30 of the 31 and
-failed on its 30-minute limit with the frequency seed at a pass start
-(``crb_frc_replay_proof.sv`` line 832) undecided, with no counterexample up
-to pdr frame 53, so those properties stand as bounded to depth 30. An
-earlier tree gave 28 of 29 with the same property undecided. Its
-first run found a counterexample of 47 clocks in the checker's request
-shadow (a REPLAY accepted in the clock its capture was discarded stayed
-marked as waiting), which was fixed in the harness and the bound checker.
+properties by induction. On commit 9d5da23, whose RTL and proof files are
+those of b3913a5, it proved 30 of the 31 and failed on its 30-minute limit
+with the frequency seed at a pass start (``crb_frc_replay_proof.sv`` line
+832) undecided, with no counterexample up to pdr frame 53, so those
+properties stand as bounded to depth 30. An earlier tree gave 28 of 29 with
+the same property undecided. Its first run found a counterexample of 47
+clocks in the checker's request shadow (a REPLAY accepted in the clock its
+capture was discarded stayed marked as waiting), which was fixed in the
+harness and the bound checker.
 
 Replay and retry tests
 ----------------------
@@ -474,10 +476,10 @@ beat that the head model sampled with the word of the latest
 ``tr_slew_done`` clock that falls in the capture. A mismatch fails the
 test. ``XLIVE n`` in a stimulus file also
 fails unless at least *n* passes and slew beats were checked with no
-mismatch and no pass was left unmatched or ambiguous. Beats of the last word of a pass that is
-cut short are not checked, because the capture's length is not known then.
-With the head model's record moved by one clock, or the slew word mapped
-one clock early (deliberate test bugs in a copy of the testbench),
+mismatch and no pass was left unmatched or ambiguous. Beats of the last word of
+a pass that is cut short are not checked, because the capture's length is not
+known then. With the head model's record moved by one clock, or the slew word
+mapped one clock early (deliberate test bugs in a copy of the testbench),
 ``retimed_lock`` fails on most offered beats or on all five slew beats.
 
 ``XRPLLOCK`` arms the lock check of the next replay pass, and
@@ -660,15 +662,15 @@ part of the suite:
        buffer's span count alone. The late live sector and the rerun are
        checked against the model
 
-The last eight tests are written by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``).
-The specification does not give the clock in which a command reaches the
-buffer, only that ``BUF_ERR`` is set for the next read, which leaves the
-clock of the write's access phase or the one after it. The two command
-races therefore sweep the write so that the edge that registers it falls
-from four clocks before to four clocks after the start of the race clock.
-Whichever of the two clocks the command takes, the race clock and two
-clocks on either side of it are reached. Every case of a sweep has the
-same expected outcome.
+The last eight tests are written by ``dv/tb/gen_races.py``
+(``dv/tb/races.mk``). The specification does not give the clock in which a
+command reaches the buffer, only that ``BUF_ERR`` is set for the next read,
+which leaves the clock of the write's access phase or the one after it. The two
+command races therefore sweep the write so that the edge that registers it
+falls from four clocks before to four clocks after the start of the race clock.
+Whichever of the two clocks the command takes, the race clock and two clocks on
+either side of it are reached. Every case of a sweep has the same expected
+outcome.
 
 A CANCEL at the start of a pass and a shadow write at a commit have
 different outcomes on either side of the race clock. Both sweeps are timed
@@ -693,9 +695,9 @@ saturation, asperity and dropout from the front-end measures, the erase
 masks, the erasure guard, the span overflow, and in a replay pass the spans
 recorded by its live pass from their lead). They run with ``FLT_TA_COMP``
 and ``ALT_FLT_TA_COMP`` clear, because the model has no asperity mode of the
-baseline estimate. That mode is exercised by ``fault_recovery`` only. The closed-loop and retimed tests run on the
-Lorentzian head model and count the decoder bits against the written data,
-because the model has no loops.
+baseline estimate. That mode is exercised by ``fault_recovery`` only. The
+closed-loop and retimed tests run on the Lorentzian head model and count the
+decoder bits against the written data, because the model has no loops.
 
 .. list-table::
    :header-rows: 1
@@ -751,11 +753,11 @@ because the model has no loops.
        pass only has to report ``LOCK_LOST``
    * - ``retimed_six_defects``
      - six dropouts of 12 beats, 50 beats apart, with ``FLT_SPAN_MERGE`` at
-       8 so that none merge, loss of lock out of reach: ``SPAN_OVERFLOW`` and four
-       spans, erasures of the live and the retimed pass only within 48
-       symbols of the six defects. Wrong bits that are not erased are
-       allowed, because the replay's own detector flags the two unrecorded
-       dropouts only after their first low beats.
+       8 so that none merge, loss of lock out of reach: ``SPAN_OVERFLOW`` and
+       four spans, erasures of the live and the retimed pass only within 48
+       symbols of the six defects. Wrong bits that are not erased are allowed,
+       because the replay's own detector flags the two unrecorded dropouts only
+       after their first low beats.
    * - ``retimed_auto_mode``
      - automatic mode runs held for an asperity sector that kept lock and
        retimed for a lost-lock sector
@@ -781,8 +783,9 @@ because the model has no loops.
        baseline readbacks hold between beats 320 and 440 and the frequency
        moves. With a mask that only erases, some LMS coefficients move there.
 
-The replay tests with the loops off set ``ALT_TR_MODE`` to held. The clock checks have limits that follow from watching the ports and
-the front-end stream:
+The replay tests with the loops off set ``ALT_TR_MODE`` to held. The clock
+checks have limits that follow from watching the ports and the front-end
+stream:
 
 - ``replay_commit_drained`` and ``replay_auto_retry`` compare the clock in
   which ``COMMIT_PENDING`` falls with the first clock of ``REPLAYING``, so a
@@ -1200,15 +1203,16 @@ checks that the sideband of every beat on ``frc_sb`` is on ``sfe_sb`` 2
 clocks later and on ``fdts_sb`` 12 clocks later, apart from the fault flag
 that joins it at the equalizer input. The specification names no internal
 stage, so the 2 clocks come from its asperity-mode rule (beat *n* + 3
-enters the front end in the clock after beat *n* leaves it), and the 10 clocks after the front-end output from the tracking error, formed
-13 clocks after the front-end output and three after the tentative
-detector. ``CRB_SFE_LATENCY`` and ``CRB_LMS_ERR_DELAY`` agree. It builds the freeze of every beat at
-the front-end output from the detector flags, the masks, the replay span
-freeze and the holdoff, and keeps it by sector and beat number. In each
-clock it takes the beat whose error is due from a short line behind the
-error stage, looks up the freeze of that beat and of its two neighbours by
-number, and decides from the active registers whether the loop is offered
-the beat. The update clocks are the specification's:
+enters the front end in the clock after beat *n* leaves it), and the 10 clocks
+after the front-end output from the tracking error, formed 13 clocks after the
+front-end output and three after the tentative detector. ``CRB_SFE_LATENCY``
+and ``CRB_LMS_ERR_DELAY`` agree. It builds the freeze of every beat at the
+front-end output from the detector flags, the masks, the replay span freeze and
+the holdoff, and keeps it by sector and beat number. In each clock it takes the
+beat whose error is due from a short line behind the error stage, looks up the
+freeze of that beat and of its two neighbours by number, and decides from the
+active registers whether the loop is offered the beat. The update clocks are
+the specification's:
 
 .. list-table::
    :header-rows: 1
@@ -1378,16 +1382,16 @@ only the lanes of the last byte may be erased.
    * - ``tail_zero``
      - ``CAPT_TAIL`` = 0. A held replay is exact (``XHELD``), a
        1,600-byte sector with the 112-symbol pad replays every byte at
-       -1,000 ppm, and a 2,000-beat sector with the live pad (16 samples of slip) ends short:
-       ``SHORT`` is set, and erasures are allowed only from lane 4 of the
-       last byte, the only one the rule cuts.
+       -1,000 ppm, and a 2,000-beat sector with the live pad (16 samples of
+       slip) ends short: ``SHORT`` is set, and erasures are allowed only from
+       lane 4 of the last byte, the only one the rule cuts.
    * - ``tail_buffer_end``
      - ``CAPT_TAIL`` = 31 with sectors that end near the 5,120-beat buffer.
-       A 5,118-beat held replay is exact (``XHELD``) with no overflow. At -390.625 ppm
-       (16 samples of slip) sectors of 5,100 and 5,118 beats, keeping 20
-       and 2 tail beats, replay every byte, and one of 5,120 beats, keeping
-       none, ends short as ``tail_zero`` does. A sector captured from slot 4
-       of a short sector's tail fills the buffer at 5,116 beats (no
+       A 5,118-beat held replay is exact (``XHELD``) with no overflow. At
+       -390.625 ppm (16 samples of slip) sectors of 5,100 and 5,118 beats,
+       keeping 20 and 2 tail beats, replay every byte, and one of 5,120 beats,
+       keeping none, ends short as ``tail_zero`` does. A sector captured from
+       slot 4 of a short sector's tail fills the buffer at 5,116 beats (no
        overflow, held replay exact) and overflows at 5,117.
 
 Every test ends with ``XLIVE``, so the live record of every pass must be
@@ -1482,7 +1486,7 @@ For this tree we ran the following:
   ``make pnr-crb_vit`` on commit 6e9c7e1 (the same RTL of both units). All
   four passed (see Layout runs). ``make pnr-crb_tr`` also passed on commit
   6e9c7e1, whose figures the README does not give.
-- ``make formal-replay-induct`` on commit b3913a5: 30 of 31 properties
+- ``make formal-replay-induct`` on commit 9d5da23: 30 of 31 properties
   proved, one undecided at the 30-minute limit (see Replay controller
   proof).
 - Scratch runs on copies of the tree, whose changes were not kept: 77
@@ -1572,7 +1576,7 @@ These limits of the checks and of the assumptions behind them come on top of
 those given with each test above.
 
 - A listed known failure ends in ``$fatal`` and writes no coverage data,
-  so ``make coverage`` counts nothing of the eight listed tests, and logic
+  so ``make coverage`` counts nothing of the nine listed tests, and logic
   that only they reach is reported as uncovered.
 
 - The Python model has no loops, so the closed-loop tests check against the
@@ -1813,11 +1817,11 @@ half.
      - 2
      - 0
 
-Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left with its line,
-so the table now holds 73 rows, 45 of them in control logic, with 17 rows
-(11 in control logic) in ``crb_tr``. The CI run of Release runs ran all 73:
-69 killed, M033 and M037 proved equivalent, and M004 and M075 waived
-(below).
+Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left
+with its line, so the table now holds 73 rows, 45 of them in control logic,
+with 17 rows (11 in control logic) in ``crb_tr``. The CI run of Release runs
+ran all 73: 69 killed, M033 and M037 proved equivalent, and M004 and M075
+waived (below).
 
 The rows that are not killed:
 
@@ -2031,8 +2035,8 @@ spare, ``a_drift_freeze_drops`` asserts that a frozen pair never moves the
 phase, and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the
 lead. The results below are from ``make mutants`` with these ten rows on
 the rewritten RTL. M075 survives and is waived (see
-``dv/mutants/waivers.tsv``), because the only test that freezes a measured
-pair is a listed known failure.
+``dv/mutants/waivers.tsv``), because both tests that freeze a measured
+pair are listed known failures.
 
 .. list-table::
    :header-rows: 1
