@@ -648,7 +648,7 @@ listed known failures.
        interpolator applied to the second pair. The swing is row 55. What
        remains is listed there.
      - ``make test-top`` (``retimed_noseed_ppm``, a listed known failure:
-       2 of 23 passes post loss of lock, 3 more miss the phase half of the
+       1 of 23 passes posts loss of lock, 2 more miss the phase half of the
        rule, no unerased wrong bit).
    * - 45
      - With ``ZPS_EN`` = 0 a retimed pass without a seed made no move, and
@@ -660,9 +660,9 @@ listed known failures.
        is, and a ``ZPS_EN``-clear pass that makes no estimate acquires from
        beat *b* + 1. Without the move, 6 of 16 probe passes gave 1 to 336
        unerased wrong bits.
-     - ``make test-top`` (``retimed_noseed_zps_off``, a listed known
-       failure: no sync miss and no unerased wrong bit, but 3 of 6 passes
-       miss the lock rule, two with 1 and 3 preamble decision errors).
+     - ``make test-top`` (``retimed_noseed_zps_off``, which passes after
+       the fix of row 65: 6 of 6 passes locked by both halves, worst
+       0.099 UI).
    * - 46
      - The bound checker ``a_itp_idle`` required the replay phase to hold
        at 0 from the clock the pass flag falls, while the specification
@@ -765,7 +765,7 @@ listed known failures.
      - The testbench rebuilds the phase of every replayed symbol from
        ``tr_itp_phase``, the offered live record and the head model's
        record, and ``XRPLLOCKCHK`` applies both halves of the lock rule.
-       The design cases it found are open (rows 44, 45 and 55).
+       It found the design cases of rows 44, 45, 55 and 66.
      - ``make test-top``. On the RTL before commits d0201ad and 75457f1
        (the reworked estimate and the interpolator table),
        ``retimed_lock`` passed with a worst 0.047 UI, and
@@ -863,13 +863,15 @@ listed known failures.
        A frozen second pair falls back to the spare pair between the two,
        over 8 beats. The second move sets the replay phase outright, so the
        first move is never counted twice. No pass delivers a wrong bit
-       unerased now, but two of the four passes that fall back to the spare miss
-       the phase half of the rule. A seeded pass, or one without room to
-       estimate, still makes its first move from a frozen first pair.
+       unerased now, but of the passes that fall back to the spare, two of
+       four in ``retimed_noseed_freeze`` and one of six in
+       ``retimed_spare_fallback`` miss the phase half of the rule. A seeded
+       pass, or one without room to estimate, still makes its first move
+       from a frozen first pair.
      - ``make test-top`` (``retimed_noseed_freeze`` and
        ``retimed_spare_fallback``, listed known failures),
        ``a_drift_freeze_drops`` in the timing checker. Mutant
-       M075 stays waived while its test is listed.
+       M075 stays waived while both tests are listed.
    * - 59
      - With ``LOOP_EN`` = 0 and ``ZPS_EN`` = 1 the zero-phase-start move was
        measured on beats sampled with the previous sector's word but added
