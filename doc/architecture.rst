@@ -138,11 +138,11 @@ beat is sampled still comes first.
 
 In its first stage the front end multiplies the eight quarter-code samples
 by the gain, and the sum of the offset and the baseline estimate once for the
-beat. The second stage subtracts, rounds and saturates. Outside a sector it outputs zeros, which clears the equalizer's
-history before every sector because the minimum gap is longer than the FIR.
-The equalizer keeps the last nine samples of the previous beat, multiplies in
-its first stage and sums the ten products of each lane in a three-stage adder
-tree.
+beat. The second stage subtracts, rounds and saturates. Outside a sector it
+outputs zeros, which clears the equalizer's history before every sector because
+the minimum gap is longer than the FIR. The equalizer keeps the last nine
+samples of the previous beat, multiplies in its first stage and sums the ten
+products of each lane in a three-stage adder tree.
 
 The tentative detector follows the construction of "Fixed Decision Delay
 Detector for Intersymbol Interference Channel" (Sections IV and V) and the
@@ -267,12 +267,13 @@ were made with.
 
 The 6 clocks from the front-end output to the timing accumulator are the
 preamble DFT (1), the three-stage CORDIC, the proportional and integral
-register and the accumulator. Each CORDIC stage holds three rotations. The tracking path adds the equalizer and the
-tentative detector (10 clocks) and three stages of Mueller-Muller products
-and sums ahead of the same two registers. The phase accumulator has 7
-integer and 16 fraction bits, and the integrator is clamped at 500 ppm live
-and 1,250 ppm retimed. With the loop enabled the live phase carries over from
-one sector to the next, and only the frequency restarts.
+register and the accumulator. Each CORDIC stage holds three rotations. The
+tracking path adds the equalizer and the tentative detector (10 clocks) and
+three stages of Mueller-Muller products and sums ahead of the same two
+registers. The phase accumulator has 7 integer and 16 fraction bits, and the
+integrator is clamped at 500 ppm live and 1,250 ppm retimed. With the loop
+enabled the live phase carries over from one sector to the next, and only the
+frequency restarts.
 
 Zero-phase start measures beats 2 and 3 of a live sector. The second beat's
 DFT is added to the first on its way into the CORDIC, and the move enters
