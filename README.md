@@ -214,10 +214,9 @@ the derived input delays, on the half-clock path from the held sector's tail
 count in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
 Against the synthesis of the RTL before the changes to timing recovery and
 the replay buffer (commit 6e9c7e1, run in the same session with the same
-flow), `crb_tr` grew by 147 cells, and units whose RTL did not change
-and neither their include files nor the flow config changed, moved by up
-to 1.8 % (`crb_itp` 31,171 against 31,729, `crb_fdts` 205,515 against
-203,795). We did not trace where the flow's mapping differs between the two
+flow), `crb_tr` grew by 147 cells, and units whose RTL, include files
+and flow config did not change moved by up to 1.8 % (`crb_itp` 31,171
+against 31,729, `crb_fdts` 205,515 against 203,795). We did not trace where the flow's mapping differs between the two
 runs. `crb_frc` has 11,453 cells in both.
 
 ### Layout
