@@ -374,7 +374,7 @@ without a seed starts from frequency 0 and, in ``crb_tr_drift``, sets the
 frequency from the drift between two unfrozen pairs of beats on a grid of
 8 beats from *b* + 1. The pairs are 16 beats apart when the second move
 still reaches the samples before ``TR_SWITCH``, and 8 beats apart
-otherwise. A frozen pair never moves the phase.
+otherwise. In a pass that estimates, a frozen pair never moves the phase.
 ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
 clock, so the interpolator can tell the wrap direction, and a move takes one
 to three clocks. A held pass keeps the loop open and feeds its errors to the
