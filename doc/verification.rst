@@ -1467,7 +1467,7 @@ For this tree we ran the following:
   ``retimed_spare_fallback`` (a listed known failure) and has the same RTL.
   It passed in 1,339 s with 115 top-level tests passed and 9 listed known
   failures, and the same coverage and mutant results. Later commits change
-  only documents.
+  only documents and the wording of a waiver's reason.
 - ``make test-top`` on each merged tree while the changes of this tree went
   in, the last on the tree with the rule for 16 beats between the
   estimate's pairs (114 passed, 8 listed known failures), and each new or
@@ -1479,7 +1479,7 @@ For this tree we ran the following:
   gls-sector`` on its netlist (both passed), and the same three on commit
   6e9c7e1, the RTL before the changes to timing recovery and the replay
   buffer (623,403 cells, +505.4 ps, both gate-level runs passed). The
-  synthesis of 7c26fd3 took about 35 minutes with two jobs and peaked at
+  synthesis of 7c26fd3 took about 32 minutes with two jobs and peaked at
   3.0 GB.
 - ``make pnr-crb_tr`` on commit 7c26fd3, ``make pnr-crb_frc`` on commit
   dc9340a (the same RTL of ``crb_frc``), and ``make pnr-crb_itp`` and

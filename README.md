@@ -161,6 +161,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed whose second pair is frozen, so that they estimate from the spare pair, at 0, +200 and -200 ppm (6 passes, frozen by the span and by the pass's own fault) | every byte, lock | every byte and no preamble decision error from `TR_SWITCH` on, 5 of 6 locked (worst 0.066 UI). The -200 ppm pass from +0.45 UI measures a spare drift of +14 where about -13 is due and strays 0.182 UI, a listed known failure | `make test-top-retimed_spare_fallback` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
+| Retimed passes without a seed of captures at +1,000 and -1,000 ppm, each followed at the minimum gap by the next sector, judged against that sector's decisions | lock from symbol `TR_SWITCH` on, every byte | every byte, the +1,000 ppm pass locked (worst 0.069 UI), the -1,000 ppm pass 0.129 UI from its settled phase at symbol 559, a listed known failure | `make test-top-retimed_noseed_next` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, a 0.5 UI step inside a freeze 81 to 342, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays. With `FLT_LOL[15:0]` lowered to 832 in a scratch copy of the stimulus a 400-beat overdrive is declared, at 864 none is | `make test-top-coast_no_false_lol` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
