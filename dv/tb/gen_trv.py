@@ -330,35 +330,42 @@ FREEZE_CASES = (
 )
 
 
-def test_retimed_noseed_freeze(stim, rng):
-    """A dropout on the beats of one measured pair, so timing is frozen there in the pass.
+def frozen_pair_pass(stim, rng, delay, name, ppm, phase, pair, by_span, ctrl):
+    """Capture a sector with a dropout on one measured pair and judge its retimed pass.
 
     The dropout starts a beat ahead of the pair, so the interpolator taps of
     the measured samples see no signal either. With the span applied the
     freeze covers the recorded span from its lead on. Without it the pass's
     own dropout detector freezes timing only from the last of DROPOUT_BEATS
-    low beats, so that dropout starts DROPOUT_BEATS - 1 beats earlier. The
-    estimate is dropped, F starts from 0, and the pass must still lock and
-    deliver every byte.
+    low beats, so that dropout starts DROPOUT_BEATS - 1 beats earlier.
+    """
+    stim.write(cm.ALT_SPAN, (0x101 | SPAN_LEAD << 4) if by_span else 0)
+    first = SLEW_BEAT_OFF + PAIR_OFFSETS[pair][0] - 1
+    beats = DROPOUT_BEATS
+    if not by_span:
+        first -= DROPOUT_BEATS - 1
+        beats += DROPOUT_BEATS - 1
+    data, sector = noseed_sector(rng, name, ppm, phase, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL,
+                                 dropout_events(first, beats))
+    expect_one_span(stim, sector, first, beats)
+    tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
+    stim.read(gr.top.BUF_STATUS, 1 << 18, 0x7 << 18)
+    judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND, ctrl=ctrl)
+
+
+def test_retimed_noseed_freeze(stim, rng):
+    """A dropout on the beats of one measured pair, so timing is frozen there in the pass.
+
+    The estimate is dropped, F starts from 0, and the pass must still lock
+    and deliver every byte.
     """
     delay = noseed_setup(stim)
     stim.write(cm.FLT_DROP, DROPOUT)
     stim.commit()
     for index, (ppm, phase, pair, by_span, pass_zps) in enumerate(FREEZE_CASES):
-        stim.write(cm.ALT_SPAN, (0x101 | SPAN_LEAD << 4) if by_span else 0)
-        first = SLEW_BEAT_OFF + PAIR_OFFSETS[pair][0] - 1
-        beats = DROPOUT_BEATS
-        if not by_span:
-            first -= DROPOUT_BEATS - 1
-            beats += DROPOUT_BEATS - 1
         name = f"freeze{index}_pair{pair}_{'span' if by_span else 'fault'}_{int(ppm):+d}"
-        data, sector = noseed_sector(rng, name, ppm, phase, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL,
-                                     dropout_events(first, beats))
-        expect_one_span(stim, sector, first, beats)
-        tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
-        stim.read(gr.top.BUF_STATUS, 1 << 18, 0x7 << 18)
         ctrl = gf.REPLAY_CTRL if pass_zps else gl.TR_LOOP_EN
-        judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND, ctrl=ctrl)
+        frozen_pair_pass(stim, rng, delay, name, ppm, phase, pair, by_span, ctrl)
     stim.add(f"XLIVE {len(FREEZE_CASES):x}")
 
 
@@ -385,19 +392,8 @@ def test_retimed_spare_fallback(stim, rng):
     stim.write(cm.FLT_DROP, DROPOUT)
     stim.commit()
     for index, (ppm, phase, by_span) in enumerate(SPARE_CASES):
-        stim.write(cm.ALT_SPAN, (0x101 | SPAN_LEAD << 4) if by_span else 0)
-        first = SLEW_BEAT_OFF + PAIR_OFFSETS[SPARE_PAIR][0] - 1
-        beats = DROPOUT_BEATS
-        if not by_span:
-            first -= DROPOUT_BEATS - 1
-            beats += DROPOUT_BEATS - 1
         name = f"spare{index}_{'span' if by_span else 'fault'}_{int(ppm):+d}"
-        data, sector = noseed_sector(rng, name, ppm, phase, gl.LOCK_PREAMBLE, gf.SWITCH_SYMBOL,
-                                     dropout_events(first, beats))
-        expect_one_span(stim, sector, first, beats)
-        tag = capture(stim, delay, sector, 0, gf.SWITCH_SYMBOL)
-        stim.read(gr.top.BUF_STATUS, 1 << 18, 0x7 << 18)
-        judged_replay(stim, data, sector, tag, LOCKED_PASS | SECT_FAULT | DROP_KIND)
+        frozen_pair_pass(stim, rng, delay, name, ppm, phase, SPARE_PAIR, by_span, gf.REPLAY_CTRL)
     stim.add(f"XLIVE {len(SPARE_CASES):x}")
 
 
