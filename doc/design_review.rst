@@ -982,3 +982,22 @@ listed known failures.
        keeps the seed.
      - ``make test-top`` (``retimed_seed_kept``, a listed known failure,
        and ``late_seed``).
+   * - 67
+     - An asperity of 40 codes decaying over 300 symbols, at -21 ppm with
+       the baseline loop on and every lock and fault register at its reset
+       value. The asperity fault clears at about 12 codes of baseline, the
+       tail still offsets the equalized samples, and the armed threshold
+       rule took the tracking errors of the wrong decisions that followed.
+       Loss of lock was declared with the phase right, erased the rest of
+       the sector and froze the gain, baseline and LMS loops.
+     - High (a recoverable sector lost)
+     - The tracking error of an asperity beat disarms the threshold rule,
+       which is armed again by its own count, and the acquisition limit is
+       applied again ``FLT_LOL[31:16]`` beats after the last asperity beat.
+       A slip inside an asperity is therefore declared only at that limit.
+       The specification states the asperity model and the settings of the
+       recovery target.
+     - *planned*: a top-level test of the recovery target at the reset
+       fault settings. ``make test-top`` (``fault_recovery``,
+       ``coast_no_false_lol``, ``retimed_lost_lock``), ``a_lol_cause`` and
+       ``a_lol_limit`` in the timing checker.

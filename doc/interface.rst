@@ -696,11 +696,17 @@ and compares the integer part of *M*.
   frequency offset is taken for a locked loop. A loop whose *M* never gets
   that low is not armed and is judged by the second rule alone. A timing
   freeze restarts the count of a rule that is not yet armed. Once armed,
-  the first rule stays armed until the next sector starts, through any
-  timing freeze, so a loop that comes out of a coast off its phase is
-  declared as soon as *M* rises above ``FLT_LOL[15:0]``. Once declared, loss
-  of lock holds until the next sector starts. A sector shorter than
-  ``FLT_LOL[31:16]`` beats is never judged by the second rule.
+  the first rule stays armed through any timing freeze, so a loop that
+  comes out of a coast off its phase is declared as soon as *M* rises above
+  ``FLT_LOL[15:0]``. Once declared, loss of lock holds until the next
+  sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is never
+  judged by the second rule.
+- A thermal asperity restarts both rules. The tracking error of a beat on
+  which the asperity fault is active disarms the first rule and is not
+  judged by it, and the rule is armed again by the same count. The second
+  rule is applied once more when the beat ``FLT_LOL[31:16]`` beats after
+  the last such beat of the sector is at the front-end output, so a loop
+  that has not locked again by then is declared.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
@@ -717,6 +723,15 @@ lower, and a step of a whole symbol leaves the sampling phase right and is
 not seen at all. Because the rule stays armed through a freeze,
 ``FLT_LOL[15:0]`` must also clear the rise of *M* while the loop resettles
 after a harmless coast. Another target needs its own values.
+
+An asperity is treated differently from other coasts because its tail
+still offsets the samples after the fault clears (by about 12 codes at the
+reset ``FLT_TA`` clear threshold). The decision errors of that offset raise
+*M* above ``FLT_LOL[15:0]`` for tens of beats while the sampling phase
+stays right, and a declaration would erase the rest of the sector and
+freeze its adaptive loops. The cost is that a slip inside an asperity, or
+in the beats after it before the first rule is armed again, is declared
+only by the second rule, ``FLT_LOL[31:16]`` beats after the asperity.
 
 Replay passes
 ~~~~~~~~~~~~~
@@ -1108,6 +1123,34 @@ freeze gain, freeze baseline, erase.
 
 The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
 loops and erases, and it leaves timing running.
+
+Recovery after a thermal asperity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement is that loops and decisions recover within 64 symbols after
+a thermal asperity ends. The target is stated for an asperity that is added
+to the read-back signal ahead of the ADC as follows:
+
+- It rises linearly over 8 symbols to its amplitude *a*, at most 64 codes
+  (twice the ADC full scale).
+- It then decays as ``a exp(-t / tau)``, with *t* in symbols from the end
+  of the rise and *tau* at most 500 symbols.
+- It ends at the first symbol at which it is below 10 % of the preamble
+  peak.
+
+From 64 symbols after that end to the end of the sector, every tentative
+decision and every bit delivered to the decoder must be right and
+unerased, and the sampling phase must stay within 0.1 UI of its settled
+value. The target holds on the {24, 24, -24, -24} target of a Lorentzian
+channel, for which the reset lock values are set, with every timing, lock
+and fault register at its reset value and the baseline loop on (``FE_BLW``
+= 0x108). Loss of lock is therefore detected as in any other sector (see
+Lock and loss of lock). The baseline loop is needed because without it the
+whole tail reaches the equalizer once the asperity fault clears, and it can
+pull the sampling phase off by more than the tolerance. Note that the bits
+decided between the end of the fault and 64 symbols after the end of the
+asperity are outside the target, and some of them can reach the decoder
+wrong and unerased.
 
 Sector fault status
 ~~~~~~~~~~~~~~~~~~~

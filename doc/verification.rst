@@ -1176,10 +1176,14 @@ still fail.
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a
-timing freeze, and ``a_lol_threshold`` asserts that every tracking error
-that leaves the average above ``FLT_LOL[15:0]`` in an armed sector raises
-``tr_lol`` in the next clock. Against a lock detector that disarms the
-rule on a freeze it fails in ``slip_after_coast``.
+timing freeze and disarmed by the tracking error of an asperity beat, and
+``a_lol_threshold`` asserts that every tracking error that leaves the
+average above ``FLT_LOL[15:0]`` in an armed sector raises ``tr_lol`` in the
+next clock. Against a lock detector that disarms the rule on a freeze it
+fails in ``slip_after_coast``. ``a_lol_limit`` asserts the acquisition
+limit at beat ``FLT_LOL[31:16]`` and again that many beats after the last
+asperity beat, and ``a_lol_cause`` that ``tr_lol`` rises only by one of
+these rules.
 
 ``a_zps_loop_off_no_load`` in ``crb_tr_sva`` asserts that with the loop off
 and ``ZPS_EN`` set the accumulator only adds ``TR_FREQ`` and the move

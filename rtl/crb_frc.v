@@ -56,6 +56,7 @@ module crb_frc (
     frc_sb,
     frc_beat_fault,
     frc_freeze,
+    frc_ta_beat,
     frc_ta_mode,
     frc_preempt,
     frc_drained,
@@ -158,6 +159,7 @@ module crb_frc (
   output wire [CRB_SB_W-1:0] frc_sb;
   output wire frc_beat_fault;
   output wire [CRB_FREEZE_W-1:0] frc_freeze;
+  output wire frc_ta_beat;
   output wire frc_ta_mode;
   output wire frc_preempt;
   output wire frc_drained;
@@ -270,6 +272,7 @@ module crb_frc (
       .sync_done(sync_done),
       .frc_beat_fault(frc_beat_fault),
       .frc_freeze(frc_freeze),
+      .frc_ta_beat(frc_ta_beat),
       .frc_ta_mode(frc_ta_mode),
       .frc_fault_kinds(flt_kinds),
       .frc_span_overflow(flt_span_overflow),

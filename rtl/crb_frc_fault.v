@@ -24,6 +24,7 @@ module crb_frc_fault (
     sync_done,
     frc_beat_fault,
     frc_freeze,
+    frc_ta_beat,
     frc_ta_mode,
     frc_fault_kinds,
     frc_span_overflow,
@@ -96,6 +97,7 @@ module crb_frc_fault (
   input wire sync_done;
   output wire frc_beat_fault;
   output reg [CRB_FREEZE_W-1:0] frc_freeze;
+  output reg frc_ta_beat;
   output reg frc_ta_mode;
   output wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
   output wire frc_span_overflow;
@@ -387,6 +389,15 @@ module crb_frc_fault (
       frc_freeze <= {CRB_FREEZE_W{1'b0}};
     end else begin
       frc_freeze <= frc_flt_valid ? frc_beat_freeze : {CRB_FREEZE_W{1'b0}};
+    end
+  end
+
+  // The asperity flag of the beat goes to the lock detector with its freeze.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_ta_beat <= 1'b0;
+    end else begin
+      frc_ta_beat <= frc_flt_valid & frc_ta_active;
     end
   end
 

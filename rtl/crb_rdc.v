@@ -134,6 +134,7 @@ module crb_rdc (
   wire [CRB_SB_W-1:0] frc_sb;
   wire frc_beat_fault;
   wire [CRB_FREEZE_W-1:0] frc_freeze;
+  wire frc_ta_beat;
   wire frc_ta_mode;
   wire frc_preempt;
   wire frc_drained;
@@ -409,6 +410,7 @@ module crb_rdc (
       .frc_sb(frc_sb),
       .frc_beat_fault(frc_beat_fault),
       .frc_freeze(frc_freeze),
+      .frc_ta_beat(frc_ta_beat),
       .frc_ta_mode(frc_ta_mode),
       .frc_preempt(frc_preempt),
       .frc_drained(frc_drained),
@@ -564,6 +566,7 @@ module crb_rdc (
       .fdts_dec(fdts_dec),
       .fdts_sb(fdts_sb),
       .frc_freeze(frc_freeze),
+      .frc_ta_beat(frc_ta_beat),
       .regs_tr_ctrl(regs_tr_ctrl),
       .regs_tr_phase(regs_tr_phase),
       .regs_tr_freq(regs_tr_freq),

@@ -10,6 +10,7 @@ module crb_tr (
     fdts_dec,
     fdts_sb,
     frc_freeze,
+    frc_ta_beat,
     regs_tr_ctrl,
     regs_tr_phase,
     regs_tr_freq,
@@ -101,6 +102,7 @@ module crb_tr (
   input wire [CRB_LANES-1:0] fdts_dec;
   input wire [CRB_SB_W-1:0] fdts_sb;
   input wire [CRB_FREEZE_W-1:0] frc_freeze;
+  input wire frc_ta_beat;
   input wire [CRB_TR_CTRL_W-1:0] regs_tr_ctrl;
   input wire [CRB_PHASE_W-1:0] regs_tr_phase;
   input wire [CRB_FREQ_W-1:0] regs_tr_freq;
@@ -440,6 +442,39 @@ module crb_tr (
     end
   end
 
+  // ASPERITY
+  // The asperity flag of a beat disarms the threshold rule at that beat's
+  // error, and the acquisition limit is counted again from the last such beat.
+  reg [TRK_FREEZE_DELAY-1:0] tr_ta_line_q;
+  reg tr_ta_seen_q;
+  reg [CRB_FLT_LOL_LIMIT_W-1:0] tr_ta_beats_q;  // beats since the last asperity beat
+  wire tr_ta_disarm = tr_ta_line_q[TRK_FREEZE_DELAY-1];
+  wire [CRB_FLT_LOL_LIMIT_W-1:0] tr_ta_beats = frc_ta_beat ? {{(CRB_FLT_LOL_LIMIT_W - 1) {1'b0}}, 1'b1} :
+      tr_ta_beats_q + 1'b1;
+  wire tr_ta_due = (tr_ta_seen_q | frc_ta_beat) & tr_beat & ~tr_sos &
+      (tr_ta_beats == regs_flt_lol[CRB_FLT_LOL_LIMIT_LSB+:CRB_FLT_LOL_LIMIT_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_ta_line_q <= {TRK_FREEZE_DELAY{1'b0}};
+    end else begin
+      tr_ta_line_q <= {tr_ta_line_q[TRK_FREEZE_DELAY-2:0], frc_ta_beat};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_ta_seen_q  <= 1'b0;
+      tr_ta_beats_q <= {CRB_FLT_LOL_LIMIT_W{1'b0}};
+    end else if (tr_sos) begin
+      tr_ta_seen_q  <= 1'b0;
+      tr_ta_beats_q <= {CRB_FLT_LOL_LIMIT_W{1'b0}};
+    end else if (frc_ta_beat || (tr_beat && tr_ta_seen_q)) begin
+      tr_ta_seen_q  <= 1'b1;
+      tr_ta_beats_q <= tr_ta_beats;
+    end
+  end
+
   wire tr_err_sample = tr_loop_en & ~tr_frozen & (tr_acq_use | tr_trk_use);
   wire tr_err_loop = tr_err_sample & ~tr_held;
   wire [CRB_TR_ERR_W-1:0] tr_err = tr_trk_use ? tr_trk_err : tr_acq_err;
@@ -634,8 +669,9 @@ module crb_tr (
       .lock_start(tr_sos | ~tr_loop_en),
       .lock_sample(tr_err_sample),
       .lock_coast(tr_loop_en & tr_frozen),
+      .lock_disarm(tr_ta_disarm),
       .lock_tracking(tr_trk_use),
-      .lock_limit(tr_lol_due),
+      .lock_limit(tr_lol_due | tr_ta_due),
       .lock_mag(tr_lock_mag),
       .regs_tr_lock(regs_tr_lock),
       .lock_lol_threshold(regs_flt_lol[CRB_TR_MAG_W-1:0]),

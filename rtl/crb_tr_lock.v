@@ -6,6 +6,7 @@ module crb_tr_lock (
     lock_sample,
     lock_tracking,
     lock_coast,
+    lock_disarm,
     lock_limit,
     lock_mag,
     regs_tr_lock,
@@ -27,6 +28,7 @@ module crb_tr_lock (
   input wire lock_sample;
   input wire lock_tracking;
   input wire lock_coast;
+  input wire lock_disarm;
   input wire lock_limit;
   input wire [CRB_TR_MAG_W-1:0] lock_mag;
   input wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
@@ -83,8 +85,10 @@ module crb_tr_lock (
   // pulls in a large frequency offset dips below the lock threshold for a
   // while before it settles, and must not arm on that dip. A timing freeze
   // restarts the count but leaves an armed threshold armed, so a slip inside
-  // the coast is still declared once the loop comes out. A sector that never
-  // locks is caught by the acquisition limit.
+  // the coast is still declared once the loop comes out. An asperity beat
+  // disarms it, because the baseline error of the tail raises the average
+  // with the phase still right. A sector that never locks, or does not lock
+  // again after an asperity, is caught by the acquisition limit.
   localparam ARM_COUNT_W = CRB_TR_LOCK_COUNT_W + 1;
   localparam ARM_COUNT_MAX = (1 << ARM_COUNT_W) - 1;
 
@@ -102,6 +106,9 @@ module crb_tr_lock (
     end else if (lock_start) begin
       lol_count_q <= {ARM_COUNT_W{1'b0}};
       lol_armed_q <= 1'b0;
+    end else if (lock_disarm) begin
+      lol_count_q <= {ARM_COUNT_W{1'b0}};
+      lol_armed_q <= 1'b0;
     end else if (lock_coast) begin
       lol_count_q <= {ARM_COUNT_W{1'b0}};
     end else if (lock_sample && lock_tracking) begin
@@ -114,7 +121,8 @@ module crb_tr_lock (
 
   assign lock_armed = lol_armed_q;
 
-  wire lol_error = lock_sample & lock_tracking & lol_armed_q & (lock_mean > lock_lol_threshold);
+  wire lol_error = lock_sample & lock_tracking & lol_armed_q & ~lock_disarm &
+      (lock_mean > lock_lol_threshold);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin

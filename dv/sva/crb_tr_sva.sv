@@ -12,6 +12,7 @@ module crb_tr_sva (
     tr_coast,
     regs_tr_lock,
     tr_lol_threshold,
+    tr_lol_limit,
     tr_slew_done,
     tr_seed_take,
     tr_loop_en,
@@ -27,6 +28,7 @@ module crb_tr_sva (
     tr_beat_index,
     frc_slew_beat,
     frc_freeze,
+    frc_ta_beat,
     regs_tr_switch,
     drift_pending,
     tr_retimed_start,
@@ -58,6 +60,7 @@ module crb_tr_sva (
   input logic tr_coast;
   input logic [CRB_TR_LOCK_W-1:0] regs_tr_lock;
   input logic [CRB_TR_MAG_W-1:0] tr_lol_threshold;
+  input logic [CRB_FLT_LOL_LIMIT_W-1:0] tr_lol_limit;
   input logic tr_slew_done;
   input logic tr_seed_take;
   input logic tr_loop_en;
@@ -73,6 +76,7 @@ module crb_tr_sva (
   input logic [CRB_BEAT_IDX_W-1:0] tr_beat_index;
   input logic [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
+  input logic frc_ta_beat;
   input logic [CRB_TR_SWITCH_W-1:0] regs_tr_switch;
   input logic drift_pending;
   input logic tr_retimed_start;
@@ -321,10 +325,24 @@ module crb_tr_sva (
   // THRESHOLD RULE
   // The average and the arming are rebuilt from the specification. Once
   // armed, the rule stays armed through a timing freeze until the next
-  // sector starts.
+  // sector starts or the error of an asperity beat disarms it. The asperity
+  // flag of a beat arrives one clock after the beat and its tracking error
+  // 13 clocks after it.
+  localparam int FLAG_TO_ERROR = 12;
+
   logic [CRB_TR_MAG_W+4:0] lol_avg_q;
   int lol_run_q;
   logic lol_armed_q;
+  logic [FLAG_TO_ERROR-1:0] ta_line_q;
+  wire ta_error = ta_line_q[FLAG_TO_ERROR-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_line_q <= '0;
+    end else begin
+      ta_line_q <= {ta_line_q[FLAG_TO_ERROR-2:0], frc_ta_beat};
+    end
+  end
 
   wire lock_restart = tr_sos || !tr_loop_en;
   wire [CRB_TR_MAG_W+4:0] lol_avg_next = $unsigned(
@@ -347,7 +365,10 @@ module crb_tr_sva (
       lol_armed_q <= 1'b0;
     end else begin
       if (tr_err_sample) lol_avg_q <= lol_avg_next;
-      if (tr_coast) begin
+      if (ta_error) begin
+        lol_run_q   <= 0;
+        lol_armed_q <= 1'b0;
+      end else if (tr_coast) begin
         lol_run_q <= 0;
       end else if (lol_tracking) begin
         lol_run_q <= lol_arm_good ? lol_run_q + 1 : 0;
@@ -356,9 +377,43 @@ module crb_tr_sva (
     end
   end
 
+  wire lol_by_threshold = lol_armed_q && !ta_error && lol_tracking && lol_mean > tr_lol_threshold;
+
+  // ACQUISITION LIMIT
+  // Judged at the beat with index FLT_LOL[31:16], and again at the beat that
+  // many beats after the last asperity beat of the sector.
+  int  ta_after_q;  // beats at the front-end output since the last asperity beat, 0 for none
+  int  ta_after;
+
+  always_comb begin
+    if (frc_ta_beat) ta_after = 1;
+    else if (ta_after_q != 0) ta_after = ta_after_q + 1;
+    else ta_after = 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_after_q <= 0;
+    end else if (tr_sos) begin
+      ta_after_q <= 0;
+    end else if (frc_ta_beat || tr_beat) begin
+      ta_after_q <= ta_after;
+    end
+  end
+
+  wire lol_by_limit = tr_beat && !tr_sos && !tr_lock &&
+      (int'(tr_beat_index) == int'(tr_lol_limit) || (ta_after != 0 && ta_after == int'(tr_lol_limit)));
+
   a_lol_threshold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !lock_restart && lol_armed_q && lol_tracking && lol_mean > tr_lol_threshold |=> tr_lol);
+      !lock_restart && lol_by_threshold |=> tr_lol);
+
+  a_lol_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !lock_restart && lol_by_limit |=> tr_lol);
+
+  a_lol_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lock_restart && !tr_lol && !lol_by_threshold && !lol_by_limit |=> !tr_lol);
 
   // SLEW DONE
   a_slew_done_pulse :
@@ -399,6 +454,9 @@ module crb_tr_sva (
 
   c_lol :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(tr_lol));
+
+  c_lol_disarm :
+  cover property (@(posedge clk) disable iff (!rst_n) lol_armed_q && ta_error && !lock_restart);
 
   c_itp_move :
   cover property (@(posedge clk) disable iff (!rst_n) tr_itp_phase != $past(tr_itp_phase));
