@@ -701,12 +701,13 @@ and compares the integer part of *M*.
   ``FLT_LOL[15:0]``. Once declared, loss of lock holds until the next
   sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is never
   judged by the second rule.
-- A thermal asperity restarts both rules. The tracking error of a beat on
-  which the asperity fault is active disarms the first rule and is not
-  judged by it, and the rule is armed again by the same count. The second
-  rule is applied once more when the beat ``FLT_LOL[31:16]`` beats after
-  the last such beat of the sector is at the front-end output, so a loop
-  that has not locked again by then is declared.
+- After a thermal asperity the loop is judged again as after the sector
+  start. The tracking error of a beat on which the asperity fault is
+  active disarms the first rule and is not judged by it, and the rule is
+  armed again by the same count. The second rule is applied once more when
+  the beat ``FLT_LOL[31:16]`` beats after the last such beat of the sector
+  is at the front-end output, so a loop that has not locked again by then
+  is declared.
 - Both are cleared in clock *c0* + 1 of every sector and describe that
   sector until clock *c0* + 1 of the next one. Both stay low while
   ``LOOP_EN`` is 0.
