@@ -723,6 +723,22 @@ decoder bits against the written data, because the model has no loops.
        from 64 symbols after the asperity ends the tentative decisions and
        the decoder bits are right and the sampling phase stays within 0.1 UI
        of its settled value
+   * - ``asperity_lol_recovery``
+     - The recovery target with every fault, lock and timing register at
+       its reset value, so loss of lock is armed. 32 live 512-byte sectors
+       on the loop channel (64 symbols of pad) at -21 ppm, each from a
+       start phase drawn within 0.5 UI either way, with ``FE_BLW`` =
+       0x108 and ``ADAPT_START`` = 0. An asperity of 40 codes starts at a
+       data symbol drawn from 1,000 to 1,150, rises over 8 symbols, decays
+       with a 300-symbol constant and ends below 10 % of the preamble
+       peak. Bits up to 64 symbols before the asperity must be right. From
+       64 symbols after its end the tentative decisions must be right and
+       the sampling phase within 0.1 UI of its settled value, and from 66
+       symbols every decoder bit must be right and unerased. The erasures
+       are not judged in the lanes of the byte that holds symbol 66.
+   * - ``asperity_lol_recovery_blw_off``
+     - The same checks with the baseline loop off (reset ``FE_BLW``), on 12
+       sectors with asperities of 48 and 64 codes and a 500-symbol decay.
    * - ``fault_dropout_loops``
      - closed loops at 200 ppm, a 400-symbol dropout at two positions: every
        wrong bit erased, no erasure further than 48 symbols from the dropout,

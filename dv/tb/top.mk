@@ -75,7 +75,7 @@ TOP_SEED := 20261220
 # freezes through the span misses the phase half of the rule. Its spare
 # drift comes out at +14 where about -13 is due, so F starts at -14,336
 # (about +210 ppm), and the pass swings to 0.182 UI at symbol 535.
-TOP_KNOWN_FAIL := retimed_noseed_ppm slip_declared slip_after_coast \
+TOP_KNOWN_FAIL += retimed_noseed_ppm slip_declared slip_after_coast \
 	retimed_seed_kept retimed_noseed_next retimed_noseed_short_preamble retimed_noseed_freeze \
 	retimed_noseed_sweep retimed_spare_fallback
 
