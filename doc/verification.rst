@@ -1168,6 +1168,17 @@ still fail.
      - The same sectors with a 30-beat dropout (``FLT_DROP`` 0x00020006) or
        overdrive (``FLT_SAT`` 0x0401) that freezes timing, alone and with a
        0.5 UI step either way in its middle, with the same checks.
+   * - ``slip_erased``
+     - Live 512-byte sectors on the loop channel (64 symbols of pad) with
+       every fault, lock and timing register at its reset value, each at
+       an offset drawn from -100 to +100 ppm and a start phase drawn within
+       0.5 UI either way. A sector without a step comes first and must have
+       no erasure. Then 16 sectors, four each with a step of +0.35, -0.35,
+       +0.5 and -0.5 UI at a data symbol drawn from 1,200 to 2,400. No bit
+       may reach the decoder wrong and unerased, every byte must be
+       delivered after the mark, and no bit more than 96 beats ahead of the
+       step may be erased, which leaves room for a declaration to erase the
+       beats still inside the block. The status is logged.
    * - ``coast_no_false_lol``
      - Live 1,024-byte sectors with the reset lock, loss-of-lock, mask,
        holdoff and timing settings and a dropout (``FLT_DROP`` 0x00020006)

@@ -23,6 +23,18 @@ BLW_OFF_DRAWS = 12
 BLW_OFF_AMPLITUDES = (48.0, 64.0)
 BLW_OFF_TAU = 500.0
 
+# SLIP DRAWS
+SLIP_STEPS_UI = (0.35, -0.35, 0.5, -0.5)
+SLIP_DRAWS_PER_STEP = 4
+SLIP_PPM = 100.0  # either way
+SLIP_FIRST = (1200, 2400)  # data symbols
+
+# Loss of lock can be declared up to about 50 beats after a step, and the
+# main detector holds about 70 beats, so a declaration may erase back to
+# some 20 beats ahead of the step. Erasures are allowed from 96 beats ahead,
+# which bounds that reach and keeps the clean start of the sector judged.
+SLIP_ERASE_AHEAD = 96  # beats
+
 # Every fault, lock and timing register that the loop setup touches goes
 # back to its reset value.
 RESET_REGISTERS = ("FLT_SAT", "FLT_TA", "FLT_DROP", "FLT_LOL", "FLT_MASK", "FLT_HOLDOFF",
@@ -138,12 +150,58 @@ def test_asperity_lol_recovery_blw_off(stim, rng):
     stim.add(f"XRECCHK {BLW_OFF_DRAWS:x}")
 
 
+# PHASE STEPS
+def slip_sector(stim, rng, delay, name, step=None):
+    """One live sector with a phase step in its data, or none.
+
+    No bit may reach the decoder wrong and unerased, and every byte must
+    come framed after the mark. Erasures may reach back SLIP_ERASE_AHEAD
+    beats ahead of the step, and a sector without a step may have none.
+    """
+    position = int(rng.integers(SLIP_FIRST[0], SLIP_FIRST[1] + 1))
+    first = DATA_START + position
+    events = [] if step is None else [(gl.EVENT_PHASE, first, first, step, 0.0)]
+    channel = draw_channel(rng, float(rng.uniform(-SLIP_PPM, SLIP_PPM)), events)
+    data = gr.top.random_data(rng, SECTOR_DATA_BYTES)
+    sector = gl.loop_sector(rng, name, data, channel, pad=SECTOR_PAD)
+    if sector.mark_end + 1 != DATA_START:
+        raise cm.ModelError(f"{name}: data start at symbol {sector.mark_end + 1}, not {DATA_START}")
+    if step is None:
+        allowed = [0] * SECTOR_DATA_BYTES
+        stim.note(f"{name}: start {channel.phase:+.3f} UI, {channel.ppm:+.1f} ppm, no step")
+    else:
+        earliest = first - cm.LANES * SLIP_ERASE_AHEAD
+        allowed = gr.defect_lanes(SECTOR_DATA_BYTES, sector.mark_end, earliest, len(sector.bits), 0)
+        stim.note(f"{name}: start {channel.phase:+.3f} UI, {channel.ppm:+.1f} ppm, step of "
+                  f"{step:+.2f} UI at data symbol {position} (symbol {first}), erasures allowed from "
+                  f"symbol {earliest}")
+
+    tag = stim.take_tag()
+    stim.add("XWCLR")
+    gr.expect_written(stim, data, tag, False, allowed)
+    play_sector(stim, sector, delay)
+    stim.add("WXW 8000", 4000)
+    stim.add("XWCHK 0 0 0")
+    sector_done(stim, tag)
+
+
+def test_slip_erased(stim, rng):
+    """Phase steps of 0.35 and 0.5 UI either way in live sectors at -100 to +100 ppm."""
+    delay = reset_setup(stim, blw=False, adapt_start=None)
+    slip_sector(stim, rng, delay, "no_step")
+    for draw in range(SLIP_DRAWS_PER_STEP):
+        for step in SLIP_STEPS_UI:
+            name = f"step_{'p' if step > 0 else 'm'}{int(round(abs(step) * 100)):03d}_{draw}"
+            slip_sector(stim, rng, delay, name, step)
+
+
 TESTS = {
     "asperity_lol_recovery": test_asperity_lol_recovery,
     "asperity_lol_recovery_blw_off": test_asperity_lol_recovery_blw_off,
+    "slip_erased": test_slip_erased,
 }
 
 
 def register(space):
-    """Add the recovery tests to gen_top's table."""
+    """Add the recovery and slip erasure tests to gen_top's table."""
     space["TESTS"].update(TESTS)

@@ -1,6 +1,6 @@
-# RECOVERY TESTS
+# RECOVERY AND SLIP ERASURE TESTS
 # Written by dv/tb/gen_recover.py into the top-level suite.
-TOP_TESTS += asperity_lol_recovery asperity_lol_recovery_blw_off
+TOP_TESTS += asperity_lol_recovery asperity_lol_recovery_blw_off slip_erased
 
 # Known failures, listed in the README's known issues.
 # asperity_lol_recovery: with every fault, lock and timing register at its
@@ -13,4 +13,7 @@ TOP_TESTS += asperity_lol_recovery asperity_lol_recovery_blw_off
 # asperity_lol_recovery_blw_off: with the baseline loop off, 10 of the 12
 # sectors declare loss of lock and erase 912 to 1,192 bits after the point
 # from which every bit must be right.
-TOP_KNOWN_FAIL += asperity_lol_recovery asperity_lol_recovery_blw_off
+# slip_erased: every one of the 16 steps of 0.35 and 0.5 UI is declared as
+# loss of lock, but 26 to 170 wrong bits per sector decided before the
+# declaration reach the decoder unerased.
+TOP_KNOWN_FAIL += asperity_lol_recovery asperity_lol_recovery_blw_off slip_erased
