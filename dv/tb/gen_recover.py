@@ -35,8 +35,7 @@ SLIP_FIRST = (1200, 2400)  # data symbols
 # which bounds that reach and keeps the clean start of the sector judged.
 SLIP_ERASE_AHEAD = 96  # beats
 
-# Every fault, lock and timing register that the loop setup touches goes
-# back to its reset value.
+# The loop setup quiets the fault detectors, so these go back to reset.
 RESET_REGISTERS = ("FLT_SAT", "FLT_TA", "FLT_DROP", "FLT_LOL", "FLT_MASK", "FLT_HOLDOFF",
                    "FLT_TA_COMP", "ALT_FLT_TA", "ERASE_GUARD", "TR_LOCK", "TR_GAIN_ACQ",
                    "TR_GAIN_TRK", "TR_SWITCH", "TR_FREQ", "TR_PHASE")
