@@ -12,7 +12,8 @@ TOP_TESTS += asperity_lol_recovery asperity_lol_recovery_blw_off slip_erased
 # all 32 sectors were right and unerased from that point.
 # asperity_lol_recovery_blw_off: with the baseline loop off, 10 of the 12
 # sectors declare loss of lock and erase 912 to 1,192 bits after the point
-# from which every bit must be right.
+# from which every bit must be right. With FLT_LOL out of reach in a scratch
+# copy all 12 passed.
 # slip_erased: every one of the 16 steps of 0.35 and 0.5 UI is declared as
 # loss of lock, but 26 to 170 wrong bits per sector decided before the
 # declaration reach the decoder unerased.
