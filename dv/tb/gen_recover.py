@@ -119,7 +119,7 @@ def recovery_sector(stim, rng, delay, name, amplitude, tau):
             if symbol < first - CLEAN_AHEAD or symbol >= judged:
                 care |= 1 << lane
         flags = int(k == 0) | int(k == SECTOR_DATA_BYTES - 1) << 1
-        if DATA_START + cm.LANES * k + cm.LANES - 1 < judged:
+        if DATA_START + cm.LANES * k < judged:
             stim.add(f"XE {int(byte):02x} {care:02x} {flags:x} {tag:02x}")
         else:
             stim.add(f"XW {int(byte):02x} 00 {flags:x} {tag:02x}")
