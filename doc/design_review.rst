@@ -997,7 +997,7 @@ listed known failures.
        A slip inside an asperity is therefore declared only at that limit.
        The specification states the asperity model and the settings of the
        recovery target.
-     - *planned*: a top-level test of the recovery target at the reset
-       fault settings. ``make test-top`` (``fault_recovery``,
-       ``coast_no_false_lol``, ``retimed_lost_lock``), ``a_lol_cause`` and
-       ``a_lol_limit`` in the timing checker.
+     - ``make test-top`` (``asperity_lol_recovery``,
+       ``asperity_lol_recovery_blw_off``, ``coast_no_false_lol``,
+       ``retimed_lost_lock``), ``a_lol_cause`` and ``a_lol_limit`` in the
+       timing checker, mutant M087.
