@@ -132,6 +132,8 @@ def main():
     print(f"worst setup slack {worst:.1f} ps ({state}), total negative slack {tns:.1f} ps")
     print(f"  startpoint {start}")
     print(f"  endpoint   {end}")
+    if worst < 0 or tns < 0:
+        fail(f"setup violated: worst slack {worst:.1f} ps, total negative slack {tns:.1f} ps")
 
 
 if __name__ == "__main__":
