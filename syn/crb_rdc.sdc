@@ -15,23 +15,49 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 # Every input of a unit is launched by a flop of another unit on the same
 # clock tree, so an input can change no earlier than the earliest clock
 # arrival of any unit plus the fastest clock-to-Q, and no later than the
-# latest arrival plus today's 30 % of the period. The arrivals are those
-# that CTS gave the laid-out units (make cts of crb_sync, crb_sfe, crb_tr,
-# crb_itp, crb_frc, crb_regs, crb_vit and crb_ram_sp on this SDC's earlier
-# port delays, reported by report_clock_latency). The earliest is 67.9 ps
+# latest arrival plus 30 % of the period. The arrivals are those that CTS
+# gave the laid-out units (make cts of crb_sync, crb_sfe, crb_tr, crb_itp,
+# crb_frc, crb_regs, crb_vit and crb_ram_sp on this SDC's earlier port
+# delays, reported by report_clock_latency). The earliest is 67.9 ps
 # (crb_sync at BC) and the latest 414.0 ps (the RAM macros of crb_ram_sp at
 # WC). The fastest clock-to-Q is 32.2 ps (DFFHQNx1, BC library, smallest
-# slew and load). Outputs keep 30 % of the period and a minimum of 0.
+# slew and load).
 set clock_arrival_min 67.9
 set clock_arrival_max 414.0
 set clock_to_q_min 32.2
 set input_delay_max [expr {0.30 * $clk_period + $clock_arrival_max}]
 set input_delay_min [expr {$clock_arrival_min + $clock_to_q_min}]
-set output_delay_max [expr {0.30 * $clk_period}]
-set output_delay_min 0
+
+# Outputs are given the window that the receiving unit's inputs assume, so
+# a sender must settle by the input's maximum delay and hold until its
+# minimum. This covers the unit outputs that leave through logic (the
+# request, raw beat, fault and status outputs of crb_frc and the read data
+# mux of crb_ram_sp) as well as the registered ones. The RAM requests are
+# taken by falling-edge registers in crb_ram_sp, so that unit's layout
+# times the half clock from the input delay to those registers.
+set output_delay_max [expr {$clk_period - $input_delay_max}]
+set output_delay_min [expr {-$input_delay_min}]
+
+# The parts of crb_fdts are laid out alone, but their ports meet registers
+# of crb_fdts or each other's logic inside one clock, not another unit. No
+# split of that register-to-register path over the parts has been derived,
+# so they keep an output budget of 30 % of the period and a minimum of 0.
+set fdts_parts {crb_fdts_lane crb_fdts_chain crb_fdts_ctx_offset}
+if {[info exists ::env(DESIGN_NAME)] && [lsearch -exact $fdts_parts $::env(DESIGN_NAME)] >= 0} {
+  set output_delay_max [expr {0.30 * $clk_period}]
+  set output_delay_min 0
+}
+
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 
 set_input_delay -clock clk -max $input_delay_max $data_inputs
 set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# PORT DRIVE AND LOAD
+# Inputs are driven like the port buffers the flow places at every unit
+# output, and outputs carry the platform's synthesis load of four BUF_X1
+# inputs (ABC_LOAD_IN_FF), for the receiving port buffer and the wire to it.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.898 [all_outputs]
