@@ -202,7 +202,9 @@ replay pass, see Replay interpolator):
   of the eight samples *q* of the beat and *Q'* that of the beat before it in
   the stream, in or out of a sector. On a live sector this is the sum of the
   16 raw codes. A replay pass keeps the fraction bits until the final shift,
-  and a held pass gives exactly the live values.
+  and a held pass gives exactly the live values from its second beat on.
+  The measure of its first beat sums the beat before it in the pass's own
+  stream, which the capture does not record.
 
 Flags and measures are computed on every beat. At unity gain and zero offset
 the front end output is four times the ADC code. The nominal ADC scale maps a
@@ -381,15 +383,16 @@ looks to the LMS loop like a phase error. The reset ``EQ_ADAPT_MASK``
 (0x3F7) keeps tap 3 out of the adaptation and so pins the delay. The bound
 below holds on the channel for which the reset timing gains are set (see
 Lock target), with its least-squares table in ``EQ_COEF``, the reset adapt
-mask and ``ADAPT_START``, the loop tests' LMS step and the timing loop at its
+mask and ``ADAPT_START``, ``EQ_LMS`` = 0x18 and the timing loop at its
 reset gains, over a sector of ``SECTOR_BYTES`` = 4,864 at +200 and at
--200 ppm and at an SNR of 24 dB:
+-200 ppm, from any start phase from -0.5 to +0.5 UI and at an SNR of
+24 dB:
 
 - the centroid of the coefficient magnitudes read from ``RB_COEF0`` to
   ``RB_COEF9`` during and after the sector, ``sum k*|c_k| / sum |c_k|``,
   is within 0.25 tap of that of the table,
-- the sampling phase error of the data symbols stays within 0.1 UI of its
-  value at symbol 256 (the tolerance of the lock target), and
+- the sampling phase stays within 0.1 UI of its settled value from symbol
+  256 on, by the rule of the lock target, and
 - the delivered data are free of errors.
 
 The LMS measure is taken with a table whose every coefficient is within 16
@@ -479,10 +482,16 @@ difference), lowest index on a tie, and its survivor gives the decided bits.
 The best state is chosen by metric alone, so a window that ends at the end of
 a sector can end on a state that the mask would not let the path leave.
 
-The mask must keep the metric spread below 2,048, which holds for the full
-mask and for any mask that leaves every state at least one enabled branch in
-and one out (the run-length mask that forbids +-+ and -+- is one). Decisions
-under other masks are outside the specification.
+The metric spread must stay below 2,048. The full mask keeps it at 765 or
+less on any input, because every state can be reached from every other in
+three symbols. A state whose every branch in is removed keeps the metric of
+its best path through a removed branch, which can drift far from the others.
+The run-length mask that forbids +-+ and -+- (0xD3CB) removes every branch
+into states 010 and 101. It keeps the spread below 2,048 while no path
+through those states fits the samples better than the best path of the code.
+Samples that follow a forbidden pattern, or stay near 0 as in a dropout, can
+carry it past 2,048 within a window, and the decisions of such a window are
+free. Decisions under any other mask are outside the specification.
 
 The decided bits keep the order of the symbols. The erasure flag of each bit
 is the OR of the fault flags of the beats from ``ERASE_GUARD`` beats before
@@ -566,18 +575,25 @@ must move later. With the shifts *kp* and *ki* of the gain register in use,
   requirement asks for at least 1,000 ppm there, and the margin above it
   lets *F* follow the slow swing that the interpolator's phase-dependent
   delay puts on a pass at a large offset.
-- *P* and the new *F* take effect in the clock after the error is formed,
-  and the error of a beat that is at the front-end output in clock *t* is in
-  *A* in clock *t* + 6 during acquisition and *t* + 15 during tracking.
+- *P* takes effect in the clock after the error is formed, and the new *F*,
+  which *A* adds and ``RB_FREQ`` reads, one clock later. The *P* of a beat
+  that is at the front-end output in clock *t* is in *A* in clock *t* + 6
+  during acquisition and *t* + 15 during tracking.
 
-With ``TR_CTRL.LOOP_EN`` = 0 no detector error is used, *F* is ``TR_FREQ``
-in every clock, and ``tr_lock`` and the loss of lock stay low. With
-``ZPS_EN`` clear, *A* is then loaded with ``TR_PHASE`` and zero fraction in
-the clock after the first beat of a live sector enters the front end (clock
-*c0* - 1). With ``ZPS_EN`` set, *A* is not loaded and keeps adding *F*
-through the sector start, and zero-phase start moves it as with the loop
-on, so ``TR_PHASE`` has no effect. With ``LOOP_EN`` = 1, *A* is not loaded
-at a sector start and *F* is ``TR_FREQ`` again from clock *c0* + 1.
+With ``TR_CTRL.LOOP_EN`` = 0 no detector error is used, *A* adds the
+``TR_FREQ`` that is active in each clock, and *F* (``RB_FREQ``) shows it one
+clock later, also after a commit that changes it or turns the loop off.
+``tr_lock`` and the loss of lock stay low. With ``ZPS_EN`` clear, *A* is then
+loaded with ``TR_PHASE`` and zero fraction in the clock after the first beat
+of a live sector enters the front end (clock *c0* - 1). With ``ZPS_EN`` set,
+*A* is not loaded and keeps adding *F* through the sector start, and
+zero-phase start moves it as with the loop on, so ``TR_PHASE`` has no effect.
+With ``LOOP_EN`` = 1, *A* is not loaded at a sector start and *F* is
+``TR_FREQ`` again from clock *c0* + 1. A commit that turns the loop on starts
+*F* from the ``TR_FREQ`` active before it. With the loop on, the clamp to
+[-*L*, *L*] acts in every clock, whether or not an error is used, so a
+``TR_FREQ`` beyond it acts as -*L* or *L* from clock *c0* + 2, and from the
+second clock after a commit that turns the loop on.
 
 Sector schedule
 ~~~~~~~~~~~~~~~
@@ -2376,7 +2392,9 @@ Races and their outcomes
    * - ``BUF_CMD`` in the clock a capture ends
      - The command applies to the sector that was being captured.
    * - ``BUF_CMD`` in the clock a capture starts
-     - The command applies to the held sector, as before the capture.
+     - The command applies to the held sector, as before the capture. A
+       LOCK or REPLAY with the starting sector's own tag is rejected with
+       ``BUF_ERR.TAG``, because that sector is not yet being captured.
    * - CANCEL in the clock a pending replay would start
      - The replay is withdrawn and does not start.
    * - CANCEL in the clock auto-retry, or the completion of a capture with

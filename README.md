@@ -55,11 +55,11 @@ checkers, and targets ASAP7 at 320 MHz.
 - One-sector replay buffer in four ASAP7 RAM macros with tagged LOCK,
   REPLAY, RELEASE and CANCEL commands, auto-lock and auto-retry, pre-emption
   by a live read gate, and replay passes with the alternate settings. A pass
-  runs held (bit-exact with the live pass) or retimed, where the timing loop
-  steers the eight-lane polyphase interpolator `crb_itp` over the buffered
-  codes. A retimed pass starts from the live sector's frequency seed, or
-  without one estimates the frequency from two preamble measurements 8 or
-  16 beats apart.
+  runs held (bit-exact with the live pass after its first beat) or retimed,
+  where the timing loop steers the eight-lane polyphase interpolator
+  `crb_itp` over the buffered codes. A retimed pass starts from the live
+  sector's frequency seed, or without one estimates the frequency from two
+  preamble measurements 8 or 16 beats apart.
 - APB4 registers with shadow and active copies committed between sectors,
   per-sector status, counters and interrupts. The C header is
   `sw/crb_regs.h`.
