@@ -69,7 +69,10 @@ Ports
      - out
      - 7
      - Sampling phase to the external interpolator, 1/128 UI per step,
-       modulo 1 UI. Registered.
+       modulo 1 UI. Registered. It goes to 0 at once when ``rst_n`` asserts,
+       so the interpolator must resynchronize the word and slew every change
+       it sees, the step to 0 at reset included, by at most 16 steps per
+       clock.
    * - ``dec_nrz``
      - out
      - 8
@@ -160,7 +163,8 @@ high then. Such a sector carries the late-start flag in its status, and the
 ``LATE_START`` interrupt status bit is set when it starts. A gate that is low
 again by clock *t* + 8 starts no sector, sets ``LATE_START`` and increments
 ``CNT_LATE_START``. A gap gives at most one late-start event however often
-the gate rises inside it.
+the gate rises inside it. Either way ``LATE_START`` and ``CNT_LATE_START``
+read back changed from clock *t* + 8.
 
 Every live sector gets the next value of an 8-bit tag counter when it starts.
 While the replay buffer holds a locked sector the counter skips that sector's
@@ -281,6 +285,12 @@ The loop gain grows with the target energy and with the DC gain of the
 equalizer, so the step shifts must be chosen for the channel. The measures
 below fix the conditions under which the loops are verified. The SNR is the
 energy of the channel's symbol response over the noise variance at the ADC.
+Every measure runs with the fault detectors off (``FLT_SAT`` = 0,
+``FLT_TA`` = 0x01F001FF, ``FLT_DROP`` = 0x00FF0000 and ``FLT_LOL`` =
+0xFFFFFFFF), so that no loop is frozen. Note that at the nominal scale the
+{1.0, 0.4, -0.1} channel peaks at 30 codes, one below full scale, so at
+20 dB the reset saturation detector would be active on most beats and
+freeze the loops.
 
 .. list-table::
    :header-rows: 1
@@ -626,8 +636,10 @@ Sector schedule
        is used when that clock is *S* + 21 or later.
 
 Beats before *S* + 7 carry samples taken before the move was applied, so no
-detector error is used for them. A new sector start restarts the schedule,
-and errors from the previous sector that are still in flight are dropped.
+detector error is used for them. A new sector start restarts the schedule.
+Detector errors formed from clock *c0* on belong to the new sector, so those
+of the previous sector still in flight then are dropped, and an error formed
+before *c0* acts as usual.
 
 Zero-phase start
 ~~~~~~~~~~~~~~~~
@@ -737,11 +749,15 @@ after a harmless coast. Another target needs its own values.
 Replay passes
 ~~~~~~~~~~~~~
 
-The phase word and *A* hold from the clock the first beat of a replay pass
-enters the front end until the first beat of the next live sector does.
+*A* keeps the value it has in the clock the first beat of a replay pass
+enters the front end. It adds *F* again from the clock after the first beat
+of the next live sector enters the front end (clock *c0* - 1 of that sector),
+where with the loop and zero-phase start off it is loaded with ``TR_PHASE``
+as above. The phase word holds with *A* and moves again one clock after it.
 
 - Held pass. The schedule runs as for a live sector with a move of 0, and no
-  detector error reaches *P* or *F*. The detector errors feed the lock
+  detector error reaches *P* or *F*. With the loop on, *F* is ``TR_FREQ``
+  from clock *c0* + 1 of the pass. The detector errors feed the lock
   detector alone, so a held pass reports lock and loss of lock for the
   replayed samples.
 - Retimed pass. Zero-phase start measures beats *b* + 1 and *b* + 2 of the
@@ -961,6 +977,32 @@ A second run takes 202 sectors, with start phases from -0.5 to +0.5 UI in
 steps of 0.01 UI at +200 and -200 ppm, each with its own noise and data.
 Every sector must meet the lock rule.
 
+Recovery target
+~~~~~~~~~~~~~~~
+
+The requirement is that loops and decisions recover within 64 symbols after
+a thermal asperity ends. The asperity is added to the read-back signal ahead
+of the ADC, in the data of a sector. It rises linearly to its peak *H* over
+8 symbols and then decays as *H* exp(-*t* / *tau*), and it ends at the first
+symbol at which it has fallen to 10 % of the preamble peak. The target holds
+for *H* from 40 to 64 codes and *tau* from 300 to 500 symbols under these
+conditions:
+
+- the channel of the lock target (Lorentzian transitions of PW50 2.0 UI
+  with a peak of 18 codes, an SNR of 24 dB), the target {24, 24, -24, -24}
+  with its least-squares table in ``EQ_COEF`` and the FDTS tables built
+  for it,
+- any start phase from -0.5 to +0.5 UI and any offset up to 200 ppm either
+  way,
+- ``TR_CTRL`` = 3 with ``TR_ZPS_TARGET`` set for the channel, the baseline
+  loop on (``FE_BLW`` = 0x108) and ``ADAPT_START`` = 0,
+- every fault, lock and holdoff register at its reset value, so that the
+  loss-of-lock detector is on, and every other setting at reset.
+
+The sector has recovered when, from 64 symbols after the asperity ends,
+every tentative and main decision is right, no decoder bit is erased and the
+sampling phase is within 0.1 UI of its settled value.
+
 Decoder stream
 --------------
 
@@ -970,6 +1012,14 @@ the replay flag of its sector. In a clock without a beat every decoder
 stream output is 0. ``dec_first`` and ``dec_last`` are on the same beat for
 a one-byte sector.
 
+A decoder beat is on ``dec_*`` 77 clocks after the beat that holds its last
+symbol enters the front end, and it leaves the framing stage in the clock
+before. A partial last beat comes one clock after the beat before it, or
+with that latency when it is the sector's only data beat. The status of a
+sector, with its counters, interrupt status bits and ``STATUS.DRAINED``,
+reads back from 78 clocks after the sector's last beat enters the front
+end, or 79 when the sector ends with a partial decoder beat.
+
 A replay pass that is pre-empted after its first beat was delivered ends with
 one beat carrying ``dec_last`` and ``dec_abort``, with NRZ 0 and every
 erasure flag set. A pass is complete, and its request is done, once its last
@@ -978,7 +1028,8 @@ stops only the remaining pad reads of the pass.
 
 A pre-empted pass still posts a status when its end leaves the framing
 stage, whether or not its output had started. That status has
-``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear. Like every posted status
+``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear, and its ``SYNC_FOUND`` and
+``SECT_SYNC_POS`` are free. Like every posted status
 it sets ``SECTOR_DONE`` and counts in ``CNT_SECTORS``. A pass that was
 already complete when the read gate rose is not aborted.
 
@@ -1020,9 +1071,9 @@ sector is in flight between the ADC input and the decoder stream.
 ``STATUS.DRAINED`` goes low in the clock after the first beat of a live
 sector is sampled, or after the first beat of a pass is taken from the
 replay interpolator, and goes high in the clock after the status of the
-last sector in flight is posted. A sector whose first beat is sampled in the
-clock of the copy uses the new settings. A pending replay does not hold off
-the copy.
+last sector in flight is posted. The active set written by the copy in clock
+*k* acts from clock *k* + 1, and a sector whose first beat is sampled in
+clock *k* uses it. A pending replay does not hold off the copy.
 
 A write to a shadow register while a sector is in flight changes the shadow
 copy only. Writing ``COMMIT`` again while it is pending has no further
@@ -1429,10 +1480,11 @@ where *N* is the number of sector beats of the capture, without its tail
   *c* + 22 + *m*, and its last beat is beat *N* - 1 at the latest (see
   Pass length). Its tail beats are read only as far as it gets, and the
   reader stops with the pass.
-- That beat enters the front end in the next clock, and the status is
-  posted at the latest *Q* = 78 clocks after that. The beat passes the front
-  end (2 clocks), the equalizer (4), the main detector (68) and framing (3),
-  and the partial last beat of a short sector takes one clock more.
+- That beat enters the front end in the next clock, and the status reads
+  back *Q* = 78 clocks after that (see Decoder stream). The beat passes the
+  front end (2 clocks), the equalizer (4), the main detector (68) and
+  framing (3), and the partial last beat of a short sector takes one clock
+  more.
 
 For a full buffer this is *c* + 5,206 in a held pass and *c* + 5,220 in a
 retimed pass. A read gate that pre-empts the pass ends its stream in that
