@@ -1299,21 +1299,25 @@ Its state and the rules for the commands follow.
        (to Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
-     - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pre-empted
-       pass that was complete (to Held)
+     - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pass that a
+       read gate cut in the clock its last data beat left the framing stage
+       (to Held)
    * - Replaying
      - a pending replay starts
-     - the pass's last beat enters the front end (to Locked, or Held with
-       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked,
-       or Held with ``CTRL.AUTO_RELEASE`` when the pass was already
-       complete)
+     - the pass's last beat enters the front end (to Locked, or with
+       ``CTRL.AUTO_RELEASE`` to Held, released in the clock before that beat
+       enters), or a live read gate pre-empts it (to Locked, or with
+       ``CTRL.AUTO_RELEASE`` to Held at the cut when the pass was complete
+       before the clock the gate is sampled high)
    * - Invalid
      - the capture overflowed
      - a new capture starts
 
 ``BUF_STATUS.STATE`` shows Replaying in the Replaying state, then Capturing
-while a capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the
-tag of the capture that is running, or else of the held sector.
+while a capture runs (from the clock after its sector's first beat enters
+the front end), then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the tag
+of the capture that is running, or else of the held sector, and in the
+Invalid state of the sector held last (0 from reset).
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
 pass starts, including while the REPLAY waits for its capture to complete,
 and again from the posted status of a pass that a pre-emption cut short.
@@ -1335,7 +1339,9 @@ shows it once the sector is held and the record has arrived, and
 Commands
 ~~~~~~~~
 
-Commands are written to ``BUF_CMD`` with an operation and a tag. Their
+Commands are written to ``BUF_CMD`` with an operation and a tag. A command
+reaches the buffer, and acts, in the clock after the access phase of its
+write, and the races that name the clock of a command mean that clock. Its
 ``BUF_ERR`` bits are set in the clock after the command reaches the buffer,
 so a read that follows the write sees them. A command rejected with
 ``BUF_ERR.TAG`` or ``BUF_ERR.BUSY`` also sets the ``CMD_ERROR`` interrupt
@@ -1421,8 +1427,12 @@ The tail does not change the state, the status queue or the commands.
 Replay passes
 ~~~~~~~~~~~~~
 
-- A pending replay starts on a drained clock with ``read_gate`` low, no
-  commit pending, no CANCEL in that clock and the minimum gap met.
+- A pending replay starts in the first clock in which it reads back
+  pending, the data path is drained, ``read_gate`` is low, no commit is
+  pending, no CANCEL reaches the buffer and the minimum gap is met.
+  ``frc_pass_start`` is high in the clock after. A REPLAY that reaches the
+  buffer in clock *w* reads back pending from clock *w* + 1, the earliest
+  clock in which its pass can start.
 - A pass reads the captured beats in order from captured beat 0 and offers
   them to the replay interpolator: the *N* sector beats in a held pass, and
   those and the *T* tail beats in a retimed pass. Its output enters the
@@ -1441,9 +1451,11 @@ Replay passes
   ``CNT_REPLAY`` count complete passes and are updated with the pass's
   sector status.
 - A read gate that rises during a pass pre-empts it. The pass stops reading
-  the buffer and its stream into the front end ends with the beat of that
-  clock. When no beat had entered yet, that beat is a one-beat sector of
-  zero codes with no full-scale flag. No fault detector judges it, so it
+  the buffer, and its last beat is the one on ``itp_data`` in the clock the
+  rising gate is sampled. When no beat had entered the front end yet, the
+  pass closes instead with a one-beat sector of zero codes with no
+  full-scale flag, which enters the front end in the clock in which a beat
+  on ``itp_data`` would have. No fault detector judges it, so it
   sets no fault kind, span, erasure or freeze, and its status is not counted
   in ``CNT_FAULT``. The live sector starts after the minimum gap and reports
   a late start. If the pass was not yet complete, its status has
@@ -1460,9 +1472,9 @@ pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
 Pass duration
 ~~~~~~~~~~~~~
 
-Every pass that starts also ends, within a bound. A pass that starts in
-clock *c* (the clock in which ``frc_pass_start`` is high) posts its sector
-status, complete or with ``ABORT`` set, by clock *c* + 3 + *N* + *X* + *Q*,
+Every pass that starts also ends, within a bound. A pass whose
+``frc_pass_start`` is high in clock *c* posts its sector status, complete
+or with ``ABORT`` set, by clock *c* + 3 + *N* + *X* + *Q*,
 where *N* is the number of sector beats of the capture, without its tail
 (at most 5,120, the size of the buffer).
 
@@ -1994,7 +2006,8 @@ Control and status
      - [0] ``COMMIT_PENDING``, [1] ``DRAINED``, [2] ``IN_SECTOR`` (a live read
        gate sector is entering), [3] ``REPLAY_PENDING``, [4] ``REPLAYING``
        (the buffer is in the Replaying state),
-       [15:8] ``NEXT_TAG``.
+       [15:8] ``NEXT_TAG`` (the tag the next live sector gets, with the tag
+       of a locked held sector already skipped).
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -2452,8 +2465,13 @@ Races and their outcomes
    * - CANCEL in the clock auto-retry, or the completion of a capture with
        an accepted REPLAY, makes a replay pending
      - The replay is withdrawn, and the sector is locked.
+   * - REPLAY or RELEASE in the clock auto-retry makes a replay pending
+     - A REPLAY of the held sector's tag is accepted, and the one pending
+       replay serves both. A RELEASE changes nothing, because the lock wins.
+       From the next clock both are rejected with ``BUF_ERR.BUSY``.
    * - Auto-lock of the held sector in the clock of a RELEASE, or LOCK in the
-       clock of an auto-release
+       clock of an auto-release (the clock in which the state table releases
+       the sector)
      - The lock wins.
    * - LOCK or REPLAY for the held sector, or its auto-lock, while a later
        capture runs
@@ -2470,6 +2488,12 @@ Races and their outcomes
        completes and becomes held. Each keeps its own spans.
    * - A live sector starts while a finished capture waits
      - The sector is processed live and not captured.
+   * - A ``CTRL`` write whose access phase is in the clock a live sector's
+       first beat enters the front end, or the completion of a waiting
+       capture in that clock
+     - Both act from the next clock, so the sector is captured or not by
+       the state before them. It is not captured when a capture was
+       waiting.
    * - A live sector starts while the tail of the sector before is written
      - The sector runs live as usual. If it is captured, its capture starts
        in the slot the tail has reached and the shared beats belong to both.
