@@ -285,12 +285,12 @@ The loop gain grows with the target energy and with the DC gain of the
 equalizer, so the step shifts must be chosen for the channel. The measures
 below fix the conditions under which the loops are verified. The SNR is the
 energy of the channel's symbol response over the noise variance at the ADC.
-Every measure runs with the fault detectors off (``FLT_SAT`` = 0,
-``FLT_TA`` = 0x01F001FF, ``FLT_DROP`` = 0x00FF0000 and ``FLT_LOL`` =
-0xFFFFFFFF), so that no loop is frozen. Note that at the nominal scale the
-{1.0, 0.4, -0.1} channel peaks at 30 codes, one below full scale, so at
-20 dB the reset saturation detector would be active on most beats and
-freeze the loops.
+The gain and baseline measures, and the LMS measure (see Equalizer), run with
+the fault detectors off (``FLT_SAT`` = 0, ``FLT_TA`` = 0x01F001FF,
+``FLT_DROP`` = 0x00FF0000 and ``FLT_LOL`` = 0xFFFFFFFF), so that no loop is
+frozen. Note that at the nominal scale the {1.0, 0.4, -0.1} channel peaks at
+30 codes, one below full scale, so at 20 dB the reset saturation detector
+would be active on most beats and freeze the loops.
 
 .. list-table::
    :header-rows: 1
@@ -980,12 +980,12 @@ Every sector must meet the lock rule.
 Recovery target
 ~~~~~~~~~~~~~~~
 
-The requirement is that loops and decisions recover within 64 symbols after
-a thermal asperity ends. The asperity is added to the read-back signal ahead
-of the ADC, in the data of a sector. It rises linearly to its peak *H* over
-8 symbols and then decays as *H* exp(-*t* / *tau*), and it ends at the first
-symbol at which it has fallen to 10 % of the preamble peak. The target holds
-for *H* from 40 to 64 codes and *tau* from 300 to 500 symbols under these
+The requirement is that loops and decisions recover within 64 symbols after a
+thermal asperity ends. The asperity is added to the read-back signal ahead of
+the ADC, in the data of a sector. It rises linearly to its peak *H* over 8
+symbols and then decays as *H* exp(-*t* / *tau*), and it ends at the first
+symbol at which it has fallen to 10 % of the preamble peak. The target applies
+to *H* from 40 to 64 codes and *tau* from 300 to 500 symbols under these
 conditions:
 
 - the channel of the lock target (Lorentzian transitions of PW50 2.0 UI
@@ -997,11 +997,12 @@ conditions:
 - ``TR_CTRL`` = 3 with ``TR_ZPS_TARGET`` set for the channel, the baseline
   loop on (``FE_BLW`` = 0x108) and ``ADAPT_START`` = 0,
 - every fault, lock and holdoff register at its reset value, so that the
-  loss-of-lock detector is on, and every other setting at reset.
+  loss-of-lock detector is on.
 
 The sector has recovered when, from 64 symbols after the asperity ends,
 every tentative and main decision is right, no decoder bit is erased and the
-sampling phase is within 0.1 UI of its settled value.
+sampling phase is within 0.1 UI of its settled value. No tolerance is set on
+the gain, baseline and LMS states.
 
 Decoder stream
 --------------
