@@ -69,7 +69,10 @@ Ports
      - out
      - 7
      - Sampling phase to the external interpolator, 1/128 UI per step,
-       modulo 1 UI. Registered.
+       modulo 1 UI. Registered. It goes to 0 at once when ``rst_n`` asserts,
+       so the interpolator must resynchronize the word and slew every change
+       it sees, the step to 0 at reset included, by at most 16 steps per
+       clock.
    * - ``dec_nrz``
      - out
      - 8
@@ -160,7 +163,8 @@ high then. Such a sector carries the late-start flag in its status, and the
 ``LATE_START`` interrupt status bit is set when it starts. A gate that is low
 again by clock *t* + 8 starts no sector, sets ``LATE_START`` and increments
 ``CNT_LATE_START``. A gap gives at most one late-start event however often
-the gate rises inside it.
+the gate rises inside it. Either way ``LATE_START`` and ``CNT_LATE_START``
+read back changed from clock *t* + 8.
 
 Every live sector gets the next value of an 8-bit tag counter when it starts.
 While the replay buffer holds a locked sector the counter skips that sector's
@@ -202,7 +206,9 @@ replay pass, see Replay interpolator):
   of the eight samples *q* of the beat and *Q'* that of the beat before it in
   the stream, in or out of a sector. On a live sector this is the sum of the
   16 raw codes. A replay pass keeps the fraction bits until the final shift,
-  and a held pass gives exactly the live values.
+  and a held pass gives exactly the live values from its second beat on.
+  The measure of its first beat sums the beat before it in the pass's own
+  stream, which the capture does not record.
 
 Flags and measures are computed on every beat. At unity gain and zero offset
 the front end output is four times the ADC code. The nominal ADC scale maps a
@@ -279,6 +285,12 @@ The loop gain grows with the target energy and with the DC gain of the
 equalizer, so the step shifts must be chosen for the channel. The measures
 below fix the conditions under which the loops are verified. The SNR is the
 energy of the channel's symbol response over the noise variance at the ADC.
+The gain and baseline measures, and the LMS measure (see Equalizer), run with
+the fault detectors off (``FLT_SAT`` = 0, ``FLT_TA`` = 0x01F001FF,
+``FLT_DROP`` = 0x00FF0000 and ``FLT_LOL`` = 0xFFFFFFFF), so that no loop is
+frozen. Note that at the nominal scale the {1.0, 0.4, -0.1} channel peaks at
+30 codes, one below full scale, so at 20 dB the reset saturation detector
+would be active on most beats and freeze the loops.
 
 .. list-table::
    :header-rows: 1
@@ -381,15 +393,16 @@ looks to the LMS loop like a phase error. The reset ``EQ_ADAPT_MASK``
 (0x3F7) keeps tap 3 out of the adaptation and so pins the delay. The bound
 below holds on the channel for which the reset timing gains are set (see
 Lock target), with its least-squares table in ``EQ_COEF``, the reset adapt
-mask and ``ADAPT_START``, the loop tests' LMS step and the timing loop at its
+mask and ``ADAPT_START``, ``EQ_LMS`` = 0x18 and the timing loop at its
 reset gains, over a sector of ``SECTOR_BYTES`` = 4,864 at +200 and at
--200 ppm and at an SNR of 24 dB:
+-200 ppm, from any start phase from -0.5 to +0.5 UI and at an SNR of
+24 dB:
 
 - the centroid of the coefficient magnitudes read from ``RB_COEF0`` to
   ``RB_COEF9`` during and after the sector, ``sum k*|c_k| / sum |c_k|``,
   is within 0.25 tap of that of the table,
-- the sampling phase error of the data symbols stays within 0.1 UI of its
-  value at symbol 256 (the tolerance of the lock target), and
+- the sampling phase stays within 0.1 UI of its settled value from symbol
+  256 on, by the rule of the lock target, and
 - the delivered data are free of errors.
 
 The LMS measure is taken with a table whose every coefficient is within 16
@@ -479,10 +492,16 @@ difference), lowest index on a tie, and its survivor gives the decided bits.
 The best state is chosen by metric alone, so a window that ends at the end of
 a sector can end on a state that the mask would not let the path leave.
 
-The mask must keep the metric spread below 2,048, which holds for the full
-mask and for any mask that leaves every state at least one enabled branch in
-and one out (the run-length mask that forbids +-+ and -+- is one). Decisions
-under other masks are outside the specification.
+The metric spread must stay below 2,048. The full mask keeps it at 765 or
+less on any input, because every state can be reached from every other in
+three symbols. A state whose every branch in is removed keeps the metric of
+its best path through a removed branch, which can drift far from the others.
+The run-length mask that forbids +-+ and -+- (0xD3CB) removes every branch
+into states 010 and 101. It keeps the spread below 2,048 while no path
+through those states fits the samples better than the best path of the code.
+Samples that follow a forbidden pattern, or stay near 0 as in a dropout, can
+carry it past 2,048 within a window, and the decisions of such a window are
+free. Decisions under any other mask are outside the specification.
 
 The decided bits keep the order of the symbols. The erasure flag of each bit
 is the OR of the fault flags of the beats from ``ERASE_GUARD`` beats before
@@ -566,18 +585,25 @@ must move later. With the shifts *kp* and *ki* of the gain register in use,
   requirement asks for at least 1,000 ppm there, and the margin above it
   lets *F* follow the slow swing that the interpolator's phase-dependent
   delay puts on a pass at a large offset.
-- *P* and the new *F* take effect in the clock after the error is formed,
-  and the error of a beat that is at the front-end output in clock *t* is in
-  *A* in clock *t* + 6 during acquisition and *t* + 15 during tracking.
+- *P* takes effect in the clock after the error is formed, and the new *F*,
+  which *A* adds and ``RB_FREQ`` reads, one clock later. The *P* of a beat
+  that is at the front-end output in clock *t* is in *A* in clock *t* + 6
+  during acquisition and *t* + 15 during tracking.
 
-With ``TR_CTRL.LOOP_EN`` = 0 no detector error is used, *F* is ``TR_FREQ``
-in every clock, and ``tr_lock`` and the loss of lock stay low. With
-``ZPS_EN`` clear, *A* is then loaded with ``TR_PHASE`` and zero fraction in
-the clock after the first beat of a live sector enters the front end (clock
-*c0* - 1). With ``ZPS_EN`` set, *A* is not loaded and keeps adding *F*
-through the sector start, and zero-phase start moves it as with the loop
-on, so ``TR_PHASE`` has no effect. With ``LOOP_EN`` = 1, *A* is not loaded
-at a sector start and *F* is ``TR_FREQ`` again from clock *c0* + 1.
+With ``TR_CTRL.LOOP_EN`` = 0 no detector error is used, *A* adds the
+``TR_FREQ`` that is active in each clock, and *F* (``RB_FREQ``) shows it one
+clock later, also after a commit that changes it or turns the loop off.
+``tr_lock`` and the loss of lock stay low. With ``ZPS_EN`` clear, *A* is then
+loaded with ``TR_PHASE`` and zero fraction in the clock after the first beat
+of a live sector enters the front end (clock *c0* - 1). With ``ZPS_EN`` set,
+*A* is not loaded and keeps adding *F* through the sector start, and
+zero-phase start moves it as with the loop on, so ``TR_PHASE`` has no effect.
+With ``LOOP_EN`` = 1, *A* is not loaded at a sector start and *F* is
+``TR_FREQ`` again from clock *c0* + 1. A commit that turns the loop on starts
+*F* from the ``TR_FREQ`` active before it. With the loop on, the clamp to
+[-*L*, *L*] acts in every clock, whether or not an error is used, so a
+``TR_FREQ`` beyond it acts as -*L* or *L* from clock *c0* + 2, and from the
+second clock after a commit that turns the loop on.
 
 Sector schedule
 ~~~~~~~~~~~~~~~
@@ -610,8 +636,10 @@ Sector schedule
        is used when that clock is *S* + 21 or later.
 
 Beats before *S* + 7 carry samples taken before the move was applied, so no
-detector error is used for them. A new sector start restarts the schedule,
-and errors from the previous sector that are still in flight are dropped.
+detector error is used for them. A new sector start restarts the schedule.
+Detector errors formed from clock *c0* on belong to the new sector, so those
+of the previous sector still in flight then are dropped, and an error formed
+before *c0* acts as usual.
 
 Zero-phase start
 ~~~~~~~~~~~~~~~~
@@ -721,11 +749,15 @@ after a harmless coast. Another target needs its own values.
 Replay passes
 ~~~~~~~~~~~~~
 
-The phase word and *A* hold from the clock the first beat of a replay pass
-enters the front end until the first beat of the next live sector does.
+*A* keeps the value it has in the clock the first beat of a replay pass
+enters the front end. It adds *F* again from the clock after the first beat
+of the next live sector enters the front end (clock *c0* - 1 of that sector),
+where with the loop and zero-phase start off it is loaded with ``TR_PHASE``
+as above. The phase word holds with *A* and moves again one clock after it.
 
 - Held pass. The schedule runs as for a live sector with a move of 0, and no
-  detector error reaches *P* or *F*. The detector errors feed the lock
+  detector error reaches *P* or *F*. With the loop on, *F* is ``TR_FREQ``
+  from clock *c0* + 1 of the pass. The detector errors feed the lock
   detector alone, so a held pass reports lock and loss of lock for the
   replayed samples.
 - Retimed pass. Zero-phase start measures beats *b* + 1 and *b* + 2 of the
@@ -945,6 +977,33 @@ A second run takes 202 sectors, with start phases from -0.5 to +0.5 UI in
 steps of 0.01 UI at +200 and -200 ppm, each with its own noise and data.
 Every sector must meet the lock rule.
 
+Recovery target
+~~~~~~~~~~~~~~~
+
+The requirement is that loops and decisions recover within 64 symbols after a
+thermal asperity ends. The asperity is added to the read-back signal ahead of
+the ADC, in the data of a sector. It rises linearly to its peak *H* over 8
+symbols and then decays as *H* exp(-*t* / *tau*), and it ends at the first
+symbol at which it has fallen to 10 % of the preamble peak. The target applies
+to *H* from 40 to 64 codes and *tau* from 300 to 500 symbols under these
+conditions:
+
+- the channel of the lock target (Lorentzian transitions of PW50 2.0 UI
+  with a peak of 18 codes, an SNR of 24 dB), the target {24, 24, -24, -24}
+  with its least-squares table in ``EQ_COEF`` and the FDTS tables built
+  for it,
+- any start phase from -0.5 to +0.5 UI and any offset up to 200 ppm either
+  way,
+- ``TR_CTRL`` = 3 with ``TR_ZPS_TARGET`` set for the channel, the baseline
+  loop on (``FE_BLW`` = 0x108) and ``ADAPT_START`` = 0,
+- every fault, lock and holdoff register at its reset value, so that the
+  loss-of-lock detector is on.
+
+The sector has recovered when, from 64 symbols after the asperity ends,
+every tentative and main decision is right, no decoder bit is erased and the
+sampling phase is within 0.1 UI of its settled value. No tolerance is set on
+the gain, baseline and LMS states.
+
 Decoder stream
 --------------
 
@@ -954,6 +1013,14 @@ the replay flag of its sector. In a clock without a beat every decoder
 stream output is 0. ``dec_first`` and ``dec_last`` are on the same beat for
 a one-byte sector.
 
+A decoder beat is on ``dec_*`` 77 clocks after the beat that holds its last
+symbol enters the front end, and it leaves the framing stage in the clock
+before. A partial last beat comes one clock after the beat before it, or
+with that latency when it is the sector's only data beat. The status of a
+sector, with its counters, interrupt status bits and ``STATUS.DRAINED``,
+reads back from 78 clocks after the sector's last beat enters the front
+end, or 79 when the sector ends with a partial decoder beat.
+
 A replay pass that is pre-empted after its first beat was delivered ends with
 one beat carrying ``dec_last`` and ``dec_abort``, with NRZ 0 and every
 erasure flag set. A pass is complete, and its request is done, once its last
@@ -962,7 +1029,8 @@ stops only the remaining pad reads of the pass.
 
 A pre-empted pass still posts a status when its end leaves the framing
 stage, whether or not its output had started. That status has
-``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear. Like every posted status
+``SECT_STATUS.ABORT`` set and ``SYNC_MISS`` clear, and its ``SYNC_FOUND`` and
+``SECT_SYNC_POS`` are free. Like every posted status
 it sets ``SECTOR_DONE`` and counts in ``CNT_SECTORS``. A pass that was
 already complete when the read gate rose is not aborted.
 
@@ -1004,9 +1072,9 @@ sector is in flight between the ADC input and the decoder stream.
 ``STATUS.DRAINED`` goes low in the clock after the first beat of a live
 sector is sampled, or after the first beat of a pass is taken from the
 replay interpolator, and goes high in the clock after the status of the
-last sector in flight is posted. A sector whose first beat is sampled in the
-clock of the copy uses the new settings. A pending replay does not hold off
-the copy.
+last sector in flight is posted. The active set written by the copy in clock
+*k* acts from clock *k* + 1, and a sector whose first beat is sampled in
+clock *k* uses it. A pending replay does not hold off the copy.
 
 A write to a shadow register while a sector is in flight changes the shadow
 copy only. Writing ``COMMIT`` again while it is pending has no further
@@ -1232,21 +1300,25 @@ Its state and the rules for the commands follow.
        (to Locked)
    * - Locked
      - auto-lock, LOCK, or an accepted REPLAY
-     - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pre-empted
-       pass that was complete (to Held)
+     - RELEASE, or with ``CTRL.AUTO_RELEASE`` the status of a pass that a
+       read gate cut in the clock its last data beat left the framing stage
+       (to Held)
    * - Replaying
      - a pending replay starts
-     - the pass's last beat enters the front end (to Locked, or Held with
-       ``CTRL.AUTO_RELEASE``), or a live read gate pre-empts it (to Locked,
-       or Held with ``CTRL.AUTO_RELEASE`` when the pass was already
-       complete)
+     - the pass's last beat enters the front end (to Locked, or with
+       ``CTRL.AUTO_RELEASE`` to Held, released in the clock before that beat
+       enters), or a live read gate pre-empts it (to Locked, or with
+       ``CTRL.AUTO_RELEASE`` to Held at the cut when the pass was complete
+       before the clock the gate is sampled high)
    * - Invalid
      - the capture overflowed
      - a new capture starts
 
 ``BUF_STATUS.STATE`` shows Replaying in the Replaying state, then Capturing
-while a capture runs, then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the
-tag of the capture that is running, or else of the held sector.
+while a capture runs (from the clock after its sector's first beat enters
+the front end), then Locked, Held, Invalid and Empty. ``BUF_TAG`` is the tag
+of the capture that is running, or else of the held sector, and in the
+Invalid state of the sector held last (0 from reset).
 ``REPLAY_PENDING`` is set from an accepted REPLAY or auto-retry until the
 pass starts, including while the REPLAY waits for its capture to complete,
 and again from the posted status of a pass that a pre-emption cut short.
@@ -1268,7 +1340,9 @@ shows it once the sector is held and the record has arrived, and
 Commands
 ~~~~~~~~
 
-Commands are written to ``BUF_CMD`` with an operation and a tag. Their
+Commands are written to ``BUF_CMD`` with an operation and a tag. A command
+reaches the buffer, and acts, in the clock after the access phase of its
+write, and the races that name the clock of a command mean that clock. Its
 ``BUF_ERR`` bits are set in the clock after the command reaches the buffer,
 so a read that follows the write sees them. A command rejected with
 ``BUF_ERR.TAG`` or ``BUF_ERR.BUSY`` also sets the ``CMD_ERROR`` interrupt
@@ -1354,8 +1428,12 @@ The tail does not change the state, the status queue or the commands.
 Replay passes
 ~~~~~~~~~~~~~
 
-- A pending replay starts on a drained clock with ``read_gate`` low, no
-  commit pending, no CANCEL in that clock and the minimum gap met.
+- A pending replay starts in the first clock in which it reads back
+  pending, the data path is drained, ``read_gate`` is low, no commit is
+  pending, no CANCEL reaches the buffer and the minimum gap is met.
+  ``frc_pass_start`` is high in the clock after. A REPLAY that reaches the
+  buffer in clock *w* reads back pending from clock *w* + 1, the earliest
+  clock in which its pass can start.
 - A pass reads the captured beats in order from captured beat 0 and offers
   them to the replay interpolator: the *N* sector beats in a held pass, and
   those and the *T* tail beats in a retimed pass. Its output enters the
@@ -1374,9 +1452,11 @@ Replay passes
   ``CNT_REPLAY`` count complete passes and are updated with the pass's
   sector status.
 - A read gate that rises during a pass pre-empts it. The pass stops reading
-  the buffer and its stream into the front end ends with the beat of that
-  clock. When no beat had entered yet, that beat is a one-beat sector of
-  zero codes with no full-scale flag. No fault detector judges it, so it
+  the buffer, and its last beat is the one on ``itp_data`` in the clock the
+  rising gate is sampled. When no beat had entered the front end yet, the
+  pass closes instead with a one-beat sector of zero codes with no
+  full-scale flag, which enters the front end in the clock in which a beat
+  on ``itp_data`` would have. No fault detector judges it, so it
   sets no fault kind, span, erasure or freeze, and its status is not counted
   in ``CNT_FAULT``. The live sector starts after the minimum gap and reports
   a late start. If the pass was not yet complete, its status has
@@ -1393,9 +1473,9 @@ pass is marked with ``SECT_STATUS.ABORT`` and, if its output had started,
 Pass duration
 ~~~~~~~~~~~~~
 
-Every pass that starts also ends, within a bound. A pass that starts in
-clock *c* (the clock in which ``frc_pass_start`` is high) posts its sector
-status, complete or with ``ABORT`` set, by clock *c* + 3 + *N* + *X* + *Q*,
+Every pass that starts also ends, within a bound. A pass whose
+``frc_pass_start`` is high in clock *c* posts its sector status, complete
+or with ``ABORT`` set, by clock *c* + 3 + *N* + *X* + *Q*,
 where *N* is the number of sector beats of the capture, without its tail
 (at most 5,120, the size of the buffer).
 
@@ -1413,10 +1493,11 @@ where *N* is the number of sector beats of the capture, without its tail
   *c* + 22 + *m*, and its last beat is beat *N* - 1 at the latest (see
   Pass length). Its tail beats are read only as far as it gets, and the
   reader stops with the pass.
-- That beat enters the front end in the next clock, and the status is
-  posted at the latest *Q* = 78 clocks after that. The beat passes the front
-  end (2 clocks), the equalizer (4), the main detector (68) and framing (3),
-  and the partial last beat of a short sector takes one clock more.
+- That beat enters the front end in the next clock, and the status reads
+  back *Q* = 78 clocks after that (see Decoder stream). The beat passes the
+  front end (2 clocks), the equalizer (4), the main detector (68) and
+  framing (3), and the partial last beat of a short sector takes one clock
+  more.
 
 For a full buffer this is *c* + 5,206 in a held pass and *c* + 5,220 in a
 retimed pass. A read gate that pre-empts the pass ends its stream in that
@@ -1926,7 +2007,8 @@ Control and status
      - [0] ``COMMIT_PENDING``, [1] ``DRAINED``, [2] ``IN_SECTOR`` (a live read
        gate sector is entering), [3] ``REPLAY_PENDING``, [4] ``REPLAYING``
        (the buffer is in the Replaying state),
-       [15:8] ``NEXT_TAG``.
+       [15:8] ``NEXT_TAG`` (the tag the next live sector gets, with the tag
+       of a locked held sector already skipped).
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -2376,14 +2458,21 @@ Races and their outcomes
    * - ``BUF_CMD`` in the clock a capture ends
      - The command applies to the sector that was being captured.
    * - ``BUF_CMD`` in the clock a capture starts
-     - The command applies to the held sector, as before the capture.
+     - The command applies to the held sector, as before the capture. A
+       LOCK or REPLAY with the starting sector's own tag is rejected with
+       ``BUF_ERR.TAG``, because that sector is not yet being captured.
    * - CANCEL in the clock a pending replay would start
      - The replay is withdrawn and does not start.
    * - CANCEL in the clock auto-retry, or the completion of a capture with
        an accepted REPLAY, makes a replay pending
      - The replay is withdrawn, and the sector is locked.
+   * - REPLAY or RELEASE in the clock auto-retry makes a replay pending
+     - A REPLAY of the held sector's tag is accepted, and the one pending
+       replay serves both. A RELEASE changes nothing, because the lock wins.
+       From the next clock both are rejected with ``BUF_ERR.BUSY``.
    * - Auto-lock of the held sector in the clock of a RELEASE, or LOCK in the
-       clock of an auto-release
+       clock of an auto-release (the clock in which the state table releases
+       the sector)
      - The lock wins.
    * - LOCK or REPLAY for the held sector, or its auto-lock, while a later
        capture runs
@@ -2400,6 +2489,12 @@ Races and their outcomes
        completes and becomes held. Each keeps its own spans.
    * - A live sector starts while a finished capture waits
      - The sector is processed live and not captured.
+   * - A ``CTRL`` write whose access phase is in the clock a live sector's
+       first beat enters the front end, or the completion of a waiting
+       capture in that clock
+     - Both act from the next clock, so the sector is captured or not by
+       the state before them. It is not captured when a capture was
+       waiting.
    * - A live sector starts while the tail of the sector before is written
      - The sector runs live as usual. If it is captured, its capture starts
        in the slot the tail has reached and the shared beats belong to both.
