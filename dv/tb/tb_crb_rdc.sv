@@ -794,6 +794,7 @@ module tb_crb_rdc;
         run_retry_command(op, a, b, c, d, known);
         if (!known) run_live_command(op, a, known);
         if (!known) run_adapt_command(op, line, known);
+        if (!known) run_timed_read_command(op, line, known);
         if (!known) fail_command($sformatf("unknown command '%s'", op));
       end
     endcase
@@ -2240,6 +2241,124 @@ module tb_crb_rdc;
       end
       default: known = 1'b0;
     endcase
+  endtask
+
+  // TIMED READS
+  // RAT rise offset addr value mask mode reads a register with its first
+  // access cycle in clock c0 + offset of a sector, c0 being the clock its
+  // first beat is at the front-end output. A positive rise n picks the n-th
+  // gate rise since the start, with c0 three clocks after the gate is first
+  // sampled high. A negative rise -n picks the n-th live sector seen at the
+  // front-end output, for a sector that starts late. Mode 0 expects the
+  // value, mode 1 expects the field to have moved by the value since the
+  // last timed read of that register, and mode 2 only keeps the field.
+  // WAT rise offset waits so that the next transfer's access phase is in
+  // clock c0 + offset. WPS pass offset waits so that the next queued beat is
+  // sampled at the edge that ends clock offset after the pass-th clock with
+  // frc_pass_start.
+  longint unsigned gate_rise_cycles[$];
+  longint unsigned pass_start_cycles[$];
+  longint unsigned live_start_cycles[$];
+  logic [31:0] timed_reads[int];
+  logic timed_previous_gate;
+
+  initial timed_previous_gate = 1'b0;
+
+  // Flops hold random values before the first edge, so clock 0 is skipped.
+  always @(negedge clk) begin
+    if (!timed_previous_gate && read_gate) gate_rise_cycles.push_back(cycle);
+    if (cycle != 0 && rst_n && dut.frc_pass_start) pass_start_cycles.push_back(cycle);
+    if (cycle != 0 && rst_n && retry_sfe_sb[SB_VALID] && retry_sfe_sb[SB_SOS]
+        && !retry_sfe_sb[SB_REPLAY])
+      live_start_cycles.push_back(cycle);
+    timed_previous_gate <= read_gate;
+  end
+
+  task automatic run_timed_read_command(input string op, input string line, output logic known);
+    int rise, offset, mode;
+    logic [31:0] address, value, mask, data, want;
+    logic error;
+    longint unsigned start, target;
+    known = 1'b1;
+    if (op != "RAT" && op != "WAT" && op != "WPS") begin
+      known = 1'b0;
+      return;
+    end
+    if (op == "WPS") begin
+      if ($sscanf(line, "%s %d %d", op, rise, offset) != 3 || rise < 1 || offset < 2) begin
+        fail_command($sformatf("bad pass wait '%s'", line));
+        return;
+      end
+      start = cycle;
+      while (pass_start_cycles.size() < rise) begin
+        @(posedge clk);
+        if (cycle - start > 100_000) begin
+          fail_command($sformatf("pass start %0d never came", rise));
+          return;
+        end
+      end
+      target = pass_start_cycles[rise-1] + longint'(offset) - 1;
+      if (cycle > target || (cycle == target && !clk)) begin
+        fail_command($sformatf("WPS at %0d clocks after pass start %0d (clock %0d) comes too late",
+                               offset, rise, pass_start_cycles[rise-1]));
+        return;
+      end
+      while (cycle < target) begin
+        @(posedge clk);
+        #1;
+      end
+      if (u_head.pending() != 0) fail_command("WPS with beats still queued");
+      return;
+    end
+    if (op == "WAT") begin
+      {address, value, mask, mode} = '0;
+      if ($sscanf(line, "%s %d %d", op, rise, offset) != 3) rise = 0;
+    end else if ($sscanf(line, "%s %d %d %h %h %h %d", op, rise, offset, address, value, mask, mode)
+                 != 7) begin
+      rise = 0;
+    end
+    if (rise == 0 || offset < 1) begin
+      fail_command($sformatf("bad timed read '%s'", line));
+      return;
+    end
+    start = cycle;
+    while ((rise > 0 ? gate_rise_cycles.size() : live_start_cycles.size())
+           < (rise > 0 ? rise : -rise)) begin
+      @(posedge clk);
+      if (cycle - start > 100_000) begin
+        fail_command($sformatf("sector start %0d never came", rise));
+        return;
+      end
+    end
+
+    // The setup phase is driven in clock target, so the first access cycle
+    // is target + 1.
+    target = (rise > 0 ? gate_rise_cycles[rise-1] + 3 : live_start_cycles[-rise-1])
+        + longint'(offset) - 1;
+
+    // A command that ends after the falling edge of clock target is too late.
+    if (cycle > target || (cycle == target && !clk)) begin
+      fail_command($sformatf("%s at c0 + %0d of rise %0d comes too late", op, offset, rise));
+      return;
+    end
+    while (cycle < target) begin
+      @(posedge clk);
+      #1;
+    end
+    if (op == "WAT") return;
+    u_apb.read(address[11:0], data, error);
+
+    // A mode 1 read with no earlier read of its register cannot match.
+    want = mode == 1 ? (timed_reads.exists(int'(address)) ? timed_reads[int'(address)] + value :
+                        ~data) : value;
+    $display("[%0t] timed read 0x%03h at c0 + %0d of rise %0d (clock %0d): 0x%08h%s", $time,
+             address[11:0], offset, rise, target + 1, data & mask, mode == 2 ? "" :
+             $sformatf(", expected 0x%08h", want & mask));
+    if (error || (mode != 2 && (data & mask) != (want & mask))) begin
+      fail_command($sformatf("timed read 0x%03h at c0 + %0d of rise %0d is 0x%08h, expected 0x%08h",
+                             address[11:0], offset, rise, data & mask, want & mask));
+    end
+    timed_reads[int'(address)] = data;
   endtask
 
   // WATCHDOG
