@@ -1569,6 +1569,87 @@ s together. The synthesis, a layout and other simulations ran on the other
 six cores, so this is not the time of a two-core machine to itself. Earlier
 two-core runs of earlier trees took 2,610 s and 3,925 s under heavier loads.
 
+Sector turnover tests
+---------------------
+
+These tests cover what a sector leaves behind when the next one starts: loop
+errors still in flight, a tail that is being written, and a frequency
+estimate that a pre-emption cuts off. They are written by
+``dv/tb/gen_turnover.py`` and are listed known failures, because each fails
+on the RTL and checkers it was written against.
+
+Three testbench commands time them. ``RAT`` reads a register with its first
+access cycle in a given clock of a sector, counted from the clock *c0* in
+which the sector's first beat is at the front-end output. For a live sector
+*c0* is taken from the port, three clocks after the gate is first sampled
+high. A sector that starts late is not placed by its gate, so for it *c0* is
+the clock in which ``sfe_sb`` shows its first beat. ``RAT`` can expect a
+value or a change since the last timed read of the same register. ``WAT``
+places the next APB transfer the same way, and ``WPS`` places the next beat
+a given number of clocks after ``frc_pass_start``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``tr_restart_next``
+     - Four pairs of live 60-byte sectors at the minimum gap, each with a
+       40-symbol preamble, through {16, 6.4, -1.6} codes with 6 codes of
+       noise, ``TR_CTRL`` = 1, ``TR_SWITCH`` = 0, ``TR_GAIN_TRK`` = 0x0A05,
+       ``TR_FREQ`` = 0x123 and ``FLT_SAT`` = 0. In the second sector of a
+       pair ``RB_FREQ`` must read ``TR_FREQ``, and ``RB_PHASE`` must grow by
+       exactly ``TR_FREQ`` per clock, from *c0* + 1 (every other pair) or
+       *c0* + 2 up to *c0* + 26. The sector's own first tracking error is
+       formed no earlier than *c0* + 30.
+   * - ``loop_owner_short``
+     - 24 live sectors of 1 to 4 beats of random bits, each followed at the
+       minimum gap by 24 beats, with ``FE_AGC`` and ``FE_BLW`` at 0x106,
+       ``EQ_LMS`` = 0x16, ``EQ_ADAPT_MASK`` = 0x3F7 and ``ADAPT_START`` = 0.
+       Three reads at *c0* + 4, + 7 and + 10 of the second sector take
+       ``RB_GAIN`` (the reset ``FE_GAIN``), ``RB_BASELINE`` (0) and one
+       ``RB_COEF`` of an adapted tap (the reset table), in a rotating order.
+       The sector's own first updates reach them no earlier than *c0* + 14
+       and *c0* + 12.
+   * - ``loop_owner_preempt``
+     - The same loops, also on in the alternate settings, on retimed passes
+       of a 100-beat capture cut by a live gate 5 to 25 clocks after
+       ``frc_pass_start``. The live sector starts late, and the same three
+       reads are taken from its *c0*. Every status is counted.
+   * - ``tail_discard_held``
+     - ``CAPT_TAIL`` = 31, ``SECTOR_BYTES`` = 6, no auto-lock. From reset,
+       sector A of 12 beats is captured from slot 0, and sector B of 1 to 3
+       beats starts at the minimum gap inside A's tail, is captured and
+       waits. A LOCK or REPLAY of A, written five clocks after B's last beat
+       entered the front end, discards B. A and its whole tail take words 0
+       to 8, so after A is released a capture of 5,110 beats from word 9
+       reaches A's first word with its beat 5,075, and a LOCK of A that
+       arrives with its beat 5,087 must be rejected with ``BUF_ERR.TAG``.
+       Two cases of A alone bound that point: a LOCK with beat 5,063 is
+       accepted and one with beat 5,087 is rejected.
+   * - ``drift_cut_late``
+     - Eight retimed passes without a seed of 64-byte captures taken with
+       the live loop off at -300 and +300 ppm (512-symbol preamble,
+       ``TR_SWITCH`` 0x180, ``TR_CTRL`` = 3 for the pass), each cut by a live
+       sector whose gate is first sampled 55 to 60 clocks after
+       ``frc_pass_start``. The live sector and the rerun must deliver every
+       written byte with no erasure, and the cut pass posts its abort
+       status.
+
+We also ran each test on that RTL with the checkers made non-fatal
+(``+verilator+error+limit``) to see the port checks alone:
+
+- ``tr_restart_next`` fires no checker, and all 32 of its timed reads
+  that expect a value fail (four more only keep ``RB_PHASE``).
+- ``loop_owner_short`` fails 50 of its 72 timed reads and
+  ``loop_owner_preempt`` 14 of its 27, beside the checkers of the three
+  loops.
+- In ``tail_discard_held`` both cases of A alone pass, and the LOCK of
+  every discard case is accepted, beside ``a_stream_beat``.
+- ``drift_cut_late`` delivers every byte and fires only
+  ``a_drift_second_move``, so it fails on that checker alone.
+
 Limits of the tests
 -------------------
 
@@ -1576,7 +1657,7 @@ These limits of the checks and of the assumptions behind them come on top of
 those given with each test above.
 
 - A listed known failure ends in ``$fatal`` and writes no coverage data,
-  so ``make coverage`` counts nothing of the nine listed tests, and logic
+  so ``make coverage`` counts nothing of the listed tests, and logic
   that only they reach is reported as uncovered.
 
 - The Python model has no loops, so the closed-loop tests check against the

@@ -5,9 +5,16 @@ import numpy as np
 import channel as ch
 import crb_model as cm
 from crb_model import (
-    ADAPT_START, CNT_SECTORS, EQ_ADAPT_MASK, EQ_LMS, FE_AGC, FE_BLW, FE_GAIN, FLT_SAT, RB_BASELINE,
-    RB_COEF0, RB_FREQ, RB_GAIN, RB_PHASE, TR_CTRL, TR_FREQ, TR_GAIN_TRK, TR_SWITCH,
+    ADAPT_START, ALT_EQ_ADAPT_MASK, ALT_EQ_LMS, ALT_FE_AGC, ALT_FE_BLW, ALT_TR_MODE, BUF_CMD,
+    BUF_ERR, BUF_STATUS, CAPT_TAIL, CNT_CMD_ERR, CNT_REPLAY, CNT_SECTORS, CTRL, EQ_ADAPT_MASK,
+    EQ_LMS, FE_AGC, FE_BLW, FLT_AUTOLOCK, FLT_SAT, RB_BASELINE, RB_COEF0, RB_FREQ, RB_GAIN,
+    RB_PHASE, TR_CTRL, TR_FREQ, TR_GAIN_TRK, TR_SWITCH,
 )
+import gen_fest as gf
+import gen_loops as gl
+import gen_retry as gr
+import gen_slip as gs
+import gen_trv as gt
 
 # gen_top's namespace, filled by register()
 top = types.SimpleNamespace()
@@ -22,6 +29,15 @@ GAIN_MASK = 0x3FF
 BASELINE_MASK = 0x3FF
 COEF_MASK = 0x3FF
 RESET_TABLE = (0, 0, 0, 102, 0, 0, 0, 0, 0, 0)
+CAPTURE_EN = 0x1
+AUTO_RELEASE = 0x4
+LOCK = 1
+REPLAY = 2
+RELEASE = 3
+HELD = 2
+LOCKED = 3
+ERR_TAG = 0x1
+STATE_AND_TAG = 0xFF07
 
 
 # HELPERS
@@ -101,10 +117,10 @@ def test_tr_restart_next(stim, rng):
 
 # FRONT-END AND LMS LOOPS AFTER A SHORT SECTOR
 NEXT_BEATS = 24
-# Timed reads of the next sector: (offset, register, expected, mask). A
-# beat that enters the front end from c0 - 2 to c0 + 12 must see the
-# restarted gain and baseline, and the LMS accumulators hold the table up to
-# the update of the sector's own first error beat at the end of c0 + 11.
+# Timed reads of the next sector, as clock after c0 and state. A beat that
+# enters the front end from c0 - 2 to c0 + 12 must see the restarted gain
+# and baseline, and the LMS accumulators hold the table up to the update of
+# the sector's own first error beat at the end of c0 + 11.
 OWNER_READS = (
     ((4, "coef"), (7, "gain"), (10, "baseline")),
     ((4, "coef"), (7, "baseline"), (10, "gain")),
@@ -163,11 +179,6 @@ def test_loop_owner_short(stim, rng):
 PREEMPT_CUTS = (5, 6, 8, 11, 14, 17, 20, 23, 25)
 CAPTURED_BEATS = 100
 LIVE_BEATS = 40
-ALT_FE_AGC = 0x288
-ALT_FE_BLW = 0x28C
-ALT_EQ_LMS = 0x298
-ALT_EQ_ADAPT_MASK = 0x29C
-TR_MODE_RETIMED = 1
 
 
 def emit_raw(stim, codes, gate):
@@ -190,9 +201,9 @@ def test_loop_owner_preempt(stim, rng):
     stim.write(ALT_FE_BLW, 0x106)
     stim.write(ALT_EQ_LMS, 0x16)
     stim.write(ALT_EQ_ADAPT_MASK, 0x3F7)
-    stim.write(ALT_TR_MODE, TR_MODE_RETIMED)
+    stim.write(ALT_TR_MODE, cm.TR_MODE_RETIMED)
     stim.write(FLT_AUTOLOCK, 0)
-    stim.write(CTRL, 0x5)  # capture, auto-release
+    stim.write(CTRL, CAPTURE_EN | AUTO_RELEASE)
     stim.commit()
     passes = 0
     lives = 0
@@ -226,23 +237,6 @@ def test_loop_owner_preempt(stim, rng):
 
 
 # TAIL OF A HELD SECTOR
-CAPT_TAIL = 0x1E8
-BUF_CMD = 0x018
-BUF_STATUS = 0x01C
-BUF_ERR = 0x020
-CNT_REPLAY = 0x044
-CNT_CMD_ERR = 0x048
-FLT_AUTOLOCK = 0x218
-ALT_TR_MODE = 0x2A8
-CTRL = 0x004
-LOCK = 1
-REPLAY = 2
-RELEASE = 3
-HELD = 2
-LOCKED = 3
-ERR_TAG = 0x1
-STATE_AND_TAG = 0xFF07
-PENDING = 1 << 3
 TAIL_BEATS = 31
 HELD_BEATS = 12
 WORD_BEATS = 5
@@ -252,14 +246,15 @@ LOCK_AT = 5087  # beat of the filling capture that enters the front end as the L
 
 
 def buffer_is(stim, state, tag, pending=False):
-    stim.read(BUF_STATUS, state | (PENDING if pending else 0) | tag << 8, STATE_AND_TAG | PENDING)
+    value = state | (cm.BUF_PENDING if pending else 0) | tag << 8
+    stim.read(BUF_STATUS, value, STATE_AND_TAG | cm.BUF_PENDING)
 
 
 def tail_settings(stim):
     stim.quiet_faults()
     stim.write(FLT_AUTOLOCK, 0)
-    stim.write(ALT_TR_MODE, 0)
-    stim.write(CTRL, 1)
+    stim.write(ALT_TR_MODE, cm.TR_MODE_HELD)
+    stim.write(CTRL, CAPTURE_EN)
     stim.write(CAPT_TAIL, TAIL_BEATS)
     top.set_bytes(stim, 6)
     stim.read(CAPT_TAIL, TAIL_BEATS, 0x1F)
@@ -304,10 +299,10 @@ def reach_control(stim, rng, rises, early):
 def test_tail_discard_held(stim, rng):
     """A LOCK or REPLAY of the held sector discards a short capture waiting in its tail.
 
-    Sector A of 12 beats is captured from slot 0 of an empty buffer and held. Sector B of 1 to
-    3 beats starts at the minimum gap inside A's 31-beat tail, is captured
-    from there and waits for A's status, and A is then locked or replayed
-    before that status is posted. A's tail must run to its end, so A and
+    Sector A of 12 beats is captured from slot 0 of an empty buffer and
+    held. Sector B of 1 to 3 beats starts at the minimum gap inside A's
+    31-beat tail, is captured from there and waits for A's status, and A is
+    then locked or replayed before that status is posted. A's tail must run to its end, so A and
     its tail take 43 beats, words 0 to 8 counted from A's first word, and
     the next capture starts in word 9. After A is released, a capture of
     5,110 beats from word 9 reaches A's first word with its beat 5,075, so
@@ -384,12 +379,6 @@ def test_drift_cut_late(stim, rng):
     frc_pass_start. The live sector and the rerun must each deliver every
     written byte with no erasure.
     """
-    import gen_fest as gf
-    import gen_loops as gl
-    import gen_retry as gr
-    import gen_slip as gs
-    import gen_trv as gt
-
     delay = gt.noseed_setup(stim, DRIFT_BYTES)
     passes = 0
     for index, (offset, ppm, phase) in enumerate(DRIFT_CUTS):
@@ -432,15 +421,15 @@ def test_drift_cut_late(stim, rng):
 
 TESTS = {
     "tr_restart_next": test_tr_restart_next,
-    "tail_discard_held": test_tail_discard_held,
-    "drift_cut_late": test_drift_cut_late,
     "loop_owner_short": test_loop_owner_short,
     "loop_owner_preempt": test_loop_owner_preempt,
+    "tail_discard_held": test_tail_discard_held,
+    "drift_cut_late": test_drift_cut_late,
 }
 
 
 def register(space):
-    """Add the sector ownership tests to gen_top's table."""
+    """Add the sector turnover tests to gen_top's table."""
     for name, value in space.items():
         setattr(top, name, value)
     space["TESTS"].update(TESTS)
