@@ -1323,6 +1323,10 @@ import gen_turnover  # noqa: E402
 
 gen_turnover.register(globals())
 
+import gen_recover  # noqa: E402
+
+gen_recover.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
