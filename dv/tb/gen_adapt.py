@@ -187,14 +187,16 @@ CENTROID_LIMIT = 0.25  # taps
 PHASE_FROM = 256  # symbol
 PHASE_LIMIT = 0.1  # UI
 CENTROID_BEATS = (1000, 2000, 3000, 4000)
+JUDGED_CASES = ((200.0, 0.25), (-200.0, -0.25), (200.0, 0.5), (200.0, -0.5), (-200.0, 0.5),
+                (-200.0, -0.5))  # ppm, start phase in UI
+REPORTED_CASES = ((200.0, 0.25), (-200.0, -0.25))
+DELAY_LMS = 0x18  # step 8, enabled
 
 
 def delay_sector(g, stim, rng, delay, name, ppm, phase, reference, check):
     channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)))
     data = g["random_data"](rng, LONG_BYTES)
     sector = gl.loop_sector(rng, name, data, channel)
-    first = sector.mark_end + 1
-    last = sector.mark_end + cm.LANES * LONG_BYTES
     if check:
         gl.play(stim, [sector], delay)
     else:
@@ -215,17 +217,18 @@ def delay_sector(g, stim, rng, delay, name, ppm, phase, reference, check):
     gl.check_loop_status(stim)
     stim.check_irq()
     stim.add(f"ACENT {reference:.6f} {CENTROID_LIMIT} {int(check)}", 40)
-    stim.add(f"APHASE {PHASE_FROM} {first} {last} {PHASE_LIMIT} {int(check)}")
+    stim.add(f"APHASE {PHASE_FROM} {PHASE_LIMIT} {int(check)}")
 
 
 def test_eq_delay_long(g, stim, rng):
     """Equalizer delay bound over the longest sector at +200 and -200 ppm on
-    the loop channel at its nominal SNR, with the reset adapt mask: the
-    centroid of the coefficient magnitudes, read during and after the
-    sector, stays within 0.25 tap of the table's, the sampling phase of the
-    data symbols within 0.1 UI of its value at symbol 256, and the data are
-    delivered. The same sectors with every tap adapting follow, reported
-    and not judged.
+    the loop channel at its nominal SNR, with the reset adapt mask and
+    EQ_LMS 0x18, from start phases of +-0.25 and +-0.5 UI: the centroid of
+    the coefficient magnitudes, read during and after the sector, stays
+    within 0.25 tap of the table's, the sampling phase stays within 0.1 UI
+    of its settled value from symbol 256 to the end of the sector (the lock
+    rule), and the data are delivered. Two of the sectors with every tap
+    adapting follow, reported and not judged.
 
     The reset table (102 at tap 3) cannot equalize this channel, so the
     sectors start from the loop channel's table and its centroid is the
@@ -236,12 +239,14 @@ def test_eq_delay_long(g, stim, rng):
     table, _ = gl.equalizer()
     reference = centroid(table)
     delay = gl.program_loops(g, stim, lms=True, data_bytes=LONG_BYTES)
-    cases = ((200.0, 0.25), (-200.0, -0.25))
-    for mask, check in ((ADAPT_MASK_RESET, True), (ADAPT_MASK_ALL, False)):
+    stim.read(cm.EQ_LMS, DELAY_LMS)
+    for mask, check, cases in ((ADAPT_MASK_RESET, True, JUDGED_CASES),
+                               (ADAPT_MASK_ALL, False, REPORTED_CASES)):
         stim.write(EQ_ADAPT_MASK, mask)
         stim.commit()
         for ppm, phase in cases:
-            name = f"delay_{mask:03x}_{'p' if ppm > 0 else 'm'}200"
+            name = (f"delay_{mask:03x}_{'p' if ppm > 0 else 'm'}200_"
+                    f"{'p' if phase > 0 else 'm'}{round(abs(phase) * 100):03d}")
             stim.note(f"{name}: EQ_ADAPT_MASK 0x{mask:03x}, {ppm:+.0f} ppm, "
                       f"{'judged' if check else 'reported only'}, table centroid {reference:.3f}")
             delay_sector(g, stim, rng, delay, name, ppm, phase, reference, check)

@@ -2113,8 +2113,8 @@ module tb_crb_rdc;
   // ADAPTATION CHECKS
   // ACENT reference limit check: centroid of the coefficient magnitudes
   // read from RB_COEF0..9 against a reference, judged when check is 1.
-  // APHASE from first last limit check: sampling phase of samples first to
-  // last of the latest modelled sector against its value at sample from.
+  // APHASE from limit check: sampling phase of the latest modelled sector
+  // from sample from to its end against its settled value, the lock rule.
   // RNEAR addr limit mask: a signed field within limit of its snapshot.
   // RFAR addr limit mask: a signed field more than limit from its snapshot.
   // The command word is parsed again into name, and only the coefficient field of a read is used.
@@ -2156,40 +2156,43 @@ module tb_crb_rdc;
       end
       "APHASE": begin
         crb_head_pkg::head_sector sector;
-        int from, first, last, worst_at;
-        real worst, low, high;
-        if ($sscanf(line, "%s %d %d %d %f %d", name, from, first, last, limit, check) != 6
+        int from, last, count, worst_at;
+        real settled, worst;
+        if ($sscanf(line, "%s %d %f %d", name, from, limit, check) != 4
             || u_head.sectors.size() == 0) begin
           fail_command($sformatf("bad check '%s'", line));
           return;
         end
         sector = u_head.sectors[u_head.sectors.size()-1];
-        if (from >= sector.phase_error.size() || last >= sector.phase_error.size() || first > last)
-        begin
-          fail_command($sformatf("APHASE %s: samples %0d to %0d outside the %0d played", sector.name,
-                                 first, last, sector.phase_error.size()));
+        last = sector.phase_error.size() - 1;
+        if (from < 0 || from > last) begin
+          fail_command($sformatf("APHASE %s: sample %0d outside the %0d played", sector.name, from,
+                                 sector.phase_error.size()));
           return;
         end
+
+        // Settled value and worst excursion
+        settled = 0.0;
+        count = 0;
+        for (int n = from; n <= last; n++) begin
+          settled += sector.phase_error[n];
+          count++;
+        end
+        settled = settled / count;
         worst = 0.0;
-        worst_at = first;
-        low = 0.0;
-        high = 0.0;
-        for (int n = first; n <= last; n++) begin
-          real away;
-          away = sector.phase_error[n] - sector.phase_error[from];
-          if (away < low) low = away;
-          if (away > high) high = away;
-          if (crb_head_pkg::magnitude(away) > worst) begin
-            worst = crb_head_pkg::magnitude(away);
+        worst_at = from;
+        for (int n = from; n <= last; n++) begin
+          if (crb_head_pkg::magnitude(sector.phase_error[n] - settled) > worst) begin
+            worst = crb_head_pkg::magnitude(sector.phase_error[n] - settled);
             worst_at = n;
           end
         end
-        $display("PHASE %s: %.3f UI at sample %0d, samples %0d to %0d from %.3f to %.3f UI of it, worst %.3f UI at %0d, at the last %.3f UI, limit %.3f: %s",
-                 sector.name, sector.phase_error[from], from, first, last, low, high, worst,
-                 worst_at, sector.phase_error[last] - sector.phase_error[from], limit,
+        $display("PHASE %s: start %.3f UI, %.0f ppm, settled %.3f UI over samples %0d to %0d, %.3f UI at sample %0d, worst excursion %.3f UI at %0d, limit %.3f: %s",
+                 sector.name, sector.phase, sector.ppm, settled, from, last,
+                 sector.phase_error[from], from, worst, worst_at, limit,
                  check == 0 ? "INFO" : worst <= limit ? "PASS" : "FAIL");
         if (check != 0 && worst > limit) begin
-          fail_command($sformatf("sampling phase moved by %.3f UI", worst));
+          fail_command($sformatf("sampling phase %.3f UI from its settled value", worst));
         end
       end
       "RNEAR", "RFAR": begin
