@@ -1319,6 +1319,10 @@ import gen_races  # noqa: E402
 
 gen_races.register(globals())
 
+import gen_cmdclock  # noqa: E402
+
+gen_cmdclock.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
