@@ -236,8 +236,8 @@ the model, as above.
        and stops with commits taken in drained clocks, so it runs for the
        same clocks in both. The starts follow from the specification, and
        the end is compared with the block's own reference run, because the
-       number of those clocks depends on APB and drain timing that the
-       specification does not fix.
+       test does not count those clocks from the APB, drain and commit
+       timing of the specification.
    * - ``late_seed``
      - the loop open to errors (integral shift 31, every acquisition error
        positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat
@@ -347,7 +347,10 @@ offset.
        is read while the second is still in flight.
 
 The three measures of the specification run with the timing loop off and the
-word held at 0. There the Python copy of the head model gives the exact
+word held at 0. They set ``FLT_SAT`` to 0x01FF rather than the
+specification's 0, a count of 255 full-scale codes in a one-beat window,
+which no beat of eight samples reaches, so no saturation fault is raised
+either way. There the Python copy of the head model gives the exact
 codes, so the least-squares references are computed on the samples the
 block sees. The thresholds of ``loop_lms_detuned``, ``loop_gain_channel`` and
 ``loop_baseline_offset`` are ours.
@@ -661,16 +664,31 @@ part of the suite:
        ``CNT_REPLAY``, the ``FAULT`` and ``REPLAY_DONE`` interrupts and the
        buffer's span count alone. The late live sector and the rerun are
        checked against the model
+   * - ``command_clock``
+     - 64-byte sectors with one access or read placed in an exact clock and
+       in the clock next to it: ``CNT_SECTORS`` and ``DRAINED`` change 78
+       clocks after the last beat enters the front end, and ``BUF_STATUS``
+       shows Capturing from the clock after the first beat enters it. A
+       REPLAY of a drained held sector with its access phase in clock *a*
+       reads back pending and Locked in *a* + 2 and Replaying in *a* + 3.
+       A CANCEL reaching the buffer in the clock a pending replay would
+       start withdraws it, one clock later the pass runs. A RELEASE in the
+       clock of a sync miss's auto-lock loses, one clock later it unlocks.
+       With ``AUTO_RELEASE`` a LOCK in the clock before the pass's last beat
+       enters the front end wins, one clock earlier the sector ends Held.
+       With ``AUTO_RETRY`` a REPLAY or RELEASE in the clock a sync miss
+       makes its replay pending is served by that replay or changes
+       nothing, and one clock later it is rejected as busy. A CANCEL then
+       or one clock later withdraws the replay, and two clocks later the
+       pass runs
 
-The last eight tests are written by ``dv/tb/gen_races.py``
-(``dv/tb/races.mk``). The specification does not give the clock in which a
-command reaches the buffer, only that ``BUF_ERR`` is set for the next read,
-which leaves the clock of the write's access phase or the one after it. The two
-command races therefore sweep the write so that the edge that registers it
-falls from four clocks before to four clocks after the start of the race clock.
-Whichever of the two clocks the command takes, the race clock and two clocks on
-either side of it are reached. Every case of a sweep has the same expected
-outcome.
+The eight tests from ``buf_lol_carry`` to ``preempt_blank_close`` are written
+by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``), and ``command_clock`` by
+``dv/tb/gen_cmdclock.py`` (``dv/tb/cmdclock.mk``). A command reaches the
+buffer in the clock after the access phase of its write. The two command
+races sweep the write so that it reaches the buffer from four clocks before
+to four clocks after the race clock. Every case of a sweep has the same
+expected outcome.
 
 A CANCEL at the start of a pass and a shadow write at a commit have
 different outcomes on either side of the race clock. Both sweeps are timed
@@ -680,10 +698,10 @@ copied (``commit_with_gate_rise``). A shadow write is in the shadow from the
 end of its access phase, so the write whose access phase falls in the clock
 of the copy is the race, and the outcome of every offset in that sweep is
 fixed.
-A CANCEL with its access phase in the start clock could reach the buffer on
-either side of the start, so that case is not played. The race clock is
-then reached only by the CANCEL one clock earlier, and only when a command
-takes the clock after its access phase. The cases of
+The CANCEL with its access phase one clock before the start clock reaches
+the buffer in the start clock and withdraws the replay. The one with its
+access phase in the start clock is not played there, and ``command_clock``
+plays it. The cases of
 ``alt_write_during_pass`` see the timing mode through
 ``SECT_STATUS.RETIMED``. Its gain and span writes are checked by their
 readback and by the pass's data only, because a clean capture records no
@@ -814,6 +832,11 @@ stream:
 - In the closed-loop tests an asperity ends at a sample index, which can
   differ from the written symbol by the settled phase, so decoder bits are
   judged from 2 symbols after the 64.
+- ``fault_recovery`` runs outside the conditions of the recovery target.
+  Its fault settings are the quiet ones with ``FLT_TA`` at 200 and 100, so
+  the loss-of-lock detector is off, ``ADAPT_START`` keeps its reset value,
+  and it plays one start phase (+0.25 UI), one offset (100 ppm) and one
+  decay (500 symbols). It does not measure the target.
 - Apart from ``fault_lock_lost``, which reads the loop readbacks during a
   loss-of-lock freeze, these tests see the freeze of the loops only through
   its effect on the decisions and the phase.
@@ -981,13 +1004,16 @@ still fail.
        past the sector's end moves nothing, and a held replay pass keeps the
        same start.
    * - ``eq_delay_long``
-     - 4,864-byte sectors at +200 and -200 ppm on the loop channel at 24 dB
-       with the reset adapt mask. The centroid of ``RB_COEF`` at beats 1,000
-       to 4,000 and after the sector stays within 0.25 tap of the table's,
-       the phase of the data symbols within 0.1 UI of its value at symbol
-       256, and the data are exact. The same sectors with every tap adapting
-       are reported and not judged. The old RTL failed only on the reset
-       value of the masks.
+     - 4,864-byte sectors on the loop channel at 24 dB with the reset adapt
+       mask and ``EQ_LMS`` = 0x18, at +200 ppm from +0.25, +0.5 and -0.5 UI
+       and at -200 ppm from -0.25, +0.5 and -0.5 UI. The centroid of
+       ``RB_COEF`` at beats 1,000 to 4,000 and after the sector stays within
+       0.25 tap of the table's, the sampling phase within 0.1 UI of its
+       settled value from symbol 256 to the end of the sector (the lock
+       rule), and the data are exact. Two more sectors under the first two
+       conditions, with every tap adapting, are reported and not judged. The
+       old RTL failed the test's first version only on the reset value of
+       the masks.
    * - ``lms_source_reset``
      - After a reset with ``EQ_LMS`` [5] set and adaptation off (disabled,
        or enabled with an empty mask), two sectors deliver the model's data
@@ -1610,9 +1636,11 @@ those given with each test above.
   description, takes the timing schedule from ``tr_slew_done``, and checks
   the update strobes, not the size of each update.
 - ``eq_delay_long`` runs on the loop channel with its own least-squares
-  table, whose tap 3 is a side tap. The same sectors with every tap
+  table, whose tap 3 is a side tap. Two of its sectors with every tap
   adapting also meet the bound, so the test shows that the bound holds,
-  not that the reset adapt mask is needed on that channel.
+  not that the reset adapt mask is needed on that channel. Of the start
+  phases from -0.5 to +0.5 UI that the bound names, it plays three at each
+  offset.
 - ``regmap_settings`` checks the reset values, writable fields, strobes and
   commit of ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
   ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD`` and the alternate loop

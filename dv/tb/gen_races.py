@@ -178,14 +178,13 @@ def test_release_at_capture_end(stim, rng):
     held sector, and one in the clock the capture ends applies to the sector
     that was being captured, so every case ends Held with no BUF_ERR. The
     capture ends in the clock its last beat enters the front end, one clock
-    after the beat is sampled. The specification does not give the clock in
-    which a command reaches the buffer. It only requires BUF_ERR to be set
-    for the next read, which puts that clock within one of the clock that
-    starts at the edge registering the write. Offset 0 aims that edge at
-    the capture end, and the RELEASE is swept over nine offsets, -4 to +4,
-    so that one of them reaches the buffer in the clock the capture ends
-    and two more clocks lie on either side of it. A control case without
-    the RELEASE ends Locked, which shows that the LOCK was accepted.
+    after the beat is sampled. A command reaches the buffer in the clock
+    after the access phase of its write, which starts at the edge that
+    registers the write. Offset 0 aims that edge at the capture end, and the
+    RELEASE is swept over nine offsets, -4 to +4, so that it reaches the
+    buffer from four clocks before to four clocks after the clock the
+    capture ends. A control case without the RELEASE ends Locked, which
+    shows that the LOCK was accepted.
     """
     race_setup(stim)
     stim.note("control: LOCK during the capture, no RELEASE")
@@ -419,13 +418,11 @@ def test_cancel_at_pending_start(stim, rng):
     which a live gate holds it off (replay_gate_at_start). A CANCEL that
     reaches the buffer in that clock or before withdraws the replay, which
     never starts, and the buffer stays Locked. One that reaches it later
-    finds the pass running and has no effect. The specification lets a
-    command reach the buffer in the clock of its access phase or the next
-    one. An access phase one to three clocks before the start clock is
-    therefore withdrawn either way, and one or two clocks after it is too
-    late either way. An access phase in the start clock could go either
-    way, so it is not played. The access phase one clock before reaches
-    the start clock when the command takes the later of its two clocks.
+    finds the pass running and has no effect. A command reaches the buffer
+    in the clock after its access phase, so an access phase one to three
+    clocks before the start clock withdraws the replay, and one or two
+    clocks after it is too late. The access phase in the start clock is
+    played by command_clock.
     """
     gr.setup(stim, DRAIN_BYTES)
     stim.note("time the first drained clock")
