@@ -669,7 +669,10 @@ part of the suite:
        in the clock next to it: ``CNT_SECTORS`` and ``DRAINED`` change 78
        clocks after the last beat enters the front end, and ``BUF_STATUS``
        shows Capturing from the clock after the first beat enters it. A
-       REPLAY of a drained held sector with its access phase in clock *a*
+       LOCK of the new sector's tag in that first clock is rejected with
+       ``TAG`` and one clock later accepted, and a ``CTRL`` write setting
+       ``CAPTURE_EN`` in that clock misses the sector, one clock earlier
+       captures it. A REPLAY of a drained held sector with its access phase in clock *a*
        reads back pending and Locked in *a* + 2 and Replaying in *a* + 3.
        A CANCEL reaching the buffer in the clock a pending replay would
        start withdraws it, one clock later the pass runs. A RELEASE in the

@@ -103,6 +103,43 @@ def capture_clock(stim, clock, rng, held):
         held = result.tag
 
 
+def capture_start_clock(stim, clock, rng):
+    """A LOCK of the starting sector's own tag in the clock its capture
+    starts is rejected, and one clock later it is accepted. A CTRL write
+    whose access phase is in that clock acts from the next one, so setting
+    CAPTURE_EN there misses the sector and one clock earlier captures it."""
+    top = gr.top
+    for offset, accepted in ((0, False), (1, True)):
+        stim.note(f"LOCK of the new tag reaching the buffer {offset:+d} clocks from the "
+                  f"capture start")
+        result, _, _, first, _ = live_sector(stim, clock, rng)
+        clock.command_reaching(first + offset, gr.LOCK, result.tag)
+        if accepted:
+            stim.read(top.BUF_ERR, 0)
+            settle(stim, gr.LOCKED, result.tag)
+            gr.command(stim, gr.RELEASE, result.tag)
+        else:
+            stim.cmd_errors += 1
+            stim.irq |= gr.IRQ_CMD_ERROR
+            stim.read(top.BUF_ERR, gr.ERR_TAG)
+            gr.clear_errors(stim)
+            settle(stim, gr.HELD, result.tag)
+    held = result.tag
+
+    stim.write(top.CTRL, 0)
+    for offset, captured in ((-1, True), (0, False)):
+        stim.note(f"CTRL.CAPTURE_EN set with its access phase {offset:+d} clocks from the "
+                  f"capture start")
+        result, _, _, first, _ = live_sector(stim, clock, rng)
+        clock.until(first + offset - 2)
+        stim.write(top.CTRL, gr.CAPTURE_EN)
+        clock.now = first + offset
+        held = result.tag if captured else held
+        settle(stim, gr.HELD, held)
+        stim.write(top.CTRL, 0)
+    stim.write(top.CTRL, gr.CAPTURE_EN)
+
+
 def replay_pending_clock(stim, clock, tag, codes, data):
     """BUF_STATUS and STATUS after a REPLAY of a drained, held sector. The
     REPLAY written in clock a reaches the buffer in a + 1, reads back
@@ -273,6 +310,7 @@ def test_command_clock(stim, rng):
 
     status_clock(stim, clock, rng)
     capture_clock(stim, clock, rng, stim.next_tag - 1)
+    capture_start_clock(stim, clock, rng)
 
     stim.note("a sector to replay")
     result, codes, data, _, _ = live_sector(stim, clock, rng)
