@@ -1327,6 +1327,10 @@ import gen_recover  # noqa: E402
 
 gen_recover.register(globals())
 
+import gen_cmdclock  # noqa: E402
+
+gen_cmdclock.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
