@@ -18,6 +18,7 @@ TIE_MARGIN = 1e-9  # a value this close to a rounding boundary is not compared
 EVENT_GAIN = 0
 EVENT_PHASE = 1
 EVENT_ASPERITY = 2
+EVENT_CODE = 3
 
 
 class HeadChannel:
@@ -108,6 +109,13 @@ class HeadChannel:
                 total += level
         return total
 
+    def forced_code(self, n, code):
+        result = code
+        for kind, first, last, a, b in self.events:
+            if kind == EVENT_CODE and first <= n <= last and (n - first) % max(int(b), 1) == 0:
+                result = int(a)
+        return result
+
     def codes(self, beats, steps=0):
         """ADC codes (beats, 8) and a mask of samples too near a rounding boundary."""
         out = np.zeros((beats, LANES), dtype=np.int64)
@@ -131,5 +139,9 @@ class HeadChannel:
                     code = int(math.floor(value + 0.5))
                 fraction = value + 0.5 - math.floor(value + 0.5)
                 near[index, lane] = fraction < TIE_MARGIN or fraction > 1.0 - TIE_MARGIN
+                forced = self.forced_code(n, code)
+                if forced != code:
+                    code = forced
+                    near[index, lane] = False
                 out[index, lane] = code
         return out, near

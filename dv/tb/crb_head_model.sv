@@ -110,7 +110,7 @@ module crb_head_model (
 
   function automatic bit add_event(input int kind, input int first, input int last, input real a,
                                    input real b);
-    if (building == null || kind < EVENT_GAIN || kind > EVENT_ASPERITY) return 1'b0;
+    if (building == null || kind < EVENT_GAIN || kind > EVENT_CODE) return 1'b0;
     building.event_kind.push_back(kind);
     building.event_first.push_back(first);
     building.event_last.push_back(last);

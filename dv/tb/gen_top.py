@@ -1319,6 +1319,10 @@ import gen_races  # noqa: E402
 
 gen_races.register(globals())
 
+import gen_trfreeze  # noqa: E402
+
+gen_trfreeze.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables

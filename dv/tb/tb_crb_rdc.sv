@@ -1391,6 +1391,9 @@ module tb_crb_rdc;
         best_offset = offset;
       end
     end
+
+    // A preamble that ends at the lock symbol leaves the phase half alone.
+    if (sector.preamble <= sector.lock_from && retry_lock_decisions.size() != 0) best = 0;
     $display("[%0t] REPLAY LOCK %s: %0d preamble decision errors from symbol %0d at offset %0d",
              $time, sector.name, best, sector.lock_from, best_offset);
     phase_locked = retry_replay_phase(sector, retry_lock_decisions.size());

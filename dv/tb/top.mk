@@ -75,9 +75,22 @@ TOP_SEED := 20261220
 # freezes through the span misses the phase half of the rule. Its spare
 # drift comes out at +14 where about -13 is due, so F starts at -14,336
 # (about +210 ppm), and the pass swings to 0.182 UI at symbol 535.
+# retimed_frozen_pairs: a full-scale sample on every eighth beat from beat 17
+# freezes timing on every measured pair and on the spare. None of the eight
+# passes at -300 and +300 ppm meets the lock rule, two miss the sync mark
+# and deliver nothing, and the other six deliver 33 to 459 wrong bits
+# unerased.
+# retimed_short_estimate: of 32 passes that estimate over 8 beats, 3 meet
+# the lock rule. Five of the eight passes with a 256-symbol preamble miss
+# the sync mark, and 11 passes decide preamble symbols wrong after
+# TR_SWITCH. No pass delivers a wrong bit unerased.
+# retimed_spare_estimate: all 16 passes at +300 ppm with the second pair
+# frozen deliver every byte right, but 6 of them miss the phase half of the
+# lock rule (0.119 to 0.247 UI).
 TOP_KNOWN_FAIL := retimed_noseed_ppm slip_declared slip_after_coast \
 	retimed_seed_kept retimed_noseed_next retimed_noseed_short_preamble retimed_noseed_freeze \
-	retimed_noseed_sweep retimed_spare_fallback
+	retimed_noseed_sweep retimed_spare_fallback \
+	retimed_frozen_pairs retimed_short_estimate retimed_spare_estimate
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
