@@ -1,8 +1,8 @@
 # TOP-LEVEL SUITE FOR MUTANTS
 # tools/mutants_run.sh runs this in place of test-top on a mutant's copy. It
-# runs the same tests with the same known failures, but stops at the first
-# result that would fail test-top, because that result alone kills the
-# mutant. The tests run shortest first by the times that the baseline's
+# runs the same tests, judged against the same known failures by
+# dv/tb/top_verdict.sh, but stops at the first result that would fail
+# test-top, because that result alone kills the mutant. The tests run shortest first by the times that the baseline's
 # test-top left in $(TOP_BUILD)/times, so that a mutant killed by a short
 # test does not wait for the long ones. A test with no time runs first. The
 # model and stimulus are made by a nested make, since top.mk is read after
@@ -17,15 +17,17 @@ mutant-test-top:
 	  done | sort -n -s -k1,1 | cut -d' ' -f2); \
 	test "$$(echo $$order | wc -w)" -eq $(words $(TOP_TESTS)) || { echo "FAIL the test order lost a test"; exit 1; }; \
 	for test in $$order; do \
-	  known=no; \
-	  for listed in $(TOP_KNOWN_FAIL); do [ "$$listed" = "$$test" ] && known=yes; done; \
+	  result=FAIL; \
 	  if $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$$test \
 	      +stim=$(TOP_STIM)/$$test.stim > $(TOP_BUILD)/$$test.log 2>&1 \
 	      && grep -q "^TEST $$test PASS" $(TOP_BUILD)/$$test.log; then \
-	    if [ $$known = yes ]; then echo "FAIL $$test passes but is listed as a known failure"; exit 1; fi; \
-	  elif [ $$known = no ]; then \
-	    echo "FAIL $$test (log $(TOP_BUILD)/$$test.log)"; exit 1; \
+	    result=PASS; \
 	  fi; \
+	  outcome=$$(dv/tb/top_verdict.sh $$test $(TOP_BUILD)/$$test.log $$result "$(TOP_KNOWN_FAIL)"); \
+	  case $$outcome in \
+	    PASS | KNOWN*) ;; \
+	    *) echo "FAIL $$test: $$outcome (log $(TOP_BUILD)/$$test.log)"; exit 1 ;; \
+	  esac; \
 	done; \
 	echo "mutant-test-top: every result as test-top expects"
 

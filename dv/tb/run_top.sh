@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Usage: run_top.sh SIM STIM_DIR OUT_DIR SEED JOBS "KNOWN_FAILURES" COVERAGE TEST...
-# COVERAGE is yes for an instrumented build, whose counters of passing runs
-# are kept in OUT_DIR/dat, and no otherwise. OUT_DIR/times gets each test's
-# run time in milliseconds.
+# KNOWN_FAILURES holds test:kind entries, one per check kind that a listed
+# test fails. COVERAGE is yes for an instrumented build, whose counters of
+# passing runs and of known failures are kept in OUT_DIR/dat, and no
+# otherwise. OUT_DIR/times gets each test's run time in milliseconds.
 set -u -o pipefail
 sim=$1
 stim=$2
@@ -26,7 +27,7 @@ run_one() {
   local log=$out/log/$test.log
   local counters=()
   local begin result
-  [ "$coverage" = yes ] && counters=("+verilator+coverage+file+$out/run/$test.dat")
+  [ "$coverage" = yes ] && counters=("+verilator+coverage+file+$out/run/$test.dat" +keep_counters)
   begin=$(date +%s%3N)
   if "$sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+test=$test" "+stim=$stim/$test.stim" \
       "${counters[@]}" >"$log" 2>&1 &&
@@ -42,27 +43,31 @@ export sim stim out seed coverage
 printf '%s\n' "$@" | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"' >"$out/results" || exit 1
 
 # RESULTS
-# A failing test ends in $fatal and writes no counters. A known failure
-# that passes fails the run.
+# dv/tb/top_verdict.sh judges each run against its test:kind entries.
+for entry in $known; do
+  case " $* " in
+    *" ${entry%%:*} "*) ;;
+    *) echo "  FAIL known-failure entry '$entry' names no test of this run"; exit 1 ;;
+  esac
+done
+
 status=0
 for test in "$@"; do
   result=$(sed -n "s/^$test \(PASS\|FAIL\) [0-9]*$/\1/p" "$out/results")
   sed -n "s/^$test \(PASS\|FAIL\) \([0-9]*\)$/$test \2/p" "$out/results" >>"$out/times"
-  listed=no
-  for name in $known; do [ "$name" = "$test" ] && listed=yes; done
-  case $result/$listed in
-    PASS/no)
+  log=$out/log/$test.log
+  outcome=$("$(dirname "$0")/top_verdict.sh" "$test" "$log" "$result" "$known")
+  case $outcome in
+    PASS | KNOWN*)
       if [ "$coverage" = yes ] && ! mv "$out/run/$test.dat" "$out/dat/"; then
-        status=1
-      else
+        echo "  FAIL $test wrote no counters"; status=1
+      elif [ "$outcome" = PASS ]; then
         echo "  PASS $test"
+      else
+        echo "  KNOWN FAIL $test on ${outcome#KNOWN } (log $log)"
       fi ;;
-    PASS/yes)
-      echo "  FAIL $test passes but is listed as a known failure"; status=1 ;;
-    FAIL/yes)
-      rm -f "$out/run/$test.dat"; echo "  KNOWN FAIL $test (log $out/log/$test.log)" ;;
     *)
-      echo "  FAIL $test (log $out/log/$test.log)"; status=1 ;;
+      rm -f "$out/run/$test.dat"; echo "  FAIL $test${outcome#FAIL} (log $log)"; status=1 ;;
   esac
 done
 exit $status

@@ -528,12 +528,16 @@ module tb_crb_rdc;
   string test_name;
   string stim_path;
   longint unsigned budget;
-  int unsigned command_errors;
+  int unsigned kind_failures[string];  // failed checks by kind
   int stim;
 
+  task automatic fail_kind(input string kind, input string text);
+    $display("[%0t] CHECK %s: %s", $time, kind, text);
+    kind_failures[kind]++;
+  endtask
+
   task automatic fail_command(input string text);
-    $display("[%0t] CHECK: %s", $time, text);
-    command_errors++;
+    fail_kind("checks", text);
   endtask
 
   task automatic wait_until_empty(input string what, input longint unsigned limit);
@@ -1120,7 +1124,9 @@ module tb_crb_rdc;
   crb_head_pkg::head_sector retry_lock_sector;
   logic retry_lock_armed;
   logic retry_lock_collect;
-  int retry_lock_result;  // -1 none, 0 failed, 1 locked
+  int retry_lock_result;  // -1 none, else RETRY_DECISIONS_WRONG | RETRY_PHASE_OFF
+  localparam int RETRY_DECISIONS_WRONG = 1;
+  localparam int RETRY_PHASE_OFF = 2;
   logic [7:0] retry_lock_decisions[$];
   int unsigned retry_lock_runs;
   int unsigned retry_lock_failures;
@@ -1399,7 +1405,7 @@ module tb_crb_rdc;
     phase_locked = retry_replay_phase(sector, retry_lock_decisions.size());
     retry_lock_runs++;
     if (best != 0 || !phase_locked) retry_lock_failures++;
-    return (best == 0 && phase_locked) ? 1 : 0;
+    return (best != 0 ? RETRY_DECISIONS_WRONG : 0) | (phase_locked ? 0 : RETRY_PHASE_OFF);
   endfunction
 
   initial
@@ -1636,11 +1642,23 @@ module tb_crb_rdc;
       // outside erasures outside the allowed lanes, at least wrong wrong bits
       // outside the allowed lanes
       "XWCHK": begin
-        if (retry_written.size() != 0) fail_command("XW beats left over");
+        if (retry_written.size() != 0) fail_kind("bytes", "XW beats left over");
         $display(
             "[%0t] WRITTEN: %0d wrong bits not erased, %0d wrong and erased, %0d wrong outside the defect, %0d erased, %0d erased outside the defect",
             $time, retry_wrong_clear, retry_wrong_erased, retry_wrong_outside, retry_erased,
             retry_erased_outside);
+        if (64'(retry_wrong_clear) > a) begin
+          fail_kind("unerased", $sformatf("%0d wrong bits not erased, at most %0d allowed",
+                                          retry_wrong_clear, a));
+        end
+        if (64'(retry_erased_outside) > b) begin
+          fail_kind("erased", $sformatf("%0d bits erased outside the allowed lanes, at most %0d",
+                                        retry_erased_outside, b));
+        end
+        if (64'(retry_wrong_outside) < c) begin
+          fail_kind("too_few_wrong", $sformatf("%0d wrong bits outside the allowed lanes, at least %0d",
+                                               retry_wrong_outside, c));
+        end
         if (64'(retry_wrong_clear) > a || 64'(retry_erased_outside) > b
             || 64'(retry_wrong_outside) < c) begin
           int shown;
@@ -1654,7 +1672,6 @@ module tb_crb_rdc;
               end
             end
           end
-          fail_command($sformatf("written-data counts outside %0d, %0d, %0d", a, b, c));
         end
       end
       // XSPANCHK mark_end sat lead guard: erasures of the pass just checked
@@ -1684,7 +1701,7 @@ module tb_crb_rdc;
         while (retry_written.size() != 0) begin
           @(posedge clk);
           if (cycle - start > a) begin
-            fail_command($sformatf("%0d decoder beats never came", retry_written.size()));
+            fail_kind("bytes", $sformatf("%0d decoder beats never came", retry_written.size()));
             retry_written.delete();
             break;
           end
@@ -1701,9 +1718,12 @@ module tb_crb_rdc;
         end
       end
       "XRPLLOCKCHK": begin
-        if (retry_lock_result != 1) begin
-          fail_command($sformatf("replay pass does not meet the lock rule (result %0d)",
-                                 retry_lock_result));
+        if (retry_lock_result < 0) fail_command("no replay pass was judged by the lock rule");
+        if (retry_lock_result > 0 && (retry_lock_result & RETRY_DECISIONS_WRONG) != 0) begin
+          fail_kind("replay_decisions", "replay pass decides the preamble wrong after the lock symbol");
+        end
+        if (retry_lock_result > 0 && (retry_lock_result & RETRY_PHASE_OFF) != 0) begin
+          fail_kind("replay_phase", "replay pass sampling phase leaves the lock tolerance");
         end
       end
       // WXE t: until every XE beat has been seen
@@ -1711,7 +1731,7 @@ module tb_crb_rdc;
         while (retry_flexible.size() != 0) begin
           @(posedge clk);
           if (cycle - start > a) begin
-            fail_command($sformatf("%0d decoder beats never came", retry_flexible.size()));
+            fail_kind("bytes", $sformatf("%0d decoder beats never came", retry_flexible.size()));
             break;
           end
         end
@@ -2257,7 +2277,6 @@ module tb_crb_rdc;
   initial begin
     string line;
     int unsigned errors;
-    command_errors = 0;
     budget = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
@@ -2293,7 +2312,7 @@ module tb_crb_rdc;
     repeat (4) @(posedge clk);
     if (u_head.pending() != 0) fail_command("stimulus beats left over");
     if (u_scoreboard.pending() != 0) begin
-      fail_command($sformatf("%0d expected decoder beats never came", u_scoreboard.pending()));
+      fail_kind("bytes", $sformatf("%0d expected decoder beats never came", u_scoreboard.pending()));
     end
     if (decisions.size() != 0) fail_command("expected decisions left over");
     if (lock_runs != 0) begin
@@ -2306,8 +2325,14 @@ module tb_crb_rdc;
       $display("REPLAY LOCK SUMMARY %s: %0d passes, %0d locked, worst phase excursion %.3f UI",
                test_name, retry_lock_runs, retry_lock_runs - retry_lock_failures, retry_lock_worst);
     end
-    errors = u_apb.errors + u_scoreboard.errors + fdts_errors + reset_errors + command_errors
-        + lock_failures + loop_failures;
+    if (u_apb.errors != 0) kind_failures["apb"] = u_apb.errors;
+    if (u_scoreboard.errors != 0) kind_failures["stream"] = u_scoreboard.errors;
+    if (fdts_errors != 0) kind_failures["decisions"] = fdts_errors;
+    if (reset_errors != 0) kind_failures["reset"] = reset_errors;
+    if (lock_failures != 0) kind_failures["lock"] = lock_failures;
+    if (loop_failures != 0) kind_failures["loop"] = loop_failures;
+    errors = 0;
+    foreach (kind_failures[kind]) errors += kind_failures[kind];
     $display(
         "TEST %s: %0d clocks, %0d APB transfers, %0d decoder beats, %0d sectors, %0d phase moves",
         test_name, cycle, u_apb.transfers, u_scoreboard.beats_seen, u_scoreboard.sectors_seen,
@@ -2316,11 +2341,18 @@ module tb_crb_rdc;
       $display("TEST %s PASS", test_name);
       $finish;
     end else begin
+      // One line per failed kind, then their count, for run_top.sh
+      foreach (kind_failures[kind]) $display("CHECK %s %s FAIL", test_name, kind);
+      $display("CHECK %s END %0d", test_name, kind_failures.num());
       $display(
-          "TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d checks, %0d lock, %0d loop",
-          test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors, command_errors,
-          lock_failures, loop_failures);
-      $fatal(1, "test failed");
+          "TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d lock, %0d loop, %0d checks of other kinds",
+          test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors, lock_failures,
+          loop_failures, errors - u_apb.errors - u_scoreboard.errors - fdts_errors - reset_errors
+          - lock_failures - loop_failures);
+
+      // A coverage run of a known failure ends with $finish, which writes the counters.
+      if ($test$plusargs("keep_counters")) $finish;
+      else $fatal(1, "test failed");
     end
   end
 

@@ -17,80 +17,107 @@ TOP_TESTS += regmap_settings one_byte_sector commit_on_drain commit_during_repla
 TOP_SEED := 20261220
 
 # Known failures: tests of features that are not finished. Each stays in the
-# suite and is listed in the README's known issues with its reason. A listed
-# test that passes fails the run, so the list cannot go stale.
-# retimed_noseed_ppm: every pass delivers every bit right (no unerased wrong
-# bit) and decides the preamble right from TR_SWITCH on, but one of the 23
-# passes posts loss of lock and erases from it (noseed19 at +1,000 ppm,
-# 15,539 bits), and by the phase half of the rule 2 are not locked (worst
-# excursions 0.105 UI at symbol 7,064 at +500 ppm and 0.113 UI at symbol
-# 568 at +1,000 ppm). The Mueller-Muller detector's zero still moves by a few
-# hundredths of a UI with the interpolator row, which a pass at an offset
-# turns through once per raw-sample slip, and the retimed loop amplifies
-# it near 500 ppm.
-# slip_declared: phase steps of 0.25 to 0.6 UI either way are declared as
-# loss of lock, and its erasures start 141 to 389 data symbols after the
-# step, so the wrong bits decided before them reach the decoder unerased (2
-# to 121 per sector). Steps of +1.0 and -1.0 UI are never declared, and every
-# bit after the step comes one symbol early or late (1,257 and 1,267 wrong
-# bits, none erased). The one-symbol ramps over 100 beats are declared with
-# 4 and 2 wrong bits unerased.
-# slip_after_coast: a 0.5 UI step inside a 30-beat dropout or overdrive that
-# freezes timing is declared as loss of lock once the loop is out of the
-# coast, but its erasures start 366 to 1,182 data symbols after the fault
-# ends, so 81 to 342 wrong bits per sector reach the decoder unerased. The
-# same faults without the step deliver every unerased bit right.
-# retimed_seed_kept: every pass delivers every byte and decides the
-# preamble right from TR_SWITCH on, but the sampling phase of all three
-# passes (seeded at +-1,000 ppm) is 0.130 to 0.153 UI from its settled value
-# after TR_SWITCH. The seed is the live limit, half the offset, and the
-# loop pulls in the rest only after the lock symbol.
-# retimed_noseed_next: the -1,000 ppm pass is 0.129 UI from its settled
-# phase at symbol 559 before it settles. The +1,000 ppm pass meets both
-# halves of the rule.
-# retimed_noseed_short_preamble: the six passes whose preamble ends at
-# TR_SWITCH = 8 x (b + 19) estimate over 8 beats, the six at 8 x (b + 31)
-# over 16 beats, and all twelve deliver every byte and lock. With a
+# suite and is listed in the README's known issues with its reason. An entry
+# is test:kind, one per check kind that the test fails, and a listed test
+# is a known failure only when it fails exactly its listed kinds (see
+# dv/tb/top_verdict.sh). Any other failure of a listed test fails the run,
+# and so does a listed kind that passes, so the list cannot go stale. The
+# kinds that the testbench reports:
+# - apb: a register read differs from its expected value
+# - stream, bytes: a decoder beat differs, or an expected beat never came
+# - unerased, erased: wrong bits delivered unerased, or bits erased outside
+#   the allowed lanes (too_few_wrong: fewer wrong bits than a test demands)
+# - decisions, lock, loop: tentative decisions, the live lock rule, the
+#   loop measures
+# - replay_phase, replay_decisions: the phase half and the decision half of
+#   the lock rule of a replay pass
+# - reset: outputs after reset; checks: every other testbench check
+#
+# retimed_noseed_ppm (replay_phase): by the phase half of the rule 2 of the
+# 23 passes are not locked (worst excursions 0.105 UI at symbol 7,064 at
+# +500 ppm and 0.113 UI at symbol 568 at +1,000 ppm). The Mueller-Muller
+# detector's zero still moves by a few hundredths of a UI with the
+# interpolator row, which a pass at an offset turns through once per
+# raw-sample slip, and the retimed loop amplifies it near 500 ppm. One pass
+# (noseed19 at +1,000 ppm) also posts loss of lock and erases 15,539 bits.
+# Its erasure and status checks are not listed, so the test fails the run.
+# slip_declared (unerased): phase steps of 0.25 to 0.6 UI either way are
+# declared as loss of lock, and its erasures start 141 to 389 data symbols
+# after the step, so the wrong bits decided before them reach the decoder
+# unerased (2 to 121 per sector). Steps of +1.0 and -1.0 UI are never
+# declared, and every bit after the step comes one symbol early or late
+# (1,257 and 1,267 wrong bits, none erased). The one-symbol ramps over 100
+# beats are declared with 4 and 2 wrong bits unerased.
+# slip_after_coast (unerased): a 0.5 UI step inside a 30-beat dropout or
+# overdrive that freezes timing is declared as loss of lock once the loop is
+# out of the coast, but its erasures start 366 to 1,182 data symbols after
+# the fault ends, so 81 to 342 wrong bits per sector reach the decoder
+# unerased. The same faults without the step deliver every unerased bit
+# right.
+# retimed_seed_kept (replay_phase): every pass delivers every byte and
+# decides the preamble right from TR_SWITCH on, but the sampling phase of
+# all three passes (seeded at +-1,000 ppm) is 0.130 to 0.153 UI from its
+# settled value after TR_SWITCH. The seed is the live limit, half the
+# offset, and the loop pulls in the rest only after the lock symbol.
+# retimed_noseed_next (replay_phase): the -1,000 ppm pass is 0.129 UI from
+# its settled phase at symbol 559 before it settles. The +1,000 ppm pass
+# meets both halves of the rule.
+# retimed_noseed_short_preamble (replay_phase): the six passes whose
+# preamble ends at TR_SWITCH = 8 x (b + 19) estimate over 8 beats, the six
+# at 8 x (b + 31) over 16 beats, and all twelve deliver every byte. With a
 # 256-symbol preamble and TR_SWITCH 240 both passes estimate over 8 beats
 # and deliver every bit, but neither meets the phase half of the lock rule.
 # At 0 ppm the 8-beat drift comes out at 26 (about 400 ppm) and the pass
 # swings to 0.147 UI at symbol 520. At +1,000 ppm the worst point is
 # 0.250 UI at symbol 255, on beats that the first move has not reached yet.
-# retimed_noseed_freeze: no pass delivers a wrong bit unerased, and a
-# freeze on the first pair moves the estimate to the next free pairs. With a
-# freeze on the second pair the estimate falls back to the 8-beat spare,
-# whose drift is too noisy for two of the passes. At +500 ppm it comes out
-# at 0 where about 33 is due, and the pass swings to 0.124 UI at symbol 551
-# and posts a late loss of lock. At 0 ppm with ZPS_EN clear it comes out at
-# -40 (about +600 ppm), and the pass swings to 0.151 UI at symbol 448.
-# retimed_noseed_sweep: the checks of retimed_noseed_ppm on 24 passes with
-# seeds of their own at +-500 and +-1,000 ppm. 5 miss the lock rule (0.101
-# to 0.136 UI), and one of them posts loss of lock and erases 1,251 bits.
-# Two of the misses are +500 ppm passes with slew beats 19 and 18, which
-# estimate over 8 beats and are 0.136 UI off at symbol 512 and 0.105 UI off
-# at symbol 440.
-# retimed_spare_fallback: all six passes estimate from the spare and deliver
-# every byte with no preamble decision error from TR_SWITCH on, and five
-# lock (worst 0.066 UI). The -200 ppm pass that starts at +0.45 UI and
-# freezes through the span misses the phase half of the rule. Its spare
-# drift comes out at +14 where about -13 is due, so F starts at -14,336
-# (about +210 ppm), and the pass swings to 0.182 UI at symbol 535.
-# retimed_frozen_pairs: a full-scale sample on every eighth beat from beat 17
-# freezes timing on every measured pair and on the spare. None of the eight
-# passes at -300 and +300 ppm meets the lock rule, two miss the sync mark
-# and deliver nothing, and the other six deliver 33 to 459 wrong bits
-# unerased.
-# retimed_short_estimate: of 32 passes that estimate over 8 beats, 3 meet
-# the lock rule. Five of the eight passes with a 256-symbol preamble miss
-# the sync mark, and 11 passes decide preamble symbols wrong after
-# TR_SWITCH. No pass delivers a wrong bit unerased.
-# retimed_spare_estimate: all 16 passes at +300 ppm with the second pair
-# frozen deliver every byte right, but 6 of them miss the phase half of the
-# lock rule (0.119 to 0.247 UI).
-TOP_KNOWN_FAIL := retimed_noseed_ppm slip_declared slip_after_coast \
-	retimed_seed_kept retimed_noseed_next retimed_noseed_short_preamble retimed_noseed_freeze \
-	retimed_noseed_sweep retimed_spare_fallback \
-	retimed_frozen_pairs retimed_short_estimate retimed_spare_estimate
+# retimed_noseed_freeze (replay_phase): no pass delivers a wrong bit
+# unerased, and a freeze on the first pair moves the estimate to the next
+# free pairs. With a freeze on the second pair the estimate falls back to
+# the 8-beat spare, whose drift is too noisy for two of the passes. At
+# +500 ppm it comes out at 0 where about 33 is due, and the pass swings to
+# 0.124 UI at symbol 551. At 0 ppm with ZPS_EN clear it comes out at -40
+# (about +600 ppm), and the pass swings to 0.151 UI at symbol 448. The
+# +500 ppm pass also posts a late loss of lock (SECT_STATUS 0x2c7103 where
+# 0x247103 is due, and LOCK_LOST). The status check is not listed, so the
+# test fails the run.
+# retimed_noseed_sweep (replay_phase): the checks of retimed_noseed_ppm on
+# 24 passes with seeds of their own at +-500 and +-1,000 ppm. 5 miss the
+# lock rule (0.101 to 0.136 UI). Two of the misses are +500 ppm passes with
+# slew beats 19 and 18, which estimate over 8 beats and are 0.136 UI off at
+# symbol 512 and 0.105 UI off at symbol 440. One of the misses also posts
+# loss of lock and erases 1,251 bits. Its erasure and status checks are not
+# listed, so the test fails the run.
+# retimed_spare_fallback (replay_phase): all six passes estimate from the
+# spare and deliver every byte with no preamble decision error from
+# TR_SWITCH on, and five lock (worst 0.066 UI). The -200 ppm pass that
+# starts at +0.45 UI and freezes through the span misses the phase half of
+# the rule. Its spare drift comes out at +14 where about -13 is due, so F
+# starts at -14,336 (about +210 ppm), and the pass swings to 0.182 UI at
+# symbol 535.
+# retimed_frozen_pairs (apb bytes erased replay_decisions replay_phase
+# unerased): a full-scale sample on every eighth beat from beat 17 freezes
+# timing on every measured pair and on the spare. None of the eight passes
+# at -300 and +300 ppm meets the lock rule. Two miss the sync mark and
+# deliver nothing, the other six deliver 33 to 459 wrong bits unerased, and
+# three post loss of lock and erase 2,603 bits. This is data loss and
+# corruption, which a release must not have.
+# retimed_short_estimate (apb bytes replay_decisions replay_phase): of 32
+# passes that estimate over 8 beats, 3 meet the lock rule. Five of the eight
+# passes with a 256-symbol preamble miss the sync mark (one posts loss of
+# lock), and 11 passes decide preamble symbols wrong after TR_SWITCH. No pass
+# delivers a wrong bit unerased.
+# retimed_spare_estimate (replay_phase): all 16 passes at +300 ppm with the
+# second pair frozen deliver every byte right, but 6 of them miss the phase
+# half of the lock rule (0.119 to 0.247 UI).
+TOP_KNOWN_FAIL := retimed_noseed_ppm:replay_phase slip_declared:unerased slip_after_coast:unerased \
+	retimed_seed_kept:replay_phase retimed_noseed_next:replay_phase \
+	retimed_noseed_short_preamble:replay_phase retimed_noseed_freeze:replay_phase \
+	retimed_noseed_sweep:replay_phase retimed_spare_fallback:replay_phase \
+	retimed_frozen_pairs:apb retimed_frozen_pairs:bytes retimed_frozen_pairs:erased \
+	retimed_frozen_pairs:replay_decisions retimed_frozen_pairs:replay_phase \
+	retimed_frozen_pairs:unerased retimed_short_estimate:apb retimed_short_estimate:bytes \
+	retimed_short_estimate:replay_decisions retimed_short_estimate:replay_phase \
+	retimed_spare_estimate:replay_phase
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
