@@ -41,6 +41,12 @@ SPARE_DRAWS = 16
 ESTIMATE_DRAWS = 8  # per case
 ESTIMATE_PHASE = 0.45  # UI either way
 
+# One full-scale beat on the first candidate, so the pairs move on by one
+HALF_FROZEN_BEATS = (tv.SLEW_BEAT_OFF + 1, tv.SLEW_BEAT_OFF + 2)
+HALF_FROZEN_SWITCH = 8 * (tv.SLEW_BEAT_OFF + 31 + 8)  # a 16-beat estimate from the second candidate
+HALF_FROZEN_PPM = (-300.0, 300.0)
+HALF_FROZEN_DRAWS = 2
+
 
 def common_snr_db():
     """SNR of the loop channel that gives NOISE_CODES of noise at the ADC."""
@@ -140,10 +146,31 @@ def test_retimed_spare_estimate(stim, rng):
     stim.add(f"XLIVE {SPARE_DRAWS:x}")
 
 
+def test_retimed_half_frozen_pair(stim, rng):
+    """Retimed passes without a seed with one beat of the first candidate frozen.
+
+    The candidate is dropped although its other beat is free, so the
+    estimate is made over 16 beats from the next candidate.
+    """
+    delay = common_setup(stim)
+    passes = 0
+    for beat in HALF_FROZEN_BEATS:
+        for ppm in HALF_FROZEN_PPM:
+            for draw in range(HALF_FROZEN_DRAWS):
+                phase = draw_phase(rng, ESTIMATE_PHASE)
+                name = f"half{passes}_beat{beat}_{int(ppm):+d}"
+                events = [full_scale(beat, beat, 1)]
+                judged_pass(stim, rng, delay, name, ppm, phase, gl.LOCK_PREAMBLE,
+                            HALF_FROZEN_SWITCH, events, SAT_KIND)
+                passes += 1
+    stim.add(f"XLIVE {passes:x}")
+
+
 TESTS = {
     "retimed_frozen_pairs": test_retimed_frozen_pairs,
     "retimed_short_estimate": test_retimed_short_estimate,
     "retimed_spare_estimate": test_retimed_spare_estimate,
+    "retimed_half_frozen_pair": test_retimed_half_frozen_pair,
 }
 
 

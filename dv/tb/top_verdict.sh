@@ -27,7 +27,7 @@ if [ "$result" = PASS ]; then
 fi
 if [ -z "$listed" ]; then echo FAIL; exit 0; fi
 # The testbench's own $fatal comes after the END line.
-if sed "/^CHECK $test END /q" "$log" | grep -q -e "^%Error" -e "^%Fatal" -e "%Fatal:"; then
+if sed "/^CHECK $test END /q" "$log" | grep -q -e "%Error" -e "%Fatal"; then
   echo "FAIL with a simulator or checker error"
   exit 0
 fi
