@@ -292,6 +292,10 @@ module crb_tr_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       model_end_q && model_active && model_last && model_frozen && !tr_sos |-> tr_move_result == model_spare_ok);
 
+  c_drift_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      model_end_q && model_active && model_last && model_frozen && model_spare_ok && !tr_sos && tr_move_result);
+
   // A frozen pair never moves the phase. Its angle leaves the CORDIC three
   // clocks after its pair ends.
   a_drift_freeze_drops :
