@@ -134,6 +134,24 @@ Tests
        a 200 ppm drift) comes back on the uniform grid of the slew beat
        within the table's own error at a constant loop phase
 
+A top-level test that fails prints one line per failed check kind
+(``CHECK <test> <kind> FAIL``) and then ``CHECK <test> END <n>`` before its
+verdict. The kinds are the register reads (``apb``), the decoder stream
+(``stream``, and ``bytes`` for beats that never came), wrong bits delivered
+unerased (``unerased``), erasures outside the allowed lanes (``erased``),
+fewer wrong bits than a test demands (``too_few_wrong``), the tentative
+decisions (``decisions``), the live lock rule (``lock``), the loop measures
+(``loop``), the two halves of the lock rule of a replay pass
+(``replay_decisions`` and ``replay_phase``), the outputs after reset
+(``reset``) and every other testbench check (``checks``). A known failure
+is listed in ``TOP_KNOWN_FAIL`` (``dv/tb/top.mk``) as ``test:kind``, one
+entry for each kind it fails, with the reason in a comment.
+``dv/tb/top_verdict.sh`` reports a listed test as a known failure only when
+its failed kinds are exactly its listed kinds. Any other failure of a listed
+test fails the run: another kind, a checker that fires, the watchdog, a
+crash, or ``CHECK`` lines that are missing or do not parse. A listed kind
+that passes fails the run too, so the list cannot go stale.
+
 The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
@@ -484,7 +502,10 @@ mapped one clock early (deliberate test bugs in a copy of the testbench),
 
 ``XRPLLOCK`` arms the lock check of the next replay pass, and
 ``XRPLLOCKCHK`` fails unless that pass met both halves of the lock rule
-from the lock symbol of the judged sector to its end. That symbol is 256
+from the lock symbol of the judged sector to its end. The two halves fail
+as check kinds of their own (``replay_decisions`` and ``replay_phase``).
+A preamble that ends at the lock symbol leaves no decision to compare, and
+then the phase half alone is judged. That symbol is 256
 in ``retimed_lock`` and ``TR_SWITCH`` in ``retimed_seed_kept`` and the tests
 of passes without a seed. The preamble decisions must be right at
 the symbol offset that fits them best. For the phase, the testbench
@@ -826,10 +847,12 @@ Coverage
 user coverage (toggle coverage off), runs them with the tests and seeds of
 ``make test`` and merges the counters with ``verilator_coverage``. The Viterbi
 BER sweep is not run. Only the files of ``rtl/crb_rdc.f`` are measured, and
-the cover properties of the bound checkers are the cover points. A failing
-test ends without writing counters. One that is not listed as a known
-failure fails the target, as do a run that leaves no counter file and a data
-or report line that cannot be parsed.
+the cover properties of the bound checkers are the cover points. A test
+that fails on anything but its listed kinds fails the target and its
+counters are dropped. A known failure that fails exactly its listed kinds
+ends with ``$finish`` in this run (``+keep_counters``), so its counters are
+merged with those of the passing tests. A run that leaves no counter file
+and a data or report line that cannot be parsed fail the target.
 
 We count as follows:
 
@@ -904,13 +927,20 @@ The uncovered points fall into a few groups:
   frequency seed; in ``crb_frc_fault_span``, a merge of a run whose first
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one;
-- in ``crb_tr_drift``, the choice of the spare pair's frequency and aim.
-  ``retimed_noseed_freeze`` (four passes) and ``retimed_spare_fallback``
-  (six passes) fall back to the spare, but both are listed known failures
-  and add no coverage. No cover point marks the fallback, because one that
-  no passing test hits would fail ``make coverage``. A cover property on
-  it was hit six times in a scratch run of ``retimed_spare_fallback`` with
-  its failing lock check removed.
+- in ``crb_tr_drift``, the choice of the spare pair's frequency and aim,
+  which in that run only listed known failures reached.
+
+The cover point ``c_drift_fallback`` marks the estimate's fallback to the
+spare. ``retimed_spare_fallback`` and ``retimed_spare_estimate`` reach it
+and fail only the phase half of the replay lock rule, so their counters are
+kept. A ``make coverage`` run (``JOBS=2``) with the unlisted kinds of
+``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
+``retimed_noseed_freeze`` added to ``TOP_KNOWN_FAIL`` on the command line
+hit it 26 times (6 in ``retimed_spare_fallback``, 16 in
+``retimed_spare_estimate`` and 4 in ``retimed_noseed_freeze``), hit all 59
+cover points and left no line or branch of ``crb_tr_drift`` uncovered.
+Without that addition ``make coverage`` fails in its top-level run on those
+three tests, as ``make test-top`` does.
 
 The figures above are those of the CI run. They supersede an earlier run
 of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
@@ -931,9 +961,10 @@ Each test below was written from the specification before its fix and
 failed on the RTL before it, except ``spans_follow_79``,
 ``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start``,
 ``retimed_tail_buffer_end`` and ``retimed_seed_kept``, which delivered
-their data there too, and ``retimed_noseed_ends_early``, which passed on
+their data there too, ``retimed_noseed_ends_early``, which passed on
 the RTL before the preamble fit and freeze rules of the frequency
-estimate. The tests that are listed known failures have no fix yet and
+estimate, and ``retimed_half_frozen_pair``, which was added to catch
+mutant M075 and passes on the current RTL. The tests that are listed known failures have no fix yet and
 still fail.
 
 .. list-table::
@@ -1173,6 +1204,37 @@ still fail.
        -200 ppm, each with its own noise seed and data, judged by the same
        lock rule as ``lock_target``. It is not in the coverage and mutant
        runs.
+   * - ``retimed_frozen_pairs``
+     - Captures with ``TR_CTRL`` = 0 (slew beat 16) and replays with
+       ``TR_CTRL`` = 1, ``ALT_TR_MODE`` = 1 and ``TR_SWITCH`` 0x180 on the
+       loop channel with 0.6 codes of noise, 512-byte sectors, a
+       512-symbol preamble and 64 symbols of pad. Lane 3 is at full scale
+       on beat 17 and every eighth beat after it, and ``FLT_SAT`` 0x0101,
+       ``FLT_MASK`` 0x1E1F1F01 and ``FLT_HOLDOFF`` 0 make saturation
+       freeze timing alone on those beats, so every candidate pair and the
+       spare have a frozen beat. The other fault settings are at reset.
+       Four passes each at -300 and +300 ppm, with start phases within
+       0.4 UI either way, must deliver every byte with no erasure, meet
+       ``XRPLLOCK`` from ``TR_SWITCH`` on and post ``LOCKED`` with the
+       saturation kind and no other fault.
+   * - ``retimed_short_estimate``
+     - The channel and settings of ``retimed_frozen_pairs`` with no
+       full-scale sample. Eight passes each of a 256-symbol preamble with
+       ``TR_SWITCH`` 256 at -300 ppm, and of a 512-symbol preamble with
+       ``TR_SWITCH`` 303 and 253 at -300 ppm and 251 at +300 ppm, so that
+       every pass estimates over 8 beats. Start phases are within 0.45 UI
+       either way, and the checks are those of ``retimed_frozen_pairs``
+       without the saturation kind. Where the preamble ends at
+       ``TR_SWITCH``, ``XRPLLOCK`` judges the phase half alone.
+   * - ``retimed_spare_estimate``
+     - The same with ``TR_SWITCH`` 0x180 and lane 3 at full scale on beats
+       33 and 34, so that the second pair is frozen and the estimate comes
+       from the spare. Sixteen passes at +300 ppm.
+   * - ``retimed_half_frozen_pair``
+     - The same with ``TR_SWITCH`` 440 and lane 3 at full scale on beat 17
+       or on beat 18 alone. The first candidate has one frozen beat and is
+       dropped, and the estimate is made over 16 beats from the second.
+       Two passes each at -300 and +300 ppm for each beat.
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a
@@ -1575,9 +1637,9 @@ Limits of the tests
 These limits of the checks and of the assumptions behind them come on top of
 those given with each test above.
 
-- A listed known failure ends in ``$fatal`` and writes no coverage data,
-  so ``make coverage`` counts nothing of the nine listed tests, and logic
-  that only they reach is reported as uncovered.
+- The coverage counters of a listed known failure are merged when it
+  fails exactly its listed kinds, so logic that only such a test reaches
+  counts as covered although the test misses one of its checks.
 
 - The Python model has no loops, so the closed-loop tests check against the
   written data and the lock rule, not against a bit-true model. The
@@ -1704,12 +1766,13 @@ baselines use the compiler flags of ``make test``, so the baselines take
 their objects from the C++ cache that ``make test`` filled and a mutant
 recompiles only the generated files its change touched. A row whose test is
 ``test-top`` runs ``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the
-same tests with the same known failures and stops at the first result that
-would fail ``test-top``. It runs them shortest first, by the times of the
+same tests, judged by ``dv/tb/top_verdict.sh`` against the same known
+failures, and stops at the first result that would fail ``test-top``. It runs them shortest first, by the times of the
 baseline's ``test-top`` run. A row can instead name one top-level test
 (``test-top-<name>``), which shares the baseline of the whole suite, and
 that test must itself have passed in the baseline, or the row counts as a
-failed baseline. A listed known failure therefore cannot catch a mutant.
+failed baseline. A listed known failure catches a mutant in the whole suite
+when the mutant changes its set of failed kinds or makes a checker fire.
 ``MUTANT_JOBS`` baselines, and then mutants, run at a time (by default
 ``JOBS``, the core count).
 ``$(BUILD)/mutants/results.tsv`` gives each row's build and run time in
@@ -1821,7 +1884,8 @@ Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left
 with its line, so the table now holds 73 rows, 45 of them in control logic,
 with 17 rows (11 in control logic) in ``crb_tr``. The CI run of Release runs
 ran all 73: 69 killed, M033 and M037 proved equivalent, and M004 and M075
-waived (below).
+waived. M075 has since been killed by ``retimed_half_frozen_pair`` (below),
+so M004 is the only waived row.
 
 The rows that are not killed:
 
@@ -2034,9 +2098,15 @@ and ``a_drift_fallback`` assert the second move and the move from the
 spare, ``a_drift_freeze_drops`` asserts that a frozen pair never moves the
 phase, and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the
 lead. The results below are from ``make mutants`` with these ten rows on
-the rewritten RTL. M075 survives and is waived (see
-``dv/mutants/waivers.tsv``), because both tests that freeze a measured
-pair are listed known failures.
+the rewritten RTL, apart from M075. That row survived while the only tests
+that froze a measured pair froze both of its beats. ``retimed_half_frozen_pair``
+freezes one beat of the first candidate, and with M075 that pair is used,
+so ``a_drift_freeze_drops`` fires. ``make mutants`` with
+``MUTANT_ROWS=M075`` reported it killed in a run whose ``TOP_KNOWN_FAIL``
+was given on the command line with the unlisted kinds of
+``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
+``retimed_noseed_freeze`` added, because the ``test-top`` baseline fails on
+those three otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -2076,7 +2146,7 @@ pair are listed known failures.
      - ``crb_tr_drift.v`` 93
      - pair dropped only when both of its beats are frozen
      - ``test-top``
-     - survived, waived
+     - killed in ``retimed_half_frozen_pair``, ``a_drift_freeze_drops``
    * - M076
      - ``crb_tr.v`` 223
      - fit to ``TR_SWITCH`` inverted
