@@ -4,7 +4,6 @@ import numpy as np
 
 import channel as ch
 import crb_model as cm
-import gen_fest as gf
 import gen_loops as gl
 import gen_retry as gr
 import gen_slip as gs
@@ -35,7 +34,7 @@ EIGHT_BEAT_CASES = (  # disk ppm, TR_SWITCH
     (-300.0, 253),
     (300.0, 251),
 )
-SPARE_BEATS = (33, 34)  # beats of the second pair, frozen so the estimate comes from the spare
+SPARE_BEATS = tuple(tv.SLEW_BEAT_OFF + k for k in tv.PAIR_OFFSETS[1])  # the second pair
 SPARE_PPM = 300.0
 SPARE_DRAWS = 16
 ESTIMATE_DRAWS = 8  # per case
