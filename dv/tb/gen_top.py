@@ -1331,6 +1331,10 @@ import gen_cmdclock  # noqa: E402
 
 gen_cmdclock.register(globals())
 
+import gen_trfreeze  # noqa: E402
+
+gen_trfreeze.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
