@@ -244,7 +244,13 @@ not one of the make targets. The minimum input delay is the earliest
 arrival, 67.9 ps (`crb_sync` at BC), plus the fastest clock-to-Q of the
 library's flops at BC, 32.2 ps, so 100.1 ps. The maximum input delay is 30 %
 of the period plus the latest arrival, 414.0 ps (the RAM macros of
-`crb_ram_sp` at WC), so 1,351.5 ps. Output delays stay at 30 % and 0. The
+`crb_ram_sp` at WC), so 1,351.5 ps. Every unit output gets the window that
+its receiver's inputs assume, a maximum delay of 1,773.5 ps (the period less
+1,351.5 ps) and a minimum of -100.1 ps, whether it leaves a flop or logic
+(the RAM requests, raw beats, fault and status outputs of `crb_frc` and the
+read data mux of `crb_ram_sp`). Every input is driven by a `BUFx2` cell, the
+flow's own port buffer, and every output carries 3.898 fF, the platform's
+synthesis load of four `BUF_X1` inputs. The
 routed clock of `crb_sync` arrives earlier than its CTS estimate (56.6 ps at
 BC), so the minimum input delay is about 11 ps later than that arrival
 would give. The RAM macros' clock pins sit about 300 ps later on the tree
@@ -261,7 +267,10 @@ offset are laid out at full size instead. The chain and the context offset
 have no flops, so their paths run from port to port through both port
 delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
 937.5 ps of output delay and 50 ps of uncertainty), where in `crb_fdts` they
-sit between registers. `crb_vit` is laid out with one engine.
+sit between registers. The parts keep that output delay of 30 % of the
+period, and a minimum of 0, because their ports meet registers of `crb_fdts`
+or each other's logic and no split of that path over the parts has been
+derived. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. Every run below used this tree's
 SDC and this tree's RTL of its unit. The verification notes (Release runs)
