@@ -421,8 +421,10 @@ module crb_tr (
   wire [CRB_TR_ERR_W-1:0] tr_trk_err = {
     {(CRB_TR_ERR_W - CRB_TR_MM_W - TRK_SHIFT) {det_mm[CRB_TR_MM_W-1]}}, det_mm, {TRK_SHIFT{1'b0}}
   };
-  wire tr_acq_use = angle_valid & angle_tag[TAG_ACQ] & tr_acq_open;
-  wire tr_trk_use = det_mm_valid & tr_trk_open;
+  // An error formed in the sector-start clock is dropped, because the
+  // windows of the sector before close only at the end of that clock.
+  wire tr_acq_use = angle_valid & angle_tag[TAG_ACQ] & tr_acq_open & ~tr_sos;
+  wire tr_trk_use = det_mm_valid & tr_trk_open & ~tr_sos;
 
   // COASTING
   // The freeze of a beat arrives one clock after the beat leaves the front
