@@ -32,9 +32,11 @@ module crb_eq_lms (
   localparam FREEZE_DELAY = CRB_LMS_ERR_DELAY - 1;  // freeze to the error of its beat
   localparam ERR_BEAT_W = CRB_TR_SWITCH_W - 2;  // saturates past the last start symbol
   localparam SYMBOL_SHIFT = 3;
+  localparam PENDING_W = 2;  // starts at least 8 clocks apart, 10 clocks to the error
 
   localparam [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
+  localparam [PENDING_W-1:0] PENDING_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -77,19 +79,26 @@ module crb_eq_lms (
   end
 
   // ERROR BEAT SELECTION
-  // Errors count only from the first error beat of the sector now entering,
-  // so the tail of the sector before never moves the coefficients.
+  // Errors count only for the sector that entered last, so the tail of the
+  // sector before never moves the coefficients. The first error beat of a
+  // short sector can arrive after the next sector has entered, so the starts
+  // on their way to the error stage are counted as in the front end.
+  reg [PENDING_W-1:0] eq_err_pending_q;  // starts not yet at the error stage
   reg eq_err_own_q;
   wire eq_err_sos = fdts_sb[CRB_SB_VALID] & fdts_sb[CRB_SB_SOS];
-  wire eq_err_own = !eq_sos && (eq_err_sos || eq_err_own_q);
+  wire eq_err_latest = (eq_err_pending_q == PENDING_ONE);
+  wire eq_err_own = !eq_sos && (eq_err_sos ? eq_err_latest : eq_err_own_q);
   wire [CRB_EQ_LMS_W-1:0] eq_err_lms = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
   wire [CRB_FIR_TAPS-1:0] eq_err_mask = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_adapt_mask : regs_eq_adapt_mask;
   wire eq_err_use = eq_err_own && fdts_sb[CRB_SB_VALID] && eq_err_lms[CRB_EQ_LMS_EN];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eq_err_pending_q <= {PENDING_W{1'b0}};
       eq_err_own_q <= 1'b0;
     end else begin
+      eq_err_pending_q <= eq_err_pending_q + {{(PENDING_W - 1) {1'b0}}, eq_sos} -
+                          {{(PENDING_W - 1) {1'b0}}, eq_err_sos};
       eq_err_own_q <= eq_err_own;
     end
   end

@@ -58,6 +58,7 @@ module crb_sfe (
   localparam LOOP_FREEZE_BASELINE = 1;
   localparam ERR_BEAT_W = CRB_TR_SWITCH_W - 2;  // saturates past the last start symbol
   localparam SYMBOL_SHIFT = 3;
+  localparam PENDING_W = 2;  // starts at least 8 clocks apart, 12 clocks to the error
 
   localparam [SUM_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam [PAIR_SUM_W-1:0] MEAN_HALF = 1 << (MEAN_SHIFT - 1);
@@ -70,6 +71,7 @@ module crb_sfe (
   localparam [GAIN_ACC_W-1:0] GAIN_ACC_MAX = {GAIN_ACC_W{1'b1}};
   localparam [BLW_ACC_W-1:0] BLW_ACC_MAX = {1'b0, {(BLW_ACC_W - 1) {1'b1}}};
   localparam [BLW_ACC_W-1:0] BLW_ACC_MIN = {1'b1, {(BLW_ACC_W - 1) {1'b0}}};
+  localparam [PENDING_W-1:0] PENDING_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -188,11 +190,16 @@ module crb_sfe (
                                          sfe_blw_en ? sfe_loop_blw : {CRB_FE_BLW_W{1'b0}};
 
   // ERROR BEAT SELECTION
-  // Errors count only from the first error beat of the sector now entering,
-  // so the tail of the sector before never steers the restarted loops.
+  // Errors count only for the sector that entered last. A sector shorter
+  // than the pipeline has its first error beat arrive after the next sector
+  // has entered, so the starts still on their way to the error stage are
+  // counted, and a first error beat takes the loops only when its own start
+  // is the last one left.
+  reg [PENDING_W-1:0] sfe_err_pending_q;  // starts not yet at the error stage
   reg sfe_err_own_q;
   wire sfe_err_sos = fdts_sb[CRB_SB_VALID] & fdts_sb[CRB_SB_SOS];
-  wire sfe_err_own = !sfe_sos && (sfe_err_sos || sfe_err_own_q);
+  wire sfe_err_latest = (sfe_err_pending_q == PENDING_ONE);
+  wire sfe_err_own = !sfe_sos && (sfe_err_sos ? sfe_err_latest : sfe_err_own_q);
   wire sfe_err_use = sfe_err_own && fdts_sb[CRB_SB_VALID];
   wire sfe_err_replay = fdts_sb[CRB_SB_REPLAY];
   wire [CRB_FE_LOOP_W-1:0] sfe_err_agc = sfe_err_replay ? regs_alt_fe_agc : regs_fe_agc;
@@ -200,8 +207,11 @@ module crb_sfe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sfe_err_pending_q <= {PENDING_W{1'b0}};
       sfe_err_own_q <= 1'b0;
     end else begin
+      sfe_err_pending_q <= sfe_err_pending_q + {{(PENDING_W - 1) {1'b0}}, sfe_sos} -
+                           {{(PENDING_W - 1) {1'b0}}, sfe_err_sos};
       sfe_err_own_q <= sfe_err_own;
     end
   end
