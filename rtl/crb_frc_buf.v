@@ -319,8 +319,10 @@ module crb_frc_buf #(
   wire [IDX_W-1:0] cap_room = cap_limit_now - cap_index - IDX_ONE;
 
   crb_frc_buf_tail #(
-      .IDX_W (IDX_W),
-      .TAIL_W(TAIL_W)
+      .IDX_W(IDX_W),
+      .TAIL_W(TAIL_W),
+      .SLOT_W(SLOT_W),
+      .WORD_BEATS(CRB_RAM_BEATS_PER_WORD)
   ) u_tail (
       .clk(clk),
       .rst_n(rst_n),
@@ -330,6 +332,7 @@ module crb_frc_buf #(
       .cap_room(cap_room),
       .cap_stop(cap_stop),
       .cap_done(cap_done),
+      .str_slot(capt_slot),
       .tail_on(tail_on),
       .tail_beats(tail_beats),
       .str_beat(capt_write),

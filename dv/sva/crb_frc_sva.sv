@@ -212,7 +212,9 @@ module crb_frc_sva (
   // fewer where that would wrap onto its own first word. A capture that
   // starts while a tail is written starts in the slot the tail has reached,
   // and a capture dropped while it waits loses its tail. The tail owed to the
-  // held sector and the one owed to a waiting capture run side by side.
+  // held sector and the one owed to a waiting capture run side by side. A
+  // capture dropped while the open word holds beats of the held sector's
+  // tail that no later beat will follow writes one more beat to close it.
   int unsigned held_tail_left;  // tail beats still to come, held sector
   int unsigned held_rec;  // beats recorded for the held sector, tail included
   int unsigned held_tail;  // tail granted to the held sector
@@ -228,6 +230,9 @@ module crb_frc_sva (
   logic held_tail_beat;
   logic cap_tail_beat;
   logic stream_expected;
+  logic held_word;  // the open word holds beats of the held sector's tail
+  logic held_word_q;
+  logic close_beat;
   int unsigned start_slot;  // slot of the beat in this clock when it opens a capture
   int unsigned slot_now;
   int unsigned granted;
@@ -236,7 +241,9 @@ module crb_frc_sva (
   assign held_tail_beat = held_tail_left != 0;
   assign cap_tail_beat = cap_tail_left != 0 && !tail_cut;
   assign tail_running = held_tail_left != 0 || cap_tail_left != 0;
-  assign stream_expected = capt_beat || held_tail_beat || cap_tail_beat;
+  assign close_beat = capt_kill && !held_tail_beat && held_word_q;
+  assign stream_expected = capt_beat || held_tail_beat || cap_tail_beat || close_beat;
+  assign held_word = held_word_q && !(capt_beat && capt_first && !tail_running);
   assign start_slot = tail_running ? stream_slot : 0;
   assign slot_now = (capt_beat && capt_first) ? start_slot : stream_slot;
   assign granted = ((capt_first ? start_slot : cap_slot) + cap_index + 1 + 32'(regs_capt_tail) > CRB_RAM_BEATS) ?
@@ -266,6 +273,7 @@ module crb_frc_sva (
       held_tag <= '0;
       capt_closed <= 1'b0;
       tail_after <= 1'b0;
+      held_word_q <= 1'b0;
       take_after <= 1'b0;
       cap_waiting <= 1'b0;
       held_tail_left <= 0;
@@ -280,7 +288,8 @@ module crb_frc_sva (
       stream_slot <= 0;
     end else begin
       capt_closed <= capt_beat && eos;
-      tail_after <= held_tail_beat || cap_tail_beat;
+      tail_after <= held_tail_beat || cap_tail_beat || close_beat;
+      held_word_q <= stream_expected && slot_now != CRB_RAM_BEATS_PER_WORD - 1 && (held_word || held_tail_beat);
       take_after <= held_take;
       if (capt_beat) begin
         cap_len <= cap_index + 1;
