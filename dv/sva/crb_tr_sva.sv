@@ -277,6 +277,10 @@ module crb_tr_sva (
       if (model_apply_q[2] || tr_eos) begin
         model_active <= 1'b0;
       end
+      // An apply still scheduled when the pass ends is dropped with the estimate
+      if (tr_eos) begin
+        model_apply_q <= '0;
+      end
     end
   end
 
