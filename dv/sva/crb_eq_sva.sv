@@ -83,13 +83,18 @@ module crb_eq_sva (
   end
 
   // UPDATES ALLOWED
-  // The error beat's own settings decide, alternate ones on a replay beat.
-  logic own_q;
+  // The error beat's own settings decide, alternate ones on a replay beat,
+  // and only while its sector is the last to have entered the equalizer.
+  // Sector starts are counted at the equalizer input and at the error stage.
+  int in_sector_q;
+  int err_sector_q;
   logic may_q;
   logic [CRB_FIR_TAPS-1:0] mask_q;
   logic [CRB_EQ_LMS_STEP_W-1:0] step_q;
   wire err_sos = fdts_sb[CRB_SB_VALID] && fdts_sb[CRB_SB_SOS];
-  wire own = !in_sos && (err_sos || own_q);
+  int err_sector;
+  assign err_sector = err_sos ? err_sector_q + 1 : err_sector_q;
+  wire own = !in_sos && (err_sector == in_sector_q);
   wire [CRB_EQ_LMS_W-1:0] err_lms = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_lms : regs_eq_lms;
   wire [CRB_FIR_TAPS-1:0] err_mask = fdts_sb[CRB_SB_REPLAY] ? regs_alt_eq_adapt_mask : regs_eq_adapt_mask;
 
@@ -108,7 +113,8 @@ module crb_eq_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_q <= 1'b0;
+      in_sector_q <= 0;
+      err_sector_q <= 0;
       may_q <= 1'b0;
       mask_q <= '0;
       step_q <= '0;
@@ -117,7 +123,8 @@ module crb_eq_sva (
       first_q <= 1'b1;
       for (int stage = 0; stage < FREEZE_DELAY; stage++) freeze_line_q[stage] <= 1'b0;
     end else begin
-      own_q  <= own;
+      if (in_sos) in_sector_q <= in_sector_q + 1;
+      if (err_sos) err_sector_q <= err_sector_q + 1;
       may_q  <= own && fdts_sb[CRB_SB_VALID] && err_lms[CRB_EQ_LMS_EN] && adapt;
       mask_q <= err_mask;
       step_q <= err_lms[CRB_EQ_LMS_STEP_W-1:0];

@@ -118,12 +118,16 @@ module crb_sfe_sva (
 
   // UPDATES ALLOWED
   // An error beat may move a loop from the clock three after it, and only
-  // while no sector has started since that error beat's own sector start.
-  logic own_q;
+  // while its sector is the last to have entered the front end. Sector
+  // starts are counted at the front-end input and at the error stage.
+  int in_sector_q;
+  int err_sector_q;
   logic [1:0] agc_may_q;
   logic [1:0] blw_may_q;
   wire err_sos = fdts_sb[CRB_SB_VALID] && fdts_sb[CRB_SB_SOS];
-  wire own = !in_sos && (err_sos || own_q);
+  int err_sector;
+  assign err_sector = err_sos ? err_sector_q + 1 : err_sector_q;
+  wire own = !in_sos && (err_sector == in_sector_q);
   wire err_use = own && fdts_sb[CRB_SB_VALID];
   // Bits 7:5 of the loop registers are reserved.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -149,7 +153,8 @@ module crb_sfe_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_q <= 1'b0;
+      in_sector_q <= 0;
+      err_sector_q <= 0;
       agc_may_q <= '0;
       blw_may_q <= '0;
       err_next_q <= 0;
@@ -157,7 +162,8 @@ module crb_sfe_sva (
       blw_frozen_q <= '0;
       for (int stage = 0; stage < FREEZE_DELAY; stage++) freeze_line_q[stage] <= '0;
     end else begin
-      own_q <= own;
+      if (in_sos) in_sector_q <= in_sector_q + 1;
+      if (err_sos) err_sector_q <= err_sector_q + 1;
       agc_may_q <= {agc_may_q[0] && !in_sos, err_use && err_agc_en && adapt};
       blw_may_q <= {blw_may_q[0] && !in_sos, err_use && err_blw_en && adapt};
       if (fdts_sb[CRB_SB_VALID]) err_next_q <= err_index + 1;
