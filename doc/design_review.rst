@@ -982,3 +982,53 @@ listed known failures.
        keeps the seed.
      - ``make test-top`` (``retimed_seed_kept``, a listed known failure,
        and ``late_seed``).
+   * - 67
+     - Two live sectors at the minimum gap with the loop tracking from
+       symbol 0. The tracking error formed in the second sector's clock
+       *c0* still passed the first sector's windows, which close only at
+       the end of that clock, so ``RB_FREQ`` read ``TR_FREQ`` plus the old
+       integral step from *c0* + 2 until the sector's own first error, and
+       *A* took the old proportional step.
+     - Medium (the next sector starts off its programmed frequency)
+     - A timing error formed from *c0* on belongs to the new sector and is
+       not used before its schedule opens. The lock detector already
+       restarted in *c0*.
+     - ``make test-top`` (``tr_restart_next``, ``RB_FREQ`` and
+       ``RB_PHASE`` read in the first clocks of the second sector).
+   * - 68
+     - Live sectors of 1 to 4 beats at the minimum gap, and retimed passes
+       cut in their first beats, with the gain, baseline and LMS loops on.
+       The first error beat of a sector shorter than the pipeline arrives
+       after the next sector has entered, and its first-beat flag was taken
+       for the start of that sector, so the short sector's errors updated
+       the next sector's loops (``RB_BASELINE`` 0x3FF where 0 was due).
+     - Medium (wrong loop state at a sector start)
+     - The front end and the LMS loop count the sector starts still on
+       their way to the error stage, and a first error beat takes the loops
+       only when its own start is the last one. The timing loop and the
+       lock detector select errors by the schedule of the sector at the
+       front-end output and drop them except in *c0* (row 67).
+     - ``make test-top`` (``loop_owner_short``, ``loop_owner_preempt``),
+       ``a_gain_offered_only``, ``a_blw_offered_only`` and
+       ``a_lms_offered_only`` in the loop freeze checker.
+   * - 69
+     - A held sector with ``CAPT_TAIL`` = 31, and a sector of 1 to 3
+       beats that starts in its tail and waits for its status, discarded
+       by a LOCK or REPLAY of the held sector. The later capture's last beat
+       replaced the one tail count with its own grant, and the discard
+       zeroed it, so the rest of the held sector's tail, which a retimed
+       pass reads as look-ahead, was never written.
+     - Medium (stale look-ahead in a retimed retry)
+     - The rest of the earlier tail is kept beside the later capture's
+       count and takes over at the discard. A word that holds beats of the
+       earlier tail is always written, closed by one more beat where
+       nothing else would finish it.
+     - ``make test-top`` (``tail_discard_held``), ``a_stream_beat`` and
+       ``a_raw_data`` in the replay checker.
+   * - 70
+     - ``a_drift_second_move`` fired on retimed passes without a seed cut
+       55 to 60 clocks after their start. The checker kept the second move
+       scheduled past the pass's last beat, where the estimate is dropped.
+     - Low (checker)
+     - The checker drops a scheduled second move at the pass's last beat.
+     - ``make test-top`` (``drift_cut_late``).
