@@ -1693,8 +1693,7 @@ Sector turnover tests
 These tests cover what a sector leaves behind when the next one starts: loop
 errors still in flight, a tail that is being written, and a frequency
 estimate that a pre-emption cuts off. They are written by
-``dv/tb/gen_turnover.py`` and are listed known failures, because each fails
-on the RTL and checkers it was written against.
+``dv/tb/gen_turnover.py``.
 
 Three testbench commands time them. ``RAT`` reads a register with its first
 access cycle in a given clock of a sector, counted from the clock *c0* in
