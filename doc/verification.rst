@@ -134,6 +134,24 @@ Tests
        a 200 ppm drift) comes back on the uniform grid of the slew beat
        within the table's own error at a constant loop phase
 
+A top-level test that fails prints one line per failed check kind
+(``CHECK <test> <kind> FAIL``) and then ``CHECK <test> END <n>`` before its
+verdict. The kinds are the register reads (``apb``), the decoder stream
+(``stream``, and ``bytes`` for beats that never came), wrong bits delivered
+unerased (``unerased``), erasures outside the allowed lanes (``erased``),
+fewer wrong bits than a test demands (``too_few_wrong``), the tentative
+decisions (``decisions``), the live lock rule (``lock``), the loop measures
+(``loop``), the two halves of the lock rule of a replay pass
+(``replay_decisions`` and ``replay_phase``), the outputs after reset
+(``reset``) and every other testbench check (``checks``). A known failure
+is listed in ``TOP_KNOWN_FAIL`` (``dv/tb/top.mk``) as ``test:kind``, one
+entry for each kind it fails, with the reason in a comment.
+``dv/tb/top_verdict.sh`` reports a listed test as a known failure only when
+its failed kinds are exactly its listed kinds. Any other failure of a listed
+test fails the run: another kind, a checker that fires, the watchdog, a
+crash, or ``CHECK`` lines that are missing or do not parse. A listed kind
+that passes fails the run too, so the list cannot go stale.
+
 The top-level tests are ``random_sectors``, ``back_to_back``,
 ``late_start``, ``sync_tolerance``, ``sync_miss``, ``short_sector``,
 ``full_scale``, ``table_write_gate_high``, ``commit_with_gate_rise``,
@@ -236,8 +254,8 @@ the model, as above.
        and stops with commits taken in drained clocks, so it runs for the
        same clocks in both. The starts follow from the specification, and
        the end is compared with the block's own reference run, because the
-       number of those clocks depends on APB and drain timing that the
-       specification does not fix.
+       test does not count those clocks from the APB, drain and commit
+       timing of the specification.
    * - ``late_seed``
      - the loop open to errors (integral shift 31, every acquisition error
        positive) with ``TR_FREQ`` at the limit 33,554 on a 193-beat
@@ -347,7 +365,10 @@ offset.
        is read while the second is still in flight.
 
 The three measures of the specification run with the timing loop off and the
-word held at 0. There the Python copy of the head model gives the exact
+word held at 0. They set ``FLT_SAT`` to 0x01FF rather than the
+specification's 0, a count of 255 full-scale codes in a one-beat window,
+which no beat of eight samples reaches, so no saturation fault is raised
+either way. There the Python copy of the head model gives the exact
 codes, so the least-squares references are computed on the samples the
 block sees. The thresholds of ``loop_lms_detuned``, ``loop_gain_channel`` and
 ``loop_baseline_offset`` are ours.
@@ -484,7 +505,10 @@ mapped one clock early (deliberate test bugs in a copy of the testbench),
 
 ``XRPLLOCK`` arms the lock check of the next replay pass, and
 ``XRPLLOCKCHK`` fails unless that pass met both halves of the lock rule
-from the lock symbol of the judged sector to its end. That symbol is 256
+from the lock symbol of the judged sector to its end. The two halves fail
+as check kinds of their own (``replay_decisions`` and ``replay_phase``).
+A preamble that ends at the lock symbol leaves no decision to compare, and
+then the phase half alone is judged. That symbol is 256
 in ``retimed_lock`` and ``TR_SWITCH`` in ``retimed_seed_kept`` and the tests
 of passes without a seed. The preamble decisions must be right at
 the symbol offset that fits them best. For the phase, the testbench
@@ -661,16 +685,34 @@ part of the suite:
        ``CNT_REPLAY``, the ``FAULT`` and ``REPLAY_DONE`` interrupts and the
        buffer's span count alone. The late live sector and the rerun are
        checked against the model
+   * - ``command_clock``
+     - 64-byte sectors with one access or read placed in an exact clock and
+       in the clock next to it: ``CNT_SECTORS`` and ``DRAINED`` change 78
+       clocks after the last beat enters the front end, and ``BUF_STATUS``
+       shows Capturing from the clock after the first beat enters it. A
+       LOCK of the new sector's tag in that first clock is rejected with
+       ``TAG`` and one clock later accepted, and a ``CTRL`` write setting
+       ``CAPTURE_EN`` in that clock misses the sector, one clock earlier
+       captures it. A REPLAY of a drained held sector with its access phase in clock *a*
+       reads back pending and Locked in *a* + 2 and Replaying in *a* + 3.
+       A CANCEL reaching the buffer in the clock a pending replay would
+       start withdraws it, one clock later the pass runs. A RELEASE in the
+       clock of a sync miss's auto-lock loses, one clock later it unlocks.
+       With ``AUTO_RELEASE`` a LOCK in the clock before the pass's last beat
+       enters the front end wins, one clock earlier the sector ends Held.
+       With ``AUTO_RETRY`` a REPLAY or RELEASE in the clock a sync miss
+       makes its replay pending is served by that replay or changes
+       nothing, and one clock later it is rejected as busy. A CANCEL then
+       or one clock later withdraws the replay, and two clocks later the
+       pass runs
 
-The last eight tests are written by ``dv/tb/gen_races.py``
-(``dv/tb/races.mk``). The specification does not give the clock in which a
-command reaches the buffer, only that ``BUF_ERR`` is set for the next read,
-which leaves the clock of the write's access phase or the one after it. The two
-command races therefore sweep the write so that the edge that registers it
-falls from four clocks before to four clocks after the start of the race clock.
-Whichever of the two clocks the command takes, the race clock and two clocks on
-either side of it are reached. Every case of a sweep has the same expected
-outcome.
+The eight tests from ``buf_lol_carry`` to ``preempt_blank_close`` are written
+by ``dv/tb/gen_races.py`` (``dv/tb/races.mk``), and ``command_clock`` by
+``dv/tb/gen_cmdclock.py`` (``dv/tb/cmdclock.mk``). A command reaches the
+buffer in the clock after the access phase of its write. The two command
+races sweep the write so that it reaches the buffer from four clocks before
+to four clocks after the race clock. Every case of a sweep has the same
+expected outcome.
 
 A CANCEL at the start of a pass and a shadow write at a commit have
 different outcomes on either side of the race clock. Both sweeps are timed
@@ -680,10 +722,10 @@ copied (``commit_with_gate_rise``). A shadow write is in the shadow from the
 end of its access phase, so the write whose access phase falls in the clock
 of the copy is the race, and the outcome of every offset in that sweep is
 fixed.
-A CANCEL with its access phase in the start clock could reach the buffer on
-either side of the start, so that case is not played. The race clock is
-then reached only by the CANCEL one clock earlier, and only when a command
-takes the clock after its access phase. The cases of
+The CANCEL with its access phase one clock before the start clock reaches
+the buffer in the start clock and withdraws the replay. The one with its
+access phase in the start clock is not played there, and ``command_clock``
+plays it. The cases of
 ``alt_write_during_pass`` see the timing mode through
 ``SECT_STATUS.RETIMED``. Its gain and span writes are checked by their
 readback and by the pass's data only, because a clean capture records no
@@ -830,6 +872,11 @@ stream:
 - In the closed-loop tests an asperity ends at a sample index, which can
   differ from the written symbol by the settled phase, so decoder bits are
   judged from 2 symbols after the 64.
+- ``fault_recovery`` runs outside the conditions of the recovery target.
+  Its fault settings are the quiet ones with ``FLT_TA`` at 200 and 100, so
+  the loss-of-lock detector is off, ``ADAPT_START`` keeps its reset value,
+  and it plays one start phase (+0.25 UI), one offset (100 ppm) and one
+  decay (500 symbols). It does not measure the target.
 - Apart from ``fault_lock_lost``, which reads the loop readbacks during a
   loss-of-lock freeze, these tests see the freeze of the loops only through
   its effect on the decisions and the phase.
@@ -842,10 +889,12 @@ Coverage
 user coverage (toggle coverage off), runs them with the tests and seeds of
 ``make test`` and merges the counters with ``verilator_coverage``. The Viterbi
 BER sweep is not run. Only the files of ``rtl/crb_rdc.f`` are measured, and
-the cover properties of the bound checkers are the cover points. A failing
-test ends without writing counters. One that is not listed as a known
-failure fails the target, as do a run that leaves no counter file and a data
-or report line that cannot be parsed.
+the cover properties of the bound checkers are the cover points. A test
+that fails on anything but its listed kinds fails the target and its
+counters are dropped. A known failure that fails exactly its listed kinds
+ends with ``$finish`` in this run (``+keep_counters``), so its counters are
+merged with those of the passing tests. A run that leaves no counter file
+and a data or report line that cannot be parsed fail the target.
 
 We count as follows:
 
@@ -920,13 +969,20 @@ The uncovered points fall into a few groups:
   frequency seed; in ``crb_frc_fault_span``, a merge of a run whose first
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one;
-- in ``crb_tr_drift``, the choice of the spare pair's frequency and aim.
-  ``retimed_noseed_freeze`` (four passes) and ``retimed_spare_fallback``
-  (six passes) fall back to the spare, but both are listed known failures
-  and add no coverage. No cover point marks the fallback, because one that
-  no passing test hits would fail ``make coverage``. A cover property on
-  it was hit six times in a scratch run of ``retimed_spare_fallback`` with
-  its failing lock check removed.
+- in ``crb_tr_drift``, the choice of the spare pair's frequency and aim,
+  which in that run only listed known failures reached.
+
+The cover point ``c_drift_fallback`` marks the estimate's fallback to the
+spare. ``retimed_spare_fallback`` and ``retimed_spare_estimate`` reach it
+and fail only the phase half of the replay lock rule, so their counters are
+kept. A ``make coverage`` run (``JOBS=2``) with the unlisted kinds of
+``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
+``retimed_noseed_freeze`` added to ``TOP_KNOWN_FAIL`` on the command line
+hit it 26 times (6 in ``retimed_spare_fallback``, 16 in
+``retimed_spare_estimate`` and 4 in ``retimed_noseed_freeze``), hit all 59
+cover points and left no line or branch of ``crb_tr_drift`` uncovered.
+Without that addition ``make coverage`` fails in its top-level run on those
+three tests, as ``make test-top`` does.
 
 The figures above are those of the CI run. They supersede an earlier run
 of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
@@ -947,9 +1003,10 @@ Each test below was written from the specification before its fix and
 failed on the RTL before it, except ``spans_follow_79``,
 ``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start``,
 ``retimed_tail_buffer_end`` and ``retimed_seed_kept``, which delivered
-their data there too, and ``retimed_noseed_ends_early``, which passed on
+their data there too, ``retimed_noseed_ends_early``, which passed on
 the RTL before the preamble fit and freeze rules of the frequency
-estimate. The tests that are listed known failures have no fix yet and
+estimate, and ``retimed_half_frozen_pair``, which was added to catch
+mutant M075 and passes on the current RTL. The tests that are listed known failures have no fix yet and
 still fail.
 
 .. list-table::
@@ -997,13 +1054,16 @@ still fail.
        past the sector's end moves nothing, and a held replay pass keeps the
        same start.
    * - ``eq_delay_long``
-     - 4,864-byte sectors at +200 and -200 ppm on the loop channel at 24 dB
-       with the reset adapt mask. The centroid of ``RB_COEF`` at beats 1,000
-       to 4,000 and after the sector stays within 0.25 tap of the table's,
-       the phase of the data symbols within 0.1 UI of its value at symbol
-       256, and the data are exact. The same sectors with every tap adapting
-       are reported and not judged. The old RTL failed only on the reset
-       value of the masks.
+     - 4,864-byte sectors on the loop channel at 24 dB with the reset adapt
+       mask and ``EQ_LMS`` = 0x18, at +200 ppm from +0.25, +0.5 and -0.5 UI
+       and at -200 ppm from -0.25, +0.5 and -0.5 UI. The centroid of
+       ``RB_COEF`` at beats 1,000 to 4,000 and after the sector stays within
+       0.25 tap of the table's, the sampling phase within 0.1 UI of its
+       settled value from symbol 256 to the end of the sector (the lock
+       rule), and the data are exact. Two more sectors under the first two
+       conditions, with every tap adapting, are reported and not judged. The
+       old RTL failed the test's first version only on the reset value of
+       the masks.
    * - ``lms_source_reset``
      - After a reset with ``EQ_LMS`` [5] set and adaptation off (disabled,
        or enabled with an empty mask), two sectors deliver the model's data
@@ -1200,6 +1260,37 @@ still fail.
        -200 ppm, each with its own noise seed and data, judged by the same
        lock rule as ``lock_target``. It is not in the coverage and mutant
        runs.
+   * - ``retimed_frozen_pairs``
+     - Captures with ``TR_CTRL`` = 0 (slew beat 16) and replays with
+       ``TR_CTRL`` = 1, ``ALT_TR_MODE`` = 1 and ``TR_SWITCH`` 0x180 on the
+       loop channel with 0.6 codes of noise, 512-byte sectors, a
+       512-symbol preamble and 64 symbols of pad. Lane 3 is at full scale
+       on beat 17 and every eighth beat after it, and ``FLT_SAT`` 0x0101,
+       ``FLT_MASK`` 0x1E1F1F01 and ``FLT_HOLDOFF`` 0 make saturation
+       freeze timing alone on those beats, so every candidate pair and the
+       spare have a frozen beat. The other fault settings are at reset.
+       Four passes each at -300 and +300 ppm, with start phases within
+       0.4 UI either way, must deliver every byte with no erasure, meet
+       ``XRPLLOCK`` from ``TR_SWITCH`` on and post ``LOCKED`` with the
+       saturation kind and no other fault.
+   * - ``retimed_short_estimate``
+     - The channel and settings of ``retimed_frozen_pairs`` with no
+       full-scale sample. Eight passes each of a 256-symbol preamble with
+       ``TR_SWITCH`` 256 at -300 ppm, and of a 512-symbol preamble with
+       ``TR_SWITCH`` 303 and 253 at -300 ppm and 251 at +300 ppm, so that
+       every pass estimates over 8 beats. Start phases are within 0.45 UI
+       either way, and the checks are those of ``retimed_frozen_pairs``
+       without the saturation kind. Where the preamble ends at
+       ``TR_SWITCH``, ``XRPLLOCK`` judges the phase half alone.
+   * - ``retimed_spare_estimate``
+     - The same with ``TR_SWITCH`` 0x180 and lane 3 at full scale on beats
+       33 and 34, so that the second pair is frozen and the estimate comes
+       from the spare. Sixteen passes at +300 ppm.
+   * - ``retimed_half_frozen_pair``
+     - The same with ``TR_SWITCH`` 440 and lane 3 at full scale on beat 17
+       or on beat 18 alone. The first candidate has one frozen beat and is
+       dropped, and the estimate is made over 16 beats from the second.
+       Two passes each at -300 and +300 ppm for each beat.
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a
@@ -1600,15 +1691,95 @@ s together. The synthesis, a layout and other simulations ran on the other
 six cores, so this is not the time of a two-core machine to itself. Earlier
 two-core runs of earlier trees took 2,610 s and 3,925 s under heavier loads.
 
+Sector turnover tests
+---------------------
+
+These tests cover what a sector leaves behind when the next one starts: loop
+errors still in flight, a tail that is being written, and a frequency
+estimate that a pre-emption cuts off. They are written by
+``dv/tb/gen_turnover.py``.
+
+Three testbench commands time them. ``RAT`` reads a register with its first
+access cycle in a given clock of a sector, counted from the clock *c0* in
+which the sector's first beat is at the front-end output. For a live sector
+*c0* is taken from the port, three clocks after the gate is first sampled
+high. A sector that starts late is not placed by its gate, so for it *c0* is
+the clock in which ``sfe_sb`` shows its first beat. ``RAT`` can expect a
+value or a change since the last timed read of the same register. ``WAT``
+places the next APB transfer the same way, and ``WPS`` places the next beat
+a given number of clocks after ``frc_pass_start``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``tr_restart_next``
+     - Four pairs of live 60-byte sectors at the minimum gap, each with a
+       40-symbol preamble, through {16, 6.4, -1.6} codes with 6 codes of
+       noise, ``TR_CTRL`` = 1, ``TR_SWITCH`` = 0, ``TR_GAIN_TRK`` = 0x0A05,
+       ``TR_FREQ`` = 0x123 and ``FLT_SAT`` = 0. In the second sector of a
+       pair ``RB_FREQ`` must read ``TR_FREQ``, and ``RB_PHASE`` must grow by
+       exactly ``TR_FREQ`` per clock, from *c0* + 1 (every other pair) or
+       *c0* + 2 up to *c0* + 26. The sector's own first tracking error is
+       formed no earlier than *c0* + 30.
+   * - ``loop_owner_short``
+     - 24 live sectors of 1 to 4 beats of random bits, each followed at the
+       minimum gap by 24 beats, with ``FE_AGC`` and ``FE_BLW`` at 0x106,
+       ``EQ_LMS`` = 0x16, ``EQ_ADAPT_MASK`` = 0x3F7 and ``ADAPT_START`` = 0.
+       Three reads at *c0* + 4, + 7 and + 10 of the second sector take
+       ``RB_GAIN`` (the reset ``FE_GAIN``), ``RB_BASELINE`` (0) and one
+       ``RB_COEF`` of an adapted tap (the reset table), in a rotating order.
+       The sector's own first updates reach them no earlier than *c0* + 14
+       and *c0* + 12.
+   * - ``loop_owner_preempt``
+     - The same loops, also on in the alternate settings, on retimed passes
+       of a 100-beat capture cut by a live gate 5 to 25 clocks after
+       ``frc_pass_start``. The live sector starts late, and the same three
+       reads are taken from its *c0*. Every status is counted.
+   * - ``tail_discard_held``
+     - ``CAPT_TAIL`` = 31, ``SECTOR_BYTES`` = 6, no auto-lock. From reset,
+       sector A of 12 beats is captured from slot 0, and sector B of 1 to 3
+       beats starts at the minimum gap inside A's tail, is captured and
+       waits. A LOCK or REPLAY of A, written five clocks after B's last beat
+       entered the front end, discards B. A and its whole tail take words 0
+       to 8, so after A is released a capture of 5,110 beats from word 9
+       reaches A's first word with its beat 5,075, and a LOCK of A that
+       arrives with its beat 5,087 must be rejected with ``BUF_ERR.TAG``.
+       Two cases of A alone bound that point: a LOCK with beat 5,063 is
+       accepted and one with beat 5,087 is rejected.
+   * - ``drift_cut_late``
+     - Eight retimed passes without a seed of 64-byte captures taken with
+       the live loop off at -300 and +300 ppm (512-symbol preamble,
+       ``TR_SWITCH`` 0x180, ``TR_CTRL`` = 3 for the pass), each cut by a live
+       sector whose gate is first sampled 55 to 60 clocks after
+       ``frc_pass_start``. The live sector and the rerun must deliver every
+       written byte with no erasure, and the cut pass posts its abort
+       status.
+
+We also ran each test on that RTL with the checkers made non-fatal
+(``+verilator+error+limit``) to see the port checks alone:
+
+- ``tr_restart_next`` fires no checker, and all 32 of its timed reads
+  that expect a value fail (four more only keep ``RB_PHASE``).
+- ``loop_owner_short`` fails 50 of its 72 timed reads and
+  ``loop_owner_preempt`` 14 of its 27, beside the checkers of the three
+  loops.
+- In ``tail_discard_held`` both cases of A alone pass, and the LOCK of
+  every discard case is accepted, beside ``a_stream_beat``.
+- ``drift_cut_late`` delivers every byte and fires only
+  ``a_drift_second_move``, so it fails on that checker alone.
+
 Limits of the tests
 -------------------
 
 These limits of the checks and of the assumptions behind them come on top of
 those given with each test above.
 
-- A listed known failure ends in ``$fatal`` and writes no coverage data,
-  so ``make coverage`` counts nothing of the nine listed tests, and logic
-  that only they reach is reported as uncovered.
+- The coverage counters of a listed known failure are merged when it
+  fails exactly its listed kinds, so logic that only such a test reaches
+  counts as covered although the test misses one of its checks.
 
 - The Python model has no loops, so the closed-loop tests check against the
   written data and the lock rule, not against a bit-true model. The
@@ -1641,9 +1812,11 @@ those given with each test above.
   description, takes the timing schedule from ``tr_slew_done``, and checks
   the update strobes, not the size of each update.
 - ``eq_delay_long`` runs on the loop channel with its own least-squares
-  table, whose tap 3 is a side tap. The same sectors with every tap
+  table, whose tap 3 is a side tap. Two of its sectors with every tap
   adapting also meet the bound, so the test shows that the bound holds,
-  not that the reset adapt mask is needed on that channel.
+  not that the reset adapt mask is needed on that channel. Of the start
+  phases from -0.5 to +0.5 UI that the bound names, it plays three at each
+  offset.
 - ``regmap_settings`` checks the reset values, writable fields, strobes and
   commit of ``TR_GAIN_ACQ``, ``TR_GAIN_TRK``, ``TR_SWITCH``, ``VIT_MASK``,
   ``VIT_CTRL``, ``SYNC_WIN_START``, ``ERASE_GUARD`` and the alternate loop
@@ -1735,12 +1908,13 @@ baselines use the compiler flags of ``make test``, so the baselines take
 their objects from the C++ cache that ``make test`` filled and a mutant
 recompiles only the generated files its change touched. A row whose test is
 ``test-top`` runs ``mutant-test-top`` (``dv/tb/mutants.mk``), which runs the
-same tests with the same known failures and stops at the first result that
-would fail ``test-top``. It runs them shortest first, by the times of the
+same tests, judged by ``dv/tb/top_verdict.sh`` against the same known
+failures, and stops at the first result that would fail ``test-top``. It runs them shortest first, by the times of the
 baseline's ``test-top`` run. A row can instead name one top-level test
 (``test-top-<name>``), which shares the baseline of the whole suite, and
 that test must itself have passed in the baseline, or the row counts as a
-failed baseline. A listed known failure therefore cannot catch a mutant.
+failed baseline. A listed known failure catches a mutant in the whole suite
+when the mutant changes its set of failed kinds or makes a checker fire.
 ``MUTANT_JOBS`` baselines, and then mutants, run at a time (by default
 ``JOBS``, the core count).
 ``$(BUILD)/mutants/results.tsv`` gives each row's build and run time in
@@ -1852,7 +2026,8 @@ Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left
 with its line, so the table now holds 73 rows, 45 of them in control logic,
 with 17 rows (11 in control logic) in ``crb_tr``. The CI run of Release runs
 ran all 73: 69 killed, M033 and M037 proved equivalent, and M004 and M075
-waived (below).
+waived. M075 has since been killed by ``retimed_half_frozen_pair`` (below),
+so M004 is the only waived row.
 
 The rows that are not killed:
 
@@ -2065,9 +2240,15 @@ and ``a_drift_fallback`` assert the second move and the move from the
 spare, ``a_drift_freeze_drops`` asserts that a frozen pair never moves the
 phase, and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the
 lead. The results below are from ``make mutants`` with these ten rows on
-the rewritten RTL. M075 survives and is waived (see
-``dv/mutants/waivers.tsv``), because both tests that freeze a measured
-pair are listed known failures.
+the rewritten RTL, apart from M075. That row survived while the only tests
+that froze a measured pair froze both of its beats. ``retimed_half_frozen_pair``
+freezes one beat of the first candidate, and with M075 that pair is used,
+so ``a_drift_freeze_drops`` fires. ``make mutants`` with
+``MUTANT_ROWS=M075`` reported it killed in a run whose ``TOP_KNOWN_FAIL``
+was given on the command line with the unlisted kinds of
+``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
+``retimed_noseed_freeze`` added, because the ``test-top`` baseline fails on
+those three otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -2107,7 +2288,7 @@ pair are listed known failures.
      - ``crb_tr_drift.v`` 93
      - pair dropped only when both of its beats are frozen
      - ``test-top``
-     - survived, waived
+     - killed in ``retimed_half_frozen_pair``, ``a_drift_freeze_drops``
    * - M076
      - ``crb_tr.v`` 223
      - fit to ``TR_SWITCH`` inverted

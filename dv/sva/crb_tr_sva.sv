@@ -281,6 +281,10 @@ module crb_tr_sva (
       if (model_apply_q[2] || tr_eos) begin
         model_active <= 1'b0;
       end
+      // An apply still scheduled when the pass ends is dropped with the estimate
+      if (tr_eos) begin
+        model_apply_q <= '0;
+      end
     end
   end
 
@@ -295,6 +299,10 @@ module crb_tr_sva (
   a_drift_fallback :
   assert property (@(posedge clk) disable iff (!rst_n)
       model_end_q && model_active && model_last && model_frozen && !tr_sos |-> tr_move_result == model_spare_ok);
+
+  c_drift_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      model_end_q && model_active && model_last && model_frozen && model_spare_ok && !tr_sos && tr_move_result);
 
   // A frozen pair never moves the phase. Its angle leaves the CORDIC three
   // clocks after its pair ends.

@@ -1319,9 +1319,21 @@ import gen_races  # noqa: E402
 
 gen_races.register(globals())
 
+import gen_turnover  # noqa: E402
+
+gen_turnover.register(globals())
+
 import gen_recover  # noqa: E402
 
 gen_recover.register(globals())
+
+import gen_cmdclock  # noqa: E402
+
+gen_cmdclock.register(globals())
+
+import gen_trfreeze  # noqa: E402
+
+gen_trfreeze.register(globals())
 
 
 def fdts_reset_image():

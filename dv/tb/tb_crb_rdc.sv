@@ -528,12 +528,16 @@ module tb_crb_rdc;
   string test_name;
   string stim_path;
   longint unsigned budget;
-  int unsigned command_errors;
+  int unsigned kind_failures[string];  // failed checks by kind
   int stim;
 
+  task automatic fail_kind(input string kind, input string text);
+    $display("[%0t] CHECK %s: %s", $time, kind, text);
+    kind_failures[kind]++;
+  endtask
+
   task automatic fail_command(input string text);
-    $display("[%0t] CHECK: %s", $time, text);
-    command_errors++;
+    fail_kind("checks", text);
   endtask
 
   task automatic wait_until_empty(input string what, input longint unsigned limit);
@@ -794,6 +798,7 @@ module tb_crb_rdc;
         run_retry_command(op, a, b, c, d, known);
         if (!known) run_live_command(op, a, known);
         if (!known) run_adapt_command(op, line, known);
+        if (!known) run_timed_read_command(op, line, known);
         if (!known) fail_command($sformatf("unknown command '%s'", op));
       end
     endcase
@@ -1120,7 +1125,9 @@ module tb_crb_rdc;
   crb_head_pkg::head_sector retry_lock_sector;
   logic retry_lock_armed;
   logic retry_lock_collect;
-  int retry_lock_result;  // -1 none, 0 failed, 1 locked
+  int retry_lock_result;  // -1 none, else RETRY_DECISIONS_WRONG | RETRY_PHASE_OFF
+  localparam int RETRY_DECISIONS_WRONG = 1;
+  localparam int RETRY_PHASE_OFF = 2;
   logic [7:0] retry_lock_decisions[$];
   int unsigned retry_lock_runs;
   int unsigned retry_lock_failures;
@@ -1391,12 +1398,15 @@ module tb_crb_rdc;
         best_offset = offset;
       end
     end
+
+    // A preamble that ends at the lock symbol leaves the phase half alone.
+    if (sector.preamble <= sector.lock_from && retry_lock_decisions.size() != 0) best = 0;
     $display("[%0t] REPLAY LOCK %s: %0d preamble decision errors from symbol %0d at offset %0d",
              $time, sector.name, best, sector.lock_from, best_offset);
     phase_locked = retry_replay_phase(sector, retry_lock_decisions.size());
     retry_lock_runs++;
     if (best != 0 || !phase_locked) retry_lock_failures++;
-    return (best == 0 && phase_locked) ? 1 : 0;
+    return (best != 0 ? RETRY_DECISIONS_WRONG : 0) | (phase_locked ? 0 : RETRY_PHASE_OFF);
   endfunction
 
   initial
@@ -1633,11 +1643,23 @@ module tb_crb_rdc;
       // outside erasures outside the allowed lanes, at least wrong wrong bits
       // outside the allowed lanes
       "XWCHK": begin
-        if (retry_written.size() != 0) fail_command("XW beats left over");
+        if (retry_written.size() != 0) fail_kind("bytes", "XW beats left over");
         $display(
             "[%0t] WRITTEN: %0d wrong bits not erased, %0d wrong and erased, %0d wrong outside the defect, %0d erased, %0d erased outside the defect",
             $time, retry_wrong_clear, retry_wrong_erased, retry_wrong_outside, retry_erased,
             retry_erased_outside);
+        if (64'(retry_wrong_clear) > a) begin
+          fail_kind("unerased", $sformatf("%0d wrong bits not erased, at most %0d allowed",
+                                          retry_wrong_clear, a));
+        end
+        if (64'(retry_erased_outside) > b) begin
+          fail_kind("erased", $sformatf("%0d bits erased outside the allowed lanes, at most %0d",
+                                        retry_erased_outside, b));
+        end
+        if (64'(retry_wrong_outside) < c) begin
+          fail_kind("too_few_wrong", $sformatf("%0d wrong bits outside the allowed lanes, at least %0d",
+                                               retry_wrong_outside, c));
+        end
         if (64'(retry_wrong_clear) > a || 64'(retry_erased_outside) > b
             || 64'(retry_wrong_outside) < c) begin
           int shown;
@@ -1651,7 +1673,6 @@ module tb_crb_rdc;
               end
             end
           end
-          fail_command($sformatf("written-data counts outside %0d, %0d, %0d", a, b, c));
         end
       end
       // XSPANCHK mark_end sat lead guard: erasures of the pass just checked
@@ -1681,7 +1702,7 @@ module tb_crb_rdc;
         while (retry_written.size() != 0) begin
           @(posedge clk);
           if (cycle - start > a) begin
-            fail_command($sformatf("%0d decoder beats never came", retry_written.size()));
+            fail_kind("bytes", $sformatf("%0d decoder beats never came", retry_written.size()));
             retry_written.delete();
             break;
           end
@@ -1698,9 +1719,12 @@ module tb_crb_rdc;
         end
       end
       "XRPLLOCKCHK": begin
-        if (retry_lock_result != 1) begin
-          fail_command($sformatf("replay pass does not meet the lock rule (result %0d)",
-                                 retry_lock_result));
+        if (retry_lock_result < 0) fail_command("no replay pass was judged by the lock rule");
+        if (retry_lock_result > 0 && (retry_lock_result & RETRY_DECISIONS_WRONG) != 0) begin
+          fail_kind("replay_decisions", "replay pass decides the preamble wrong after the lock symbol");
+        end
+        if (retry_lock_result > 0 && (retry_lock_result & RETRY_PHASE_OFF) != 0) begin
+          fail_kind("replay_phase", "replay pass sampling phase leaves the lock tolerance");
         end
       end
       // WXE t: until every XE beat has been seen
@@ -1708,7 +1732,7 @@ module tb_crb_rdc;
         while (retry_flexible.size() != 0) begin
           @(posedge clk);
           if (cycle - start > a) begin
-            fail_command($sformatf("%0d decoder beats never came", retry_flexible.size()));
+            fail_kind("bytes", $sformatf("%0d decoder beats never came", retry_flexible.size()));
             break;
           end
         end
@@ -2113,8 +2137,8 @@ module tb_crb_rdc;
   // ADAPTATION CHECKS
   // ACENT reference limit check: centroid of the coefficient magnitudes
   // read from RB_COEF0..9 against a reference, judged when check is 1.
-  // APHASE from first last limit check: sampling phase of samples first to
-  // last of the latest modelled sector against its value at sample from.
+  // APHASE from limit check: sampling phase of the latest modelled sector
+  // from sample from to its end against its settled value, the lock rule.
   // RNEAR addr limit mask: a signed field within limit of its snapshot.
   // RFAR addr limit mask: a signed field more than limit from its snapshot.
   // The command word is parsed again into name, and only the coefficient field of a read is used.
@@ -2156,40 +2180,43 @@ module tb_crb_rdc;
       end
       "APHASE": begin
         crb_head_pkg::head_sector sector;
-        int from, first, last, worst_at;
-        real worst, low, high;
-        if ($sscanf(line, "%s %d %d %d %f %d", name, from, first, last, limit, check) != 6
+        int from, last, count, worst_at;
+        real settled, worst;
+        if ($sscanf(line, "%s %d %f %d", name, from, limit, check) != 4
             || u_head.sectors.size() == 0) begin
           fail_command($sformatf("bad check '%s'", line));
           return;
         end
         sector = u_head.sectors[u_head.sectors.size()-1];
-        if (from >= sector.phase_error.size() || last >= sector.phase_error.size() || first > last)
-        begin
-          fail_command($sformatf("APHASE %s: samples %0d to %0d outside the %0d played", sector.name,
-                                 first, last, sector.phase_error.size()));
+        last = sector.phase_error.size() - 1;
+        if (from < 0 || from > last) begin
+          fail_command($sformatf("APHASE %s: sample %0d outside the %0d played", sector.name, from,
+                                 sector.phase_error.size()));
           return;
         end
+
+        // Settled value and worst excursion
+        settled = 0.0;
+        count = 0;
+        for (int n = from; n <= last; n++) begin
+          settled += sector.phase_error[n];
+          count++;
+        end
+        settled = settled / count;
         worst = 0.0;
-        worst_at = first;
-        low = 0.0;
-        high = 0.0;
-        for (int n = first; n <= last; n++) begin
-          real away;
-          away = sector.phase_error[n] - sector.phase_error[from];
-          if (away < low) low = away;
-          if (away > high) high = away;
-          if (crb_head_pkg::magnitude(away) > worst) begin
-            worst = crb_head_pkg::magnitude(away);
+        worst_at = from;
+        for (int n = from; n <= last; n++) begin
+          if (crb_head_pkg::magnitude(sector.phase_error[n] - settled) > worst) begin
+            worst = crb_head_pkg::magnitude(sector.phase_error[n] - settled);
             worst_at = n;
           end
         end
-        $display("PHASE %s: %.3f UI at sample %0d, samples %0d to %0d from %.3f to %.3f UI of it, worst %.3f UI at %0d, at the last %.3f UI, limit %.3f: %s",
-                 sector.name, sector.phase_error[from], from, first, last, low, high, worst,
-                 worst_at, sector.phase_error[last] - sector.phase_error[from], limit,
+        $display("PHASE %s: start %.3f UI, %.0f ppm, settled %.3f UI over samples %0d to %0d, %.3f UI at sample %0d, worst excursion %.3f UI at %0d, limit %.3f: %s",
+                 sector.name, sector.phase, sector.ppm, settled, from, last,
+                 sector.phase_error[from], from, worst, worst_at, limit,
                  check == 0 ? "INFO" : worst <= limit ? "PASS" : "FAIL");
         if (check != 0 && worst > limit) begin
-          fail_command($sformatf("sampling phase moved by %.3f UI", worst));
+          fail_command($sformatf("sampling phase %.3f UI from its settled value", worst));
         end
       end
       "RNEAR", "RFAR": begin
@@ -2242,6 +2269,124 @@ module tb_crb_rdc;
     endcase
   endtask
 
+  // TIMED READS
+  // RAT rise offset addr value mask mode reads a register with its first
+  // access cycle in clock c0 + offset of a sector, c0 being the clock its
+  // first beat is at the front-end output. A positive rise n picks the n-th
+  // gate rise since the start, with c0 three clocks after the gate is first
+  // sampled high. A negative rise -n picks the n-th live sector seen at the
+  // front-end output, for a sector that starts late. Mode 0 expects the
+  // value, mode 1 expects the field to have moved by the value since the
+  // last timed read of that register, and mode 2 only keeps the field.
+  // WAT rise offset waits so that the next transfer's access phase is in
+  // clock c0 + offset. WPS pass offset waits so that the next queued beat is
+  // sampled at the edge that ends clock offset after the pass-th clock with
+  // frc_pass_start.
+  longint unsigned gate_rise_cycles[$];
+  longint unsigned pass_start_cycles[$];
+  longint unsigned live_start_cycles[$];
+  logic [31:0] timed_reads[int];
+  logic timed_previous_gate;
+
+  initial timed_previous_gate = 1'b0;
+
+  // Flops hold random values before the first edge, so clock 0 is skipped.
+  always @(negedge clk) begin
+    if (!timed_previous_gate && read_gate) gate_rise_cycles.push_back(cycle);
+    if (cycle != 0 && rst_n && dut.frc_pass_start) pass_start_cycles.push_back(cycle);
+    if (cycle != 0 && rst_n && retry_sfe_sb[SB_VALID] && retry_sfe_sb[SB_SOS]
+        && !retry_sfe_sb[SB_REPLAY])
+      live_start_cycles.push_back(cycle);
+    timed_previous_gate <= read_gate;
+  end
+
+  task automatic run_timed_read_command(input string op, input string line, output logic known);
+    int rise, offset, mode;
+    logic [31:0] address, value, mask, data, want;
+    logic error;
+    longint unsigned start, target;
+    known = 1'b1;
+    if (op != "RAT" && op != "WAT" && op != "WPS") begin
+      known = 1'b0;
+      return;
+    end
+    if (op == "WPS") begin
+      if ($sscanf(line, "%s %d %d", op, rise, offset) != 3 || rise < 1 || offset < 2) begin
+        fail_command($sformatf("bad pass wait '%s'", line));
+        return;
+      end
+      start = cycle;
+      while (pass_start_cycles.size() < rise) begin
+        @(posedge clk);
+        if (cycle - start > 100_000) begin
+          fail_command($sformatf("pass start %0d never came", rise));
+          return;
+        end
+      end
+      target = pass_start_cycles[rise-1] + longint'(offset) - 1;
+      if (cycle > target || (cycle == target && !clk)) begin
+        fail_command($sformatf("WPS at %0d clocks after pass start %0d (clock %0d) comes too late",
+                               offset, rise, pass_start_cycles[rise-1]));
+        return;
+      end
+      while (cycle < target) begin
+        @(posedge clk);
+        #1;
+      end
+      if (u_head.pending() != 0) fail_command("WPS with beats still queued");
+      return;
+    end
+    if (op == "WAT") begin
+      {address, value, mask, mode} = '0;
+      if ($sscanf(line, "%s %d %d", op, rise, offset) != 3) rise = 0;
+    end else if ($sscanf(line, "%s %d %d %h %h %h %d", op, rise, offset, address, value, mask, mode)
+                 != 7) begin
+      rise = 0;
+    end
+    if (rise == 0 || offset < 1) begin
+      fail_command($sformatf("bad timed read '%s'", line));
+      return;
+    end
+    start = cycle;
+    while ((rise > 0 ? gate_rise_cycles.size() : live_start_cycles.size())
+           < (rise > 0 ? rise : -rise)) begin
+      @(posedge clk);
+      if (cycle - start > 100_000) begin
+        fail_command($sformatf("sector start %0d never came", rise));
+        return;
+      end
+    end
+
+    // The setup phase is driven in clock target, so the first access cycle
+    // is target + 1.
+    target = (rise > 0 ? gate_rise_cycles[rise-1] + 3 : live_start_cycles[-rise-1])
+        + longint'(offset) - 1;
+
+    // A command that ends after the falling edge of clock target is too late.
+    if (cycle > target || (cycle == target && !clk)) begin
+      fail_command($sformatf("%s at c0 + %0d of rise %0d comes too late", op, offset, rise));
+      return;
+    end
+    while (cycle < target) begin
+      @(posedge clk);
+      #1;
+    end
+    if (op == "WAT") return;
+    u_apb.read(address[11:0], data, error);
+
+    // A mode 1 read with no earlier read of its register cannot match.
+    want = mode == 1 ? (timed_reads.exists(int'(address)) ? timed_reads[int'(address)] + value :
+                        ~data) : value;
+    $display("[%0t] timed read 0x%03h at c0 + %0d of rise %0d (clock %0d): 0x%08h%s", $time,
+             address[11:0], offset, rise, target + 1, data & mask, mode == 2 ? "" :
+             $sformatf(", expected 0x%08h", want & mask));
+    if (error || (mode != 2 && (data & mask) != (want & mask))) begin
+      fail_command($sformatf("timed read 0x%03h at c0 + %0d of rise %0d is 0x%08h, expected 0x%08h",
+                             address[11:0], offset, rise, data & mask, want & mask));
+    end
+    timed_reads[int'(address)] = data;
+  endtask
+
   // WATCHDOG
   always @(posedge clk) begin
     if (budget != 0 && cycle > budget) begin
@@ -2254,7 +2399,6 @@ module tb_crb_rdc;
   initial begin
     string line;
     int unsigned errors;
-    command_errors = 0;
     budget = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
@@ -2290,7 +2434,7 @@ module tb_crb_rdc;
     repeat (4) @(posedge clk);
     if (u_head.pending() != 0) fail_command("stimulus beats left over");
     if (u_scoreboard.pending() != 0) begin
-      fail_command($sformatf("%0d expected decoder beats never came", u_scoreboard.pending()));
+      fail_kind("bytes", $sformatf("%0d expected decoder beats never came", u_scoreboard.pending()));
     end
     if (decisions.size() != 0) fail_command("expected decisions left over");
     if (lock_runs != 0) begin
@@ -2303,8 +2447,14 @@ module tb_crb_rdc;
       $display("REPLAY LOCK SUMMARY %s: %0d passes, %0d locked, worst phase excursion %.3f UI",
                test_name, retry_lock_runs, retry_lock_runs - retry_lock_failures, retry_lock_worst);
     end
-    errors = u_apb.errors + u_scoreboard.errors + fdts_errors + reset_errors + command_errors
-        + lock_failures + loop_failures;
+    if (u_apb.errors != 0) kind_failures["apb"] = u_apb.errors;
+    if (u_scoreboard.errors != 0) kind_failures["stream"] = u_scoreboard.errors;
+    if (fdts_errors != 0) kind_failures["decisions"] = fdts_errors;
+    if (reset_errors != 0) kind_failures["reset"] = reset_errors;
+    if (lock_failures != 0) kind_failures["lock"] = lock_failures;
+    if (loop_failures != 0) kind_failures["loop"] = loop_failures;
+    errors = 0;
+    foreach (kind_failures[kind]) errors += kind_failures[kind];
     $display(
         "TEST %s: %0d clocks, %0d APB transfers, %0d decoder beats, %0d sectors, %0d phase moves",
         test_name, cycle, u_apb.transfers, u_scoreboard.beats_seen, u_scoreboard.sectors_seen,
@@ -2313,11 +2463,18 @@ module tb_crb_rdc;
       $display("TEST %s PASS", test_name);
       $finish;
     end else begin
+      // One line per failed kind, then their count, for run_top.sh
+      foreach (kind_failures[kind]) $display("CHECK %s %s FAIL", test_name, kind);
+      $display("CHECK %s END %0d", test_name, kind_failures.num());
       $display(
-          "TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d checks, %0d lock, %0d loop",
-          test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors, command_errors,
-          lock_failures, loop_failures);
-      $fatal(1, "test failed");
+          "TEST %s FAIL: %0d APB, %0d scoreboard, %0d decisions, %0d reset, %0d lock, %0d loop, %0d checks of other kinds",
+          test_name, u_apb.errors, u_scoreboard.errors, fdts_errors, reset_errors, lock_failures,
+          loop_failures, errors - u_apb.errors - u_scoreboard.errors - fdts_errors - reset_errors
+          - lock_failures - loop_failures);
+
+      // A coverage run of a known failure ends with $finish, which writes the counters.
+      if ($test$plusargs("keep_counters")) $finish;
+      else $fatal(1, "test failed");
     end
   end
 
