@@ -1018,7 +1018,12 @@ conditions:
 The sector has recovered when, from 64 symbols after the asperity ends,
 every tentative and main decision is right, no decoder bit is erased and the
 sampling phase is within 0.1 UI of its settled value. No tolerance is set on
-the gain, baseline and LMS states.
+the gain, baseline and LMS states. The baseline loop is part of the
+conditions because without it the whole tail reaches the equalizer once the
+asperity fault clears, and it can pull the sampling phase off by more than
+the tolerance. Note that the bits decided between the end of the fault and
+64 symbols after the end of the asperity are outside the target, and some of
+them can reach the decoder wrong and unerased.
 
 Decoder stream
 --------------
@@ -1192,34 +1197,6 @@ freeze gain, freeze baseline, erase.
 
 The reset mask of loss of lock (0x1E) freezes the LMS, gain and baseline
 loops and erases, and it leaves timing running.
-
-Recovery after a thermal asperity
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The requirement is that loops and decisions recover within 64 symbols after
-a thermal asperity ends. The target is stated for an asperity that is added
-to the read-back signal ahead of the ADC as follows:
-
-- It rises linearly over 8 symbols to its amplitude *a*, at most 64 codes
-  (twice the ADC full scale).
-- It then decays as ``a exp(-t / tau)``, with *t* in symbols from the end
-  of the rise and *tau* at most 500 symbols.
-- It ends at the first symbol at which it is below 10 % of the preamble
-  peak.
-
-From 64 symbols after that end to the end of the sector, every tentative
-decision and every bit delivered to the decoder must be right and
-unerased, and the sampling phase must stay within 0.1 UI of its settled
-value. The target holds on the {24, 24, -24, -24} target of a Lorentzian
-channel, for which the reset lock values are set, with every timing, lock
-and fault register at its reset value and the baseline loop on (``FE_BLW``
-= 0x108). Loss of lock is therefore detected as in any other sector (see
-Lock and loss of lock). The baseline loop is needed because without it the
-whole tail reaches the equalizer once the asperity fault clears, and it can
-pull the sampling phase off by more than the tolerance. Note that the bits
-decided between the end of the fault and 64 symbols after the end of the
-asperity are outside the target, and some of them can reach the decoder
-wrong and unerased.
 
 Sector fault status
 ~~~~~~~~~~~~~~~~~~~
