@@ -1004,9 +1004,9 @@ symbol at which it has fallen to 10 % of the preamble peak. The target applies
 to *H* from 40 to 64 codes and *tau* from 300 to 500 symbols under these
 conditions:
 
-- the channel of the lock target (Lorentzian transitions of PW50 2.0 UI
-  with a peak of 18 codes, an SNR of 24 dB), the target {24, 24, -24, -24}
-  with its least-squares table in ``EQ_COEF`` and the FDTS tables built
+- a Lorentzian channel of PW50 2.0 UI with a peak of 18 codes per isolated
+  transition and Gaussian noise of 0.6 codes RMS, the target {24, 24, -24,
+  -24} with its least-squares table in ``EQ_COEF`` and the FDTS tables built
   for it,
 - any start phase from -0.5 to +0.5 UI and any offset up to 200 ppm either
   way,
