@@ -370,11 +370,13 @@ gains, but adds to a separate replay accumulator that starts at 0 with the
 frequency at the captured seed, and the live phase word holds. Zero-phase
 start measures beats *b* + 1 and *b* + 2, where *b* is the recorded slew
 beat, because the captured samples already carry the live move. A pass
-without a seed starts from frequency 0 and, in ``crb_tr_drift``, sets the
-frequency from the drift between two unfrozen pairs of beats on a grid of
-8 beats from *b* + 1. The pairs are 16 beats apart when the second move
-still reaches the samples before ``TR_SWITCH``, and 8 beats apart
-otherwise. In a pass that estimates, a frozen pair never moves the phase.
+without a seed starts from frequency 0 and, in ``crb_tr_drift``, measures
+every pair of adjacent beats from *b* + 1 on. The first unfrozen pair makes
+the zero-phase-start move whatever ``ZPS_EN`` says, and the frequency comes
+from the first unfrozen pair whose partner 16 pairs before is unfrozen too,
+kept in a 16-entry history. The pass takes 8 beats only when no 16-beat
+estimate can move the phase before ``TR_SWITCH``. A frozen pair never moves
+the phase.
 ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
 clock, so the interpolator can tell the wrap direction, and a move takes one
 to three clocks. A held pass keeps the loop open and feeds its errors to the

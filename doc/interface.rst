@@ -731,8 +731,8 @@ enters the front end until the first beat of the next live sector does.
 - Retimed pass. Zero-phase start measures beats *b* + 1 and *b* + 2 of the
   pass, where *b* is the recorded slew beat of the captured sector, and (with
   ``ZPS_EN`` set) moves a separate replay phase accumulator by the move at
-  once. A pass that estimates its frequency (below) measures its first pair
-  where the estimate places it instead. *F* starts in clock *c0* from the
+  once. A pass that estimates its frequency (below) makes this move from
+  its first free pair instead, with ``ZPS_EN`` clear too. *F* starts in clock *c0* from the
   frequency seed of the captured sector when it has one, and the limit *L*
   is 83,886. Acquisition and
   tracking follow as in a live sector with the alternate gains, on the
@@ -755,89 +755,74 @@ enters the front end until the first beat of the next live sector does.
 Frequency estimate
 ~~~~~~~~~~~~~~~~~~
 
-A retimed pass without a seed measures the preamble phase on two pairs of
-beats, the same way as the zero-phase-start pair, and sets *F* from the
-drift between them. The pairs are taken from a grid of candidates, beats
-*b* + 1 + 8\ *j* and *b* + 2 + 8\ *j* (*j* = 0, 1, 2 and so on). A
-candidate fits when its second beat is below ``TR_SWITCH``, that is when
-8 x (*b* + 3 + 8\ *j*) <= ``TR_SWITCH``. The estimate is made only on the
-preamble, and ``TR_SWITCH`` must not exceed the preamble length, so a pass
-estimates only when the first two candidates fit (8 x (*b* + 11) <=
-``TR_SWITCH``). A pass that does not estimate runs as a pass with a seed
-of 0.
+A retimed pass without a seed measures the preamble phase of pairs of
+adjacent beats, the same way as the zero-phase-start pair, and sets *F*
+from the drift between two of them. Pair *e* is beats *e* - 1 and *e*, and
+every pair from *e* = *b* + 2 on is measured, one per beat, while the
+estimate is pending. The estimate is made only on the preamble, and
+``TR_SWITCH`` must not exceed the preamble length. Let *B* be
+``TR_SWITCH`` / 8 rounded down. A pass estimates only when
+8 x (*b* + 11) <= ``TR_SWITCH``, and a pass that does not estimate runs as
+a pass with a seed of 0.
 
-The pairs are chosen as follows, with a timing freeze on a measured beat
-counted on the beat itself (see Coasting).
+A pair is free when the timing is frozen on neither of its beats (see
+Coasting). The rules are as follows.
 
-- The first pair is the first candidate with no frozen beat whose partner
-  8 beats on still fits. With ``ZPS_EN`` set it makes the zero-phase-start
-  move. A frozen candidate makes no move, because its samples need not
-  carry the preamble phase, and the estimate goes on to the next candidate.
-- The second pair is the candidate *D* = 16 beats after the first when its
-  second move reaches the samples below ``TR_SWITCH``, and otherwise the one
-  *D* = 8 beats after it. For a first pair at candidate *j* the long
-  distance is used when 8 x (*b* + 31 + 8\ *j*) <= ``TR_SWITCH``. The move
-  is in the replay accumulator in clock *c0* + *b* + 23 + 8\ *j*, the first
-  in which the new *F* acts (see the lead below), ``tr_itp_phase`` takes a
-  move of up to 31 steps in the next clock, and a beat is interpolated at
-  the value of six clocks before it, so beat *b* + 30 + 8\ *j* is the first
-  one sampled after the move. A move that lands later leaves tracking to
-  start from a phase that still drifts at the whole offset. A move of more
-  than 31 steps reaches the samples one or two beats later.
-- With *D* = 16 the candidate between them is measured as a spare. When the
-  second pair is frozen and the spare is not, the estimate is made from the
-  spare with *D* = 8.
-- The estimate ends without a value when a frozen candidate leaves no
-  later candidate whose partner fits, or when the second pair is frozen
-  and there is no unfrozen spare. *F* then stays at 0, no second move is
-  made, and *S* is two clocks after the second beat of the frozen pair is
-  at the front-end output, so the loop pulls in the offset alone.
+- The first free pair makes the zero-phase-start move, whether or not
+  ``ZPS_EN`` is set, and no frozen pair makes a move. Its samples need
+  not carry the preamble phase.
+- The estimate is made on the first free pair *e* whose partner, pair
+  *e* - 16, is free. It is made over *D* = 16 beats.
+- The 16-beat estimate lets the second move reach beat *B* only for
+  *e* <= *B* - 12, and only a pass with 8 x (*b* + 30) <= ``TR_SWITCH``
+  has such pairs. In a shorter pass, and once a longer one has passed
+  pair *B* - 12 without an estimate or has found no free pair up to
+  *B* - 28, a free pair *e* whose partner 16 pairs before is frozen is
+  taken over *D* = 8 beats when pair *e* - 8 is free.
+- The last pair measured is *B* - 1. The estimate ends without a value
+  there, or earlier at the first pair *e* with no free pair so far and
+  *e* + 8 >= *B* - 1. *F* then stays at 0, no second move is made, and
+  *S* is clock *c0* + *e* + 5 for that last pair *e*, so the loop pulls in
+  the offset alone.
 
 A retimed beat is interpolated at the value that ``tr_itp_phase`` had six
-clocks before the beat is at the front-end output. Let *theta1* and
-*theta2* be the unrounded phases of the first and the second pair (or the
-spare) in 2^-10 UI, and *h* the mean of the phases applied to the two beats
-of the second pair, each taken as a signed 7-bit number with its two low
-bits cleared (the interpolator reads the table at 1/32 UI). Nothing moves
-the phase before the first pair, so the phase applied to it is 0. The drift
+clocks before the beat is at the front-end output. For each pair let
+*theta* be its unrounded phase in 2^-10 UI and *r* the sum of the phases
+applied to its two beats, each taken as a signed 7-bit number with its two
+low bits cleared (the interpolator reads the table at 1/32 UI). The phase
+of the pair without the phase applied to it is ``u = (theta - 4 * r) mod
+1024``. The drift from the partner (*u1*) to the completing pair (*u2*)
 over *D* beats is
 
-- ``d = (theta2 - theta1 - 8 * h) mod 1024``, read as a signed 10-bit
-  number.
+- ``d = (u2 - u1) mod 1024``, read as a signed 10-bit number.
 
 A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about 131) over 16
-beats and by half that over 8. No detector error is used between the pairs,
-so *h* comes from the first move alone.
+beats and by half that over 8. No detector error is used while the
+estimate is pending, so *r* changes only with the first move.
 
-In the clock the second pair's angle is ready, *F* becomes
+In the clock the completing pair's angle is ready, *F* becomes
 ``clamp(-d * 2^9, -L, L)`` for *D* = 16 and ``clamp(-d * 2^10, -L, L)``
-for *D* = 8, and the second move enters the replay accumulator. An estimate
-from the spare is kept until it is needed and applied in the clock after
-the frozen second pair's second beat is at the front-end output.
-
-The second move sets the integer part of the replay accumulator to
-``(TR_ZPS_TARGET - m2) mod 128``, so the move is ``(TR_ZPS_TARGET - m2 -
-a) mod 128`` read as a signed 7-bit number, where *a* is that integer part
-before the move. Here *m2* is ``(theta1 + d + lead) mod 1024`` rounded half
-up to a step. The sum ``theta1 + d`` is the second pair's phase without the
-phase applied to it, so the first move is not counted twice, whether or not
-the second pair saw it. The lead is the drift at the unclamped *F* from the
-accumulator that the pair shows to the first clock in which the new *F*
-acts. A pair whose first beat is *k* shows the accumulator of clock
-*c0* + *k* - 6.5, so the lead covers 12.5 clocks for the second pair and
-17.5 clocks for the spare:
+for *D* = 8, and the second move enters the replay accumulator. The second
+move sets the integer part of the replay accumulator to ``(TR_ZPS_TARGET -
+m2) mod 128``, so the move is ``(TR_ZPS_TARGET - m2 - a) mod 128`` read as a
+signed 7-bit number, where *a* is that integer part before the move. Here
+*m2* is ``(u2 + lead) mod 1024`` rounded half up to a step. The lead is the
+drift at the unclamped *F* from the accumulator that the pair shows to the
+first clock in which the new *F* acts. A pair whose first beat is *k* shows
+the accumulator of clock *c0* + *k* - 6.5, so the lead covers 12.5 clocks:
 
 - ``lead = floor(25 * d / 32)`` for *D* = 16,
 - ``lead = floor(25 * d / 16)`` for *D* = 8,
-- ``lead = floor(35 * d / 16)`` for the spare,
 
-all in 2^-10 UI. The second move is made whether or not ``ZPS_EN`` is set,
-because acquisition alone cannot pull in the phase of a large offset before
-``TR_SWITCH``, and it aims at ``TR_ZPS_TARGET``, which is also the
-acquisition detector's target. *S* is then the clock of the second move's
-last step, and acquisition and tracking follow from it as above. Errors
-formed before this *S* + 7 are not used, and the lock detector starts from
-this *S* too.
+both in 2^-10 UI. The move is in the replay accumulator in clock
+*c0* + *e* + 5, the first in which the new *F* acts, ``tr_itp_phase`` takes
+a move of up to 31 steps in the next clock, and beat *e* + 12 is the first
+one sampled after it. A move of more
+than 31 steps reaches the samples one or two beats later. The second move
+aims at ``TR_ZPS_TARGET``, which is also the acquisition detector's target.
+*S* is then the clock of its last step, and acquisition and tracking follow
+from it as above. Errors formed before this *S* + 7 are not used, and the
+lock detector starts from this *S* too.
 
 A pass that ends before its estimate is complete has used no detector
 error. Its lock state follows the rules of Lock and loss of lock as in any
@@ -847,12 +832,14 @@ lock is declared only by the beat-index rule, when the pass reaches beat
 
 The estimate is exact for the interpolator's phase only when the
 de-rotation is a multiple of four steps, which holds for a capture whose
-live loop was off after its slew beat. Otherwise *h* can be off by up to
+live loop was off after its slew beat. Otherwise *r* can be off by up to
 three steps, about 180 ppm of *F* over 16 beats and twice that over 8,
 which the loop pulls in. The noise on each pair's phase is doubled in *F*
-over 8 beats as well, so the 8-beat distance and the spare are a fallback
-for a late slew beat, a short preamble or a frozen pair and not a
-replacement for 16 beats.
+over 8 beats as well, so the 8-beat distance is a fallback for a short
+preamble or for frozen pairs and not a replacement for 16 beats. A freeze
+that covers every partner leaves *F* at 0, and a pass whose second move
+lands after beat *B* starts tracking from the phase that the first move
+left, drifting at the whole offset until then.
 
 Seed offer
 ~~~~~~~~~~

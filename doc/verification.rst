@@ -904,13 +904,9 @@ The uncovered points fall into a few groups:
   frequency seed; in ``crb_frc_fault_span``, a merge of a run whose first
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one;
-- in ``crb_tr_drift``, the choice of the spare pair's frequency and aim.
-  ``retimed_noseed_freeze`` (four passes) and ``retimed_spare_fallback``
-  (six passes) fall back to the spare, but both are listed known failures
-  and add no coverage. No cover point marks the fallback, because one that
-  no passing test hits would fail ``make coverage``. A cover property on
-  it was hit six times in a scratch run of ``retimed_spare_fallback`` with
-  its failing lock check removed.
+- ``crb_tr_drift`` as it stood at that run. The estimate has been rebuilt
+  since on a history of every pair, and its coverage has not been measured
+  on the new RTL.
 
 The figures above are those of the CI run. They supersede an earlier run
 of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
@@ -1105,8 +1101,8 @@ still fail.
        dropout kind.
    * - ``retimed_spare_fallback``
      - The second-pair freeze of ``retimed_noseed_freeze`` at small
-       offsets, so that the estimate is made from the spare (*b* + 9 and
-       *b* + 10) over 8 beats. Six passes with start phases, noise and data
+       offsets, so that the pair 16 beats after the first free pair is
+       frozen and the estimate completes on a later pair. Six passes with start phases, noise and data
        of their own, two each at 0, +200 and -200 ppm, one of each pair
        frozen through the span and one through the pass's own dropout
        fault, all with ``ZPS_EN`` set. The checks are those of
@@ -2024,19 +2020,21 @@ first survived the whole suite, and three checks were added to
 replay phase at once).
 
 The estimate was then rewritten for the grid of candidate pairs, the 8-beat
-distance and the spare. The line of M078 went with it, so its row left the
-table. ``DRIFT_BEATS`` (M071) now sets the grid through the drift unit's
-``PAIR_BEATS``, and ``tr_drift_wait`` (M072) also selects the measured pair.
-M079 and M080 were added by hand on the second move's aim and the pair
-grid. The checkers follow the new rule: ``a_drift_schedule`` keeps its own
-pair schedule and asserts when the estimate runs, ``a_drift_second_move``
-and ``a_drift_fallback`` assert the second move and the move from the
-spare, ``a_drift_freeze_drops`` asserts that a frozen pair never moves the
-phase, and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the
-lead. The results below are from ``make mutants`` with these ten rows on
-the rewritten RTL. M075 survives and is waived (see
-``dv/mutants/waivers.tsv``), because both tests that freeze a measured
-pair are listed known failures.
+distance and the spare, and later rebuilt on a history of every pair of
+adjacent beats. The lines of M074, M075, M078, M079 and M080 went with
+these changes, so their rows left the table. ``DRIFT_BEATS`` (M071) now sets
+the 16-beat distance and the history depth through the drift unit's
+``PAIR_BEATS``, and ``tr_drift_wait`` (M072) also selects the streamed
+pairs. M084 to M086 were added by hand on the drift, the second move's aim
+and the choice of 8 beats. The checkers follow the rule:
+``a_drift_schedule`` keeps its own pair history and asserts when the
+estimate runs, ``a_drift_first_move`` and ``a_drift_second_move`` assert
+the two moves, ``a_drift_quit_still`` asserts that an estimate that ends
+without a value makes no move, ``a_drift_freeze_drops`` asserts that a
+frozen pair never moves the phase, and ``a_drift_freq`` and
+``a_drift_lead`` recompute *F* and the lead. The results below give the
+last run of each row. M070, M071, M072, M073, M076 and M077 were run on the
+estimate before the rebuild, and M084 to M086 on the rebuilt one.
 
 .. list-table::
    :header-rows: 1
@@ -2067,16 +2065,6 @@ pair are listed known failures.
      - phase lead of the second move with the wrong sign
      - ``test-top``
      - killed in ``retimed_noseed_ends_early``
-   * - M074
-     - ``crb_tr_drift.v`` 237
-     - applied phase added to the drift instead of taken off
-     - ``test-top``
-     - killed in ``retimed_noseed_ends_early``
-   * - M075
-     - ``crb_tr_drift.v`` 93
-     - pair dropped only when both of its beats are frozen
-     - ``test-top``
-     - survived, waived
    * - M076
      - ``crb_tr.v`` 223
      - fit to ``TR_SWITCH`` inverted
@@ -2087,16 +2075,6 @@ pair are listed known failures.
      - a pass with ``ZPS_EN`` set taken for one that makes no move
      - ``test-top``
      - killed in ``retimed_six_defects``
-   * - M079
-     - ``crb_tr_drift.v`` 271
-     - applied phase added to the second move's aim instead of taken off
-     - ``retimed_noseed_ends_early``
-     - killed
-   * - M080
-     - ``crb_tr_drift.v`` 154
-     - candidate pairs 16 beats apart instead of 8
-     - ``retimed_slip_short_pad``
-     - killed, ``a_drift_second_move``
    * - M081
      - ``crb_tr.v`` 575
      - accumulator loaded with ``TR_PHASE`` when ``ZPS_EN`` is set

@@ -41,9 +41,16 @@ module crb_tr (
   localparam SYMBOL_W = CRB_BEAT_IDX_W + SYMBOL_SHIFT;
   localparam FREQ_SUM_W = CRB_TR_ERR_W + 1;
   localparam MOVE_W = CRB_PHASE_W + 1;
-  localparam TAG_W = 2;
+  localparam RECORD_W = CRB_PHASE_W + 1;
+  localparam TAG_W = 4 + RECORD_W;
   localparam TAG_ACQ = 0;
   localparam TAG_ZPS = 1;
+  localparam TAG_PAIR = 2;  // a pair of the frequency estimate
+  localparam TAG_FREE = 3;
+  localparam TAG_RECORD = 4;
+  localparam ROW_SHIFT = 2;  // the interpolator reads the table at 1/32 UI
+  localparam ROW_W = CRB_PHASE_W - ROW_SHIFT;
+  localparam ROW_LINE = CRB_TR_ITP_LEAD + 2;  // replay phases back to the first beat of a pair
   localparam ACQ_FREEZE_DELAY = 3;  // preamble DFT and CORDIC
   localparam TRK_FREEZE_DELAY = CRB_EQ_LATENCY + CRB_FDTS_LATENCY + 2;  // and Mueller-Muller sum
   localparam POST_W = 6;
@@ -209,31 +216,30 @@ module crb_tr (
   // ZERO-PHASE START
   // Two preamble beats are measured: beats 2 and 3 of a live sector, and in
   // a retimed pass the two beats after the recorded slew beat. A retimed
-  // pass without a seed measures its pairs where the estimate schedules
-  // them instead.
+  // pass without a seed measures every pair of adjacent beats from there
+  // until its estimate ends instead.
   wire drift_pending;
   wire tr_drift_wait = drift_pending;
-  wire [CRB_BEAT_IDX_W-1:0] drift_pair_beat;
   wire [CRB_BEAT_IDX_W-1:0] tr_zps_first = tr_retimed_q ? frc_slew_beat + 1'b1 : ZPS_BEAT;
-  wire [CRB_BEAT_IDX_W-1:0] tr_pair_first = tr_drift_wait ? drift_pair_beat : tr_zps_first;
   wire [DRIFT_END_W-1:0] tr_drift_end = {1'b0, frc_slew_beat} + DRIFT_END;
   wire [CRB_BEAT_IDX_W-1:0] tr_switch_beats = {
     {(CRB_BEAT_IDX_W - CRB_TR_SWITCH_W + SYMBOL_SHIFT) {1'b0}}, regs_tr_switch[CRB_TR_SWITCH_W-1:SYMBOL_SHIFT]
   };
   wire tr_drift_fits = tr_drift_end <=
       {{(DRIFT_END_W - CRB_TR_SWITCH_W + SYMBOL_SHIFT) {1'b0}}, regs_tr_switch[CRB_TR_SWITCH_W-1:SYMBOL_SHIFT]};
-  wire tr_meas_first = tr_beat & ~tr_sos & (tr_beat_index == tr_pair_first);
-  wire tr_meas_second = tr_beat & ~tr_sos & (tr_beat_index == tr_pair_first + 1'b1);
-  reg tr_meas_first_s1;
+  wire tr_meas_first = tr_beat & ~tr_sos & ~tr_drift_wait & (tr_beat_index == tr_zps_first);
+  wire tr_meas_second = tr_beat & ~tr_sos & ~tr_drift_wait & (tr_beat_index == tr_zps_first + 1'b1);
+  wire tr_meas_pair = tr_beat & ~tr_sos & tr_drift_wait & (tr_beat_index > tr_zps_first);
   reg tr_meas_second_s1;
+  reg tr_meas_pair_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_meas_first_s1 <= 1'b0;
       tr_meas_second_s1 <= 1'b0;
+      tr_meas_pair_s1   <= 1'b0;
     end else begin
-      tr_meas_first_s1 <= tr_meas_first;
       tr_meas_second_s1 <= tr_meas_second;
+      tr_meas_pair_s1   <= tr_meas_pair;
     end
   end
 
@@ -246,7 +252,7 @@ module crb_tr (
   reg [CRB_TR_VEC_W-1:0] tr_zps_q_q;
 
   always @(posedge clk) begin
-    if (tr_meas_first_s1) begin
+    if (det_vec_valid) begin
       tr_zps_i_q <= det_vec_i;
       tr_zps_q_q <= det_vec_q;
     end
@@ -254,7 +260,7 @@ module crb_tr (
 
   // The second beat is added on the way into the CORDIC, which saves a
   // clock ahead of the move.
-  wire tr_zps_go = tr_meas_second_s1;
+  wire tr_zps_go = tr_meas_second_s1 | tr_meas_pair_s1;
   wire [CRB_TR_VEC_W-1:0] tr_zps_i = tr_zps_i_q + det_vec_i;
   wire [CRB_TR_VEC_W-1:0] tr_zps_q = tr_zps_q_q + det_vec_q;
 
@@ -322,8 +328,13 @@ module crb_tr (
   wire [CRB_TR_VEC_W-1:0] tr_cordic_i = tr_zps_go ? tr_zps_i : det_vec_i;
   wire [CRB_TR_VEC_W-1:0] tr_cordic_q = tr_zps_go ? tr_zps_q : det_vec_q;
   wire [TAG_W-1:0] tr_cordic_tag;
+  wire tr_pair_free;
+  wire [RECORD_W-1:0] tr_pair_record;
   assign tr_cordic_tag[TAG_ACQ] = tr_acq_beat & ~tr_zps_go;
-  assign tr_cordic_tag[TAG_ZPS] = tr_zps_go;
+  assign tr_cordic_tag[TAG_ZPS] = tr_meas_second_s1;
+  assign tr_cordic_tag[TAG_PAIR] = tr_meas_pair_s1;
+  assign tr_cordic_tag[TAG_FREE] = tr_pair_free;
+  assign tr_cordic_tag[TAG_RECORD+:RECORD_W] = tr_pair_record;
   wire angle_valid;
   wire [TAG_W-1:0] angle_tag;
   wire [CRB_TR_ANGLE_W-1:0] angle;
@@ -345,19 +356,18 @@ module crb_tr (
   // ZERO-PHASE MOVE
   // The measured phase is rounded to the nearest step, and the move to the
   // target is read as a signed 7-bit number. In a pass without a seed only
-  // the estimate's first pair makes this move, never a frozen one.
+  // the estimate's first free pair makes this move, with ZPS_EN clear too.
   // The estimate's second move is made with ZPS_EN clear too, because
   // acquisition alone cannot pull in the phase of a large offset before
   // TR_SWITCH. It sets the replay phase outright, so it takes out the phase
   // already in the accumulator.
-  wire drift_own;
   wire drift_accept;
   wire drift_quit;
   wire drift_apply;
   wire [CRB_TR_ANGLE_W-1:0] drift_aim;
   reg [CRB_PHASE_ACC_W-1:0] tr_itp_acc_q;
   wire tr_zps_result = angle_valid & angle_tag[TAG_ZPS];
-  wire tr_first_result = tr_zps_result & (~drift_own | drift_accept);
+  wire tr_first_result = tr_zps_result | drift_accept;
   wire tr_move_result = (tr_first_result & ~tr_no_move) | drift_apply;
   wire [CRB_TR_ANGLE_W-1:0] tr_zps_angle = drift_apply ? drift_aim : angle;
   wire [CRB_PHASE_W-1:0] tr_zps_phase = tr_zps_angle[CRB_TR_ANGLE_W-1-:CRB_PHASE_W] +
@@ -365,7 +375,7 @@ module crb_tr (
   wire [CRB_PHASE_W-1:0] tr_zps_from = drift_apply ? tr_itp_acc_q[CRB_PHASE_ACC_W-1-:CRB_PHASE_W] :
       {CRB_PHASE_W{1'b0}};
   wire [CRB_PHASE_W-1:0] tr_zps_diff = regs_tr_zps_target - tr_zps_phase - tr_zps_from;
-  wire tr_zps_apply_now = tr_move_result & (tr_zps_en | drift_apply) & ~tr_held;
+  wire tr_zps_apply_now = tr_move_result & (tr_zps_en | drift_accept | drift_apply) & ~tr_held;
 
   wire [MOVE_W-1:0] tr_move_size = tr_zps_diff[CRB_PHASE_W-1] ?
       -{tr_zps_diff[CRB_PHASE_W-1], tr_zps_diff} : {1'b0, tr_zps_diff};
@@ -471,8 +481,30 @@ module crb_tr (
   end
 
   // DRIFT ESTIMATE
-  // The freeze of a measured beat arrives with its registered measure flag.
+  // The freeze of a beat arrives with its registered measure flag, so a
+  // pair is free when neither that freeze nor the one of the clock before
+  // is set. The phase applied to a beat left the replay slew six clocks
+  // before the beat was at the front-end output.
   wire [CRB_FREQ_W-1:0] drift_freq;
+  reg tr_pair_frozen_q;
+  reg [ROW_LINE*ROW_W-1:0] tr_row_line_q;
+  wire [ROW_W-1:0] tr_row_first = tr_row_line_q[(ROW_LINE-1)*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] tr_row_second = tr_row_line_q[(ROW_LINE-2)*ROW_W+:ROW_W];
+  assign tr_pair_free = ~tr_pair_frozen_q & ~frc_freeze[CRB_FREEZE_TIMING];
+  assign tr_pair_record = {tr_row_first[ROW_W-1], tr_row_first, {ROW_SHIFT{1'b0}}} +
+      {tr_row_second[ROW_W-1], tr_row_second, {ROW_SHIFT{1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_pair_frozen_q <= 1'b0;
+      tr_row_line_q <= {(ROW_LINE * ROW_W) {1'b0}};
+    end else begin
+      tr_pair_frozen_q <= frc_freeze[CRB_FREEZE_TIMING];
+      tr_row_line_q <= {
+        tr_row_line_q[(ROW_LINE-1)*ROW_W-1:0], tr_itp_phase[CRB_PHASE_W-1:ROW_SHIFT]
+      };
+    end
+  end
 
   crb_tr_drift #(
       .PAIR_BEATS(DRIFT_BEATS)
@@ -484,17 +516,11 @@ module crb_tr (
       .drift_enable(tr_retimed_start & ~frc_freq_seed_valid & tr_drift_fits),
       .drift_first_beat(frc_slew_beat + 1'b1),
       .drift_switch_beats(tr_switch_beats),
-      .drift_beat(tr_beat & ~tr_sos),
-      .drift_beat_low(tr_beat_index[CRB_TR_DRIFT_SHIFT-2:0]),
-      .drift_measured(tr_meas_first_s1 | tr_meas_second_s1),
-      .drift_pair_end(tr_meas_second_s1),
-      .drift_frozen(frc_freeze[CRB_FREEZE_TIMING]),
-      .drift_phase(tr_itp_phase),
-      .drift_result(tr_zps_result),
+      .drift_result(angle_valid & angle_tag[TAG_PAIR]),
       .drift_angle(angle),
+      .drift_free(angle_tag[TAG_FREE]),
+      .drift_record(angle_tag[TAG_RECORD+:RECORD_W]),
       .drift_pending(drift_pending),
-      .drift_pair_beat(drift_pair_beat),
-      .drift_own(drift_own),
       .drift_accept(drift_accept),
       .drift_quit(drift_quit),
       .drift_apply(drift_apply),

@@ -7,17 +7,11 @@ module crb_tr_drift (
     drift_enable,
     drift_first_beat,
     drift_switch_beats,
-    drift_beat,
-    drift_beat_low,
-    drift_measured,
-    drift_pair_end,
-    drift_frozen,
-    drift_phase,
     drift_result,
     drift_angle,
+    drift_free,
+    drift_record,
     drift_pending,
-    drift_pair_beat,
-    drift_own,
     drift_accept,
     drift_quit,
     drift_apply,
@@ -27,32 +21,16 @@ module crb_tr_drift (
 
   `include "crb_defs.vh"
 
-  parameter PAIR_BEATS = 16;  // long distance between the pairs
+  parameter PAIR_BEATS = 16;  // distance between the pairs
 
   localparam RECORD_W = CRB_PHASE_W + 1;  // two applied phases
-  localparam ROW_SHIFT = 2;  // the interpolator reads the table at 1/32 UI
+  localparam SHORT_BEATS = PAIR_BEATS >> 1;
+  localparam END_W = CRB_BEAT_IDX_W + 1;
 
-  // Candidate pairs lie on a grid of half the long pair distance from the
-  // first beat after the slew beat.
-  localparam GRID_SHIFT = CRB_TR_DRIFT_SHIFT - 1;
-  localparam [CRB_BEAT_IDX_W-1:0] GRID_BEATS = PAIR_BEATS >> 1;
-  localparam [GRID_SHIFT-1:0] ITP_LEAD = CRB_TR_ITP_LEAD;
-  localparam ROOM_W = CRB_BEAT_IDX_W + 1;
-  localparam [ROOM_W-1:0] ROOM = PAIR_BEATS + 2;  // the next pair and its own partner
-
-  // The long distance is taken only when the first beat sampled after a
-  // one-clock second move, 13 beats after the second pair's first beat, is
-  // still below TR_SWITCH. Otherwise tracking starts on a phase that still
-  // drifts at the whole offset.
-  localparam MOVE_BEATS = 13;
-  localparam [ROOM_W-1:0] LONG_ROOM = PAIR_BEATS + MOVE_BEATS + 1;
-
-  // Roles of a measured pair
-  localparam ROLE_W = 2;
-  localparam [ROLE_W-1:0] ROLE_SKIP = 0;
-  localparam [ROLE_W-1:0] ROLE_FIRST = 1;
-  localparam [ROLE_W-1:0] ROLE_SPARE = 2;
-  localparam [ROLE_W-1:0] ROLE_LAST = 3;
+  // The second move reaches the samples 12 beats after the second pair's
+  // last beat.
+  localparam [END_W-1:0] MOVE_BEATS = 12;
+  localparam [END_W-1:0] SHORT_END = 1;
 
   // A drift of 2^-10 UI over 16 beats is 2^9 in 2^-16 steps per clock, and
   // over 8 beats 2^10.
@@ -63,8 +41,7 @@ module crb_tr_drift (
   localparam [SCALED_W-1:0] FREQ_MIN = -FREQ_MAX;
 
   // The lead is the drift until the new F acts, 25/32 d for a pair 12.5
-  // clocks ahead of it and 35/32 d for the spare pair 17.5 clocks ahead,
-  // both doubled for the 8-beat distance.
+  // clocks ahead of it, doubled for the 8-beat distance.
   localparam LEAD_W = CRB_TR_ANGLE_W + 7;
   localparam LEAD_SHIFT = 5;
 
@@ -75,174 +52,103 @@ module crb_tr_drift (
   input wire drift_enable;
   input wire [CRB_BEAT_IDX_W-1:0] drift_first_beat;
   input wire [CRB_BEAT_IDX_W-1:0] drift_switch_beats;
-  input wire drift_beat;
-  input wire [GRID_SHIFT-1:0] drift_beat_low;  // beat index modulo the grid
-  input wire drift_measured;
-  input wire drift_pair_end;
-  input wire drift_frozen;
-  input wire [CRB_PHASE_W-1:0] drift_phase;
   input wire drift_result;
   input wire [CRB_TR_ANGLE_W-1:0] drift_angle;
+  input wire drift_free;  // neither beat of the pair frozen
+  input wire [RECORD_W-1:0] drift_record;  // sum of the two applied phases
   output reg drift_pending;
-  output reg [CRB_BEAT_IDX_W-1:0] drift_pair_beat;
-  output wire drift_own;
   output wire drift_accept;
   output wire drift_quit;
   output wire drift_apply;
   output wire [CRB_FREQ_W-1:0] drift_freq;
   output wire [CRB_TR_ANGLE_W-1:0] drift_aim;
 
-  // FREEZE ON A MEASURED BEAT
-  // A freeze on either beat drops the pair at its second beat.
-  reg drift_frozen_q;
+  // SCHEDULE
+  // Every pair of adjacent beats from b + 1 on is measured up to the last
+  // one below TR_SWITCH. A pair can complete the estimate over 16 beats at
+  // any time, and over 8 beats only once no 16-beat estimate can move the
+  // phase by beat TR_SWITCH / 8, which is from the start in a pass too short
+  // for it.
+  wire [END_W-1:0] drift_switch = {1'b0, drift_switch_beats};
+  wire [END_W-1:0] drift_long_end = {1'b0, drift_first_beat} + PAIR_BEATS + 1 + MOVE_BEATS;
+  wire [END_W-1:0] drift_long_last = drift_switch - MOVE_BEATS;
+  wire [END_W-1:0] drift_last = drift_switch - SHORT_END;
 
-  wire drift_drop;
-  assign drift_drop = drift_pending & drift_pair_end & (drift_frozen_q | drift_frozen);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drift_frozen_q <= 1'b0;
-    end else if (drift_start || drift_pair_end) begin
-      drift_frozen_q <= 1'b0;
-    end else if (drift_measured && drift_frozen) begin
-      drift_frozen_q <= 1'b1;
-    end
-  end
-
-  // PAIR SCHEDULE
-  // The first pair is the first one that is not frozen and leaves room for a
-  // partner 8 beats on. The partner is 16 beats on when its move still lands
-  // below TR_SWITCH, and the pair between them is then kept as a spare.
-  reg drift_have_first_q;
-  reg drift_long_q;
-  reg drift_spare_due_q;
-  reg drift_spare_ok_q;
-  wire drift_pair_done = drift_pending & drift_pair_end;
-  wire drift_room = {1'b0, drift_pair_beat} + ROOM <= {1'b0, drift_switch_beats};
-  wire drift_room_long = {1'b0, drift_pair_beat} + LONG_ROOM <= {1'b0, drift_switch_beats};
-  wire drift_last = drift_have_first_q & ~drift_spare_due_q;
-  wire drift_fallback = drift_drop & drift_last & drift_spare_ok_q;
-
-  assign drift_quit = drift_drop & (drift_have_first_q ? drift_last & ~drift_spare_ok_q : ~drift_room);
-
-  reg [ROLE_W-1:0] drift_role;
-
-  always @(*) begin
-    if (drift_drop) begin
-      drift_role = ROLE_SKIP;
-    end else if (!drift_have_first_q) begin
-      drift_role = ROLE_FIRST;
-    end else if (drift_spare_due_q) begin
-      drift_role = ROLE_SPARE;
-    end else begin
-      drift_role = ROLE_LAST;
-    end
-  end
+  reg drift_long_q;  // a 16-beat estimate can still move the phase in time
+  reg drift_have_free_q;
+  reg [END_W-1:0] drift_beat_q;  // last beat of the pair whose angle is due
+  wire drift_own = drift_pending & drift_result;
+  wire drift_none_yet = ~drift_have_free_q & ~drift_free;
+  wire drift_long_gone = (drift_beat_q >= drift_long_last) |
+      (drift_none_yet & (drift_beat_q + PAIR_BEATS >= drift_long_last));
+  wire drift_gone = (drift_beat_q >= drift_last) | (drift_none_yet & (drift_beat_q + SHORT_BEATS >= drift_last));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drift_pending <= 1'b0;
-      drift_pair_beat <= {CRB_BEAT_IDX_W{1'b0}};
-      drift_have_first_q <= 1'b0;
       drift_long_q <= 1'b0;
-      drift_spare_due_q <= 1'b0;
-      drift_spare_ok_q <= 1'b0;
+      drift_have_free_q <= 1'b0;
+      drift_beat_q <= {END_W{1'b0}};
     end else if (drift_start) begin
       drift_pending <= drift_enable & ~drift_stop;
-      drift_pair_beat <= drift_first_beat;
-      drift_have_first_q <= 1'b0;
-      drift_long_q <= 1'b0;
-      drift_spare_due_q <= 1'b0;
-      drift_spare_ok_q <= 1'b0;
+      drift_long_q <= drift_long_end <= drift_switch;
+      drift_have_free_q <= 1'b0;
+      drift_beat_q <= {1'b0, drift_first_beat} + 1'b1;
     end else begin
       if (drift_stop || drift_quit || drift_apply) begin
         drift_pending <= 1'b0;
       end
-      if (drift_pair_done) begin
-        drift_pair_beat <= drift_pair_beat + GRID_BEATS;
-        if (!drift_have_first_q) begin
-          drift_have_first_q <= ~drift_drop;
-          drift_long_q <= drift_room_long;
-          drift_spare_due_q <= drift_room_long;
-        end else if (drift_spare_due_q) begin
-          drift_spare_due_q <= 1'b0;
-          drift_spare_ok_q <= ~drift_drop;
+      if (drift_own) begin
+        drift_beat_q <= drift_beat_q + 1'b1;
+        drift_have_free_q <= drift_have_free_q | drift_free;
+        if (drift_long_gone) begin
+          drift_long_q <= 1'b0;
         end
       end
     end
   end
 
-  // PAIR IN FLIGHT
-  // The role of a pair is fixed at its second beat and follows its angle
-  // through the CORDIC.
-  reg drift_flight_q;
-  reg [ROLE_W-1:0] drift_flight_role_q;
+  // The first free pair makes the zero-phase-start move.
+  assign drift_accept = drift_own & drift_free & ~drift_have_free_q;
 
-  assign drift_own = drift_result & drift_flight_q;
-  assign drift_accept = drift_own & (drift_flight_role_q == ROLE_FIRST);
+  // HISTORY
+  // Each pair keeps its phase without the phase applied to it, and whether
+  // it is free, for PAIR_BEATS pairs.
+  localparam ENTRY_W = CRB_TR_ANGLE_W + 1;
+
+  wire [CRB_TR_ANGLE_W-1:0] drift_applied = {drift_record, 2'b00};
+  wire [CRB_TR_ANGLE_W-1:0] drift_unapplied = drift_angle - drift_applied;
+  reg [PAIR_BEATS*ENTRY_W-1:0] drift_history_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drift_flight_q <= 1'b0;
-      drift_flight_role_q <= ROLE_SKIP;
+      drift_history_q <= {(PAIR_BEATS * ENTRY_W) {1'b0}};
     end else if (drift_start) begin
-      drift_flight_q <= 1'b0;
-      drift_flight_role_q <= ROLE_SKIP;
-    end else if (drift_pair_done) begin
-      drift_flight_q <= 1'b1;
-      drift_flight_role_q <= drift_role;
-    end else if (drift_result) begin
-      drift_flight_q <= 1'b0;
+      drift_history_q <= {(PAIR_BEATS * ENTRY_W) {1'b0}};
+    end else if (drift_own) begin
+      drift_history_q <= {drift_history_q[(PAIR_BEATS-1)*ENTRY_W-1:0], drift_free, drift_unapplied};
     end
   end
 
-  // APPLIED PHASE
-  // The phase applied to a beat leaves the accumulator six clocks ahead of
-  // it, so each pair's record is taken on the grid six beats early and kept
-  // at its second beat.
-  reg [RECORD_W-1:0] drift_applied_q;
-  reg [RECORD_W-1:0] drift_pair_applied_q;
-  wire [GRID_SHIFT-1:0] drift_slot = drift_beat_low + ITP_LEAD -
-      drift_first_beat[GRID_SHIFT-1:0];
-  wire [RECORD_W-1:0] drift_row_phase = {
-    drift_phase[CRB_PHASE_W-1], drift_phase[CRB_PHASE_W-1:ROW_SHIFT], {ROW_SHIFT{1'b0}}
-  };
+  wire [ENTRY_W-1:0] drift_far = drift_history_q[(PAIR_BEATS-1)*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] drift_near = drift_history_q[(SHORT_BEATS-1)*ENTRY_W+:ENTRY_W];
+  wire drift_far_free = drift_far[CRB_TR_ANGLE_W];
+  wire drift_near_free = drift_near[CRB_TR_ANGLE_W] & ~drift_long_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drift_applied_q <= {RECORD_W{1'b0}};
-      drift_pair_applied_q <= {RECORD_W{1'b0}};
-    end else begin
-      if (drift_beat && drift_slot == 0) begin
-        drift_applied_q <= drift_row_phase;
-      end else if (drift_beat && drift_slot == 1) begin
-        drift_applied_q <= drift_applied_q + drift_row_phase;
-      end
-      if (drift_pair_done) begin
-        drift_pair_applied_q <= drift_applied_q;
-      end
-    end
-  end
+  // END OF THE ESTIMATE
+  // The estimate completes on the first free pair with a free partner, the
+  // one 16 pairs before it if that is free. It ends without a value at the
+  // last pair, or as soon as no later pair can have a free partner.
+  wire drift_measure = drift_own & drift_free & (drift_far_free | drift_near_free);
+  wire drift_measure_long = drift_far_free;
+  wire [CRB_TR_ANGLE_W-1:0] drift_reference = drift_measure_long ? drift_far[CRB_TR_ANGLE_W-1:0] :
+      drift_near[CRB_TR_ANGLE_W-1:0];
 
-  // FIRST PAIR
-  reg [CRB_TR_ANGLE_W-1:0] drift_reference_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drift_reference_q <= {CRB_TR_ANGLE_W{1'b0}};
-    end else if (drift_pending && drift_accept) begin
-      drift_reference_q <= drift_angle;
-    end
-  end
+  assign drift_apply = drift_measure;
+  assign drift_quit  = drift_own & ~drift_measure & drift_gone;
 
   // DRIFT
-  // The record holds twice the mean applied phase in steps, which is four
-  // times it in 2^-10 UI. The first pair is always read before any move.
-  wire drift_measure = drift_pending & drift_own &
-      ((drift_flight_role_q == ROLE_SPARE) | (drift_flight_role_q == ROLE_LAST));
-  wire drift_measure_long = drift_long_q & (drift_flight_role_q == ROLE_LAST);
-  wire [CRB_TR_ANGLE_W-1:0] drift_applied = {drift_pair_applied_q, 2'b00};
-  wire [CRB_TR_ANGLE_W-1:0] drift_phase_change = drift_angle - drift_reference_q - drift_applied;
+  wire [CRB_TR_ANGLE_W-1:0] drift_phase_change = drift_unapplied - drift_reference;
 
   // FREQUENCY
   // A phase that rises samples ever later, so F takes the opposite sign.
@@ -261,12 +167,10 @@ module crb_tr_drift (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PHASE LEAD
-  wire drift_measure_spare = drift_flight_role_q == ROLE_SPARE;
   wire [LEAD_W-1:0] drift_wide = {
     {(LEAD_W - CRB_TR_ANGLE_W) {drift_phase_change[CRB_TR_ANGLE_W-1]}}, drift_phase_change
   };
-  wire [LEAD_W-1:0] drift_span = drift_measure_spare ? (drift_wide << 1) : -(drift_wide << 3);
-  wire [LEAD_W-1:0] drift_multiple = (drift_wide << 5) + drift_wide + drift_span;
+  wire [LEAD_W-1:0] drift_multiple = (drift_wide << 4) + (drift_wide << 3) + drift_wide;
   wire [LEAD_W-1:0] drift_travel = drift_measure_long ? drift_multiple : (drift_multiple << 1);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LEAD_W-1:0] drift_ahead = $unsigned($signed(drift_travel) >>> LEAD_SHIFT);
@@ -276,27 +180,7 @@ module crb_tr_drift (
   // AIM
   // The second move aims at the preamble phase that the second pair would
   // show at phase 0 when the new F starts to act.
-  wire [CRB_TR_ANGLE_W-1:0] drift_aim_now = drift_angle - drift_applied + drift_lead;
-
-  // APPLY
-  // The last pair is applied in the clock of its angle. A spare pair is kept
-  // until the last pair is known to be frozen.
-  reg [CRB_FREQ_W-1:0] drift_spare_freq_q;
-  reg [CRB_TR_ANGLE_W-1:0] drift_spare_aim_q;
-  wire drift_measure_last = drift_measure & (drift_flight_role_q == ROLE_LAST);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drift_spare_freq_q <= {CRB_FREQ_W{1'b0}};
-      drift_spare_aim_q <= {CRB_TR_ANGLE_W{1'b0}};
-    end else if (drift_measure && drift_measure_spare) begin
-      drift_spare_freq_q <= drift_clamped[CRB_FREQ_W-1:0];
-      drift_spare_aim_q <= drift_aim_now;
-    end
-  end
-
-  assign drift_apply = drift_pending & (drift_measure_last | drift_fallback);
-  assign drift_freq = drift_fallback ? drift_spare_freq_q : drift_clamped[CRB_FREQ_W-1:0];
-  assign drift_aim = drift_fallback ? drift_spare_aim_q : drift_aim_now;
+  assign drift_freq = drift_clamped[CRB_FREQ_W-1:0];
+  assign drift_aim  = drift_unapplied + drift_lead;
 
 endmodule

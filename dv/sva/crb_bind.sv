@@ -284,7 +284,6 @@ bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (
     .drift_measure_long(drift_measure_long),
     .drift_phase_change(drift_phase_change),
     .drift_clamped(drift_clamped),
-    .drift_measure_spare(drift_measure_spare),
     .drift_lead(drift_lead)
 );
 

@@ -6,7 +6,6 @@ module crb_tr_drift_sva (
     drift_measure_long,
     drift_phase_change,
     drift_clamped,
-    drift_measure_spare,
     drift_lead
 );
 
@@ -20,7 +19,6 @@ module crb_tr_drift_sva (
   input logic drift_measure_long;
   input logic [CRB_TR_ANGLE_W-1:0] drift_phase_change;
   input logic [CRB_FREQ_W:0] drift_clamped;
-  input logic drift_measure_spare;
   input logic [CRB_TR_ANGLE_W-1:0] drift_lead;
 
   // -d x 2^9 per 16 beats or -d x 2^10 per 8 beats, within the retimed limit
@@ -30,12 +28,11 @@ module crb_tr_drift_sva (
     return (rate > FREQ_LIMIT) ? FREQ_LIMIT : (rate < -FREQ_LIMIT) ? -FREQ_LIMIT : rate;
   endfunction
 
-  // Drift over 12.5 clocks for the second pair and 17.5 for the spare,
-  // floor(25 d / 32) or floor(35 d / 32), doubled for an 8-beat pair.
-  function automatic int lead_of(input logic [CRB_TR_ANGLE_W-1:0] change, input logic long_pair,
-                                 input logic spare);
+  // Drift over the 12.5 clocks from the second pair to the new F,
+  // floor(25 d / 32), doubled for an 8-beat pair.
+  function automatic int lead_of(input logic [CRB_TR_ANGLE_W-1:0] change, input logic long_pair);
     int travel;
-    travel = (spare ? 35 : 25) * int'($signed(change)) * (long_pair ? 1 : 2);
+    travel = 25 * int'($signed(change)) * (long_pair ? 1 : 2);
     return (travel >= 0) ? travel / 32 : -((-travel + 31) / 32);
   endfunction
 
@@ -52,7 +49,7 @@ module crb_tr_drift_sva (
   a_drift_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
       drift_measure |->
-      int'(drift_lead) == angle_of(lead_of(drift_phase_change, drift_measure_long, drift_measure_spare)));
+      int'(drift_lead) == angle_of(lead_of(drift_phase_change, drift_measure_long)));
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -193,89 +193,93 @@ module crb_tr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) tr_eos |=> !drift_pending);
 
   // PAIR SCHEDULE OF THE ESTIMATE
-  // The checker keeps its own schedule. Pairs lie on the 8-beat grid from
-  // b + 1. The first pair is the first one without a frozen beat whose next
-  // grid pair still has a partner below TR_SWITCH. The second pair is 16
-  // beats on if the first beat sampled after its move (the pair's first beat
-  // plus 13) is below TR_SWITCH, with the pair between as a spare, and 8
-  // beats on otherwise. A frozen second pair falls back to an unfrozen
-  // spare. The estimate is applied with the second pair's angle, three
-  // clocks after the pair ends, or at once on a fallback.
+  // The checker keeps its own schedule. Every pair of adjacent beats from
+  // b + 1 on is measured, and a pair is free when neither beat is frozen.
+  // The first free pair makes the zero-phase-start move. The estimate is
+  // made on the first free pair whose partner 16 pairs before is free or,
+  // once no 16-beat estimate can land by beat TR_SWITCH / 8, whose partner
+  // 8 pairs before is. It ends without a value at the pair ending at beat
+  // TR_SWITCH / 8 - 1, or as soon as no later pair can be completed. Each
+  // outcome follows its pair's angle, three clocks after the freeze of its
+  // last beat arrives.
   logic model_active;
-  logic model_have_first;
-  logic model_spare_due;
-  logic model_spare_ok;
-  logic model_frozen_q;
-  logic model_measured_q;
-  logic model_end_q;
+  logic model_long;
+  logic model_done;
+  logic model_have_free;
+  logic model_freeze_q;
+  logic model_beat_q;
+  int model_index_q;
+  int model_long_last;
+  int model_last;
+  logic [2*GRID-1:0] model_history_q;  // free flags of the pairs before, latest first
+  logic [2:0] model_first_q;
   logic [2:0] model_apply_q;
+  logic [2:0] model_quit_q;
   logic [2:0] model_frozen_line_q;
-  int model_next;
   int switch_beats;
   assign switch_beats = int'(regs_tr_switch) / 8;
-  wire model_beat = tr_beat && !tr_sos && model_active;
-  wire model_pair_beat = model_beat &&
-      (int'(tr_beat_index) == model_next || int'(tr_beat_index) == model_next + 1);
-  wire model_frozen = model_frozen_q || frc_freeze[CRB_FREEZE_TIMING];
-  wire model_room = model_next + 2 * GRID + 2 <= switch_beats;
-  wire model_long = model_next + 2 * GRID + 13 < switch_beats;
-  wire model_last = model_have_first && !model_spare_due;
+  wire model_pair = tr_beat && !tr_sos && model_active && !model_done &&
+      int'(tr_beat_index) >= int'(frc_slew_beat) + 2;
+  wire model_pair_free = model_beat_q && !model_done && !frc_freeze[CRB_FREEZE_TIMING] &&
+      !model_freeze_q;
+  wire model_none_yet = !model_have_free && !model_pair_free;
+  wire model_complete = model_pair_free &&
+      (model_history_q[2*GRID-1] || (!model_long && model_history_q[GRID-1]));
+  wire model_give_up = model_beat_q && !model_done && !model_complete &&
+      (model_index_q >= model_last || (model_none_yet && model_index_q + GRID >= model_last));
+  wire model_long_gone = model_beat_q && !model_done && (model_index_q >= model_long_last ||
+      (model_none_yet && model_index_q + 2 * GRID >= model_long_last));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_active <= 1'b0;
-      model_have_first <= 1'b0;
-      model_spare_due <= 1'b0;
-      model_spare_ok <= 1'b0;
-      model_frozen_q <= 1'b0;
-      model_measured_q <= 1'b0;
-      model_end_q <= 1'b0;
+      model_long <= 1'b0;
+      model_done <= 1'b0;
+      model_have_free <= 1'b0;
+      model_freeze_q <= 1'b0;
+      model_beat_q <= 1'b0;
+      model_index_q <= 0;
+      model_long_last <= 0;
+      model_last <= 0;
+      model_history_q <= '0;
+      model_first_q <= '0;
       model_apply_q <= '0;
+      model_quit_q <= '0;
       model_frozen_line_q <= '0;
-      model_next <= 0;
-    end else if (tr_sos) begin
-      model_active <= tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
-          (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch);
-      model_have_first <= 1'b0;
-      model_spare_due <= 1'b0;
-      model_spare_ok <= 1'b0;
-      model_frozen_q <= 1'b0;
-      model_measured_q <= 1'b0;
-      model_end_q <= 1'b0;
-      model_apply_q <= '0;
-      model_frozen_line_q <= '0;
-      model_next <= int'(frc_slew_beat) + 1;
     end else begin
-      model_measured_q <= model_pair_beat;
-      model_end_q <= model_beat && int'(tr_beat_index) == model_next + 1;
-      model_apply_q <= {model_apply_q[1:0], 1'b0};
-      model_frozen_line_q <= {model_frozen_line_q[1:0], 1'b0};
-      if (model_end_q) begin
-        model_frozen_q <= 1'b0;
-      end else if (model_measured_q && frc_freeze[CRB_FREEZE_TIMING]) begin
-        model_frozen_q <= 1'b1;
-      end
-      if (model_end_q && model_active) begin
-        model_next <= model_next + GRID;
-        model_frozen_line_q[0] <= model_frozen;
-        if (!model_have_first) begin
-          if (!model_frozen) begin
-            model_have_first <= 1'b1;
-            model_spare_due <= model_long;
-          end else if (!model_room) begin
-            model_active <= 1'b0;
-          end
-        end else if (model_spare_due) begin
-          model_spare_due <= 1'b0;
-          model_spare_ok <= !model_frozen;
-        end else if (!model_frozen) begin
-          model_apply_q[0] <= 1'b1;
-        end else begin
+      model_freeze_q <= frc_freeze[CRB_FREEZE_TIMING];
+      model_beat_q <= model_pair;
+      model_index_q <= int'(tr_beat_index);
+      model_first_q <= {model_first_q[1:0], model_pair_free && !model_have_free && !tr_sos};
+      model_apply_q <= {model_apply_q[1:0], model_complete && !tr_sos};
+      model_quit_q <= {model_quit_q[1:0], model_give_up && !tr_sos};
+      model_frozen_line_q <= {
+        model_frozen_line_q[1:0], model_beat_q && !model_done && !model_pair_free && !tr_sos
+      };
+      if (tr_sos) begin
+        model_active <= tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
+            (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch);
+        model_long <= (int'(frc_slew_beat) + 30) * 8 <= int'(regs_tr_switch);
+        model_long_last <= switch_beats - 12;
+        model_last <= switch_beats - 1;
+        model_done <= 1'b0;
+        model_have_free <= 1'b0;
+        model_beat_q <= 1'b0;
+        model_history_q <= '0;
+        model_first_q <= '0;
+        model_apply_q <= '0;
+        model_quit_q <= '0;
+        model_frozen_line_q <= '0;
+      end else begin
+        if (model_beat_q && !model_done) begin
+          model_history_q <= {model_history_q[2*GRID-2:0], model_pair_free};
+          if (model_pair_free) model_have_free <= 1'b1;
+          if (model_complete || model_give_up) model_done <= 1'b1;
+          if (model_long_gone) model_long <= 1'b0;
+        end
+        if (model_apply_q[2] || model_quit_q[2] || tr_eos) begin
           model_active <= 1'b0;
         end
-      end
-      if (model_apply_q[2] || tr_eos) begin
-        model_active <= 1'b0;
       end
     end
   end
@@ -283,17 +287,17 @@ module crb_tr_sva (
   a_drift_schedule :
   assert property (@(posedge clk) disable iff (!rst_n) settled_q |-> model_active == drift_pending);
 
-  // The second move is made when the estimate is applied, and a frozen
-  // second pair moves the phase at once only from an unfrozen spare.
+  // The first free pair and the estimate move the phase, and neither a
+  // frozen pair nor an estimate that ends without a value does.
+  a_drift_first_move :
+  assert property (@(posedge clk) disable iff (!rst_n) model_first_q[2] && !tr_sos |-> tr_move_result);
+
   a_drift_second_move :
   assert property (@(posedge clk) disable iff (!rst_n) model_apply_q[2] && !tr_sos |-> tr_move_result);
 
-  a_drift_fallback :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      model_end_q && model_active && model_last && model_frozen && !tr_sos |-> tr_move_result == model_spare_ok);
+  a_drift_quit_still :
+  assert property (@(posedge clk) disable iff (!rst_n) model_quit_q[2] && !tr_sos |-> !tr_move_result);
 
-  // A frozen pair never moves the phase. Its angle leaves the CORDIC three
-  // clocks after its pair ends.
   a_drift_freeze_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
       model_frozen_line_q[2] && !tr_sos && !$past(tr_sos) && !$past(tr_sos, 2) |-> !tr_move_result);
