@@ -375,7 +375,8 @@ every pair of adjacent beats from *b* + 1 on. The first unfrozen pair makes
 the zero-phase-start move whatever ``ZPS_EN`` says, and the frequency comes
 from the first unfrozen pair whose partner 16 pairs before is unfrozen too,
 kept in a 16-entry history. The pass takes 8 beats only when no 16-beat
-estimate can move the phase before ``TR_SWITCH``. A frozen pair never moves
+estimate can move the phase before ``TR_SWITCH``, and then adds the
+drifts of two pairs to halve the noise. A frozen pair never moves
 the phase.
 ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
 clock, so the interpolator can tell the wrap direction, and a move takes one

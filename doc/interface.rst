@@ -777,8 +777,10 @@ Coasting). The rules are as follows.
   *e* <= *B* - 12, and only a pass with 8 x (*b* + 30) <= ``TR_SWITCH``
   has such pairs. In a shorter pass, and once a longer one has passed
   pair *B* - 12 without an estimate or has found no free pair up to
-  *B* - 28, a free pair *e* whose partner 16 pairs before is frozen is
-  taken over *D* = 8 beats when pair *e* - 8 is free.
+  *B* - 28, a free pair *e* from the next one on whose partner 16 pairs
+  before is not free makes an 8-beat estimate when pairs *e* - 2, *e* - 8
+  and *e* - 10 are free. At the last pair, *B* - 1, a free pair *e* - 8
+  alone is enough. A pair that was not measured is not free.
 - The last pair measured is *B* - 1. The estimate ends without a value
   there, or earlier at the first pair *e* with no free pair so far and
   *e* + 8 >= *B* - 1. *F* then stays at 0, no second move is made, and
@@ -791,30 +793,29 @@ clocks before the beat is at the front-end output. For each pair let
 applied to its two beats, each taken as a signed 7-bit number with its two
 low bits cleared (the interpolator reads the table at 1/32 UI). The phase
 of the pair without the phase applied to it is ``u = (theta - 4 * r) mod
-1024``. The drift from the partner (*u1*) to the completing pair (*u2*)
-over *D* beats is
+1024``, and *u(k)* is that of pair *k*. For the completing pair *e* the
+drift is, read as a signed 10-bit number,
 
-- ``d = (u2 - u1) mod 1024``, read as a signed 10-bit number.
+- ``d = (u(e) - u(e - 16)) mod 1024`` over 16 beats,
+- ``d = (u(e) - u(e - 8) + u(e - 2) - u(e - 10)) mod 1024`` over 8 beats,
+- ``d = 2 * (u(e) - u(e - 8)) mod 1024`` over 8 beats at the last pair
+  when pair *e* - 2 or *e* - 10 is not free.
 
-A drift of 1,000 ppm moves the phase by 0.128 UI (*d* of about 131) over 16
-beats and by half that over 8. No detector error is used while the
-estimate is pending, so *r* changes only with the first move.
+Each is a drift over 16 beats. A drift of 1,000 ppm moves the phase by
+0.128 UI (*d* of about 131) over 16 beats. No detector error is used while
+the estimate is pending, so *r* changes only with the first move.
 
 In the clock the completing pair's angle is ready, *F* becomes
-``clamp(-d * 2^9, -L, L)`` for *D* = 16 and ``clamp(-d * 2^10, -L, L)``
-for *D* = 8, and the second move enters the replay accumulator. The second
+``clamp(-d * 2^9, -L, L)`` and the second move enters the replay
+accumulator. The second
 move sets the integer part of the replay accumulator to ``(TR_ZPS_TARGET -
 m2) mod 128``, so the move is ``(TR_ZPS_TARGET - m2 - a) mod 128`` read as a
 signed 7-bit number, where *a* is that integer part before the move. Here
-*m2* is ``(u2 + lead) mod 1024`` rounded half up to a step. The lead is the
-drift at the unclamped *F* from the accumulator that the pair shows to the
-first clock in which the new *F* acts. A pair whose first beat is *k* shows
-the accumulator of clock *c0* + *k* - 6.5, so the lead covers 12.5 clocks:
-
-- ``lead = floor(25 * d / 32)`` for *D* = 16,
-- ``lead = floor(25 * d / 16)`` for *D* = 8,
-
-both in 2^-10 UI. The move is in the replay accumulator in clock
+*m2* is ``(u(e) + lead) mod 1024`` rounded half up to a step. The lead is
+the drift at the unclamped *F* from the accumulator that the pair shows to
+the first clock in which the new *F* acts. A pair whose first beat is *k*
+shows the accumulator of clock *c0* + *k* - 6.5, so the lead covers 12.5
+clocks, ``lead = floor(25 * d / 32)`` in 2^-10 UI. The move is in the replay accumulator in clock
 *c0* + *e* + 5, the first in which the new *F* acts, ``tr_itp_phase`` takes
 a move of up to 31 steps in the next clock, and beat *e* + 12 is the first
 one sampled after it. A move of more
@@ -833,13 +834,14 @@ lock is declared only by the beat-index rule, when the pass reaches beat
 The estimate is exact for the interpolator's phase only when the
 de-rotation is a multiple of four steps, which holds for a capture whose
 live loop was off after its slew beat. Otherwise *r* can be off by up to
-three steps, about 180 ppm of *F* over 16 beats and twice that over 8,
-which the loop pulls in. The noise on each pair's phase is doubled in *F*
-over 8 beats as well, so the 8-beat distance is a fallback for a short
-preamble or for frozen pairs and not a replacement for 16 beats. A freeze
-that covers every partner leaves *F* at 0, and a pass whose second move
-lands after beat *B* starts tracking from the phase that the first move
-left, drifting at the whole offset until then.
+three steps, about 180 ppm of *F* over 16 beats and more over 8, which the
+loop pulls in. The noise of the pairs' phases weighs about 1.4 times as
+much in an 8-beat estimate as in a 16-beat one, and twice as much at the
+last pair, so 8 beats are a fallback for a short preamble or for frozen
+pairs and not a replacement for 16 beats. A freeze that covers every
+partner leaves *F* at 0, and a pass whose second move lands after beat *B*
+starts tracking from the phase that the first move left, drifting at the
+whole offset until then.
 
 Seed offer
 ~~~~~~~~~~

@@ -32,8 +32,7 @@ module crb_tr_drift (
   localparam [END_W-1:0] MOVE_BEATS = 12;
   localparam [END_W-1:0] SHORT_END = 1;
 
-  // A drift of 2^-10 UI over 16 beats is 2^9 in 2^-16 steps per clock, and
-  // over 8 beats 2^10.
+  // A drift of 2^-10 UI over 16 beats is 2^9 in 2^-16 steps per clock.
   localparam NEGATED_W = CRB_TR_ANGLE_W + 1;
   localparam SCALED_W = CRB_FREQ_W + 1;
   localparam FREQ_SHIFT = CRB_PHASE_ACC_W - CRB_TR_ANGLE_W - CRB_TR_DRIFT_SHIFT;
@@ -41,7 +40,7 @@ module crb_tr_drift (
   localparam [SCALED_W-1:0] FREQ_MIN = -FREQ_MAX;
 
   // The lead is the drift until the new F acts, 25/32 d for a pair 12.5
-  // clocks ahead of it, doubled for the 8-beat distance.
+  // clocks ahead of it.
   localparam LEAD_W = CRB_TR_ANGLE_W + 7;
   localparam LEAD_SHIFT = 5;
 
@@ -81,7 +80,8 @@ module crb_tr_drift (
   wire drift_none_yet = ~drift_have_free_q & ~drift_free;
   wire drift_long_gone = (drift_beat_q >= drift_long_last) |
       (drift_none_yet & (drift_beat_q + PAIR_BEATS >= drift_long_last));
-  wire drift_gone = (drift_beat_q >= drift_last) | (drift_none_yet & (drift_beat_q + SHORT_BEATS >= drift_last));
+  wire drift_due = drift_beat_q >= drift_last;
+  wire drift_gone = drift_due | (drift_none_yet & (drift_beat_q + SHORT_BEATS >= drift_last));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,19 +130,33 @@ module crb_tr_drift (
     end
   end
 
+  // An 8-beat estimate adds the drifts of this pair and of the pair two
+  // before it, each from its partner 8 pairs before, which halves the noise
+  // of one 8-beat drift, and scales the sum as a 16-beat drift. Only the
+  // last pair may take its own drift alone, doubled.
   wire [ENTRY_W-1:0] drift_far = drift_history_q[(PAIR_BEATS-1)*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] drift_near = drift_history_q[(SHORT_BEATS-1)*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] drift_step = drift_history_q[ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] drift_step_near = drift_history_q[(SHORT_BEATS+1)*ENTRY_W+:ENTRY_W];
   wire drift_far_free = drift_far[CRB_TR_ANGLE_W];
-  wire drift_near_free = drift_near[CRB_TR_ANGLE_W] & ~drift_long_q;
+  wire drift_step_free = drift_step[CRB_TR_ANGLE_W] &
+      drift_step_near[CRB_TR_ANGLE_W] & ~drift_long_q;
+  wire drift_alone = ~drift_step_free & drift_due;
+  wire drift_near_free = drift_near[CRB_TR_ANGLE_W] & ~drift_long_q & (drift_step_free | drift_due);
 
   // END OF THE ESTIMATE
-  // The estimate completes on the first free pair with a free partner, the
-  // one 16 pairs before it if that is free. It ends without a value at the
-  // last pair, or as soon as no later pair can have a free partner.
+  // The estimate completes on the first free pair with free partners, over
+  // 16 beats if the pair 16 before it is free. It ends without a value at
+  // the last pair, or as soon as no later pair can have a free partner.
   wire drift_measure = drift_own & drift_free & (drift_far_free | drift_near_free);
   wire drift_measure_long = drift_far_free;
-  wire [CRB_TR_ANGLE_W-1:0] drift_reference = drift_measure_long ? drift_far[CRB_TR_ANGLE_W-1:0] :
+  wire [CRB_TR_ANGLE_W-1:0] drift_other = drift_alone ? drift_unapplied : drift_step[CRB_TR_ANGLE_W-1:0];
+  wire [CRB_TR_ANGLE_W-1:0] drift_other_near = drift_alone ? drift_near[CRB_TR_ANGLE_W-1:0] :
+      drift_step_near[CRB_TR_ANGLE_W-1:0];
+  wire [CRB_TR_ANGLE_W-1:0] drift_short_change = drift_other - drift_other_near -
       drift_near[CRB_TR_ANGLE_W-1:0];
+  wire [CRB_TR_ANGLE_W-1:0] drift_reference = drift_measure_long ? drift_far[CRB_TR_ANGLE_W-1:0] :
+      -drift_short_change;
 
   assign drift_apply = drift_measure;
   assign drift_quit  = drift_own & ~drift_measure & drift_gone;
@@ -158,8 +172,7 @@ module crb_tr_drift (
     drift_negated,
     {FREQ_SHIFT{1'b0}}
   };
-  wire [SCALED_W-1:0] drift_rate = drift_measure_long ? drift_scaled :
-      {drift_scaled[SCALED_W-2:0], 1'b0};
+  wire [SCALED_W-1:0] drift_rate = drift_scaled;
   wire drift_high = $signed(drift_rate) > $signed(FREQ_MAX);
   wire drift_low = $signed(drift_rate) < $signed(FREQ_MIN);
   /* verilator lint_off UNUSEDSIGNAL */
@@ -171,7 +184,7 @@ module crb_tr_drift (
     {(LEAD_W - CRB_TR_ANGLE_W) {drift_phase_change[CRB_TR_ANGLE_W-1]}}, drift_phase_change
   };
   wire [LEAD_W-1:0] drift_multiple = (drift_wide << 4) + (drift_wide << 3) + drift_wide;
-  wire [LEAD_W-1:0] drift_travel = drift_measure_long ? drift_multiple : (drift_multiple << 1);
+  wire [LEAD_W-1:0] drift_travel = drift_multiple;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LEAD_W-1:0] drift_ahead = $unsigned($signed(drift_travel) >>> LEAD_SHIFT);
   /* verilator lint_on UNUSEDSIGNAL */

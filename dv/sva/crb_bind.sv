@@ -281,7 +281,6 @@ bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (
     .clk(clk),
     .rst_n(rst_n),
     .drift_measure(drift_measure),
-    .drift_measure_long(drift_measure_long),
     .drift_phase_change(drift_phase_change),
     .drift_clamped(drift_clamped),
     .drift_lead(drift_lead)

@@ -3,7 +3,6 @@ module crb_tr_drift_sva (
     clk,
     rst_n,
     drift_measure,
-    drift_measure_long,
     drift_phase_change,
     drift_clamped,
     drift_lead
@@ -16,23 +15,23 @@ module crb_tr_drift_sva (
   input logic clk;
   input logic rst_n;
   input logic drift_measure;
-  input logic drift_measure_long;
   input logic [CRB_TR_ANGLE_W-1:0] drift_phase_change;
   input logic [CRB_FREQ_W:0] drift_clamped;
   input logic [CRB_TR_ANGLE_W-1:0] drift_lead;
 
-  // -d x 2^9 per 16 beats or -d x 2^10 per 8 beats, within the retimed limit
-  function automatic int freq_of(input logic [CRB_TR_ANGLE_W-1:0] change, input logic long_pair);
+  // -d x 2^9 for a drift over 16 beats, within the retimed limit. An
+  // 8-beat estimate sums two 8-beat drifts into one over 16.
+  function automatic int freq_of(input logic [CRB_TR_ANGLE_W-1:0] change);
     int rate;
-    rate = -int'($signed(change)) * (long_pair ? 512 : 1024);
+    rate = -int'($signed(change)) * 512;
     return (rate > FREQ_LIMIT) ? FREQ_LIMIT : (rate < -FREQ_LIMIT) ? -FREQ_LIMIT : rate;
   endfunction
 
   // Drift over the 12.5 clocks from the second pair to the new F,
-  // floor(25 d / 32), doubled for an 8-beat pair.
-  function automatic int lead_of(input logic [CRB_TR_ANGLE_W-1:0] change, input logic long_pair);
+  // floor(25 d / 32).
+  function automatic int lead_of(input logic [CRB_TR_ANGLE_W-1:0] change);
     int travel;
-    travel = 25 * int'($signed(change)) * (long_pair ? 1 : 2);
+    travel = 25 * int'($signed(change));
     return (travel >= 0) ? travel / 32 : -((-travel + 31) / 32);
   endfunction
 
@@ -44,12 +43,12 @@ module crb_tr_drift_sva (
 
   a_drift_freq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drift_measure |-> int'($signed(drift_clamped)) == freq_of(drift_phase_change, drift_measure_long));
+      drift_measure |-> int'($signed(drift_clamped)) == freq_of(drift_phase_change));
 
   a_drift_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
       drift_measure |->
-      int'(drift_lead) == angle_of(lead_of(drift_phase_change, drift_measure_long)));
+      int'(drift_lead) == angle_of(lead_of(drift_phase_change)));
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -198,7 +198,8 @@ module crb_tr_sva (
   // The first free pair makes the zero-phase-start move. The estimate is
   // made on the first free pair whose partner 16 pairs before is free or,
   // once no 16-beat estimate can land by beat TR_SWITCH / 8, whose partner
-  // 8 pairs before is. It ends without a value at the pair ending at beat
+  // 8 pairs before is free along with the pairs 2 and 10 before (at the
+  // last pair, the partner alone). It ends without a value at the pair ending at beat
   // TR_SWITCH / 8 - 1, or as soon as no later pair can be completed. Each
   // outcome follows its pair's angle, three clocks after the freeze of its
   // last beat arrives.
@@ -223,8 +224,9 @@ module crb_tr_sva (
   wire model_pair_free = model_beat_q && !model_done && !frc_freeze[CRB_FREEZE_TIMING] &&
       !model_freeze_q;
   wire model_none_yet = !model_have_free && !model_pair_free;
-  wire model_complete = model_pair_free &&
-      (model_history_q[2*GRID-1] || (!model_long && model_history_q[GRID-1]));
+  wire model_complete = model_pair_free && (model_history_q[2*GRID-1] || (!model_long &&
+      model_history_q[GRID-1] && ((model_history_q[GRID+1] && model_history_q[1]) ||
+      model_index_q >= model_last)));
   wire model_give_up = model_beat_q && !model_done && !model_complete &&
       (model_index_q >= model_last || (model_none_yet && model_index_q + GRID >= model_last));
   wire model_long_gone = model_beat_q && !model_done && (model_index_q >= model_long_last ||
