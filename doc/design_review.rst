@@ -982,3 +982,55 @@ listed known failures.
        keeps the seed.
      - ``make test-top`` (``retimed_seed_kept``, a listed known failure,
        and ``late_seed``).
+   * - 67
+     - A retimed pass without a seed with a timing freeze on the first
+       beat of every candidate pair (a full-scale sample every 8 beats
+       from *b* + 1, saturation freezing timing only) made no estimate.
+       *S* came two clocks after the last frozen pair, so acquisition saw
+       about five beats before ``TR_SWITCH``, and tracking started from
+       *F* = 0 at +-300 ppm and from the captured phase. Passes missed the
+       sync mark or delivered up to 459 wrong bits unerased. A defect over
+       the preamble freezes the pairs the same way.
+     - High (data loss and corruption on a retry)
+     - Every pair of adjacent beats from *b* + 1 on is measured, and its
+       phase without the applied phase is kept in a 16-entry history. The
+       first free pair makes the zero-phase-start move, and the estimate
+       completes on the first free pair whose partner 16 pairs before is
+       free, so a freeze moves the pairs by one beat instead of eight. The
+       spare and the candidate grid are gone. In
+       ``retimed_frozen_pairs`` every pass delivers every byte and 6 of 8
+       lock. The wrong bits left are those of the full-scale samples
+       themselves, which saturation does not erase with that mask. A
+       freeze that covers every possible partner still leaves *F* at 0
+       (``retimed_noseed_freeze`` at +500 ppm, 0.203 UI).
+     - ``make test-top`` (``retimed_frozen_pairs``,
+       ``retimed_spare_estimate``, ``retimed_half_frozen_pair``,
+       ``retimed_noseed_freeze`` and ``retimed_spare_fallback``, listed
+       for the phase half of the rule, and the first for its unerased
+       full-scale samples), ``a_drift_schedule``, ``a_drift_first_move``,
+       ``a_drift_quit_still`` and ``a_drift_freeze_drops`` in the timing
+       checker, mutants M084 to M086.
+   * - 68
+     - Retimed passes that estimated over 8 beats (a 256-symbol preamble
+       with ``TR_SWITCH`` 256, or ``TR_SWITCH`` 251 to 303) with
+       ``ZPS_EN`` clear, or from the spare, missed the sync mark reported
+       ``LOCKED`` or delivered wrong bits unerased at +-300 ppm. With
+       ``ZPS_EN`` clear no move was made before the second one, which
+       landed after ``TR_SWITCH``, so the first beats after it were
+       sampled at the captured phase. The single 8-beat drift doubled the
+       noise of each pair's phase in *F* (-60 to +36 where about -20 was
+       due on eight draws), and one such pass slipped a symbol.
+     - High (data loss and corruption on a retry)
+     - The first free pair moves the phase whether or not ``ZPS_EN`` is
+       set. An 8-beat estimate is made only when no 16-beat one can move
+       the phase by ``TR_SWITCH``, and adds the drifts of two pairs, which
+       halves the noise of one 8-beat drift. Only the last pair below
+       ``TR_SWITCH`` may use one drift, doubled. No pass of
+       ``retimed_short_estimate`` delivers a wrong bit or misses the mark,
+       and 26 of 32 lock. The 8-beat estimate is still about 1.4 times as
+       noisy as a 16-beat one, and 6 passes miss the phase half of the rule
+       (0.100 to 0.227 UI).
+     - ``make test-top`` (``retimed_short_estimate`` and
+       ``retimed_noseed_short_preamble``, listed for the phase half of the
+       rule), ``a_drift_freq`` and ``a_drift_lead`` in the estimate
+       checker.
