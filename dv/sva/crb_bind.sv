@@ -255,6 +255,7 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_loop_en(tr_loop_en),
     .tr_live_hold(tr_live_hold),
     .tr_sos(tr_sos),
+    .tr_post_run_q(tr_post_run_q),
     .tr_replay_q(tr_replay_q),
     .tr_retimed_q(tr_retimed_q),
     .tr_retimed_pass_q(tr_retimed_pass_q),

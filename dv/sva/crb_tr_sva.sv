@@ -17,6 +17,7 @@ module crb_tr_sva (
     tr_loop_en,
     tr_live_hold,
     tr_sos,
+    tr_post_run_q,
     tr_replay_q,
     tr_retimed_q,
     tr_retimed_pass_q,
@@ -63,6 +64,7 @@ module crb_tr_sva (
   input logic tr_loop_en;
   input logic tr_live_hold;
   input logic tr_sos;
+  input logic tr_post_run_q;
   input logic tr_replay_q;
   input logic tr_retimed_q;
   input logic tr_retimed_pass_q;
@@ -293,6 +295,11 @@ module crb_tr_sva (
   // frozen pair nor an estimate that ends without a value does.
   a_drift_first_move :
   assert property (@(posedge clk) disable iff (!rst_n) model_first_q[2] && !tr_sos |-> tr_move_result);
+
+  // The schedule starts from the second move, so the detector windows stay
+  // shut while the estimate is pending.
+  a_drift_no_window :
+  assert property (@(posedge clk) disable iff (!rst_n) drift_pending |-> !tr_post_run_q);
 
   a_drift_second_move :
   assert property (@(posedge clk) disable iff (!rst_n) model_apply_q[2] && !tr_sos |-> tr_move_result);
