@@ -1479,7 +1479,9 @@ For this tree we ran the following:
   ``MUTANT_ROWS`` set to M084 to M086 (3 killed). Because ``test-top``
   fails on those unlisted checks, the mutant run used a scratch copy of
   ``dv/tb/top.mk`` that listed them, so that the suite's baseline passed.
-  The runs above it predate the rebuilt estimate.
+  The same way, M070 to M073, M076 and M077 (5 killed, M072 survived) and,
+  after ``a_drift_no_window`` was added, M072 again (killed in
+  ``late_seed``). The runs above it predate the rebuilt estimate.
 - ``make synth`` on commit 7c26fd3, then ``make gls-reset`` and ``make
   gls-sector`` on its netlist (both passed), and the same three on commit
   6e9c7e1, the RTL before the changes to timing recovery and the replay
@@ -2043,9 +2045,14 @@ estimate runs, ``a_drift_first_move`` and ``a_drift_second_move`` assert
 the two moves, ``a_drift_quit_still`` asserts that an estimate that ends
 without a value makes no move, ``a_drift_freeze_drops`` asserts that a
 frozen pair never moves the phase, and ``a_drift_freq`` and
-``a_drift_lead`` recompute *F* and the lead. The results below give the
-last run of each row. M070, M071, M072, M073, M076 and M077 were run on the
-estimate before the rebuild, and M084 to M086 on the rebuilt one.
+``a_drift_lead`` recompute *F* and the lead. On the rebuilt estimate M072
+first survived the suite, because the pair stream holds the CORDIC, so a
+schedule started from the first move used no error before the second move
+restarted it. ``a_drift_no_window`` (the detector windows stay shut while
+the estimate is pending) was added and kills it. M070, M071, M073, M076 and
+M077 were run again on the rebuilt estimate and killed, and the check that
+the table names for them is the one of the earlier run. M084 to M086 were
+run on the rebuilt estimate only.
 
 .. list-table::
    :header-rows: 1
