@@ -1008,8 +1008,9 @@ listed known failures.
        ``retimed_noseed_freeze`` and ``retimed_spare_fallback``, listed
        for the phase half of the rule, and the first for its unerased
        full-scale samples), ``a_drift_schedule``, ``a_drift_first_move``,
-       ``a_drift_quit_still`` and ``a_drift_freeze_drops`` in the timing
-       checker, mutants M084 to M086.
+       ``a_drift_quit_still``, ``a_drift_no_window`` and
+       ``a_drift_freeze_drops`` in the timing checker, mutants M084 to
+       M086.
    * - 68
      - Retimed passes that estimated over 8 beats (a 256-symbol preamble
        with ``TR_SWITCH`` 256, or ``TR_SWITCH`` 251 to 303) with
