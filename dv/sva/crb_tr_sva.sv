@@ -209,6 +209,7 @@ module crb_tr_sva (
   logic model_long;
   logic model_done;
   logic model_have_free;
+  logic model_seen_frozen;
   logic model_freeze_q;
   logic model_beat_q;
   int model_index_q;
@@ -240,6 +241,7 @@ module crb_tr_sva (
       model_long <= 1'b0;
       model_done <= 1'b0;
       model_have_free <= 1'b0;
+      model_seen_frozen <= 1'b0;
       model_freeze_q <= 1'b0;
       model_beat_q <= 1'b0;
       model_index_q <= 0;
@@ -268,6 +270,7 @@ module crb_tr_sva (
         model_last <= switch_beats - 1;
         model_done <= 1'b0;
         model_have_free <= 1'b0;
+        model_seen_frozen <= 1'b0;
         model_beat_q <= 1'b0;
         model_history_q <= '0;
         model_first_q <= '0;
@@ -278,6 +281,7 @@ module crb_tr_sva (
         if (model_beat_q && !model_done) begin
           model_history_q <= {model_history_q[2*GRID-2:0], model_pair_free};
           if (model_pair_free) model_have_free <= 1'b1;
+          else model_seen_frozen <= 1'b1;
           if (model_complete || model_give_up) model_done <= 1'b1;
           if (model_long_gone) model_long <= 1'b0;
         end
@@ -306,6 +310,10 @@ module crb_tr_sva (
 
   a_drift_quit_still :
   assert property (@(posedge clk) disable iff (!rst_n) model_quit_q[2] && !tr_sos |-> !tr_move_result);
+
+  // An estimate made after a frozen pair, the case that moves the pairs on
+  c_drift_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n) model_complete && model_seen_frozen && !tr_sos);
 
   a_drift_freeze_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
