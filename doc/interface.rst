@@ -784,8 +784,8 @@ Coasting). The rules are as follows.
 - The last pair measured is *B* - 1. The estimate ends without a value
   there, or earlier at the first pair *e* with no free pair so far and
   *e* + 8 >= *B* - 1. *F* then stays at 0, no second move is made, and
-  *S* is clock *c0* + *e* + 5 for that last pair *e*, so the loop pulls in
-  the offset alone.
+  *S* is clock *c0* + *e* + 5 for the pair *e* at which it ends, so the
+  loop pulls in the offset alone.
 
 A retimed beat is interpolated at the value that ``tr_itp_phase`` had six
 clocks before the beat is at the front-end output. For each pair let
