@@ -969,20 +969,17 @@ The uncovered points fall into a few groups:
   frequency seed; in ``crb_frc_fault_span``, a merge of a run whose first
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
   already equals the locked one;
-- in ``crb_tr_drift``, the choice of the spare pair's frequency and aim,
-  which in that run only listed known failures reached.
+- ``crb_tr_drift`` as it stood at that run. The estimate has been rebuilt
+  since on a history of every pair, and its coverage has not been measured
+  on the new RTL.
 
-The cover point ``c_drift_fallback`` marks the estimate's fallback to the
-spare. ``retimed_spare_fallback`` and ``retimed_spare_estimate`` reach it
-and fail only the phase half of the replay lock rule, so their counters are
-kept. A ``make coverage`` run (``JOBS=2``) with the unlisted kinds of
+The cover point ``c_drift_fallback`` marks an estimate made after a frozen
+pair, which ``retimed_spare_fallback``, ``retimed_spare_estimate`` and
+``retimed_frozen_pairs`` reach on the rebuilt estimate. Its hits have not
+been counted on that RTL. Without the unlisted kinds of
 ``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
-``retimed_noseed_freeze`` added to ``TOP_KNOWN_FAIL`` on the command line
-hit it 26 times (6 in ``retimed_spare_fallback``, 16 in
-``retimed_spare_estimate`` and 4 in ``retimed_noseed_freeze``), hit all 59
-cover points and left no line or branch of ``crb_tr_drift`` uncovered.
-Without that addition ``make coverage`` fails in its top-level run on those
-three tests, as ``make test-top`` does.
+``retimed_noseed_freeze`` in ``TOP_KNOWN_FAIL``, ``make coverage`` fails in
+its top-level run on those three tests, as ``make test-top`` does.
 
 The figures above are those of the CI run. They supersede an earlier run
 of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
@@ -1006,7 +1003,9 @@ failed on the RTL before it, except ``spans_follow_79``,
 their data there too, ``retimed_noseed_ends_early``, which passed on
 the RTL before the preamble fit and freeze rules of the frequency
 estimate, and ``retimed_half_frozen_pair``, which was added to catch
-mutant M075 and passes on the current RTL. The tests that are listed known failures have no fix yet and
+mutant M075 and passed on the estimate over the grid of candidates. On the
+rebuilt estimate it is a listed known failure for the phase half of the
+lock rule. The tests that are listed known failures have no fix yet and
 still fail.
 
 .. list-table::
@@ -1181,8 +1180,8 @@ still fail.
        dropout kind.
    * - ``retimed_spare_fallback``
      - The second-pair freeze of ``retimed_noseed_freeze`` at small
-       offsets, so that the estimate is made from the spare (*b* + 9 and
-       *b* + 10) over 8 beats. Six passes with start phases, noise and data
+       offsets, so that the pair 16 beats after the first free pair is
+       frozen and the estimate completes on a later pair. Six passes with start phases, noise and data
        of their own, two each at 0, +200 and -200 ppm, one of each pair
        frozen through the span and one through the pass's own dropout
        fault, all with ``ZPS_EN`` set. The checks are those of
@@ -1597,6 +1596,17 @@ For this tree we ran the following:
 - ``make mutants`` with ``MUTANT_ROWS`` set to M081 to M083 (3 killed) and
   to M070 to M074, M076, M077, M079 and M080 on the final estimate (9
   killed), and ``make lint``.
+- After the estimate was rebuilt on a history of every pair, ``make
+  test-top`` (115 passed and 10 listed known failures, and
+  ``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
+  ``retimed_noseed_freeze`` failed on their status and erasure checks,
+  which are not listed), ``make lint``, and ``make mutants`` with
+  ``MUTANT_ROWS`` set to M084 to M086 (3 killed). Because ``test-top``
+  fails on those unlisted checks, the mutant run used a scratch copy of
+  ``dv/tb/top.mk`` that listed them, so that the suite's baseline passed.
+  The same way, M070 to M073, M076 and M077 (5 killed, M072 survived) and,
+  after ``a_drift_no_window`` was added, M072 again (killed in
+  ``late_seed``). The runs above it predate the rebuilt estimate.
 - ``make synth`` on commit 7c26fd3, then ``make gls-reset`` and ``make
   gls-sector`` on its netlist (both passed), and the same three on commit
   6e9c7e1, the RTL before the changes to timing recovery and the replay
@@ -2023,11 +2033,12 @@ half.
      - 0
 
 Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left
-with its line, so the table now holds 73 rows, 45 of them in control logic,
-with 17 rows (11 in control logic) in ``crb_tr``. The CI run of Release runs
-ran all 73: 69 killed, M033 and M037 proved equivalent, and M004 and M075
-waived. M075 has since been killed by ``retimed_half_frozen_pair`` (below),
-so M004 is the only waived row.
+with its line. The CI run of Release runs ran those 73 rows: 69 killed,
+M033 and M037 proved equivalent, and M004 and M075 waived. The rebuilt
+estimate then removed the lines of M074, M075, M079 and M080, and M084 to
+M086 were added, so the table now holds 72 rows, 44 of them in control
+logic, with 16 rows (10 in control logic) in ``crb_tr``, and M004 is the
+only waived row. No CI run has covered all 72 yet.
 
 The rows that are not killed:
 
@@ -2230,25 +2241,27 @@ first survived the whole suite, and three checks were added to
 replay phase at once).
 
 The estimate was then rewritten for the grid of candidate pairs, the 8-beat
-distance and the spare. The line of M078 went with it, so its row left the
-table. ``DRIFT_BEATS`` (M071) now sets the grid through the drift unit's
-``PAIR_BEATS``, and ``tr_drift_wait`` (M072) also selects the measured pair.
-M079 and M080 were added by hand on the second move's aim and the pair
-grid. The checkers follow the new rule: ``a_drift_schedule`` keeps its own
-pair schedule and asserts when the estimate runs, ``a_drift_second_move``
-and ``a_drift_fallback`` assert the second move and the move from the
-spare, ``a_drift_freeze_drops`` asserts that a frozen pair never moves the
-phase, and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the
-lead. The results below are from ``make mutants`` with these ten rows on
-the rewritten RTL, apart from M075. That row survived while the only tests
-that froze a measured pair froze both of its beats. ``retimed_half_frozen_pair``
-freezes one beat of the first candidate, and with M075 that pair is used,
-so ``a_drift_freeze_drops`` fires. ``make mutants`` with
-``MUTANT_ROWS=M075`` reported it killed in a run whose ``TOP_KNOWN_FAIL``
-was given on the command line with the unlisted kinds of
-``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
-``retimed_noseed_freeze`` added, because the ``test-top`` baseline fails on
-those three otherwise.
+distance and the spare, and later rebuilt on a history of every pair of
+adjacent beats. The lines of M074, M075, M078, M079 and M080 went with
+these changes, so their rows left the table. ``DRIFT_BEATS`` (M071) now sets
+the 16-beat distance and the history depth through the drift unit's
+``PAIR_BEATS``, and ``tr_drift_wait`` (M072) also selects the streamed
+pairs. M084 to M086 were added by hand on the drift, the second move's aim
+and the choice of 8 beats. The checkers follow the rule:
+``a_drift_schedule`` keeps its own pair history and asserts when the
+estimate runs, ``a_drift_first_move`` and ``a_drift_second_move`` assert
+the two moves, ``a_drift_quit_still`` asserts that an estimate that ends
+without a value makes no move, ``a_drift_freeze_drops`` asserts that a
+frozen pair never moves the phase, and ``a_drift_freq`` and
+``a_drift_lead`` recompute *F* and the lead. On the rebuilt estimate M072
+first survived the suite, because the pair stream holds the CORDIC, so a
+schedule started from the first move used no error before the second move
+restarted it. ``a_drift_no_window`` (the detector windows stay shut while
+the estimate is pending) was added and kills it. M070, M071, M073, M076 and
+M077 were run again on the rebuilt estimate and killed, and the check that
+the table names for them is the one of the earlier run. M084 to M086 were
+run on the rebuilt estimate only. M075 was killed on the estimate over the
+grid of candidates by ``retimed_half_frozen_pair`` before its line went.
 
 .. list-table::
    :header-rows: 1
@@ -2279,16 +2292,6 @@ those three otherwise.
      - phase lead of the second move with the wrong sign
      - ``test-top``
      - killed in ``retimed_noseed_ends_early``
-   * - M074
-     - ``crb_tr_drift.v`` 237
-     - applied phase added to the drift instead of taken off
-     - ``test-top``
-     - killed in ``retimed_noseed_ends_early``
-   * - M075
-     - ``crb_tr_drift.v`` 93
-     - pair dropped only when both of its beats are frozen
-     - ``test-top``
-     - killed in ``retimed_half_frozen_pair``, ``a_drift_freeze_drops``
    * - M076
      - ``crb_tr.v`` 223
      - fit to ``TR_SWITCH`` inverted
@@ -2299,16 +2302,6 @@ those three otherwise.
      - a pass with ``ZPS_EN`` set taken for one that makes no move
      - ``test-top``
      - killed in ``retimed_six_defects``
-   * - M079
-     - ``crb_tr_drift.v`` 271
-     - applied phase added to the second move's aim instead of taken off
-     - ``retimed_noseed_ends_early``
-     - killed
-   * - M080
-     - ``crb_tr_drift.v`` 154
-     - candidate pairs 16 beats apart instead of 8
-     - ``retimed_slip_short_pad``
-     - killed, ``a_drift_second_move``
    * - M081
      - ``crb_tr.v`` 575
      - accumulator loaded with ``TR_PHASE`` when ``ZPS_EN`` is set
@@ -2324,6 +2317,21 @@ those three otherwise.
      - RELEASE in the clock a capture completes ignored
      - ``release_at_capture_end``
      - killed, ``a_release_at_take``
+   * - M084
+     - ``crb_tr_drift.v`` 165
+     - partner's phase added to the drift instead of taken off
+     - ``retimed_noseed_zps_off``
+     - killed, status check of the test
+   * - M085
+     - ``crb_tr_drift.v`` 197
+     - lead taken off the second move's aim instead of added
+     - ``retimed_noseed_zps_off``
+     - killed, preamble decisions of the lock rule
+   * - M086
+     - ``crb_tr_drift.v`` 143
+     - 8-beat estimate allowed only while a 16-beat one can still land
+     - ``retimed_noseed_zps_off``
+     - killed, ``a_drift_second_move``
 
 With 16 beats between the pairs kept for a second move that lands before
 ``TR_SWITCH``, ``retimed_slip_short_pad`` estimates over 8 beats and no

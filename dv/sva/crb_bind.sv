@@ -256,6 +256,7 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_loop_en(tr_loop_en),
     .tr_live_hold(tr_live_hold),
     .tr_sos(tr_sos),
+    .tr_post_run_q(tr_post_run_q),
     .tr_replay_q(tr_replay_q),
     .tr_retimed_q(tr_retimed_q),
     .tr_retimed_pass_q(tr_retimed_pass_q),
@@ -283,10 +284,8 @@ bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (
     .clk(clk),
     .rst_n(rst_n),
     .drift_measure(drift_measure),
-    .drift_measure_long(drift_measure_long),
     .drift_phase_change(drift_phase_change),
     .drift_clamped(drift_clamped),
-    .drift_measure_spare(drift_measure_spare),
     .drift_lead(drift_lead)
 );
 
