@@ -1411,9 +1411,13 @@ The tail does not change the state, the status queue or the commands.
   its sector's last beat. Its tail is written after that, while the sector
   is held, locked or waiting. ``CTRL.CAPTURE_EN`` is sampled only when a
   capture starts, so clearing it does not stop a tail.
-- A capture discarded while it waits (the held sector locked) loses its
-  tail with it, and the word being written is dropped. A capture discarded
-  while it shares the tail of the sector before leaves that tail running.
+- A discarded capture loses its own tail, and the tail of the sector
+  before runs to its end (beat *N* + *T* - 1). The word that a waiting
+  capture is writing at the discard is dropped unless it holds a beat of
+  that earlier tail. Such a word is closed with the beat of the discard
+  clock, as is the open word of a running capture discarded after the
+  earlier tail ended inside it. The beats of a closed word past the earlier
+  tail are stale, and no pass reads them.
 - A pending replay starts only once no tail is being written. The minimum
   gap, the drained rule and the status of the sector come later than the
   longest tail (31 clocks), so this never delays a pass.
@@ -2500,9 +2504,10 @@ Races and their outcomes
        in the slot the tail has reached and the shared beats belong to both.
    * - The held sector locks, or a capture is discarded, while a tail is
        written
-     - A tail of the held sector runs on. The tail of a discarded waiting
-       capture stops, and a discarded capture that shares an earlier tail
-       leaves that tail running.
+     - A tail of the held sector runs to its end, also where a discarded
+       capture shares it. The tail of a discarded waiting capture stops,
+       and its last word is kept or dropped as given under Captures and
+       overflow.
    * - A tail write and a pending replay
      - The replay starts only after the tail's last write.
    * - ``rst_n`` during a tail
