@@ -1745,6 +1745,29 @@ a given number of clocks after ``frc_pass_start``.
        arrives with its beat 5,087 must be rejected with ``BUF_ERR.TAG``.
        Two cases of A alone bound that point: a LOCK with beat 5,063 is
        accepted and one with beat 5,087 is rejected.
+   * - ``tail_discard_sweep``
+     - Written by ``dv/tb/gen_tailsweep.py``. From reset, a 6-byte sector
+       A (77 beats with a 512-symbol preamble, a track at 0 ppm) is
+       captured from slot 0 with ``CAPT_TAIL`` = 31 or 20 and no
+       auto-lock, and B of 1 to 3 beats follows at the minimum gap inside
+       A's tail and waits. A LOCK or REPLAY of A, in turn, has its access
+       phase in *c0* + 3 to *c0* + 43 of B, so B is discarded before,
+       across and after the end of A's tail and of its own. B must post a
+       sync miss, ``BUF_ERR`` must stay 0 and the buffer must stay Locked
+       with A's tag. A's held or retimed pass (``ALT_TR_MODE`` 0 or 1) must
+       deliver every byte with no erasure and post its status. After A is
+       released, a capture from the next word that the rule under Captures
+       and overflow gives must reach A's first word, which a LOCK of A
+       shows, in turn accepted 3 beats before that reach or rejected with
+       ``BUF_ERR.TAG`` 8 beats after it. The discard is taken to act on
+       the beat of B that enters the front end in the clock after the
+       access phase. Two cases of A alone per tail check both probes
+       first. There are 492 discard cases. The specification does not
+       place the reach among the five beats of a word, so a next word one
+       off is caught on one side only (one word late by the early LOCK if
+       the reach comes with the word's first beat, one word early by the
+       late LOCK if it comes with the word's write), and one case checks
+       one side. Two words off is always caught.
    * - ``drift_cut_late``
      - Eight retimed passes without a seed of 64-byte captures taken with
        the live loop off at -300 and +300 ppm (512-symbol preamble,

@@ -1335,6 +1335,10 @@ import gen_trfreeze  # noqa: E402
 
 gen_trfreeze.register(globals())
 
+import gen_tailsweep  # noqa: E402
+
+gen_tailsweep.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
