@@ -7,9 +7,8 @@ TOP_TESTS += tail_discard_sweep
 # rule under Captures and overflow gives when B is discarded after the end
 # of A's tail, in a word that holds none of it, and no later than B's last
 # tail beat. The LOCK of A 3 beats before the expected reach is then
-# rejected with BUF_ERR.TAG (39 cases at both tails and in both modes). It
-# fits the word being written at the discard being kept, or the discard
-# acting 5 beats after the beat that enters the front end in the clock
-# after the command's access phase. The cases with the late LOCK cannot
-# see a later start. Every pass of A delivers every byte.
+# rejected with BUF_ERR.TAG (39 cases at both tails and in both modes).
+# That start is what keeping the word being written at the discard gives.
+# The cases with the late LOCK cannot see a later start. Every pass of A
+# delivers every byte.
 TOP_KNOWN_FAIL += tail_discard_sweep:apb
