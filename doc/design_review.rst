@@ -1067,17 +1067,20 @@ listed known failures.
        completes on the first free pair whose partner 16 pairs before is
        free, so a freeze moves the pairs by one beat instead of eight. The
        spare and the candidate grid are gone. In
-       ``retimed_frozen_pairs`` every pass delivers every byte and 6 of 8
-       lock. The wrong bits left are those of the full-scale samples
-       themselves, which saturation does not erase with that mask. A
+       ``retimed_frozen_pairs``, where each full-scale sample is clipped at
+       the rail of its own sign, 7 of 8 passes deliver every byte and a
+       different 7 lock. The wrong bits left that the testbench names lie
+       at the clipped samples, which saturation does not erase with that
+       mask. One pass misses the sync mark, one of whose symbols is
+       clipped in every pass. A
        freeze that covers every possible partner still leaves *F* at 0
        (``retimed_noseed_freeze`` at +500 ppm, 0.203 UI).
      - ``make test-top`` (``retimed_frozen_pairs``,
        ``retimed_spare_estimate``, ``retimed_half_frozen_pair``,
        ``retimed_noseed_freeze`` and ``retimed_spare_fallback``, listed
-       for the phase half of the rule, and the first for its unerased
-       full-scale samples), ``a_drift_schedule``, ``a_drift_first_move``,
-       ``a_drift_quit_still``, ``a_drift_no_window`` and
+       for the phase half of the rule, and the first also for its
+       unerased clipped samples and its missed mark),
+       ``a_drift_schedule``, ``a_drift_first_move``, ``a_drift_quit_still``, ``a_drift_no_window`` and
        ``a_drift_freeze_drops`` in the timing checker, mutants M084 to
        M086.
    * - 68

@@ -302,8 +302,9 @@ offset.
        (``head_channel.py``) beat by beat, with the word held, for a
        Lorentzian sector with phase and frequency offsets, gain error,
        high-pass corner, DC offset, noise, a thermal asperity, a dropout, an
-       overdrive and a phase disturbance, and for a sector through the
-       {1.0, 0.4, -0.1} symbol response
+       overdrive, a phase disturbance and samples clipped at the rail of
+       their own sign, and for a sector through the {1.0, 0.4, -0.1}
+       symbol response
    * - ``lock_target``
      - lock target: 20 sectors from +0.5 and -0.5 UI at +200 and -200 ppm,
        five seeds each, 512 preamble symbols and 512 data bytes, so that an
@@ -1263,11 +1264,13 @@ still fail.
      - Captures with ``TR_CTRL`` = 0 (slew beat 16) and replays with
        ``TR_CTRL`` = 1, ``ALT_TR_MODE`` = 1 and ``TR_SWITCH`` 0x180 on the
        loop channel with 0.6 codes of noise, 512-byte sectors, a
-       512-symbol preamble and 64 symbols of pad. Lane 3 is at full scale
-       on beat 17 and every eighth beat after it, and ``FLT_SAT`` 0x0101,
-       ``FLT_MASK`` 0x1E1F1F01 and ``FLT_HOLDOFF`` 0 make saturation
-       freeze timing alone on those beats, so every candidate pair and the
-       spare have a frozen beat. The other fault settings are at reset.
+       512-symbol preamble and 64 symbols of pad. Lane 3 is clipped at the
+       full-scale rail of its own sign (+31 where the unclipped sample is
+       at or above 0, -32 below) on beat 17 and every eighth beat after
+       it, and ``FLT_SAT`` 0x0101, ``FLT_MASK`` 0x1E1F1F01 and
+       ``FLT_HOLDOFF`` 0 make saturation freeze timing alone on those
+       beats, so every candidate pair and the spare have a frozen beat.
+       The other fault settings are at reset.
        Four passes each at -300 and +300 ppm, with start phases within
        0.4 UI either way, must deliver every byte with no erasure, meet
        ``XRPLLOCK`` from ``TR_SWITCH`` on and post ``LOCKED`` with the
@@ -1282,14 +1285,15 @@ still fail.
        without the saturation kind. Where the preamble ends at
        ``TR_SWITCH``, ``XRPLLOCK`` judges the phase half alone.
    * - ``retimed_spare_estimate``
-     - The same with ``TR_SWITCH`` 0x180 and lane 3 at full scale on beats
-       33 and 34, so that the second pair is frozen and the estimate comes
-       from the spare. Sixteen passes at +300 ppm.
+     - The same with ``TR_SWITCH`` 0x180 and lane 3 clipped at the rail of
+       its own sign on beats 33 and 34, so that the second pair is frozen
+       and the estimate comes from the spare. Sixteen passes at +300 ppm.
    * - ``retimed_half_frozen_pair``
-     - The same with ``TR_SWITCH`` 440 and lane 3 at full scale on beat 17
-       or on beat 18 alone. The first candidate has one frozen beat and is
-       dropped, and the estimate is made over 16 beats from the second.
-       Two passes each at -300 and +300 ppm for each beat.
+     - The same with ``TR_SWITCH`` 440 and lane 3 clipped at the rail of
+       its own sign on beat 17 or on beat 18 alone. The first candidate has
+       one frozen beat and is dropped, and the estimate is made over 16
+       beats from the second. Two passes each at -300 and +300 ppm for each
+       beat.
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a

@@ -109,11 +109,11 @@ class HeadChannel:
                 total += level
         return total
 
-    def forced_code(self, n, code):
+    def forced_code(self, n, code, value):
         result = code
-        for kind, first, last, a, b in self.events:
+        for kind, first, last, _, b in self.events:
             if kind == EVENT_CODE and first <= n <= last and (n - first) % max(int(b), 1) == 0:
-                result = int(a)
+                result = ADC_MAX if value >= 0.0 else ADC_MIN
         return result
 
     def codes(self, beats, steps=0):
@@ -139,9 +139,9 @@ class HeadChannel:
                     code = int(math.floor(value + 0.5))
                 fraction = value + 0.5 - math.floor(value + 0.5)
                 near[index, lane] = fraction < TIE_MARGIN or fraction > 1.0 - TIE_MARGIN
-                forced = self.forced_code(n, code)
+                forced = self.forced_code(n, code, value)
                 if forced != code:
                     code = forced
-                    near[index, lane] = False
+                    near[index, lane] = abs(value) < TIE_MARGIN
                 out[index, lane] = code
         return out, near

@@ -12,7 +12,7 @@ package crb_head_pkg;
   localparam int EVENT_GAIN = 0;  // amplitude times a over [first, last]
   localparam int EVENT_PHASE = 1;  // phase ramps by a UI over [first, last], then holds
   localparam int EVENT_ASPERITY = 2;  // baseline of a codes from first, rise of b symbols
-  localparam int EVENT_CODE = 3;  // code a on every b-th sample of [first, last]
+  localparam int EVENT_CODE = 3;  // full scale on every b-th sample of [first, last]
 
   function automatic real magnitude(input real value);
     return value < 0.0 ? -value : value;
@@ -207,14 +207,15 @@ package crb_head_pkg;
     endfunction
 
     // The noise is drawn for a forced sample too, so the other samples keep
-    // their noise.
-    function automatic int forced_code(input int n, input int code);
+    // their noise. A forced sample clips at the rail on the side of its own
+    // unclipped value, as an overdriven ADC does.
+    function automatic int forced_code(input int n, input int code, input real value);
       int result;
       result = code;
       foreach (event_kind[e]) begin
         if (event_kind[e] == EVENT_CODE && n >= event_first[e] && n <= event_last[e]
             && (n - event_first[e]) % ((int'(event_b[e]) < 1) ? 1 : int'(event_b[e])) == 0) begin
-          result = int'(event_a[e]);
+          result = (value >= 0.0) ? ADC_MAX : ADC_MIN;
         end
       end
       return result;
@@ -255,7 +256,7 @@ package crb_head_pkg;
         if (value >= real'(ADC_MAX) + 0.5) code = ADC_MAX;
         else if (value < real'(ADC_MIN) - 0.5) code = ADC_MIN;
         else code = $rtoi($floor(value + 0.5));
-        code = forced_code(n, code);
+        code = forced_code(n, code, value);
         codes[lane*ADC_W+:ADC_W] = ADC_W'(code);
       end
       played.push_back(codes);

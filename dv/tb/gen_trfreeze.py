@@ -66,10 +66,11 @@ def common_setup(stim):
 
 
 def full_scale(first_beat, last_beat, period_beats):
-    """Lane FULL_SCALE_LANE at full scale on every period_beats-th beat of a range."""
+    """Lane FULL_SCALE_LANE clipped at the rail of its own sign on every
+    period_beats-th beat of a range."""
     first = cm.LANES * first_beat + FULL_SCALE_LANE
     last = cm.LANES * last_beat + FULL_SCALE_LANE
-    return (gl.EVENT_CODE, first, last, float(gl.hc.ADC_MAX), float(cm.LANES * period_beats))
+    return (gl.EVENT_CODE, first, last, 0.0, float(cm.LANES * period_beats))
 
 
 def common_sector(rng, name, ppm, phase, preamble, switch, events=()):

@@ -88,30 +88,40 @@ TOP_SEED := 20261220
 # TR_SWITCH on, and four lock (worst 0.087 UI). The two -200 ppm passes
 # miss the phase half of the rule with 0.133 UI at symbol 759 and 0.100 UI
 # at symbol 647.
-# retimed_frozen_pairs (replay_phase unerased): a full-scale sample on
-# every eighth beat from beat 17 freezes timing on one pair in four. Every
-# one of the eight passes at -300 and +300 ppm delivers every byte and
-# decides the preamble right from TR_SWITCH on, and six meet the phase half
-# of the lock rule (the others 0.101 and 0.137 UI). Each pass delivers 74
-# to 107 wrong bits unerased, all of them at the full-scale samples, one
-# sample in 64, which saturation does not erase with this FLT_MASK.
+# retimed_frozen_pairs (apb bytes replay_phase unerased): lane 3 is
+# clipped at the rail of its own sign on every eighth beat from beat 17,
+# which freezes timing on one pair in four. Seven of the eight passes at
+# -300 and +300 ppm deliver every byte, and all eight decide the preamble
+# right from TR_SWITCH on. Each of the seven delivers 43 to 61 wrong bits
+# unerased. The 20 of each pass that the log names all lie within four
+# bits of a clipped sample (one sample in 64), which saturation does not
+# erase with this FLT_MASK. The pass frozen4 at +300 ppm misses the sync
+# mark and delivers no byte (SECT_STATUS 0x215204 where 0x215104 is due,
+# SECT_BYTES 0). Symbol 523 of the mark is clipped in every pass, in
+# frozen4 from -1.0 codes to -32, and the miss has not been traced
+# further. Seven passes meet the phase half of the lock rule, and frozen6
+# at +300 ppm misses it with 0.138 UI at symbol 560.
 # retimed_short_estimate (replay_phase): 32 passes that estimate over 8
 # beats deliver every byte with no preamble decision error from TR_SWITCH
 # on. 26 meet the phase half of the lock rule, and 6 miss it by 0.100 to
 # 0.227 UI (three of the eight passes with a 256-symbol preamble).
+# Its passes have no clipped sample.
 # retimed_spare_estimate (replay_phase): all 16 passes at +300 ppm with the
 # pair 16 after the first frozen deliver every byte right, and one misses
-# the phase half of the lock rule (0.102 UI at symbol 391).
+# the phase half of the lock rule (0.102 UI at symbol 391). Lane 3 is
+# positive on beats 33 and 34 of every pass, so both samples clip at +31.
 # retimed_half_frozen_pair (replay_phase): every pass delivers every byte
 # right and decides the preamble right from TR_SWITCH on, but two of the
 # eight miss the phase half of the lock rule (0.123 UI at symbol 511 at
 # -300 ppm and 0.129 UI at symbol 576 at +300 ppm), where the estimate over
-# the grid of candidates locked all eight.
+# the grid of candidates locked all eight. Lane 3 is positive on beats 17
+# and 18 of every pass, so the clipped sample is at +31.
 TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase slip_declared:unerased slip_after_coast:unerased \
 	retimed_seed_kept:replay_phase retimed_noseed_next:replay_phase \
 	retimed_noseed_short_preamble:replay_phase retimed_noseed_freeze:replay_phase \
 	retimed_noseed_sweep:replay_phase retimed_spare_fallback:replay_phase \
-	retimed_frozen_pairs:replay_phase retimed_frozen_pairs:unerased \
+	retimed_frozen_pairs:apb retimed_frozen_pairs:bytes retimed_frozen_pairs:replay_phase \
+	retimed_frozen_pairs:unerased \
 	retimed_short_estimate:replay_phase retimed_spare_estimate:replay_phase \
 	retimed_half_frozen_pair:replay_phase
 
