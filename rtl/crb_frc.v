@@ -55,6 +55,7 @@ module crb_frc (
     frc_rpl_fullscale,
     frc_sb,
     frc_beat_fault,
+    frc_lol_erase,
     frc_freeze,
     frc_ta_mode,
     frc_preempt,
@@ -157,6 +158,7 @@ module crb_frc (
   output reg [CRB_LANES-1:0] frc_rpl_fullscale;
   output wire [CRB_SB_W-1:0] frc_sb;
   output wire frc_beat_fault;
+  output wire frc_lol_erase;
   output wire [CRB_FREEZE_W-1:0] frc_freeze;
   output wire frc_ta_mode;
   output wire frc_preempt;
@@ -269,6 +271,7 @@ module crb_frc (
       .tr_lol(tr_lol),
       .sync_done(sync_done),
       .frc_beat_fault(frc_beat_fault),
+      .frc_lol_erase(frc_lol_erase),
       .frc_freeze(frc_freeze),
       .frc_ta_mode(frc_ta_mode),
       .frc_fault_kinds(flt_kinds),

@@ -23,6 +23,7 @@ module crb_frc_fault (
     tr_lol,
     sync_done,
     frc_beat_fault,
+    frc_lol_erase,
     frc_freeze,
     frc_ta_mode,
     frc_fault_kinds,
@@ -95,6 +96,7 @@ module crb_frc_fault (
   input wire tr_lol;
   input wire sync_done;
   output wire frc_beat_fault;
+  output wire frc_lol_erase;  // declaration, aligned with its beat at the main detector input
   output reg [CRB_FREEZE_W-1:0] frc_freeze;
   output reg frc_ta_mode;
   output wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
@@ -350,6 +352,29 @@ module crb_frc_fault (
   wire frc_flt_any = (|frc_flt_active) | frc_flt_span;
 
   assign frc_beat_fault = (|frc_flt_erase) | frc_flt_span;
+
+  // ERASURE BEHIND A DECLARATION
+  // The beat at the front-end output in the clock of a declaration is the
+  // first one the fault flags. The main detector also erases the beats of
+  // the sector ahead of it, so the pulse is delayed by the equalizer latency
+  // to reach the detector input with that beat.
+  reg frc_lol_prev_q;  // tr_lol in the clock before
+  reg [CRB_EQ_LATENCY-1:0] frc_lol_line;
+
+  wire frc_lol_erase_en = frc_cfg_mask_q[CRB_FAULT_LOL*MASK_STRIDE+CRB_FLT_MASK_ERASE];
+  wire frc_lol_declare = tr_lol & ~frc_lol_prev_q & frc_lol_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_lol_prev_q <= 1'b0;
+      frc_lol_line   <= {CRB_EQ_LATENCY{1'b0}};
+    end else begin
+      frc_lol_prev_q <= tr_lol;
+      frc_lol_line   <= {frc_lol_line[CRB_EQ_LATENCY-2:0], frc_lol_declare & frc_lol_erase_en};
+    end
+  end
+
+  assign frc_lol_erase = frc_lol_line[CRB_EQ_LATENCY-1];
 
   // HOLDOFF
   // Masks gathered since the last beat with no fault stay frozen until the

@@ -133,6 +133,7 @@ module crb_rdc (
   wire [CRB_LIVE_PHASE_W-1:0] frc_slew_live;
   wire [CRB_SB_W-1:0] frc_sb;
   wire frc_beat_fault;
+  wire frc_lol_erase;
   wire [CRB_FREEZE_W-1:0] frc_freeze;
   wire frc_ta_mode;
   wire frc_preempt;
@@ -408,6 +409,7 @@ module crb_rdc (
       .frc_rpl_fullscale(frc_rpl_fullscale),
       .frc_sb(frc_sb),
       .frc_beat_fault(frc_beat_fault),
+      .frc_lol_erase(frc_lol_erase),
       .frc_freeze(frc_freeze),
       .frc_ta_mode(frc_ta_mode),
       .frc_preempt(frc_preempt),
@@ -597,6 +599,7 @@ module crb_rdc (
       .rst_n(rst_sync_n),
       .eq_data(eq_data),
       .eq_sb(eq_sb),
+      .frc_lol_erase(frc_lol_erase),
       .regs_eq_target(regs_eq_target),
       .regs_vit_mask(regs_vit_mask),
       .regs_vit_bm_shift(regs_vit_bm_shift),

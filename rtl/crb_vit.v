@@ -6,6 +6,7 @@ module crb_vit #(
     rst_n,
     eq_data,
     eq_sb,
+    frc_lol_erase,
     regs_eq_target,
     regs_vit_mask,
     regs_vit_bm_shift,
@@ -40,6 +41,7 @@ module crb_vit #(
   input wire rst_n;
   input wire [CRB_EQ_BUS_W-1:0] eq_data;
   input wire [CRB_SB_W-1:0] eq_sb;
+  input wire frc_lol_erase;  // loss of lock declared with this beat at the front-end output
   input wire [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target;
   input wire [CRB_VIT_MASK_W-1:0] regs_vit_mask;
   input wire [CRB_VIT_SHIFT_W-1:0] regs_vit_bm_shift;
@@ -57,6 +59,7 @@ module crb_vit #(
   // INPUT REGISTER
   reg [CRB_EQ_BUS_W-1:0] vit_y_s1;
   reg [CRB_SB_W-1:0] vit_sb_s1;
+  reg vit_lol_s1;
 
   always @(posedge clk) begin
     vit_y_s1 <= eq_data;
@@ -64,9 +67,11 @@ module crb_vit #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vit_sb_s1 <= {CRB_SB_W{1'b0}};
+      vit_sb_s1  <= {CRB_SB_W{1'b0}};
+      vit_lol_s1 <= 1'b0;
     end else begin
-      vit_sb_s1 <= eq_sb;
+      vit_sb_s1  <= eq_sb;
+      vit_lol_s1 <= frc_lol_erase;
     end
   end
 
@@ -203,6 +208,7 @@ module crb_vit #(
       .rst_n        (rst_n),
       .vit_sb_s1    (vit_sb_s1),
       .vit_index_s1 (vit_index_s1),
+      .vit_lol_s1   (vit_lol_s1),
       .vit_guard    (vit_guard_q),
       .vit_sb_dly   (vit_sb_dly),
       .vit_erase_dly(vit_erase_dly)

@@ -8,6 +8,7 @@ LANES = 8
 ADC_MIN = -32
 ADC_MAX = 31
 MIN_GAP = 8
+LOL_REACH = 65  # beats ahead of a loss-of-lock declaration that it erases
 TAG_MOD = 256
 BM_MAX = 255
 PM_MOD = 4096
@@ -563,12 +564,30 @@ def erasure_beats(fault, guard):
     return np.convolve(fault, window)[guard : guard + len(fault)] > 0
 
 
-def vit_stream(eq_data, eq_sb, settings):
+def lol_erasure(sectors, lol, length):
+    """Per-beat erasure from loss-of-lock declarations at the detector input.
+
+    A declaration that arrives with input beat i belongs to the newest sector
+    that started before i, and erases its beats from i - LOL_REACH to i - 1.
+    """
+    erase = np.zeros(length, dtype=bool)
+    firsts = [first for first, _ in sectors]
+    for i in np.flatnonzero(np.asarray(lol, dtype=bool)).tolist():
+        k = int(np.searchsorted(firsts, i)) - 1
+        if k < 0:
+            continue
+        first, last = sectors[k]
+        erase[max(first, i - LOL_REACH) : min(last, i - 1) + 1] = True
+    return erase
+
+
+def vit_stream(eq_data, eq_sb, settings, lol=None):
     """Expected crb_vit output for each input beat: (bits, erase, sb).
 
     eq_data is (beats, 8). An output is defined on valid beats only, and the
     sideband is the input sideband. Outputs appear CRB_VIT_LATENCY clocks
-    after their input beat.
+    after their input beat. lol marks the input clocks that carry a
+    loss-of-lock declaration.
     """
     eq_data = np.asarray(eq_data, dtype=np.int64)
     eq_sb = np.asarray(eq_sb, dtype=np.int64)
@@ -587,6 +606,8 @@ def vit_stream(eq_data, eq_sb, settings):
         guard = settings.alt_erase_guard if replay else settings.erase_guard
         fault = sb_bit(eq_sb[first : last + 1], SB_FAULT)
         erase[first : last + 1] = erasure_beats(fault, guard & 0xF)[:, None]
+    if lol is not None:
+        erase[lol_erasure(sectors, lol, len(eq_sb))] = 1
     return bits, erase, eq_sb.copy()
 
 

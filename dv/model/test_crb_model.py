@@ -288,6 +288,22 @@ class ErasureTest(unittest.TestCase):
             expected[max(0, 5 - guard) : 5 + guard + 1] = True
             np.testing.assert_array_equal(erase, expected)
 
+    def test_lol_reach(self):
+        sectors = [(3, 152), (161, 190)]
+        lol = np.zeros(200, dtype=bool)
+        lol[103] = True  # beat 100 of the first sector
+        lol[161] = True  # first beat of the second sector, counts for the first
+        erase = model.lol_erasure(sectors, lol, 200)
+        expected = np.zeros(200, dtype=bool)
+        expected[103 - model.LOL_REACH : 103] = True
+        expected[161 - model.LOL_REACH : 153] = True
+        np.testing.assert_array_equal(erase, expected)
+        lol[:] = False
+        lol[163] = True  # beat 2 of the second sector reaches only its own beats
+        expected[:] = False
+        expected[161:163] = True
+        np.testing.assert_array_equal(model.lol_erasure(sectors, lol, 200), expected)
+
     def test_guard_stays_inside_sector(self):
         settings = model.Settings(erase_guard=3, alt_erase_guard=0)
         sb = [0]

@@ -133,6 +133,7 @@ bind crb_frc_fault crb_frc_fault_sva u_crb_frc_fault_sva (
     .frc_ta_q(frc_ta_q),
     .frc_lol_close(frc_lol_close),
     .frc_beat_fault(frc_beat_fault),
+    .frc_lol_erase(frc_lol_erase),
     .frc_freeze(frc_freeze),
     .frc_ta_mode(frc_ta_mode),
     .frc_rec_done(frc_rec_done),

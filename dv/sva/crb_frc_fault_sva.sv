@@ -18,6 +18,7 @@ module crb_frc_fault_sva (
     frc_ta_q,
     frc_lol_close,
     frc_beat_fault,
+    frc_lol_erase,
     frc_freeze,
     frc_ta_mode,
     frc_rec_done,
@@ -53,6 +54,7 @@ module crb_frc_fault_sva (
   input logic frc_ta_q;
   input logic frc_lol_close;
   input logic frc_beat_fault;
+  input logic frc_lol_erase;
   input logic [CRB_FREEZE_W-1:0] frc_freeze;
   input logic frc_ta_mode;
   input logic frc_rec_done;
@@ -172,6 +174,38 @@ module crb_frc_fault_sva (
       (frc_flt_active[CRB_FAULT_TA] && regs_flt_mask[CRB_FAULT_TA*MASK_STRIDE+CRB_FLT_MASK_ERASE]) ||
       (frc_flt_active[CRB_FAULT_DROP] && regs_flt_mask[CRB_FAULT_DROP*MASK_STRIDE+CRB_FLT_MASK_ERASE]) ||
       (frc_flt_active[CRB_FAULT_LOL] && regs_flt_mask[CRB_FAULT_LOL*MASK_STRIDE+CRB_FLT_MASK_ERASE]));
+
+  // DECLARATION TO THE MAIN DETECTOR
+  // A rise of tr_lol counts for the sector whose lock window is open, which
+  // in the clock of a first beat is still the sector before. Its pulse
+  // meets the beat then at the front-end output at the main detector input.
+  logic lol_window_q;
+  logic lol_before_q;
+  int unsigned lol_since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lol_window_q <= 1'b0;
+      lol_before_q <= 1'b0;
+      lol_since_reset <= 0;
+    end else begin
+      lol_window_q <= sos || (lol_window_q && !frc_lol_close);
+      lol_before_q <= tr_lol;
+      if (lol_since_reset < CRB_EQ_LATENCY) lol_since_reset <= lol_since_reset + 1;
+    end
+  end
+
+  wire lol_declared = tr_lol && !lol_before_q && lol_window_q &&
+      regs_flt_mask[CRB_FAULT_LOL*MASK_STRIDE+CRB_FLT_MASK_ERASE];
+
+  // verilog_format: off
+  a_lol_erase_at_detector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lol_since_reset >= CRB_EQ_LATENCY |-> frc_lol_erase == $past(lol_declared, CRB_EQ_LATENCY));
+  // verilog_format: on
+
+  c_lol_erase :
+  cover property (@(posedge clk) disable iff (!rst_n) frc_lol_erase);
 
   // DEFECT SPANS
   a_at_most_four_spans :

@@ -4,6 +4,7 @@ module crb_vit_sva #(
     input logic clk,
     input logic rst_n,
     input logic [13:0] eq_sb,
+    input logic frc_lol_erase,
     input logic [13:0] vit_sb,
     input logic [7:0] vit_bits,
     input logic [7:0] vit_erase,
@@ -91,6 +92,55 @@ module crb_vit_sva #(
   a_sideband_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(vit_sb));
 
+  // ERASURE BEHIND A DECLARATION
+  // A declaration with input beat i erases the beats of the newest sector
+  // that started before beat i, from beat i - CRB_LOL_REACH to beat i - 1.
+  // Sectors are numbered at the input modulo 256, far more than can be in
+  // the unit at once.
+  logic [7:0] sector_q;  // number of the newest sector at the input
+  logic [255:0] declared_q;
+  int unsigned declared_clock_q[256];
+  int unsigned clock_q;
+  logic [7:0] sector_line_q[CRB_VIT_LATENCY];  // sector of each beat in the unit
+
+  wire input_start = eq_sb[CRB_SB_VALID] && eq_sb[CRB_SB_SOS];
+  wire [7:0] sector_in = input_start ? sector_q + 8'd1 : sector_q;
+  wire [7:0] sector_out = sector_line_q[CRB_VIT_LATENCY-1];
+  wire [31:0] declared_after = declared_clock_q[sector_out] - (clock_q - CRB_VIT_LATENCY);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sector_q <= '0;
+      declared_q <= '0;
+      clock_q <= 0;
+      for (int k = 0; k < CRB_VIT_LATENCY; k++) sector_line_q[k] <= '0;
+    end else begin
+      clock_q <= clock_q + 1;
+      sector_line_q[0] <= sector_in;
+      for (int k = 1; k < CRB_VIT_LATENCY; k++) sector_line_q[k] <= sector_line_q[k-1];
+      if (input_start) begin
+        sector_q <= sector_in;
+        declared_q[sector_in] <= 1'b0;
+      end
+      if (frc_lol_erase) begin
+        declared_q[sector_q] <= 1'b1;
+        declared_clock_q[sector_q] <= clock_q;
+      end
+    end
+  end
+
+  // verilog_format: off
+  a_lol_erase_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset >= CRB_VIT_LATENCY && vit_sb[CRB_SB_VALID] && declared_q[sector_out] &&
+    declared_after >= 1 && declared_after <= CRB_LOL_REACH |-> vit_erase == '1);
+  // verilog_format: on
+
+  c_lol_erase_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    since_reset >= CRB_VIT_LATENCY && vit_sb[CRB_SB_VALID] && declared_q[sector_out] &&
+    declared_after == CRB_LOL_REACH);
+
   // ROTATION
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(vit_start));
@@ -100,13 +150,14 @@ endmodule
 bind crb_vit crb_vit_sva #(
     .ENGINES(ENGINES)
 ) u_crb_vit_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .eq_sb    (eq_sb),
-    .vit_sb   (vit_sb),
-    .vit_bits (vit_bits),
-    .vit_erase(vit_erase),
-    .vit_start(vit_start)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .eq_sb        (eq_sb),
+    .frc_lol_erase(frc_lol_erase),
+    .vit_sb       (vit_sb),
+    .vit_bits     (vit_bits),
+    .vit_erase    (vit_erase),
+    .vit_start    (vit_start)
 );
 
 bind crb_vit_engine crb_vit_engine_sva u_crb_vit_engine_sva (

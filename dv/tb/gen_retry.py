@@ -1483,11 +1483,12 @@ LOL_READS = (320, 440)  # beats at which the loop readbacks are taken
 def lock_lost_sector(stim, rng, delay, name, channel, mask, frozen, ramp_first):
     """A live sector whose timing loop loses lock at a phase ramp.
 
-    The loss of lock holds to the end of the sector, so every bit from the
-    first flagged beat less the guard is erased and none before it. The
-    erased run cannot start before the ramp less the guard, and it must
-    start early enough that the first readback is taken after the flagged
-    beats have left the front end. Between the two readbacks every frozen
+    The loss of lock holds to the end of the sector, and its declaration
+    also erases the cm.LOL_REACH beats ahead of the first flagged beat, so
+    every bit from there is erased and none before it. The erased run
+    cannot start before the ramp less that reach, and it must start early
+    enough that the first readback is taken after the flagged beats have
+    left the front end. Between the two readbacks every frozen
     loop must hold, and timing, which the mask leaves running, must move.
     Without the freeze some LMS coefficients move there. The gain and
     baseline readbacks of this channel hold even without it, so their
@@ -1497,9 +1498,9 @@ def lock_lost_sector(stim, rng, delay, name, channel, mask, frozen, ramp_first):
 
     data, sector_bits = closed_sector(stim, rng, name, channel)
     tag = stim.take_tag()
-    guard = stim.active.erase_guard
-    earliest = ramp_first - cm.LANES * (guard + 1) - delay
-    latest = cm.LANES * (LOL_READS[0] - 4 - guard - 1) - delay
+    reach = max(stim.active.erase_guard, cm.LOL_REACH)
+    earliest = ramp_first - cm.LANES * (reach + 1) - delay
+    latest = cm.LANES * (LOL_READS[0] - 4 - reach - 1) - delay
     readbacks = [top.RB_GAIN, top.RB_BASELINE] + [top.RB_COEF0 + 4 * k for k in range(10)]
     stim.write(FLT_MASK, mask)
     stim.commit()

@@ -38,11 +38,13 @@ IRQ_ALL = 0x1FF
 def erasable_from(sector, first_symbol, delay, guard):
     """Per data byte, the lanes on or after the first symbol a flag can reach.
 
-    A fault or loss of lock flags whole beats and the erasure guard widens
-    them by guard beats, and the decided symbols trail the front-end beats
-    by the equalizer delay, so no bit ahead of that reach may be erased.
+    A fault flags whole beats and the erasure guard widens them by guard
+    beats. A declaration of loss of lock, which cannot come before the
+    event, also erases the cm.LOL_REACH beats ahead of the first beat it
+    flags. The decided symbols trail the front-end beats by the equalizer
+    delay, so no bit ahead of that reach may be erased.
     """
-    earliest = first_symbol - cm.LANES * (guard + 1) - delay
+    earliest = first_symbol - cm.LANES * (max(guard, cm.LOL_REACH) + 1) - delay
     masks = []
     for k in range(DECL_BYTES):
         mask = 0
@@ -90,7 +92,7 @@ def decl_sector(stim, rng, delay, name, events, first_symbol=None, kinds=0):
     else:
         allowed = erasable_from(sector, first_symbol, delay, guard)
         stim.note(f"{name}: events {events}, erasures allowed from symbol "
-                  f"{first_symbol - cm.LANES * (guard + 1) - delay}")
+                  f"{first_symbol - cm.LANES * (max(guard, cm.LOL_REACH) + 1) - delay}")
 
     stim.add("XWCLR")
     gr.expect_written(stim, data, tag, False, allowed)

@@ -70,6 +70,7 @@ localparam CRB_VIT_WIN_TAIL   = 32;
 localparam CRB_VIT_SHIFT_W    = 3;
 localparam CRB_GUARD_W        = 4;                       // erasure guard in beats
 localparam CRB_VIT_LATENCY    = 68;
+localparam CRB_LOL_REACH      = CRB_VIT_LATENCY - 3;    // beats ahead of a declaration that it erases
 
 // SYNC AND FRAMING
 localparam CRB_SYNC_PAT_W     = 32;

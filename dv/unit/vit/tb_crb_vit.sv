@@ -23,6 +23,7 @@ module tb_crb_vit;
   logic rst_n = 1'b0;
   logic [CRB_EQ_BUS_W-1:0] eq_data = '0;
   logic [CRB_SB_W-1:0] eq_sb = '0;
+  logic frc_lol_erase = 1'b0;
   logic [CRB_TARGET_TAPS*CRB_TARGET_W-1:0] regs_eq_target = 32'h00FD0D20;
   logic [CRB_VIT_MASK_W-1:0] regs_vit_mask = 16'hFFFF;
   logic [CRB_VIT_SHIFT_W-1:0] regs_vit_bm_shift = 3'd4;
@@ -37,6 +38,7 @@ module tb_crb_vit;
       .rst_n(rst_n),
       .eq_data(eq_data),
       .eq_sb(eq_sb),
+      .frc_lol_erase(frc_lol_erase),
       .regs_eq_target(regs_eq_target),
       .regs_vit_mask(regs_vit_mask),
       .regs_vit_bm_shift(regs_vit_bm_shift),
@@ -109,16 +111,17 @@ module tb_crb_vit;
   // One clock: outputs are checked and the next beat is driven at the
   // falling edge, so the rising edge samples a stable beat.
   task automatic cycle(input logic [CRB_EQ_BUS_W-1:0] data, input logic [CRB_SB_W-1:0] sb,
-                       input expect_t e);
+                       input logic lol, input expect_t e);
     @(negedge clk);
     check_outputs();
     eq_data = data;
-    eq_sb   = sb;
+    eq_sb = sb;
+    frc_lol_erase = lol;
     pending.push_back(e);
   endtask
 
   task automatic idle_cycle();
-    cycle('0, '0, idle_expect());
+    cycle('0, '0, 1'b0, idle_expect());
   endtask
 
   function automatic bit pipeline_busy();
@@ -131,9 +134,10 @@ module tb_crb_vit;
   task automatic apply_reset(input int clocks);
     @(negedge clk);
     check_outputs();
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     eq_data = '0;
-    eq_sb   = '0;
+    eq_sb = '0;
+    frc_lol_erase = 1'b0;
     pending.delete();
     repeat (Latency) pending.push_back(idle_expect());
     repeat (clocks) begin
@@ -151,6 +155,7 @@ module tb_crb_vit;
     logic [63:0] data;
     logic [31:0] target;
     logic [CRB_SB_W-1:0] sb;
+    logic lol;
     logic [15:0] mask;
     logic [7:0] bits;
     logic [7:0] erase;
@@ -187,8 +192,8 @@ module tb_crb_vit;
       if (code != 1) break;
       line_no++;
       if (kind == "B") begin
-        code = $fscanf(vector_fd, "%h %h\n", data, sb);
-        if (code != 2) $fatal(1, "tb_crb_vit: bad beat at vector line %0d", line_no);
+        code = $fscanf(vector_fd, "%h %h %h\n", data, sb, lol);
+        if (code != 3) $fatal(1, "tb_crb_vit: bad beat at vector line %0d", line_no);
         code = $fscanf(expect_fd, "%h %h %h %h\n", bits, erase, expect_sb, check);
         if (code != 4)
           $fatal(1, "tb_crb_vit: expected file ends early at vector line %0d", line_no);
@@ -197,7 +202,7 @@ module tb_crb_vit;
         e.sb = expect_sb;
         e.check = check;
         e.line = line_no;
-        cycle(data, sb, e);
+        cycle(data, sb, lol, e);
       end else if (kind == "S") begin
         code = $fscanf(vector_fd, "%h %h %h %h %h\n", target, mask, shift, guard, alt_guard);
         if (code != 5) $fatal(1, "tb_crb_vit: bad settings at vector line %0d", line_no);

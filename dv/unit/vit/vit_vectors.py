@@ -25,6 +25,14 @@ class Traffic:
         self.data = []
         self.sb = []
         self.tag = 0
+        self.declared = set()  # input clocks with a loss-of-lock declaration
+
+    def clocks(self):
+        return sum(len(part) for part in self.sb)
+
+    def declare(self, offset=0):
+        """A declaration arrives with the clock offset after the last one so far."""
+        self.declared.add(self.clocks() - 1 + offset)
 
     def idle(self, count):
         self.data.append(self.rng.integers(-128, 128, size=(count, 8)))
@@ -45,8 +53,14 @@ class Traffic:
 
     def arrays(self):
         if not self.data:
-            return np.zeros((0, 8), dtype=np.int64), np.zeros(0, dtype=np.int64)
-        return np.concatenate(self.data).astype(np.int64), np.concatenate(self.sb).astype(np.int64)
+            return np.zeros((0, 8), dtype=np.int64), np.zeros(0, dtype=np.int64), np.zeros(0, dtype=np.int64)
+        sb = np.concatenate(self.sb).astype(np.int64)
+        lol = np.zeros(len(sb), dtype=np.int64)
+        for clock in self.declared:
+            if not 0 <= clock < len(sb):
+                raise model.ModelError("declaration outside the traffic")
+            lol[clock] = 1
+        return np.concatenate(self.data).astype(np.int64), sb, lol
 
 
 def noisy_samples(rng, beats, target, snr_db, bits=None):
@@ -57,7 +71,7 @@ def noisy_samples(rng, beats, target, snr_db, bits=None):
 
 
 # CASE FILES
-def expected_block(data, sb, settings, cut=False):
+def expected_block(data, sb, lol, settings, cut=False):
     """Expected lines of a traffic block; a cut block may end inside a sector."""
     check = np.full(len(sb), CHECK_SB, dtype=np.int64)
     defined = len(sb)
@@ -70,7 +84,7 @@ def expected_block(data, sb, settings, cut=False):
     bits = np.zeros((len(sb), 8), dtype=np.uint8)
     erase = np.zeros((len(sb), 8), dtype=np.uint8)
     if defined:
-        b, e, _ = model.vit_stream(data[:defined], sb[:defined], settings)
+        b, e, _ = model.vit_stream(data[:defined], sb[:defined], settings, lol[:defined])
         bits[:defined] = b
         erase[:defined] = e
         check[:defined] |= CHECK_DATA * model.sb_bit(sb[:defined], model.SB_VALID)
@@ -114,11 +128,11 @@ def write_case(prefix, items):
             elif kind == "R":
                 vec.write("R %d\n" % value)
             else:
-                data, sb = value.arrays()
-                bits, erase, check = expected_block(data, sb, settings, cut=kind == "C")
+                data, sb, lol = value.arrays()
+                bits, erase, check = expected_block(data, sb, lol, settings, cut=kind == "C")
                 words = pack_lanes(data).tolist()
                 sides = sb.tolist()
-                vec.write("".join("B %016x %04x\n" % pair for pair in zip(words, sides)))
+                vec.write("".join("B %016x %04x %x\n" % row for row in zip(words, sides, lol.tolist())))
                 rows = zip(pack_bits(bits).tolist(), pack_bits(erase).tolist(), sides, check.tolist())
                 exp.write("".join("%02x %02x %04x %d\n" % row for row in rows))
                 checked += int((check & CHECK_DATA).astype(bool).sum())
@@ -284,6 +298,49 @@ def case_reset(rng):
     return items
 
 
+def case_lol_declare(rng):
+    """Loss-of-lock declarations at the detector input, one per sector and at random."""
+    items = []
+    settings = model.Settings(erase_guard=2, alt_erase_guard=0)
+    traffic = Traffic(rng)
+    traffic.idle(3)
+    # (beats, clock of the declaration after the sector's first beat)
+    plans = [(150, 100), (150, 30), (90, 66), (90, 67), (20, 25), (1, 2), (70, 70), (200, 199), (3, 3)]
+    for beats, at in plans:
+        traffic.sector(noisy_samples(rng, beats, settings.target, 14.0), fault_rate=0.03)
+        traffic.declare(at - beats + 1)
+        traffic.idle(GAP_IDLE + max(0, at - beats + 1))
+    # in the clock the next sector starts at the minimum gap, and in that
+    # sector's second clock, which must not reach the sector before
+    traffic.sector(noisy_samples(rng, 40, settings.target, 14.0))
+    traffic.idle(GAP_IDLE)
+    traffic.declare(1)
+    traffic.sector(noisy_samples(rng, 30, settings.target, 14.0), replay=True)
+    traffic.idle(GAP_IDLE)
+    traffic.sector(noisy_samples(rng, 12, settings.target, 14.0))
+    traffic.declare(-10)
+    traffic.idle(GAP_IDLE)
+    # long after a sector has left the line
+    traffic.sector(noisy_samples(rng, 10, settings.target, 14.0))
+    traffic.idle(80)
+    traffic.declare()
+    traffic.idle(GAP_IDLE)
+    items += [("S", settings), ("T", traffic)]
+
+    settings = model.Settings(erase_guard=1, alt_erase_guard=3)
+    traffic = Traffic(rng)
+    traffic.idle(2)
+    for _ in range(30):
+        beats = int(rng.choice([1, 2, 5, 9, 40, 66, 67, 120]))
+        traffic.sector(noisy_samples(rng, beats, settings.target, 14.0), replay=rng.random() < 0.3,
+                       fault_rate=0.05)
+        traffic.idle(GAP_IDLE + int(rng.choice([0, 0, 2, 30])))
+    for clock in rng.choice(traffic.clocks(), size=25, replace=False).tolist():
+        traffic.declared.add(int(clock))
+    items += [("S", settings), ("T", traffic)]
+    return items
+
+
 CASES = {
     "random_sectors": (case_random_sectors, 101),
     "min_gap": (case_min_gap, 102),
@@ -292,4 +349,5 @@ CASES = {
     "extremes": (case_extremes, 105),
     "snr_sweep": (case_snr, 106),
     "reset_in_sector": (case_reset, 107),
+    "lol_declare": (case_lol_declare, 108),
 }
