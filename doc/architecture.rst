@@ -297,7 +297,12 @@ beat joins its sideband at the equalizer input and travels with it to the
 Viterbi erasure guard. Loss of lock is the level ``tr_lol`` from timing
 recovery. It judges a beat some clocks after the beat left the front end, so
 the sector's lock record stays open until the next sector starts there or 16
-clocks after its last beat, whichever comes first. Sector fault kinds wait in
+clocks after its last beat, whichever comes first. A rise of ``tr_lol`` in
+that time also leaves ``crb_frc`` as the pulse ``frc_lol_erase``, delayed by
+the equalizer latency so that it enters ``crb_vit`` with the beat that was
+at the front-end output in its clock. ``crb_vit_erase`` then marks every
+beat of the declared sector in its 66-stage line, which it finds from the
+stage of the last first beat that entered. Sector fault kinds wait in
 a 16-entry queue for ``sync_done``.
 
 Replay path

@@ -818,11 +818,9 @@ listed known failures.
        retimed replays also stay unarmed. Traces of the whole suite showed
        that a shorter average at a higher threshold declares the 0.4 to
        0.6 UI steps no earlier, and that a lower threshold has no margin
-       (clean armed sectors reach *M* = 939 against 1,024). A declaration
-       erases only ``ERASE_GUARD`` beats back while about 71 beats are
-       still in the block, so erasing back to the start of the excursion
-       would close most of the gap, but it changes the erasure rule and was
-       not made. A whole-symbol step leaves the sampling phase right and is
+       (clean armed sectors reach *M* = 939 against 1,024). The bits decided
+       before a declaration are now erased by it (row 67). A whole-symbol
+       step leaves the sampling phase right and is
        not visible to timing recovery, only to a second mark or the
        decoder.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
@@ -982,3 +980,30 @@ listed known failures.
        keeps the seed.
      - ``make test-top`` (``retimed_seed_kept``, a listed known failure,
        and ``late_seed``).
+   * - 67
+     - Phase steps of 0.35 to 0.6 UI in a live sector are declared as loss
+       of lock tens of beats after the step, and the declaration erased
+       only ``ERASE_GUARD`` beats ahead of the first beat it flags, while
+       about 71 beats of the sector were still inside the block. The bits
+       decided between the step and the declaration reached the decoder
+       wrong and unerased (12 to 524 per sector at -100 to +100 ppm, 305 at
+       -0.5 UI with status 0x082101).
+     - High (data corruption)
+     - A declaration now erases every beat of its sector that was at the
+       front-end output in the 65 clocks before it, which are the sector's
+       beats still inside the main detector. It leaves ``crb_frc`` as a
+       pulse delayed by the equalizer latency, and ``crb_vit_erase`` marks
+       its line back to the sector's first beat. The few beats in the
+       framing stage are not reached. A live step is declared well within
+       the 65 beats (before this change the erasures of ``slip_declared``
+       started 141 to 389 symbols after the step). A step inside a timing
+       freeze can be declared more than 65 beats after the freeze ends, and
+       two of the four in ``slip_after_coast`` still leave wrong bits
+       unerased (200 and 3). An earlier declaration needs a change of the
+       lock detector and was not made. A whole-symbol step is still never
+       declared (row 56).
+     - ``make test-top`` (``slip_declared`` and ``slip_after_coast``,
+       listed known failures for the whole-symbol steps and the late
+       declarations after a coast), ``make test-vit`` (``lol_declare``),
+       ``a_lol_erase_at_detector`` in the fault checker and
+       ``a_lol_erase_back`` in the Viterbi checker.

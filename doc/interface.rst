@@ -486,7 +486,9 @@ under other masks are outside the specification.
 
 The decided bits keep the order of the symbols. The erasure flag of each bit
 is the OR of the fault flags of the beats from ``ERASE_GUARD`` beats before
-its beat to ``ERASE_GUARD`` beats after it, within the same sector.
+its beat to ``ERASE_GUARD`` beats after it, within the same sector. A
+declaration of loss of lock also sets it on the beats before the declaration
+(see Response).
 
 Sync mark and framing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -714,7 +716,9 @@ detector's slope, and with it *M*, is about 2.5 times that of the reset
 target. The threshold rule declares a slip that holds *M* above
 ``FLT_LOL[15:0]``, but it can miss a quick one-symbol slip whose *M* peaks
 lower, and a step of a whole symbol leaves the sampling phase right and is
-not seen at all. Because the rule stays armed through a freeze,
+not seen at all. The bits decided between a slip and its declaration are
+erased only when the declaration comes within 65 beats of the slip (see
+Response). Because the rule stays armed through a freeze,
 ``FLT_LOL[15:0]`` must also clear the rise of *M* while the loop resettles
 after a harmless coast. Another target needs its own values.
 
@@ -1073,8 +1077,8 @@ Timing recovery restarts its lock state as the first beat of a sector leaves
 the front end, so a loss of lock declared in the sector before never affects
 the next one. It judges a beat some clocks after the beat has left the
 front end, so the loss-of-lock fault is active only from the beat that
-leaves once the loss is declared. The beats already past are not flagged by
-it, apart from those the erasure guard covers.
+leaves once the loss is declared. The beats already past are erased by the
+declaration itself (see Response).
 
 Response
 ~~~~~~~~
@@ -1086,6 +1090,18 @@ freeze gain, freeze baseline, erase.
   The main detector erases the bits of a flagged beat and of
   ``ERASE_GUARD`` beats on either side (see Main detector), and a sector
   with a flagged beat sets ``SECT_STATUS.FAULT``.
+- A declaration of loss of lock also erases the beats that its sector has
+  already sent past the front end, when the erase bit of loss of lock is
+  set. Let *t* be the first clock in which loss of lock is declared for the
+  sector. The main detector erases the bits of every beat of that sector
+  that was at the front-end output in clocks *t* - 65 to *t* - 1, so with
+  the fault active from beat *n* on, beats *n* - 65 to *n* - 1 are erased.
+  These are the sector's beats still inside the main detector, so no bit
+  that has not left it goes out unerased. They are erased without being
+  flagged, so the guard does not widen them and they do not set
+  ``SECT_STATUS.FAULT``. A declaration erases in this way only when it
+  counts for the sector's loss-of-lock bit (see Sector fault status), also
+  when it comes after the sector's last beat.
 - A loop is frozen on a beat on which a fault whose mask names it is
   active. After the last beat with an active fault, every loop named by a
   fault since the last fault-free beat stays frozen on ``FLT_HOLDOFF`` more

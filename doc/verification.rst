@@ -32,6 +32,14 @@ detectors read their settings from a copy taken one clock after the active
 set, and the checker requires that copy to equal the active set at every
 beat the detectors judge.
 
+A declaration of loss of lock reaches the main detector as a pulse. The
+fault checker rebuilds each sector's lock window and asserts that the pulse
+follows every rise of ``tr_lol`` in the window with the erase bit set, by
+the equalizer latency, and nothing else (``a_lol_erase_at_detector``). The
+Viterbi checker numbers the sectors at its input and asserts that every
+beat of the declared sector that entered 1 to 65 clocks before the pulse
+leaves erased (``a_lol_erase_back``).
+
 Model
 -----
 
@@ -104,7 +112,9 @@ Tests
    * - ``test-vit``
      - ``crb_vit`` bit-exact against the model: random sector lengths,
        sectors at the minimum gap, erasure guard, the run-length mask,
-       extremes, noisy data, reset in mid-sector
+       extremes, noisy data, reset in mid-sector, and loss-of-lock
+       declarations in mid-sector, in the gap after a sector, in the clock
+       the next sector starts, past the reach of the line and at random
    * - ``test-vit-ber``
      - Viterbi BER target against the floating-point Viterbi
    * - ``test-top``
@@ -778,7 +788,7 @@ decoder bits against the written data, because the model has no loops.
    * - ``fault_lock_lost``
      - closed loops, a 4 UI phase ramp over 400 symbols from data symbol
        1,000, loss of lock at its reset settings: the erased bits run from
-       the declaration less the guard to the end of the sector with none
+       65 beats ahead of the declaration to the end of the sector with none
        before, then a clean sector. With the reset mask the LMS, gain and
        baseline readbacks hold between beats 320 and 440 and the frequency
        moves. With a mask that only erases, some LMS coefficients move there.
@@ -1144,8 +1154,9 @@ still fail.
        and 1.0 UI either way at data symbol 1,600, and ramps of one symbol
        either way over 100 beats. A sector without an event must stay
        locked with no erasure. In every case no bit may reach the decoder
-       wrong and unerased, nothing ahead of the event may be erased, and
-       the status, byte count, counters and interrupts are read. The
+       wrong and unerased, nothing more than 65 beats ahead of the event may
+       be erased, and the status, byte count, counters and interrupts are
+       read. The
        loss-of-lock bits are logged only, because either outcome is
        allowed.
    * - ``slip_after_coast``

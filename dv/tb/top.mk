@@ -28,18 +28,19 @@ TOP_SEED := 20261220
 # hundredths of a UI with the interpolator row, which a pass at an offset
 # turns through once per raw-sample slip, and the retimed loop amplifies
 # it near 500 ppm.
-# slip_declared: phase steps of 0.25 to 0.6 UI either way are declared as
-# loss of lock, and its erasures start 141 to 389 data symbols after the
-# step, so the wrong bits decided before them reach the decoder unerased (2
-# to 121 per sector). Steps of +1.0 and -1.0 UI are never declared, and every
+# slip_declared: fails only on the whole-symbol steps. Steps of +1.0 and
+# -1.0 UI leave the sampling phase right and are never declared, so every
 # bit after the step comes one symbol early or late (1,257 and 1,267 wrong
-# bits, none erased). The one-symbol ramps over 100 beats are declared with
-# 4 and 2 wrong bits unerased.
+# bits, none erased). The steps of 0.25 to 0.6 UI either way and the
+# one-symbol ramps are declared, and the declaration erases the bits decided
+# before it, so none of them delivers a wrong bit unerased.
 # slip_after_coast: a 0.5 UI step inside a 30-beat dropout or overdrive that
 # freezes timing is declared as loss of lock once the loop is out of the
-# coast, but its erasures start 366 to 1,182 data symbols after the fault
-# ends, so 81 to 342 wrong bits per sector reach the decoder unerased. The
-# same faults without the step deliver every unerased bit right.
+# coast. A declaration erases only the 65 beats ahead of it, and two of the
+# four steps are declared later than that after the fault ends: the +0.5 UI
+# step in the dropout leaves 200 wrong bits unerased and the -0.5 UI step in
+# the overdrive 3. The other two steps and the faults without a step deliver
+# every unerased bit right.
 # retimed_seed_kept: every pass delivers every byte and decides the
 # preamble right from TR_SWITCH on, but the sampling phase of all three
 # passes (seeded at +-1,000 ppm) is 0.130 to 0.153 UI from its settled value
