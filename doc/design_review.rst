@@ -994,16 +994,17 @@ listed known failures.
        beats still inside the main detector. It leaves ``crb_frc`` as a
        pulse delayed by the equalizer latency, and ``crb_vit_erase`` marks
        its line back to the sector's first beat. The few beats in the
-       framing stage are not reached. A live step is declared well within
-       the 65 beats (before this change the erasures of ``slip_declared``
-       started 141 to 389 symbols after the step). A step inside a timing
-       freeze can be declared more than 65 beats after the freeze ends, and
-       two of the four in ``slip_after_coast`` still leave wrong bits
-       unerased (200 and 3). An earlier declaration needs a change of the
-       lock detector and was not made. A whole-symbol step is still never
-       declared (row 56).
-     - ``make test-top`` (``slip_declared`` and ``slip_after_coast``,
-       listed known failures for the whole-symbol steps and the late
-       declarations after a coast), ``make test-vit`` (``lol_declare``),
-       ``a_lol_erase_at_detector`` in the fault checker and
-       ``a_lol_erase_back`` in the Viterbi checker.
+       framing stage are not reached. Most steps are declared within the 65
+       beats, but a +0.5 UI step can leave the loop near the null of its
+       detector for longer before it slides, and a step inside a timing
+       freeze can be declared more than 65 beats after the freeze ends.
+       Two of the sixteen sectors of ``slip_erased`` (5 and 48 bits) and two
+       of the four stepped sectors of ``slip_after_coast`` (200 and 3 bits)
+       still leave wrong bits unerased. An earlier declaration needs a
+       change of the lock detector and was not made. A whole-symbol step is
+       still never declared (row 56).
+     - ``make test-top`` (``slip_erased``, ``slip_declared`` and
+       ``slip_after_coast``, listed known failures for the late
+       declarations and the whole-symbol steps), ``make test-vit``
+       (``lol_declare``), ``a_lol_erase_at_detector`` in the fault checker
+       and ``a_lol_erase_back`` in the Viterbi checker.

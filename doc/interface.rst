@@ -487,8 +487,8 @@ under other masks are outside the specification.
 The decided bits keep the order of the symbols. The erasure flag of each bit
 is the OR of the fault flags of the beats from ``ERASE_GUARD`` beats before
 its beat to ``ERASE_GUARD`` beats after it, within the same sector. A
-declaration of loss of lock also sets it on the beats before the declaration
-(see Response).
+declaration of loss of lock also sets it on the last 65 beats of its sector
+before the declaration (see Response).
 
 Sync mark and framing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1077,8 +1077,8 @@ Timing recovery restarts its lock state as the first beat of a sector leaves
 the front end, so a loss of lock declared in the sector before never affects
 the next one. It judges a beat some clocks after the beat has left the
 front end, so the loss-of-lock fault is active only from the beat that
-leaves once the loss is declared. The beats already past are erased by the
-declaration itself (see Response).
+leaves once the loss is declared. Of the beats already past, the last 65
+are erased by the declaration itself (see Response).
 
 Response
 ~~~~~~~~
