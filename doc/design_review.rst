@@ -820,9 +820,8 @@ listed known failures.
        0.6 UI steps no earlier, and that a lower threshold has no margin
        (clean armed sectors reach *M* = 939 against 1,024). The bits decided
        before a declaration are now erased by it (row 67). A whole-symbol
-       step leaves the sampling phase right and is
-       not visible to timing recovery, only to a second mark or the
-       decoder.
+       step leaves the sampling phase right and is not visible to timing
+       recovery, only to a second mark or the decoder.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
        known failures, and ``coast_no_false_lol``, harmless coasts of 30 to
        400 beats in 35 sectors with no loss of lock at the reset settings),
@@ -989,18 +988,17 @@ listed known failures.
        wrong and unerased (12 to 524 per sector at -100 to +100 ppm, 305 at
        -0.5 UI with status 0x082101).
      - High (data corruption)
-     - A declaration now erases every beat of its sector that was at the
-       front-end output in the 65 clocks before it, which are the sector's
-       beats still inside the main detector. It leaves ``crb_frc`` as a
-       pulse delayed by the equalizer latency, and ``crb_vit_erase`` marks
-       its line back to the sector's first beat. The few beats in the
+     - In part. A declaration now erases every beat of its sector that was
+       at the front-end output in the 65 clocks before it, which are the
+       sector's beats still inside the main detector. It leaves ``crb_frc``
+       as a pulse delayed by the equalizer latency, and ``crb_vit_erase``
+       marks its line back to the sector's first beat. The few beats in the
        framing stage are not reached. Most steps are declared within the 65
-       beats, but a +0.5 UI step can leave the loop near the null of its
-       detector for longer before it slides, and a step inside a timing
-       freeze can be declared more than 65 beats after the freeze ends.
-       Two of the sixteen sectors of ``slip_erased`` (5 and 48 bits) and two
-       of the four stepped sectors of ``slip_after_coast`` (200 and 3 bits)
-       still leave wrong bits unerased. An earlier declaration needs a
+       beats. Two +0.5 UI steps of ``slip_erased`` were declared later than
+       that (5 and 48 wrong bits unerased), and so were two of the four
+       steps inside a timing freeze in ``slip_after_coast``, counted from
+       the end of the freeze (200 and 3 bits). Why those two +0.5 UI steps
+       are declared so late was not traced. An earlier declaration needs a
        change of the lock detector and was not made. A whole-symbol step is
        still never declared (row 56).
      - ``make test-top`` (``slip_erased``, ``slip_declared`` and
