@@ -997,9 +997,11 @@ listed known failures.
        beats. Two +0.5 UI steps of ``slip_erased`` were declared later than
        that (5 and 48 wrong bits unerased), and so were two of the four
        steps inside a timing freeze in ``slip_after_coast``, counted from
-       the end of the freeze (200 and 3 bits). Why those two +0.5 UI steps
-       are declared so late was not traced. An earlier declaration needs a
-       change of the lock detector and was not made. A whole-symbol step is
+       the end of the freeze (200 and 3 bits). In a scratch trace of
+       ``slip_erased`` the 0.35 UI steps were declared 26 to 44 beats after
+       the step and the 0.5 UI steps 36 to 85, so the reach leaves little
+       margin at 0.5 UI. An earlier declaration needs a change of the lock
+       detector and was not made. A whole-symbol step is
        still never declared (row 56).
      - ``make test-top`` (``slip_erased``, ``slip_declared`` and
        ``slip_after_coast``, listed known failures for the late
