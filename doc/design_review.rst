@@ -1001,7 +1001,13 @@ listed known failures.
        ``slip_erased`` the 0.35 UI steps were declared 26 to 44 beats after
        the step and the 0.5 UI steps 36 to 85, so the reach leaves little
        margin at 0.5 UI. An earlier declaration needs a change of the lock
-       detector and was not made. A whole-symbol step is
+       detector and was not made. A rule that also declares once *M* has
+       stayed above half of ``FLT_LOL[15:0]`` for 16 armed tracking errors
+       was tried on a copy. It erased every step of ``slip_erased`` in
+       time, but it declared loss of lock after harmless coasts in
+       ``coast_no_false_lol`` and in retimed passes of
+       ``retimed_lost_lock``, ``retimed_auto_mode`` and
+       ``retimed_noseed_zps_off``. A whole-symbol step is
        still never declared (row 56).
      - ``make test-top`` (``slip_erased``, ``slip_declared`` and
        ``slip_after_coast``, listed known failures for the late
