@@ -818,13 +818,10 @@ listed known failures.
        retimed replays also stay unarmed. Traces of the whole suite showed
        that a shorter average at a higher threshold declares the 0.4 to
        0.6 UI steps no earlier, and that a lower threshold has no margin
-       (clean armed sectors reach *M* = 939 against 1,024). A declaration
-       erases only ``ERASE_GUARD`` beats back while about 71 beats are
-       still in the block, so erasing back to the start of the excursion
-       would close most of the gap, but it changes the erasure rule and was
-       not made. A whole-symbol step leaves the sampling phase right and is
-       not visible to timing recovery, only to a second mark or the
-       decoder.
+       (clean armed sectors reach *M* = 939 against 1,024). The bits decided
+       before a declaration are now erased by it (row 67). A whole-symbol
+       step leaves the sampling phase right and is not visible to timing
+       recovery, only to a second mark or the decoder.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
        known failures, and ``coast_no_false_lol``, harmless coasts of 30 to
        400 beats in 35 sectors with no loss of lock at the reset settings),
@@ -1107,3 +1104,38 @@ listed known failures.
        ``retimed_noseed_short_preamble``, listed for the phase half of the
        rule), ``a_drift_freq`` and ``a_drift_lead`` in the estimate
        checker.
+
+     - Phase steps of 0.35 to 0.6 UI in a live sector are declared as loss
+       of lock tens of beats after the step, and the declaration erased
+       only ``ERASE_GUARD`` beats ahead of the first beat it flags, while
+       about 71 beats of the sector were still inside the block. The bits
+       decided between the step and the declaration reached the decoder
+       wrong and unerased (12 to 524 per sector at -100 to +100 ppm, 305 at
+       -0.5 UI with status 0x082101).
+     - High (data corruption)
+     - In part. A declaration now erases every beat of its sector that was
+       at the front-end output in the 65 clocks before it, which are the
+       sector's beats still inside the main detector. It leaves ``crb_frc``
+       as a pulse delayed by the equalizer latency, and ``crb_vit_erase``
+       marks its line back to the sector's first beat. The few beats in the
+       framing stage are not reached. Most steps are declared within the 65
+       beats. Two +0.5 UI steps of ``slip_erased`` were declared later than
+       that (5 and 48 wrong bits unerased), and so were two of the four
+       steps inside a timing freeze in ``slip_after_coast``, counted from
+       the end of the freeze (200 and 3 bits). In a scratch trace of
+       ``slip_erased`` the 0.35 UI steps were declared 26 to 44 beats after
+       the step and the 0.5 UI steps 36 to 85, so the reach leaves little
+       margin at 0.5 UI. An earlier declaration needs a change of the lock
+       detector and was not made. A rule that also declares once *M* has
+       stayed above half of ``FLT_LOL[15:0]`` for 16 armed tracking errors
+       was tried on a copy. It erased every step of ``slip_erased`` in
+       time, but it declared loss of lock after harmless coasts in
+       ``coast_no_false_lol`` and in retimed passes of
+       ``retimed_lost_lock``, ``retimed_auto_mode`` and
+       ``retimed_noseed_zps_off``. A whole-symbol step is
+       still never declared (row 56).
+     - ``make test-top`` (``slip_erased``, ``slip_declared`` and
+       ``slip_after_coast``, listed known failures for the late
+       declarations and the whole-symbol steps), ``make test-vit``
+       (``lol_declare``), ``a_lol_erase_at_detector`` in the fault checker
+       and ``a_lol_erase_back`` in the Viterbi checker.
