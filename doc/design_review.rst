@@ -819,7 +819,7 @@ listed known failures.
        that a shorter average at a higher threshold declares the 0.4 to
        0.6 UI steps no earlier, and that a lower threshold has no margin
        (clean armed sectors reach *M* = 939 against 1,024). The bits decided
-       before a declaration are now erased by it (row 67). A whole-symbol
+       before a declaration are now erased by it (row 74). A whole-symbol
        step leaves the sampling phase right and is not visible to timing
        recovery, only to a second mark or the decoder.
      - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
@@ -1048,7 +1048,7 @@ listed known failures.
        ``asperity_lol_recovery_blw_off``, ``coast_no_false_lol``,
        ``retimed_lost_lock``), ``a_lol_cause`` and ``a_lol_limit`` in the
        timing checker, mutant M087.
-
+   * - 72
      - A retimed pass without a seed with a timing freeze on the first
        beat of every candidate pair (a full-scale sample every 8 beats
        from *b* + 1, saturation freezing timing only) made no estimate.
@@ -1080,7 +1080,7 @@ listed known failures.
        ``a_drift_schedule``, ``a_drift_first_move``, ``a_drift_quit_still``, ``a_drift_no_window`` and
        ``a_drift_freeze_drops`` in the timing checker, mutants M084 to
        M086.
-   * - 68
+   * - 73
      - Retimed passes that estimated over 8 beats (a 256-symbol preamble
        with ``TR_SWITCH`` 256, or ``TR_SWITCH`` 251 to 303) with
        ``ZPS_EN`` clear, or from the spare, missed the sync mark reported
@@ -1104,7 +1104,7 @@ listed known failures.
        ``retimed_noseed_short_preamble``, listed for the phase half of the
        rule), ``a_drift_freq`` and ``a_drift_lead`` in the estimate
        checker.
-
+   * - 74
      - Phase steps of 0.35 to 0.6 UI in a live sector are declared as loss
        of lock tens of beats after the step, and the declaration erased
        only ``ERASE_GUARD`` beats ahead of the first beat it flags, while
