@@ -226,7 +226,7 @@ module crb_tr_sva (
   logic [2:0] model_frozen_line_q;
   int switch_beats;
   assign switch_beats = int'(regs_tr_switch) / 8;
-  wire model_pair = tr_beat && !tr_sos && model_active && !model_done &&
+  wire model_pair = tr_beat && !tr_sos && !tr_eos && model_active && !model_done &&
       int'(tr_beat_index) >= int'(frc_slew_beat) + 2;
   wire model_pair_free = model_beat_q && !model_done && !frc_freeze[CRB_FREEZE_TIMING] &&
       !model_freeze_q;
@@ -293,9 +293,13 @@ module crb_tr_sva (
           model_active <= 1'b0;
         end
 
-        // An apply still scheduled when the pass ends is dropped with the estimate
+        // An outcome still scheduled when the pass ends is dropped with the
+        // estimate, and the pair that ends with the pass's last beat is never
+        // measured.
         if (tr_eos) begin
+          model_first_q <= '0;
           model_apply_q <= '0;
+          model_quit_q <= '0;
         end
       end
     end
