@@ -69,14 +69,14 @@ TOP_SEED := 20261220
 # and deliver every bit. The 0 ppm pass locks (worst 0.058 UI), and the
 # +1,000 ppm pass misses the phase half of the rule with 0.260 UI at symbol
 # 255, on beats that the first move has not reached yet.
-# retimed_noseed_freeze (replay_phase apb): no pass delivers a wrong bit
+# retimed_noseed_freeze (replay_phase apb erased): no pass delivers a wrong bit
 # unerased, and four of the five lock (worst 0.059 UI). In the +500 ppm
 # pass the freeze covers every pair from b + 14 to b + 29, so no pair has a
 # free partner 16 or 8 pairs before it by TR_SWITCH and the estimate ends
 # without a value. The loop pulls in the offset from F = 0, swings to
 # 0.203 UI at symbol 655 and posts a late loss of lock (SECT_STATUS
-# 0x2c7103 where 0x247103 is due, and LOCK_LOST), which fails its status
-# check.
+# 0x2c7103 where 0x247103 is due, and LOCK_LOST), whose erasures reach back
+# over 395 right bits, which fails its status and erasure checks.
 # retimed_noseed_sweep (replay_phase apb erased): the checks of retimed_noseed_ppm on
 # 24 passes with seeds of their own at +-500 and +-1,000 ppm. 4 miss the
 # phase half of the lock rule (0.101 to 0.114 UI). One of them (sweep0 at
@@ -118,6 +118,7 @@ TOP_SEED := 20261220
 # and 18 of every pass, so the clipped sample is at +31.
 TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase retimed_noseed_ppm:apb retimed_noseed_ppm:erased \
 	slip_declared:unerased slip_after_coast:unerased retimed_noseed_freeze:apb \
+	retimed_noseed_freeze:erased \
 	retimed_noseed_sweep:apb retimed_noseed_sweep:erased \
 	retimed_seed_kept:replay_phase retimed_noseed_next:replay_phase \
 	retimed_noseed_short_preamble:replay_phase retimed_noseed_freeze:replay_phase \

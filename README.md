@@ -58,23 +58,35 @@ checkers, and targets ASAP7 at 320 MHz.
   runs held (bit-exact with the live pass after its first beat) or retimed,
   where the timing loop steers the eight-lane polyphase interpolator
   `crb_itp` over the buffered codes. A retimed pass starts from the live
-  sector's frequency seed, or without one estimates the frequency from two
-  preamble measurements 8 or 16 beats apart.
+  sector's frequency seed, or without one estimates the frequency from a
+  history of every preamble pair, over 16 beats, or from two 8-beat drifts
+  on a short preamble.
 - APB4 registers with shadow and active copies committed between sectors,
   per-sector status, counters and interrupts. The C header is
   `sw/crb_regs.h`.
 
 ## Status
 
-Release 1.0 is not declared. Nine top-level tests are listed known
-failures (`TOP_KNOWN_FAIL` in `dv/tb/top.mk`), and two of them deliver
-wrong bits without erasure: timing slips that loss of lock declares late
-or never (`slip_declared`, `slip_after_coast`).
+Release 1.0 is not declared. Fifteen top-level tests are listed known
+failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
+`dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
+and any other failure of a listed test fails the run. Four of them deliver
+wrong bits without erasure:
 
-The other seven miss the lock rule in retimed passes at large offsets or
-on an estimate over 8 beats, with no wrong bit left unerased (see the known
-issues). The FDTS lane and context offset miss setup when laid out alone
-(see Layout).
+- timing slips that loss of lock declares too late for its erasures or
+  never (`slip_erased`, `slip_declared`, `slip_after_coast`);
+- retimed passes whose preamble pairs are frozen by clipped samples that
+  saturation does not erase with the test's fault mask
+  (`retimed_frozen_pairs`, which also loses one sector to a missed sync
+  mark).
+
+Three more post a false loss of lock in a retimed pass and erase right bits
+(`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
+Seven miss only the phase half of the lock rule in retimed passes, and
+`tail_discard_sweep` finds the next capture starting one buffer word late
+after some discards. Not every unit was laid out again on the current SDC,
+and the FDTS lane and context offset miss setup when laid out alone (see
+Layout).
 
 ## Running
 
@@ -146,23 +158,30 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.072 UI, latest first correct symbol 143 | `make test-top-lock_target` |
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
-| Recovery after a thermal asperity (the testbench's asperity model with an 8-symbol rise, a 500-symbol decay and an end at 10 % of the preamble peak, 48 and 64 codes at data symbols 100, 800 and 1,500) | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 6 of 6: no tentative error and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.058 UI), decoder bits right from 66 symbols on. The gain, baseline and LMS states are not measured | `make test-top-fault_recovery` |
+| Recovery after a thermal asperity under the specification's conditions (Recovery target): 32 sectors at -21 ppm from start phases within +-0.5 UI, 40-code asperities decaying over 300 symbols at data symbols 1,000 to 1,150, baseline loop on, every fault, lock and timing register at its reset value | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 32 of 32: no tentative error, no decoder bit wrong or erased, and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.073 UI). The gain, baseline and LMS states are not measured | `make test-top-asperity_lol_recovery` |
+| The same with the baseline loop off, 48- and 64-code asperities decaying over 500 symbols (12 sectors) | as above | 12 of 12 (worst excursion 0.094 UI) | `make test-top-asperity_lol_recovery_blw_off` |
+| Recovery with the loss-of-lock detector off (`FLT_LOL` = 0xFFFFFFFF) and `FLT_TA` at 200/100: 48- and 64-code asperities decaying over 500 symbols at data symbols 100, 800 and 1,500 | as above | 6 of 6 (worst excursion 0.058 UI), decoder bits right from 66 symbols on | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
-| Equalizer delay over 4,864-byte sectors at +200 and -200 ppm, reset adapt mask 0x3F7 | coefficient centroid within 0.25 tap of the table's, data phase within 0.1 UI of its value at symbol 256, error-free data | centroid within 0.009 tap, phase within 0.041 UI, no data error | `make test-top-eq_delay_long` |
+| Equalizer delay over 4,864-byte sectors at +200 and -200 ppm from start phases of +-0.25 and +-0.5 UI, reset adapt mask 0x3F7, `EQ_LMS` 0x18 | coefficient centroid within 0.25 tap of the table's, sampling phase within 0.1 UI of its settled value from symbol 256 on, error-free data | centroid within 0.021 tap, worst phase excursion 0.077 UI, no data error | `make test-top-eq_delay_long` |
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (review row 16) | 5 of 5 replays locked by both halves of the rule (worst phase excursion 0.048 UI from symbol 256, no preamble decision error) and the written data delivered | `make test-top-retimed_lock` |
 | Retimed replays at +1,000 and -1,000 ppm with a defect near the end | data and framing as specified, freeze and erasures from the lead ahead of the defect (review row 19) | 0 unerased wrong bits in both, 544 and 536 erased bits within the recorded span with lead and guard | `make test-top-retimed_ppm` |
 | Retimed replays of 4,864-byte sectors at +1,000 and -1,000 ppm, the live word turning at -500 and +500 ppm, 112-symbol pad | every byte delivered, no raw-buffer overrun (the specification's slip bound is 81.2 samples against 90 of headroom) | every byte delivered, 0 wrong bits, 0 erased bits, the headroom checker quiet | `make test-top-retimed_slip_limit` |
 | Retimed replays with only the live pad (24 symbols), 2,048-byte sectors at -1,000 and +1,000 ppm, the live loop off | every byte delivered | every byte at both offsets, 0 wrong and 0 erased bits (at -1,000 ppm the last symbols come from the capture tail) | `make test-top-retimed_slip_short_pad` |
-| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 21 of 23 locked by both halves. One posts loss of lock (15,539 bits erased), and 2 stray 0.105 and 0.113 UI from their settled phase, a listed known failure | `make test-top-retimed_noseed_ppm` |
-| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 19 of 24 locked, and 5 stray 0.101 to 0.136 UI, one of them with loss of lock (1,251 bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
+| Retimed replays without a seed, 2,048-byte sectors, the live loop off, at -1,000, -500, 0, +500 and +1,000 ppm (23 passes, several start phases and noise seeds) | lock from symbol `TR_SWITCH` on and every byte a live pass at 0 ppm delivers | no unerased wrong bit in any pass, 21 of 23 locked by both halves (worst 0.113 UI). One posts loss of lock and erases 15,539 right bits, a listed known failure | `make test-top-retimed_noseed_ppm` |
+| The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 20 of 24 locked, 4 stray up to 0.114 UI, one of them with loss of lock (1,251 right bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 6 of 6 locked by both halves (worst excursion 0.099 UI), no preamble decision error, every byte | `make test-top-retimed_noseed_zps_off` |
-| Retimed passes without a seed on the shortest preambles that let them estimate over 8 beats (6 passes) and over 16 beats (6 passes, 376 and 400 symbols), and two passes on a 256-symbol preamble | every byte, lock | the twelve short passes deliver every byte and lock. At 256 symbols both passes estimate over 8 beats and deliver every byte, but miss the phase half of the rule (0.147 UI at 0 ppm, 0.250 UI at +1,000 ppm), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
-| Retimed passes without a seed with a timing freeze on a measured pair (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 3 of 5 locked. Four passes fall back to the 8-beat spare, and two of them miss the phase half (0.124 UI at +500 ppm with a late loss of lock, 0.151 UI at 0 ppm with `ZPS_EN` = 0), a listed known failure | `make test-top-retimed_noseed_freeze` |
-| Retimed passes without a seed whose second pair is frozen, so that they estimate from the spare pair, at 0, +200 and -200 ppm (6 passes, frozen by the span and by the pass's own fault) | every byte, lock | every byte and no preamble decision error from `TR_SWITCH` on, 5 of 6 locked (worst 0.066 UI). The -200 ppm pass from +0.45 UI measures a spare drift of +14 where about -13 is due and strays 0.182 UI, a listed known failure | `make test-top-retimed_spare_fallback` |
+| Retimed passes without a seed on the shortest preambles that let them estimate over 8 beats (6 passes) and over 16 beats (6 passes, 376 and 400 symbols), and two passes on a 256-symbol preamble | every byte, lock | the twelve short passes deliver every byte and lock. On the 256-symbol preamble both passes deliver every bit, the 0 ppm pass locks and the +1,000 ppm pass misses the phase half of the rule (0.260 UI at symbol 255), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
+| Retimed passes without a seed with a timing freeze on measured pairs (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 4 of 5 locked. The +500 ppm pass whose freeze covers every possible partner makes no estimate, strays 0.203 UI and posts a late loss of lock that erases 395 right bits, a listed known failure | `make test-top-retimed_noseed_freeze` |
+| Retimed passes without a seed whose pair 16 after the first is frozen (6 passes at 0, +200 and -200 ppm, frozen by the span and by the pass's own fault) | every byte, lock | every byte and no preamble decision error from `TR_SWITCH` on, 4 of 6 locked. The two -200 ppm passes miss the phase half (0.133 and 0.100 UI), a listed known failure | `make test-top-retimed_spare_fallback` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
-| Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (0.130 to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
+| Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (up to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Retimed passes without a seed of captures at +1,000 and -1,000 ppm, each followed at the minimum gap by the next sector, judged against that sector's decisions | lock from symbol `TR_SWITCH` on, every byte | every byte, the +1,000 ppm pass locked (worst 0.069 UI), the -1,000 ppm pass 0.129 UI from its settled phase at symbol 559, a listed known failure | `make test-top-retimed_noseed_next` |
-| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI leave 2 to 121 wrong bits unerased before loss of lock is declared, a 0.5 UI step inside a freeze 81 to 342, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
+| Retimed passes without a seed whose pairs a full-scale lane-3 sample freezes on every eighth beat from beat 17, at -300 and +300 ppm (8 passes, saturation freezing timing without erasure) | every byte right, lock | 7 of 8 deliver every byte with 43 to 61 wrong bits unerased at the clipped samples, one misses the sync mark, 7 of 8 locked (0.138 UI), a listed known failure | `make test-top-retimed_frozen_pairs` |
+| Retimed passes without a seed that estimate over 8 beats: a 256-symbol preamble with `TR_SWITCH` 256, and `TR_SWITCH` 253 and 303 at -300 ppm and 251 at +300 ppm (32 passes) | every byte right, lock | every byte right in all 32, 26 locked, 6 miss the phase half (0.100 to 0.227 UI), a listed known failure | `make test-top-retimed_short_estimate` |
+| Retimed passes without a seed with a full-scale lane-3 sample on beats 33 and 34 at +300 ppm (16 passes) | every byte right, lock | every byte right, 15 of 16 locked (0.102 UI), a listed known failure | `make test-top-retimed_spare_estimate` |
+| Retimed passes without a seed with a full-scale sample on beat 17 or 18 alone at +-300 ppm (8 passes) | every byte right, lock | every byte right, 6 of 8 locked (0.123 and 0.129 UI), a listed known failure | `make test-top-retimed_half_frozen_pair` |
+| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, a 0.5 UI step inside a freeze leaves 200 and 3 in two of four sectors, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
+| Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased | 14 of 16 sectors have none, two +0.5 UI steps declared late leave 5 and 48, a listed known failure | `make test-top-slip_erased` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays. With `FLT_LOL[15:0]` lowered to 832 in a scratch copy of the stimulus a 400-beat overdrive is declared, at 864 none is | `make test-top-coast_no_false_lol` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
@@ -338,54 +357,63 @@ Features and targets that are not met:
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
-- Timing slips reach the decoder as wrong bits with no erasure
-  (`slip_declared` and `slip_after_coast`, listed known failures). At the
-  reset settings, steps of 0.25 to 0.6 UI are declared as loss of lock 141
-  to 389 symbols late, so 2 to 121 wrong bits per sector pass unerased. A
-  step of a whole symbol leaves the sampling phase right and is never
-  declared, so every later bit comes one symbol early or late. A 0.5 UI
-  step inside a fault that freezes timing is declared only once the error
-  average rises after the coast, 366 to 1,182 symbols after the fault ends
-  (81 to 342 wrong bits unerased, review row 56).
-- A retimed pass without a seed whose estimate has only 8 beats between
-  its pairs can miss the phase half of the lock rule, because the noise on
-  each pair's phase weighs twice as much in its *F* as over 16 beats. With
-  a 256-symbol preamble and `TR_SWITCH` 240 the 0 ppm pass strays
-  0.147 UI, and the +1,000 ppm pass 0.250 UI on beats that its first move
-  has not yet reached (`retimed_noseed_short_preamble`). With a freeze on
-  the second pair the spare gives 0.124 UI at +500 ppm and 0.151 UI at
-  0 ppm (`retimed_noseed_freeze`), and 0.182 UI at -200 ppm, where its
-  drift has the wrong sign (`retimed_spare_fallback`). No pass of these
-  tests delivers a wrong bit unerased. All three are listed known failures
-  (review rows 57 and 58). No model of the estimate checks the drift
-  against the measured phases, so whether such a drift is noise or an
-  error of the design is not known.
+- Timing slips can still reach the decoder as wrong bits with no erasure.
+  A declaration of loss of lock erases the beats of its sector that were at
+  the front-end output in the 65 clocks before it (those still in the main
+  detector), so every step of 0.25 to 0.6 UI in `slip_declared` and 14 of
+  the 16 steps of 0.35 and 0.5 UI in `slip_erased` deliver no wrong bit
+  unerased. Two +0.5 UI steps of `slip_erased` are declared later than that
+  reach and leave 5 and 48 wrong bits unerased, and two of the four 0.5 UI
+  steps inside a timing freeze in `slip_after_coast` leave 200 and 3. A
+  whole-symbol step leaves the sampling phase right and is never declared,
+  so every later bit comes one symbol early or late (1,257 and 1,267 wrong
+  bits in `slip_declared`). All three are listed known failures (review
+  rows 56 and 74). An earlier declaration needs a change of the lock
+  detector. A rule that also declared once the error average stayed above
+  half the threshold for 16 errors was tried on a copy and declared loss
+  of lock after harmless coasts.
+- A retimed pass without a seed measures every preamble pair and estimates
+  over 16 beats where it can, and over two 8-beat drifts only when no
+  16-beat estimate can land by `TR_SWITCH`. The 8-beat estimate is still
+  about 1.4 times as noisy, and 6 of the 32 passes of
+  `retimed_short_estimate` miss the phase half of the lock rule (0.100 to
+  0.227 UI) with every byte right. A freeze that covers every possible
+  partner leaves the estimate without a value and *F* at 0, and the
+  +500 ppm pass of `retimed_noseed_freeze` then strays 0.203 UI and posts a
+  late loss of lock that erases 395 right bits. `retimed_spare_estimate` (1 of 16 passes, 0.102 UI),
+  `retimed_spare_fallback` (2 of 6, up to 0.133 UI) and
+  `retimed_half_frozen_pair` (2 of 8, 0.123 and 0.129 UI) miss the phase
+  half too. The last of these locked all 8 passes with the earlier grid
+  of candidate pairs. All are listed known failures (review rows 72 and
+  73).
+- In `retimed_frozen_pairs` a full-scale sample of lane 3 on every eighth
+  beat from beat 17, clipped at the rail of its own sign, freezes timing
+  but is not erased with the test's `FLT_MASK` (0x1E1F1F01). The seven
+  passes that deliver every byte carry 43 to 61 wrong bits unerased at the
+  clipped samples, one pass at +300 ppm misses the sync mark, one of whose
+  symbols is clipped, and delivers no byte, and one misses the phase half
+  of the lock rule (0.138 UI). The missed mark is not traced. A listed known
+  failure.
 - Retimed passes at large offsets do not all meet the lock rule. Every
   pass of `retimed_noseed_ppm` delivers every bit right, but one of 23
-  posts loss of lock and erases from there, and 2 more stray 0.105 and
-  0.113 UI from their settled phase. `retimed_noseed_sweep` (24 more
-  passes) has 5 that miss the rule, one of them with loss of lock, and two
-  of them miss it because their estimate is over 8 beats.
-  `retimed_seed_kept` starts from a seed of half the offset and stays
-  0.130 to 0.153 UI off after `TR_SWITCH`, and `retimed_noseed_next`
-  strays 0.129 UI at -1,000 ppm. All are listed known failures. The
-  Mueller-Muller detector's zero still moves by about 0.03 UI with the
-  interpolator row, which a pass at an offset turns through once per
-  raw-sample slip, and the retimed loop amplifies that near 500 ppm (review
-  row 55). A pass uses 16 beats between its pairs only when its second
-  move reaches the samples before `TR_SWITCH`, so passes with a late slew
-  beat estimate over 8 beats. The short-preamble passes over 16 beats with
-  the live zero-phase start on are sized for the latest slew beat, 19. In
-  the CI run one of the two had its slew beat at 17, so its 400-symbol
-  preamble is 16 symbols longer than that beat needs. The four with the
-  live zero-phase start off (slew beat 16) sit exactly at their shortest
-  preamble of 376 symbols.
-- The recovery target after a thermal asperity is measured only in part.
-  `fault_recovery` checks the tentative decisions and the sampling phase
-  from 64 symbols and the decoder bits from 66 symbols after the asperity
-  ends, and no test measures the gain, baseline or LMS state against a
-  locked tolerance. The specification states neither the asperity model
-  nor those tolerances.
+  posts loss of lock and erases 15,539 bits, and 2 stray up to 0.113 UI
+  from their settled phase. `retimed_noseed_sweep` (24 more passes) has 4
+  that miss the rule, one of which posts loss of lock and erases 1,251
+  bits. `retimed_seed_kept` starts from a seed of half the offset and stays
+  up to 0.153 UI off after `TR_SWITCH`, and `retimed_noseed_next` strays
+  0.129 UI at -1,000 ppm. All are listed known failures, the first two also
+  for their status and erasure checks. The Mueller-Muller detector's zero
+  still moves by about 0.03 UI with the interpolator row, which a pass at
+  an offset turns through once per raw-sample slip, and the retimed loop
+  amplifies that near 500 ppm (review row 55).
+- The recovery target after a thermal asperity is met on the draws of
+  `asperity_lol_recovery` (40 codes, 300-symbol decay, -21 ppm) under the
+  conditions the specification states, but no test measures the gain,
+  baseline or LMS state, and the specification sets no tolerance for them.
+  `fault_recovery` runs with loss-of-lock detection off and `FLT_TA` at
+  200/100, outside those conditions. Bits decided between the end of the
+  asperity fault and 64 symbols after the asperity ends can still reach the
+  decoder wrong and unerased.
 - The plan's budget has the first acquisition correction reaching the ADC by
   about symbol 216. It now arrives at symbol 240 to 264, because the DFT,
   CORDIC and word registers and the 4-clock external delay add up to 14
@@ -408,21 +436,26 @@ Open points and weaknesses:
   retimed pass starts from 0. The seed's ownership window of 8 clocks after
   a live sector's first beat relies on timing recovery never offering a
   seed in the first clocks of its own sector.
-- A retimed pass with a seed, or one without room below `TR_SWITCH` for
-  an estimate, still makes its zero-phase-start move from a frozen first
-  pair. The estimate over 8 beats weighs the noise of each pair's phase
-  twice as much as over 16 (drifts off by up to about 40 of 1,024 in the
-  passes traced). The estimate and the second move are applied in the
-  clock the angle arrives, because a pipeline clock there cost a pass a
-  wrong bit in a scratch run.
-- The erasures of a loss of lock reach back only `ERASE_GUARD` beats from
-  the declaration, while about 71 beats of the sector are still inside the
-  block, so the bits decided between a slip and its declaration are not
-  erased.
+- A retimed pass makes its zero-phase-start move on its first free pair,
+  with or without `ZPS_EN`. A pass whose pairs are all frozen makes no move
+  and has almost no acquisition before `TR_SWITCH` (in an earlier trial of
+  the estimate a 0 ppm pass in that state slipped 3.5 UI). The estimate and
+  the second move are applied in the clock the angle arrives.
+- The erasures of a loss of lock reach back 65 beats, the beats still in
+  the main detector, and not the few in the framing stage. In a scratch
+  trace of `slip_erased` (not a make target) the 0.5 UI steps were declared
+  36 to 85 beats after the step.
 - The loss-of-lock threshold rule arms only after twice the lock count of
   tracking errors at half the lock threshold, and it stays armed through a
   timing freeze, so the resettling after a harmless coast must keep the
-  error average below the threshold. A quick slip whose error average peaks
+  error average below the threshold. The tracking error of a beat with the
+  asperity fault active disarms the rule, and the acquisition limit applies
+  again `FLT_LOL[31:16]` beats after the last asperity beat, so a slip
+  inside or just after an asperity is declared only at that limit. In
+  scratch runs (not a make target) a 0.5 UI slip there left 238 to 777
+  wrong bits unerased per sector, and no test of the suite covers it. A
+  replay pass whose own asperity detector is out of reach (`ALT_FLT_TA`)
+  gets no disarm from a recorded asperity span, which is not tested. A quick slip whose error average peaks
   below the threshold is not declared by it. The never-locked check at beat
   256 does not judge a sector shorter than that. A loss of lock freezes the
   adaptation loops only on the beats that leave the front end after it is
@@ -475,10 +508,11 @@ Open points and weaknesses:
   zero codes and no fault detector judges it, but the beat still enters
   the front end and the adaptive loops. `preempt_blank_close` cuts held
   passes only, with the loops off.
-- A command reaches the buffer in its access-phase clock or the next, so
-  `cancel_at_pending_start` leaves out the offset where a CANCEL's access
-  phase falls in the clock the pass would start, and the exact race clock
-  is covered only if a command acts in the clock after its access phase.
+- When a waiting capture is discarded after the held sector's tail has
+  ended, in a word that holds none of that tail, the word being written is
+  kept instead of dropped, so the next capture starts one word later than
+  the specification gives (`tail_discard_sweep`, 39 of 492 cases, a listed
+  known failure). No byte of any pass is lost.
 - If the replay buffer missed a clock while `crb_itp` is ready, the missing
   beat would be read as zeros. The buffer's reader keeps up by design and a
   bound checker flags a gap. The slip bound of the specification (81.2
