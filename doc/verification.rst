@@ -483,7 +483,8 @@ properties stand as bounded to depth 30. An earlier tree gave 28 of 29 with
 the same property undecided. Its first run found a counterexample of 47
 clocks in the checker's request shadow (a REPLAY accepted in the clock its
 capture was discarded stayed marked as waiting), which was fixed in the
-harness and the bound checker.
+harness and the bound checker. It was not run again on the current RTL,
+whose capture tail and fault ports have changed since.
 
 Replay and retry tests
 ----------------------
@@ -1595,63 +1596,48 @@ Release runs
 
 For this tree we ran the following:
 
-- ``.ci/run`` on a clean clone of commit b3913a5 with an empty home folder,
-  pinned to two cores (see CI time). It passed in 1,563 s, with every
-  measure of ``make coverage`` met and all 73 mutant rows run (69 killed, 2
-  proved equivalent, 2 waived).
-- ``.ci/run`` the same way on commit dbebca9, which adds
-  ``retimed_spare_fallback`` (a listed known failure) and has the same RTL.
-  It passed in 1,339 s with 115 top-level tests passed and 9 listed known
-  failures, and the same coverage and mutant results. Later commits change
-  only documents and the wording of a waiver's reason.
+- ``.ci/run`` on a clean clone of commit 14c2885 with an empty home folder
+  on the 8-core development machine, beside the synthesis and three
+  layouts (see CI time). CI_RESULT_PLACEHOLDER
 - ``make test-top`` on each merged tree while the changes of this tree went
-  in, the last on the tree with the rule for 16 beats between the
-  estimate's pairs (114 passed, 8 listed known failures), and each new or
-  changed test on its own while it was written.
-- ``make mutants`` with ``MUTANT_ROWS`` set to M081 to M083 (3 killed) and
-  to M070 to M074, M076, M077, M079 and M080 on the final estimate (9
-  killed), and ``make lint``.
-- After the estimate was rebuilt on a history of every pair, ``make
-  test-top`` (115 passed and 10 listed known failures, and
-  ``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
-  ``retimed_noseed_freeze`` failed on their status and erasure checks,
-  which are not listed), ``make lint``, and ``make mutants`` with
-  ``MUTANT_ROWS`` set to M084 to M086 (3 killed). Because ``test-top``
-  fails on those unlisted checks, the mutant run used a scratch copy of
-  ``dv/tb/top.mk`` that listed them, so that the suite's baseline passed.
-  The same way, M070 to M073, M076 and M077 (5 killed, M072 survived) and,
-  after ``a_drift_no_window`` was added, M072 again (killed in
-  ``late_seed``). The runs above it predate the rebuilt estimate.
-- ``make synth`` on commit 7c26fd3, then ``make gls-reset`` and ``make
-  gls-sector`` on its netlist (both passed), and the same three on commit
-  6e9c7e1, the RTL before the changes to timing recovery and the replay
-  buffer (623,403 cells, +505.4 ps, both gate-level runs passed). The
-  synthesis of 7c26fd3 took about 32 minutes with two jobs and peaked at
-  3.0 GB.
-- ``make pnr-crb_tr`` on commit 7c26fd3, ``make pnr-crb_frc`` on commit
-  dc9340a (the same RTL of ``crb_frc``), and ``make pnr-crb_itp`` and
-  ``make pnr-crb_vit`` on commit 6e9c7e1 (the same RTL of both units). All
-  four passed (see Layout runs). ``make pnr-crb_tr`` also passed on commit
-  6e9c7e1, whose figures the README does not give.
-- ``make formal-replay-induct`` on commit 9d5da23: 30 of 31 properties
-  proved, one undecided at the 30-minute limit (see Replay controller
-  proof).
-- Scratch runs on copies of the tree, whose changes were not kept: 77
-  settings of the alternate timing gains on the retimed tests (none made a
-  listed test pass), traces of every detector error of the suite behind
-  the loss-of-lock study of review row 56, probes of *F*, the replay
-  accumulator and the applied phase behind review row 65, a pinned seed
-  taken for no seed (review row 66), the loss-of-lock threshold lowered in
-  copies of the stimulus of ``coast_no_false_lol`` (declared at 832, none
-  at 864), and small testbenches that reproduced review rows 62 to 64 on
-  the RTL before their fixes.
+  in, and each new or changed test on its own while it was written or
+  mended. The run of commit 81f97b6 used a model built from the sources
+  before the erasure change was merged, so its slip figures were taken
+  again with ``make test-top-slip_erased`` on a fresh build.
+- ``make lint``, ``make elab``, ``make coverage`` and ``make formal-replay``
+  on the branches of the mends before they were merged, and ``make
+  mutants`` with ``MUTANT_ROWS`` set to the rows whose lines a mend touched
+  (M027, M036, M062, M068, M069, M070 to M073, M076, M077 and M084 to
+  M086, all killed). Mutant M087 was run on a scratch copy. While
+  ``test-top`` still failed unlisted checks, those runs used a scratch copy
+  of ``dv/tb/top.mk`` that listed them, so that the suite's baseline
+  passed.
+- ``make synth`` on commit 3acb98d, whose RTL is that of this tree, then
+  ``make gls-reset`` and ``make gls-sector`` on its netlist. SYNTH_PLACEHOLDER
+- ``make pnr-crb_sync``, ``make pnr-crb_fdts_chain`` and ``make
+  pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC, and the RTL of
+  those units has not changed since), ``make pnr-crb_sfe`` and ``make
+  pnr-crb_vit`` on a copy of commit 591481a with this tree's files of
+  those units, and ``make pnr-crb_tr`` and ``make pnr-crb_frc`` on commit
+  3acb98d (see Layout runs).
+- Scratch runs on copies of the tree, whose changes were not kept: the
+  asperity stimulus with ``FLT_LOL`` out of reach (all sectors right), the
+  asperity rule of the lock detector on 336 sectors of other asperity
+  heights, decays and offsets, slips inside and after an asperity (238 to
+  777 wrong bits unerased per sector at 0.5 UI), traces of the declaration
+  delay of the steps of ``slip_erased``, a second loss-of-lock rule that
+  declared after harmless coasts, probe copies of the tail and estimate
+  checkers with a planted fault, and a sweep of the REPLAY time of the
+  discarded-capture case on the mended tail.
 
 The README also quotes these runs on earlier trees, none of which was
 repeated on this tree:
 
-- the layouts of ``crb_sync``, ``crb_sfe``, ``crb_eq``, ``crb_regs``,
-  ``crb_ram_sp`` and the parts of ``crb_fdts``, whose RTL has not changed
-  since they ran;
+- the layouts of ``crb_eq``, ``crb_itp``, ``crb_regs``, ``crb_fdts_lane``
+  and ``crb_fdts_ctx_offset``, on the SDC before the unit output windows
+  and the port drive and load, whose RTL has not changed since they ran
+  (the layout of ``crb_itp`` on this tree's SDC was started and stopped in
+  its detailed route to free the machine for the units whose RTL changed);
 - the clock arrivals behind the SDC's input delays: the flow's own ``cts``
   step, run per unit with ``syn/config.mk`` on the earlier port delays with
   timing repair skipped, for ``crb_sync``, ``crb_sfe``, ``crb_tr``,
@@ -1660,6 +1646,8 @@ repeated on this tree:
 - ``make pnr-crb_ram_sp`` on the RTL before the falling-edge requests
   (-210.6 ps of hold after 792 hold buffers);
 - one synthesis of ``crb_fdts`` at three lanes (83,987 cells);
+- ``make formal-replay-induct`` on commit 9d5da23 (30 of 31 properties
+  proved, one undecided at the 30-minute limit);
 - scratch runs of the fault model for the span merge distance (400 draws of
   the 64-code asperity) and for false asperity faults at the reset
   ``FLT_TA`` (3 of 403 clean sectors);

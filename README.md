@@ -354,6 +354,11 @@ Features and targets that are not met:
   only 786 ps lie between the port delays), and their detailed routes did
   not finish, so the tentative detector has no passing layout of its own
   (see Layout).
+- The unit budgets of the SDC now add up at every unit-to-unit port (each
+  output settles by the maximum input delay its receiver assumes), but the
+  assembled design has not been timed with them after placement, only
+  unit by unit. `crb_eq`, `crb_itp`, `crb_regs`, `crb_fdts_lane` and
+  `crb_fdts_ctx_offset` were not laid out again on that SDC (see Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
@@ -463,9 +468,10 @@ Open points and weaknesses:
   gain and baseline loops.
 - The request and data properties of the replay proof are bounded (depth
   30 from reset, `CAPT_TAIL` held at 0). `make formal-replay-induct`
-  (outside CI) proved 30 of its 31 properties by induction on this tree's
-  RTL and left the frequency seed at a pass start undecided after 30
-  minutes. The pass bound is proved by induction under the harness's
+  (outside CI) proved 30 of its 31 properties by induction on an earlier
+  tree (commit 9d5da23) and left the frequency seed at a pass start
+  undecided after 30 minutes. It was not repeated after this tree's changes
+  to the capture tail and the fault ports of the replay buffer. The pass bound is proved by induction under the harness's
   contract, so the full-size figures are checked only in simulation.
 - The lock margin of the live loop is 0.023 UI over 202 sectors (0.1 UI
   less the worst excursion of 0.077 UI in `make test-lock-many`). The worst
