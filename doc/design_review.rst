@@ -1047,7 +1047,7 @@ listed known failures.
      - ``make test-top`` (``asperity_lol_recovery``,
        ``asperity_lol_recovery_blw_off``, ``coast_no_false_lol``,
        ``retimed_lost_lock``), ``a_lol_cause`` and ``a_lol_limit`` in the
-       timing checker, mutant M087.
+       timing checker, mutant M088.
    * - 72
      - A retimed pass without a seed with a timing freeze on the first
        beat of every candidate pair (a full-scale sample every 8 beats

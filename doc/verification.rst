@@ -1608,10 +1608,12 @@ For this tree we ran the following:
   on the branches of the mends before they were merged, and ``make
   mutants`` with ``MUTANT_ROWS`` set to the rows whose lines a mend touched
   (M027, M036, M062, M068, M069, M070 to M073, M076, M077 and M084 to
-  M086, all killed). Mutant M087 was run on a scratch copy. While
-  ``test-top`` still failed unlisted checks, those runs used a scratch copy
-  of ``dv/tb/top.mk`` that listed them, so that the suite's baseline
-  passed.
+  M086, all killed). Mutant M088 was run by hand on a copy with its catching
+  test. M087, the first row on the same disarm, tied the port to 0 and left
+  its signal unused, so it did not build under lint warnings and left the
+  table. While ``test-top`` still failed unlisted checks, those runs used
+  a scratch copy of ``dv/tb/top.mk`` that listed them, so that the suite's
+  baseline passed.
 - ``make synth`` on commit 3acb98d, whose RTL is that of this tree, then
   ``make gls-reset`` and ``make gls-sector`` on its netlist. SYNTH_PLACEHOLDER
 - ``make pnr-crb_sync``, ``make pnr-crb_fdts_chain`` and ``make
