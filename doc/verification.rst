@@ -921,7 +921,7 @@ We count as follows:
   boundaries, the engine checker on every Viterbi engine) is one point.
 
 The targets are 90 % of lines, 90 % of branches and every cover point hit.
-``make coverage`` in the CI run of commit b3913a5 (Release runs) gave:
+``make coverage`` in the CI run of commit f40c6d6 (Release runs) gave:
 
 .. list-table::
    :header-rows: 1
@@ -934,20 +934,20 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,398
-     - 2,413
+     - 2,408
+     - 2,423
      - 99.4 %
      - 90 %
      - met
    * - Branches
-     - 1,177
+     - 1,179
      - 1,205
-     - 97.7 %
+     - 97.8 %
      - 90 %
      - met
    * - Cover points
-     - 58
-     - 58
+     - 62
+     - 62
      - 100 %
      - all
      - met
@@ -980,18 +980,11 @@ The uncovered points fall into a few groups:
   the clock it is taken, and the discard of a waiting capture that owns a
   frequency seed; in ``crb_frc_fault_span``, a merge of a run whose first
   beat was moved back; and in ``crb_frc_seq`` a LOCK while the next tag
-  already equals the locked one;
-- ``crb_tr_drift`` as it stood at that run. The estimate has been rebuilt
-  since on a history of every pair, and its coverage has not been measured
-  on the new RTL.
+  already equals the locked one.
 
 The cover point ``c_drift_fallback`` marks an estimate made after a frozen
-pair, which ``retimed_spare_fallback``, ``retimed_spare_estimate`` and
-``retimed_frozen_pairs`` reach on the rebuilt estimate. Its hits have not
-been counted on that RTL. Without the unlisted kinds of
-``retimed_noseed_ppm``, ``retimed_noseed_sweep`` and
-``retimed_noseed_freeze`` in ``TOP_KNOWN_FAIL``, ``make coverage`` fails in
-its top-level run on those three tests, as ``make test-top`` does.
+pair. It was hit 40 times in that run, counted over the merged top-level
+tests, and ``crb_tr_drift`` is fully covered.
 
 The figures above are those of the CI run. They supersede an earlier run
 of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
@@ -1597,8 +1590,13 @@ Release runs
 For this tree we ran the following:
 
 - ``.ci/run`` on a clean clone of commit 14c2885 with an empty home folder
-  on the 8-core development machine, beside the synthesis and three
-  layouts (see CI time). CI_RESULT_PLACEHOLDER
+  on the 8-core development machine, beside the end of the synthesis, a
+  layout and
+  the gate-level runs (see CI time). It passed in 1,490 s with 123
+  top-level tests passed and 15 listed known failures, each failing only
+  its listed kinds, every measure of ``make coverage`` met and all 73
+  mutant rows run (70 killed, 2 proved equivalent, 1 waived). The same run
+  on commit 14c2885 failed only on mutant M087, which did not build.
 - ``make test-top`` on each merged tree while the changes of this tree went
   in, and each new or changed test on its own while it was written or
   mended. The run of commit 81f97b6 used a model built from the sources
@@ -1691,20 +1689,23 @@ port after their global route.
 CI time
 ~~~~~~~
 
-A full ``.ci/run`` (``make ci``) on a clean clone of commit dbebca9 with an
-empty home folder, pinned to two cores (``taskset -c 0,1``, so ``JOBS`` is
-2), passed in 1,339 s (22 minutes): lint 15 s, the shared models and
-stimulus 144 s, then a pool of two slots in which the mutants took 785 s,
-coverage 210 s, formal-replay 228 s, formal-fdts 144 s, test-fdts-model 84
-s, test-vit-ber 46 s, test-top 32 s, elab 27 s and the other test targets 22
-s together. No layout or synthesis ran beside it. The run of commit b3913a5
-before it passed in 1,563 s (26 minutes): lint 14 s, the shared models and
-stimulus 136 s, then a pool of two slots in which the mutants took 966 s,
-coverage 262 s, formal-replay 255 s, formal-fdts 162 s, test-fdts-model 85
-s, test-vit-ber 53 s, test-top 36 s, elab 35 s and the other test targets 25
-s together. The synthesis, a layout and other simulations ran on the other
-six cores, so this is not the time of a two-core machine to itself. Earlier
-two-core runs of earlier trees took 2,610 s and 3,925 s under heavier loads.
+A full ``.ci/run`` (``make ci``) on a clean clone of commit f40c6d6 with an
+empty home folder passed in 1,490 s (25 minutes) on the 8-core machine
+(``JOBS`` 8): lint 23 s, the shared models and stimulus 264 s, then a pool
+of eight slots in which coverage took 1,200 s, the mutants 1,056 s,
+formal-replay 812 s, test-top 390 s, formal-fdts 377 s, test-fdts-model
+193 s, test-vit-ber 157 s, elab 83 s and the other test targets 67 s
+together. A layout, the gate-level simulations and the end of the synthesis
+ran beside it, so these are not the times of a machine to itself. The run
+of commit 14c2885 before it, with the same RTL and tests, took 1,942 s
+under a heavier load and failed only because mutant M087 did not build.
+
+This tree has not been run pinned to two cores. The last two-core run, of
+commit dbebca9 with about 15 fewer top-level tests, passed in 1,339 s
+(22 minutes): lint 15 s, the shared models and stimulus 144 s, then a pool
+of two slots in which the mutants took 785 s, coverage 210 s,
+formal-replay 228 s, formal-fdts 144 s, test-fdts-model 84 s, test-vit-ber
+46 s, test-top 32 s, elab 27 s and the other test targets 22 s together.
 
 Sector turnover tests
 ---------------------

@@ -84,9 +84,9 @@ Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
 Seven miss only the phase half of the lock rule in retimed passes, and
 `tail_discard_sweep` finds the next capture starting one buffer word late
-after some discards. Not every unit was laid out again on the current SDC,
-and the FDTS lane and context offset miss setup when laid out alone (see
-Layout).
+after some discards. On the current SDC `crb_frc` and `crb_tr` miss setup
+after routing, not every unit was laid out again, and the FDTS lane and
+context offset miss setup when laid out alone (see Layout).
 
 ## Running
 
@@ -194,14 +194,13 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,398 of 2,413), branches 97.7 % (1,177 of 1,205), cover points 58 of 58 | `make coverage` |
-| Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 69 killed, 2 proved equivalent with eqy (M033, M037), 2 waived with their reasons in `dv/mutants/waivers.tsv` (M004, M075), none survived unwaived | `make mutants` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,408 of 2,423), branches 97.8 % (1,179 of 1,205), cover points 62 of 62 | `make coverage` |
+| Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 70 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
-The figures of this table are read from the logs of one `.ci/run` (`make
-ci`) on a clean clone of commit b3913a5, whose RTL is that of this tree.
-The `retimed_spare_fallback` row, a test added after it, is from the final
-run of commit dbebca9, which gave the same coverage and mutant results.
-Two figures are not in those logs, and their rows say where they come from.
+The figures of this table are read from the logs of `.ci/run` (`make ci`)
+on clean clones of commits 14c2885 and f40c6d6, which have the RTL and tests
+of this tree and gave the same figures. Two figures are not in those logs,
+and their rows say where they come from.
 The 20 of 400 model draws that still record two spans in the
 `spans_asperity` row are from a scratch run of the fault model, and the
 `FLT_LOL[15:0]` settings of 832 and 864 in the `coast_no_false_lol` row are
@@ -212,32 +211,30 @@ input.
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this tree (commit 7c26fd3, and later commits change no RTL).
+of this tree (commit 3acb98d, and later commits change no RTL). The report
+script fails the target on a negative worst or total setup slack.
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 252,125 | 70,000 |
-| `crb_fdts` | 205,515 | 90,000 |
-| `crb_eq` | 60,903 | 20,000 |
-| `crb_itp` | 31,171 | 15,000 |
-| `crb_regs` | 25,160 | 12,000 |
-| `crb_tr` | 17,917 | |
-| `crb_sfe` | 14,220 | |
-| `crb_frc` | 11,453 | |
-| `crb_sync` | 4,111 | |
+| `crb_vit` | 251,597 | 70,000 |
+| `crb_fdts` | 199,301 | 90,000 |
+| `crb_eq` | 61,412 | 20,000 |
+| `crb_itp` | 31,356 | 15,000 |
+| `crb_regs` | 25,225 | 12,000 |
+| `crb_tr` | 19,586 | |
+| `crb_sfe` | 14,554 | |
+| `crb_frc` | 11,584 | |
+| `crb_sync` | 4,077 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 624,829 | about 225,000 |
+| Total | 620,946 | about 225,000 |
 
 The worst setup slack is +538.0 ps at 3,125 ps with 50 ps of uncertainty and
-the derived input delays, on the half-clock path from the held sector's tail
-count in `crb_frc` to the falling-edge request register of `crb_ram_sp`.
-Against the synthesis of the RTL before the changes to timing recovery and
-the replay buffer (commit 6e9c7e1, run in the same session with the same
-flow), `crb_tr` grew by 147 cells, and units whose RTL, include files
-and flow config did not change moved by up to 1.8 % (`crb_itp` 31,171
-against 31,729, `crb_fdts` 205,515 against 203,795). We did not trace where the flow's mapping differs between the two
-runs. `crb_frc` has 11,453 cells in both.
+the derived port delays, and the total negative slack is 0, on the
+half-clock path from the held sector's tail count in `crb_frc` to the
+falling-edge request register of `crb_ram_sp`. Units whose RTL did not
+change since the previous synthesis moved by up to 3 % (`crb_fdts` 199,301
+against 205,515), which we did not trace.
 
 ### Layout
 
@@ -291,30 +288,51 @@ period, and a minimum of 0, because their ports meet registers of `crb_fdts`
 or each other's logic and no split of that path over the parts has been
 derived. `crb_vit` is laid out with one engine.
 
-Slack is in ps at WC and BC after routing. Every run below used this tree's
-SDC and this tree's RTL of its unit. The verification notes (Release runs)
-give the source copy, threads, memory and restarts of each run.
+Slack is in ps at WC and BC after routing. The SDC column says whether a
+run used this tree's SDC (unit output windows, port drive and load) or the
+SDC before it. Every run but that of `crb_eq` used this tree's RTL of its
+unit. The verification
+notes (Release runs) give the source copy, threads, memory and restarts of
+each run.
 
-| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
-|---|---|---|---|---|---|---|---|---|---|
-| `crb_sync` | full | 4,041 / 4,851 | 2,071.34 | +1,140.41 / +7.80 | +1,476.12 / +26.57 | 0 | 0 of 4,546 | pass | `make pnr-crb_sync` |
-| `crb_sfe` | full | 14,572 / 15,474 | 3,785.57 | +142.03 / +37.08 | +1,010.64 / +28.32 | 0 | 0 of 15,127 | pass | `make pnr-crb_sfe` |
-| `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +30.29 / +49.59 | +928.62 / +17.34 | 0 | 0 of 62,719 | pass | `make pnr-crb_eq` |
-| `crb_tr` | full | 16,555 / 17,482 | 4,334.38 | +146.49 / +29.69 | +1,007.64 / +24.85 | 0 | 0 of 17,105 | pass | `make pnr-crb_tr` |
-| `crb_itp` | full | 30,927 / 31,405 | 8,234.66 | +562.61 / +50.39 | +1,209.95 / +31.89 | 0 | 0 of 30,357 | pass | `make pnr-crb_itp` |
-| `crb_frc` | full | 10,772 / 15,226 | 4,184.80 | +83.12 / +23.87 | +461.90 / +23.53 | 0 | 0 of 15,045 | pass | `make pnr-crb_frc` |
-| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | pass | `make pnr-crb_regs` |
-| `crb_ram_sp` | full, four macros | 2,249 / 5,470 | 25,200.00 | +347.89 / +123.42 | +277.28 / +58.33 | 0 | 0 of 4,958 | pass | `make pnr-crb_ram_sp` |
-| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | pass | `make pnr-crb_vit` |
-| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +35.87 / +212.83 | +449.67 / +153.86 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
-| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
-| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
+| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | SDC | Result | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `crb_sync` | full | 4,041 / 4,814 | 2,071.34 | +1,024.02 / +11.49 | +1,164.48 / +16.42 | 0 | 0 of 4,508 | this tree | pass | `make pnr-crb_sync` |
+| `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +978.57 / +27.62 | 0 | 0 of 15,027 | this tree | pass | `make pnr-crb_sfe` |
+| `crb_tr` | full | 16,589 / 18,095 | 4,419.59 | -69.78 / +26.12 | +902.55 / +21.63 | 0 | 0 of 17,708 | this tree | fails setup at WC | `make pnr-crb_tr` |
+| `crb_frc` | full | 10,849 / 15,271 | 4,198.78 | -746.79 / +26.11 | -372.48 / +25.60 | 0 | 0 of 15,090 | this tree | fails setup port to port | `make pnr-crb_frc` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | this tree | pass | `make pnr-crb_ram_sp` |
+| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | this tree | pass | `make pnr-crb_fdts_chain` |
+| `crb_vit` | one engine (`ENGINES` = 1) | VIT_PLACEHOLDER |
+| `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +30.29 / +49.59 | +928.62 / +17.34 | 0 | 0 of 62,719 | earlier | pass, on RTL before the LMS ownership change | `make pnr-crb_eq` |
+| `crb_itp` | full | 30,927 / 31,405 | 8,234.66 | +562.61 / +50.39 | +1,209.95 / +31.89 | 0 | 0 of 30,357 | earlier | pass | `make pnr-crb_itp` |
+| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | earlier | pass | `make pnr-crb_regs` |
+| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | earlier | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
+| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | earlier | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
+
+`crb_eq` has not been laid out on this tree's RTL, whose LMS loop now
+counts the sector starts in flight, nor on this tree's SDC, because its
+layout needs most of the machine's memory and could not run beside the
+others in the time we had.
+
+`crb_frc` fails on paths from port to port. The fault flag of a beat
+(`frc_beat_fault`) is formed by logic from the front end's full-scale flags
+(`sfe_fullscale`) in the same clock, and the output windows leave such a
+path no time, because the sender already takes the input delay of
+1,351.5 ps and the output must settle by that time too. A register on that
+path, or a budget split between the two units, is needed and was not made.
+`crb_tr` misses at WC on paths from the `regs_tr_switch` port through the
+end of the frequency estimate to the phase accumulator (see the known
+issues).
 
 Recovery and removal of the reset, checked after the clock tree, are met at
-both corners in every unit with reset flops. The routed clock reaches the
-earliest flops of `crb_sfe` at 69.8 ps and those of `crb_tr` at 70.3 ps at
-BC, after the 67.9 ps that the minimum input delay assumes, and those of
-`crb_sync` at 56.6 ps, before it (see above).
+both corners in every unit with reset flops that was laid out on this
+tree's SDC. At BC the routed clock reaches the earliest flops of `crb_sfe`
+at 69.84 ps, `crb_tr` at 79.60 ps and `crb_frc` at 82.93 ps, after the
+67.9 ps that the minimum input delay assumes, and those of `crb_sync` at
+56.09 ps, before it. The latest arrival at WC, 477.70 ps at the RAM macros
+of `crb_ram_sp`, is later than the 414.0 ps of the earlier clock tree
+estimate behind the maximum input delay.
 
 The detailed routes of `crb_fdts_lane` and `crb_fdts_ctx_offset` did not
 finish for memory and time on the shared machine. Their rows give
@@ -338,12 +356,12 @@ macro, from unknown initial values (details in the verification notes).
 
 ### CI time
 
-A full `.ci/run` of commit dbebca9 (this tree's RTL and tests) on a clean
-clone with an empty home folder, pinned to two cores, passed in 1,339 s
-(22 minutes). An earlier run of commit b3913a5, with the same RTL and one
-test fewer, passed in 1,563 s while the synthesis, a layout and other
-simulations ran on the other six cores. The verification notes (Release
-runs) give the time of each step.
+A full `.ci/run` of commit f40c6d6 on a clean clone with an empty home
+folder passed in 1,490 s (25 minutes) on the 8-core machine of the
+development flow, while a layout, the gate-level simulations and the end of
+the synthesis ran beside it. This tree has not been timed on two cores. The
+last two-core run, of an earlier tree with about 15 fewer top-level tests,
+took 1,339 s. The verification notes (CI time) give the time of each step.
 
 ## Known issues
 
@@ -354,10 +372,20 @@ Features and targets that are not met:
   only 786 ps lie between the port delays), and their detailed routes did
   not finish, so the tentative detector has no passing layout of its own
   (see Layout).
+- `crb_tr` misses setup at WC after routing (-69.78 ps, `make pnr-crb_tr`)
+  on paths from the `regs_tr_switch` port, whose input delay is 1,351.5 ps,
+  through the end-of-estimate comparisons of `crb_tr_drift` and the
+  estimate's arithmetic to the phase accumulator in the same clock. The
+  comparison limits depend only on `TR_SWITCH`, which does not change
+  within a sector, so registering them at the sector start would take the
+  port out of that path. That change was not made or laid out.
 - The unit budgets of the SDC now add up at every unit-to-unit port (each
-  output settles by the maximum input delay its receiver assumes), but the
-  assembled design has not been timed with them after placement, only
-  unit by unit. `crb_eq`, `crb_itp`, `crb_regs`, `crb_fdts_lane` and
+  output settles by the maximum input delay its receiver assumes), and
+  `crb_frc` fails them (-746.79 ps at WC, -372.48 ps at BC, `make
+  pnr-crb_frc`) on the path from `sfe_fullscale` through logic to
+  `frc_beat_fault`, which passes a unit in one clock (see Layout). The
+  assembled design has not been timed with the budgets after placement,
+  only unit by unit. `crb_eq`, `crb_itp`, `crb_regs`, `crb_fdts_lane` and
   `crb_fdts_ctx_offset` were not laid out again on that SDC (see Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
@@ -541,7 +569,7 @@ Open points and weaknesses:
   adapted coefficients from the table after any write to it, so firmware
   that rewrites every register before each commit restarts adaptation each
   time.
-- Synthesized area is far over the plan's budget (623,403 cells against
+- Synthesized area is far over the plan's budget (620,946 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
