@@ -1559,7 +1559,7 @@ same files on the simulation list.
   written byte with no erasure and the right flags and tag, and the status,
   counters, ``BUF_STATUS`` and ``irq`` are read after each pass.
 
-On the netlist of this tree's RTL (commit 7c26fd3):
+On the netlist of this tree's RTL (commit 3acb98d):
 
 .. list-table::
    :header-rows: 1
@@ -1569,15 +1569,18 @@ On the netlist of this tree's RTL (commit 7c26fd3):
      - Result
      - Run time
    * - ``make gls-reset``
-     - pass, 339 clocks, no unknown control output
-     - 1 min 3 s, after a 43 s compile that peaks at 6.9 GB
+     - pass, no unknown control output
+     - 3 min 52 s beside a layout and a CI run, after a 65 s compile that
+       peaks at 6.9 GB
    * - ``make gls-sector``
-     - pass, 256 beats over 844 clocks, 0 errors
-     - 3 min 53 s
+     - not finished, stopped without a verdict
+     - over 35 minutes (28 minutes of CPU); the netlist of commit 7c26fd3
+       passed in 3 min 53 s (256 beats over 844 clocks, 0 errors)
 
-Both also passed on the netlist of commit 6e9c7e1, the RTL before the
-changes to timing recovery and the replay buffer (339 clocks, and 256
-beats with 0 errors).
+The same testbench on this tree's RTL (``make gls-rtl-sector``) passes in
+15 s, 256 beats over 844 clocks with 0 errors. The simulator wrote nothing
+to its log before it was stopped, so where the netlist run spent its time is
+not known.
 
 A planted unknown on ``dec_abort``, a wrong expected byte, a missing
 netlist and a stimulus line with missing fields each made a run fail, on
@@ -1589,11 +1592,10 @@ Release runs
 
 For this tree we ran the following:
 
-- ``.ci/run`` on a clean clone of commit 14c2885 with an empty home folder
+- ``.ci/run`` on a clean clone of commit f40c6d6 with an empty home folder
   on the 8-core development machine, beside the end of the synthesis, a
-  layout and
-  the gate-level runs (see CI time). It passed in 1,490 s with 123
-  top-level tests passed and 15 listed known failures, each failing only
+  layout and the gate-level runs (see CI time). It passed in 1,490 s with
+  123 top-level tests passed and 15 listed known failures, each failing only
   its listed kinds, every measure of ``make coverage`` met and all 73
   mutant rows run (70 killed, 2 proved equivalent, 1 waived). The same run
   on commit 14c2885 failed only on mutant M087, which did not build.
@@ -1613,13 +1615,18 @@ For this tree we ran the following:
   a scratch copy of ``dv/tb/top.mk`` that listed them, so that the suite's
   baseline passed.
 - ``make synth`` on commit 3acb98d, whose RTL is that of this tree, then
-  ``make gls-reset`` and ``make gls-sector`` on its netlist. SYNTH_PLACEHOLDER
+  ``make gls-reset`` and ``make gls-sector`` on its netlist, and ``make
+  gls-rtl-sector``. The synthesis took 78 minutes with two jobs beside the
+  layouts and simulations and gave 620,946 cells and +538.0 ps. The reset
+  check passed, and the sector check on the netlist was stopped without a
+  verdict after 35 minutes (see Gate-level simulation).
 - ``make pnr-crb_sync``, ``make pnr-crb_fdts_chain`` and ``make
   pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC, and the RTL of
   those units has not changed since), ``make pnr-crb_sfe`` and ``make
   pnr-crb_vit`` on a copy of commit 591481a with this tree's files of
   those units, and ``make pnr-crb_tr`` and ``make pnr-crb_frc`` on commit
-  3acb98d (see Layout runs).
+  3acb98d (see Layout runs). The layout of ``crb_vit`` was still in its
+  detailed route when this tree was closed.
 - Scratch runs on copies of the tree, whose changes were not kept: the
   asperity stimulus with ``FLT_LOL`` out of reach (all sectors right), the
   asperity rule of the lock detector on 336 sectors of other asperity
@@ -1662,29 +1669,28 @@ make targets as ``python3 dv/model/itp_coef.py --error --delay``.
 Layout runs
 ~~~~~~~~~~~
 
-Every layout in the README used this tree's SDC and this tree's RTL of its
-unit. A unit whose files did not change ran from an earlier copy of the
-source, and some detailed routes of earlier trees were restarted from the
-global route of an earlier run with the same RTL after they had been
-stopped for memory.
+On this tree's SDC, each with two threads and none restarted, ``crb_sync``
+took 41 minutes (2.2 GB), ``crb_fdts_chain`` 8 minutes (1.1 GB),
+``crb_ram_sp`` 1 hour 45 minutes (7.3 GB), ``crb_sfe`` 55 minutes (4.3 GB),
+``crb_tr`` 1 hour 15 minutes (4.8 GB) and ``crb_frc`` 1 hour 19 minutes
+(8.0 GB). They ran three to five at a time on the 8-core, 23 GB machine of
+the development flow, beside the synthesis, simulations and CI runs, with a
+12 GB swap file added for the session, so these are not the times of a
+machine to itself. ``crb_itp`` was stopped in its detailed route after
+about an hour and a half to free the machine for the units whose RTL had
+changed, and ``crb_vit`` had not finished its detailed route after about
+two and a half hours.
 
-On this tree ``crb_tr`` took 26 minutes (4.9 GB), ``crb_frc`` 27 minutes
-(4.7 GB), ``crb_itp`` 1 hour 14 minutes (8.7 GB) and ``crb_vit`` 1 hour 26
-minutes (9.6 GB), each with two threads and none restarted. They ran two to
-four at a time on the 8-core, 23 GB machine of the development flow, beside
-the synthesis, the gate-level runs, simulations and a two-core CI run, so
-these are not the times of a machine to themselves.
-
-The equalizer's detailed route, on an earlier tree with the same RTL, ran
-with no other detailed route beside it (1 hour 44 minutes with six
-threads, peaking at 18.4 GB). The detailed routes of ``crb_regs`` and
-``crb_ram_sp`` were started from their global route several times, killed
-by the kernel's out-of-memory killer or stopped by us when several routes
+The rows of the earlier SDC come from earlier trees with the same RTL of
+their unit, except ``crb_eq`` and ``crb_vit``, whose RTL has changed since.
+The equalizer's detailed route ran with no other detailed route beside it
+(1 hour 44 minutes with six threads, peaking at 18.4 GB). The detailed
+routes of ``crb_regs`` were started from their global route several times,
+killed by the kernel's out-of-memory killer or stopped when several routes
 together ran out of memory, and finished when resumed once more from the
-same global routes (``crb_regs`` 1 hour 59 minutes at 10.3 GB, ``crb_ram_sp``
-1 hour 55 minutes at 7.2 GB). Those of ``crb_fdts_lane`` and
-``crb_fdts_ctx_offset`` never finished, and both miss setup from port to
-port after their global route.
+same global route (1 hour 59 minutes at 10.3 GB). Those of
+``crb_fdts_lane`` and ``crb_fdts_ctx_offset`` never finished, and both miss
+setup from port to port after their global route.
 
 CI time
 ~~~~~~~

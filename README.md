@@ -86,7 +86,8 @@ Seven miss only the phase half of the lock rule in retimed passes, and
 `tail_discard_sweep` finds the next capture starting one buffer word late
 after some discards. On the current SDC `crb_frc` and `crb_tr` miss setup
 after routing, not every unit was laid out again, and the FDTS lane and
-context offset miss setup when laid out alone (see Layout).
+context offset miss setup when laid out alone (see Layout). The gate-level
+sector check did not finish on this tree's netlist.
 
 ## Running
 
@@ -290,8 +291,8 @@ derived. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. The SDC column says whether a
 run used this tree's SDC (unit output windows, port drive and load) or the
-SDC before it. Every run but that of `crb_eq` used this tree's RTL of its
-unit. The verification
+SDC before it. Every run but those of `crb_eq` and `crb_vit` used this
+tree's RTL of its unit. The verification
 notes (Release runs) give the source copy, threads, memory and restarts of
 each run.
 
@@ -303,14 +304,17 @@ each run.
 | `crb_frc` | full | 10,849 / 15,271 | 4,198.78 | -746.79 / +26.11 | -372.48 / +25.60 | 0 | 0 of 15,090 | this tree | fails setup port to port | `make pnr-crb_frc` |
 | `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | this tree | pass | `make pnr-crb_ram_sp` |
 | `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | this tree | pass | `make pnr-crb_fdts_chain` |
-| `crb_vit` | one engine (`ENGINES` = 1) | VIT_PLACEHOLDER |
+| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | earlier | pass, on RTL before the erasure change | `make pnr-crb_vit` |
 | `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +30.29 / +49.59 | +928.62 / +17.34 | 0 | 0 of 62,719 | earlier | pass, on RTL before the LMS ownership change | `make pnr-crb_eq` |
 | `crb_itp` | full | 30,927 / 31,405 | 8,234.66 | +562.61 / +50.39 | +1,209.95 / +31.89 | 0 | 0 of 30,357 | earlier | pass | `make pnr-crb_itp` |
 | `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | earlier | pass | `make pnr-crb_regs` |
 | `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | earlier | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
 | `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | earlier | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
 
-`crb_eq` has not been laid out on this tree's RTL, whose LMS loop now
+`make pnr-crb_vit` on this tree's RTL and SDC was still in its detailed
+route when this tree was closed, so the `crb_vit` row is that of the
+earlier RTL (before the loss-of-lock erasure change) and SDC. `crb_eq` has
+not been laid out on this tree's RTL, whose LMS loop now
 counts the sector starts in flight, nor on this tree's SDC, because its
 layout needs most of the machine's memory and could not run beside the
 others in the time we had.
@@ -345,14 +349,14 @@ between the registers of `crb_fdts` in the design.
 
 ### Gate-level simulation
 
-The synthesized netlist of this tree's RTL (commit 7c26fd3) runs in Icarus
+The synthesized netlist of this tree's RTL (commit 3acb98d) runs in Icarus
 Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
 macro, from unknown initial values (details in the verification notes).
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 1 min 3 s after a 43 s compile that peaks at 6.9 GB | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats, 0 errors, 844 clocks, 3 min 53 s | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 3 min 52 s after a 65 s compile that peaks at 6.9 GB, beside a layout and a CI run | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | not finished: stopped without a verdict after 35 minutes of simulation (over 28 minutes of CPU), where the netlist of an earlier RTL passed in 3 min 53 s and this tree's RTL passes the same testbench in 15 s (`make gls-rtl-sector`, 256 beats, 0 errors). The cause is not traced, so this check counts as failed | `make gls-sector` |
 
 ### CI time
 
@@ -379,14 +383,20 @@ Features and targets that are not met:
   comparison limits depend only on `TR_SWITCH`, which does not change
   within a sector, so registering them at the sector start would take the
   port out of that path. That change was not made or laid out.
+- `make gls-sector` on the netlist of this tree's RTL did not finish in 35
+  minutes, where the netlist of an earlier RTL passed in under 4 minutes
+  and this tree's RTL passes the same test in Icarus in 15 s. Whether the
+  netlist hangs (for example on unknown values) or only runs slowly is not
+  known, so the gate-level sector check counts as failed.
 - The unit budgets of the SDC now add up at every unit-to-unit port (each
   output settles by the maximum input delay its receiver assumes), and
   `crb_frc` fails them (-746.79 ps at WC, -372.48 ps at BC, `make
   pnr-crb_frc`) on the path from `sfe_fullscale` through logic to
   `frc_beat_fault`, which passes a unit in one clock (see Layout). The
   assembled design has not been timed with the budgets after placement,
-  only unit by unit. `crb_eq`, `crb_itp`, `crb_regs`, `crb_fdts_lane` and
-  `crb_fdts_ctx_offset` were not laid out again on that SDC (see Layout).
+  only unit by unit. `crb_eq`, `crb_itp`, `crb_regs`, `crb_vit`,
+  `crb_fdts_lane` and `crb_fdts_ctx_offset` have no finished layout on that
+  SDC (see Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
