@@ -2068,12 +2068,13 @@ half.
      - 0
 
 Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left
-with its line. The CI run of Release runs ran those 73 rows: 69 killed,
+with its line. The CI run of commit b3913a5 ran those 73 rows: 69 killed,
 M033 and M037 proved equivalent, and M004 and M075 waived. The rebuilt
 estimate then removed the lines of M074, M075, M079 and M080, and M084 to
-M086 were added, so the table now holds 72 rows, 44 of them in control
-logic, with 16 rows (10 in control logic) in ``crb_tr``, and M004 is the
-only waived row. No CI run has covered all 72 yet.
+M086 were added. M087, on the asperity disarm, did not build and left, and
+M088 took its place, so the table now holds 73 rows, 45 of them in control
+logic, and M004 is the only waived row. The CI run of commit f40c6d6 ran
+all 73: 70 killed, M033 and M037 proved equivalent and M004 waived.
 
 The rows that are not killed:
 

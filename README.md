@@ -423,8 +423,9 @@ Features and targets that are not met:
   0.227 UI) with every byte right. A freeze that covers every possible
   partner leaves the estimate without a value and *F* at 0, and the
   +500 ppm pass of `retimed_noseed_freeze` then strays 0.203 UI and posts a
-  late loss of lock that erases 395 right bits. `retimed_spare_estimate` (1 of 16 passes, 0.102 UI),
-  `retimed_spare_fallback` (2 of 6, up to 0.133 UI) and
+  late loss of lock that erases 395 right bits. `retimed_spare_estimate`
+  (1 of 16 passes, 0.102 UI), `retimed_spare_fallback` (2 of 6, up to
+  0.133 UI) and
   `retimed_half_frozen_pair` (2 of 8, 0.123 and 0.129 UI) miss the phase
   half too. The last of these locked all 8 passes with the earlier grid
   of candidate pairs. All are listed known failures (review rows 72 and
