@@ -1,5 +1,6 @@
 import crb_model as cm
 from crb_model import ALT_SYNC_TOL, FLT_AUTOLOCK
+import gen_races as rc
 import gen_retry as gr
 
 # CLOCKS
@@ -180,14 +181,9 @@ def cancel_clock(stim, clock, rng):
             gr.replay_pass(stim, codes, result.tag, data)
         clock.command_reaching(start + offset, gr.CANCEL, result.tag)
         stim.read(gr.top.BUF_ERR, 0)
-        if withdrawn:
-            stim.wait_sectors()
-            stim.wait(400)
-        else:
-            gr.wait_replays(stim)
+        rc.wait_withdrawn(stim, withdrawn)
         gr.check_all(stim)
-        gr.buffer_is(stim, gr.LOCKED, result.tag)
-        stim.read(gr.top.STATUS, 0, gr.STATUS_PENDING | gr.STATUS_REPLAYING)
+        rc.locked_idle(stim, result.tag)
         gr.command(stim, gr.RELEASE, result.tag)
 
 
@@ -280,14 +276,9 @@ def autoretry_clock(stim, clock, rng):
             stim.cmd_errors += 1
             stim.irq |= gr.IRQ_CMD_ERROR
         stim.read(top.BUF_ERR, error)
-        if runs:
-            gr.wait_replays(stim)
-        else:
-            stim.wait_sectors()
-            stim.wait(400)
+        rc.wait_withdrawn(stim, not runs)
         gr.check_all(stim)
-        gr.buffer_is(stim, gr.LOCKED, result.tag)
-        stim.read(top.STATUS, 0, gr.STATUS_PENDING | gr.STATUS_REPLAYING)
+        rc.locked_idle(stim, result.tag)
         gr.clear_errors(stim)
         gr.command(stim, gr.RELEASE, result.tag)
     stim.write(top.CTRL, gr.CAPTURE_EN)

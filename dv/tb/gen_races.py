@@ -290,6 +290,22 @@ def drained_clock(stim, rng):
     top.commit_at_drain(stim, rng)
 
 
+def wait_withdrawn(stim, withdrawn):
+    """Wait for the live sector and 400 clocks more when its replay was
+    withdrawn, or for the pass that ran."""
+    if withdrawn:
+        stim.wait_sectors()
+        stim.wait(400)
+    else:
+        gr.wait_replays(stim)
+
+
+def locked_idle(stim, tag):
+    """The buffer Locked on tag, with no replay pending or running."""
+    gr.buffer_is(stim, gr.LOCKED, tag)
+    stim.read(gr.top.STATUS, 0, gr.STATUS_PENDING | gr.STATUS_REPLAYING)
+
+
 def cut_pass(stim, rng, codes, tag, data):
     """A held pass of the locked sector cut by a live gate after its first decoder beat."""
     result = gr.model_pass(codes, tag, stim.active)
@@ -447,14 +463,9 @@ def test_cancel_at_pending_start(stim, rng):
         write_in_clock(stim, offset)
         gr.command(stim, gr.CANCEL, captured.tag)
         stim.read(gr.top.BUF_ERR, 0)
-        if withdrawn:
-            stim.wait_sectors()
-            stim.wait(400)
-        else:
-            gr.wait_replays(stim)
+        wait_withdrawn(stim, withdrawn)
         stim.add(f"XSTARTS {starts:x}")
-        gr.buffer_is(stim, gr.LOCKED, captured.tag)
-        stim.read(gr.top.STATUS, 0, gr.STATUS_PENDING | gr.STATUS_REPLAYING)
+        locked_idle(stim, captured.tag)
         gr.check_all(stim)
         gr.command(stim, gr.RELEASE, captured.tag)
         gr.buffer_is(stim, gr.HELD, captured.tag)
