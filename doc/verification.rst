@@ -1244,6 +1244,24 @@ still fail.
        delivered after the mark, and no bit more than 96 beats ahead of the
        step may be erased, which leaves room for a declaration to erase the
        beats still inside the block. The status is logged.
+   * - ``slip_sweep``
+     - The sectors and settings of ``slip_erased`` with 0.6 codes of noise:
+       16 sectors, four each with a step of +0.35, -0.35, +0.5 and -0.5 UI
+       at a data symbol drawn from 1,200 to 2,400, at offsets drawn from
+       -100 to +100 ppm. Each must find the mark, deliver every byte with
+       no wrong bit unerased, and post the loss-of-lock kind and
+       ``LOCK_LOST``. A declaration cannot come before the step and erases
+       65 beats back, so no bit more than 66 beats and the equalizer delay
+       ahead of the step may be erased.
+   * - ``lol_clean_guard``
+     - The same channel and settings with no step, at offsets drawn from
+       -200 to +200 ppm and start phases within 0.5 UI either way, 12
+       sectors at 0.6 codes of noise and 4 at 1.0 codes. Every bit must be
+       right with no erasure, and no sector may post a fault kind,
+       ``FAULT`` or an interrupt other than ``SECTOR_DONE``. The sectors at
+       0.6 codes must also meet the lock rule. In both tests the generator
+       stops with an error if the fault model flags a beat of a sector at
+       any of four sampling phases, so only loss of lock can erase.
    * - ``coast_no_false_lol``
      - Live 1,024-byte sectors with the reset lock, loss-of-lock, mask,
        holdoff and timing settings and a dropout (``FLT_DROP`` 0x00020006)

@@ -67,14 +67,14 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Fifteen top-level tests are listed known
+Release 1.0 is not declared. Sixteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
-and any other failure of a listed test fails the run. Four of them deliver
+and any other failure of a listed test fails the run. Five of them deliver
 wrong bits without erasure:
 
 - timing slips that loss of lock declares too late for its erasures or
-  never (`slip_erased`, `slip_declared`, `slip_after_coast`);
+  never (`slip_erased`, `slip_sweep`, `slip_declared`, `slip_after_coast`);
 - retimed passes whose preamble pairs are frozen by clipped samples that
   saturation does not erase with the test's fault mask
   (`retimed_frozen_pairs`, which also loses one sector to a missed sync
@@ -183,6 +183,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed with a full-scale sample on beat 17 or 18 alone at +-300 ppm (8 passes) | every byte right, lock | every byte right, 6 of 8 locked (0.123 and 0.129 UI), a listed known failure | `make test-top-retimed_half_frozen_pair` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, a 0.5 UI step inside a freeze leaves 200 and 3 in two of four sectors, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased | 14 of 16 sectors have none, two +0.5 UI steps declared late leave 5 and 48, a listed known failure | `make test-top-slip_erased` |
+| The same steps with 0.6 codes of noise (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, 12 of 16 sectors have no wrong bit unerased, four 0.5 UI steps declared late leave 25, 26, 62 and 159, a listed known failure | `make test-top-slip_sweep` |
+| Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays. With `FLT_LOL[15:0]` lowered to 832 in a scratch copy of the stimulus a 400-beat overdrive is declared, at 864 none is | `make test-top-coast_no_false_lol` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
@@ -406,11 +408,14 @@ Features and targets that are not met:
   detector), so every step of 0.25 to 0.6 UI in `slip_declared` and 14 of
   the 16 steps of 0.35 and 0.5 UI in `slip_erased` deliver no wrong bit
   unerased. Two +0.5 UI steps of `slip_erased` are declared later than that
-  reach and leave 5 and 48 wrong bits unerased, and two of the four 0.5 UI
-  steps inside a timing freeze in `slip_after_coast` leave 200 and 3. A
+  reach and leave 5 and 48 wrong bits unerased. With 0.6 codes of noise
+  (`slip_sweep`) every step is declared, but four of the eight 0.5 UI
+  steps are declared too late and leave 25 to 159 wrong bits unerased.
+  Two of the four 0.5 UI steps inside a timing freeze in
+  `slip_after_coast` leave 200 and 3. A
   whole-symbol step leaves the sampling phase right and is never declared,
   so every later bit comes one symbol early or late (1,257 and 1,267 wrong
-  bits in `slip_declared`). All three are listed known failures (review
+  bits in `slip_declared`). All four are listed known failures (review
   rows 56 and 74). An earlier declaration needs a change of the lock
   detector. A rule that also declared once the error average stayed above
   half the threshold for 16 errors was tried on a copy and declared loss
