@@ -2300,11 +2300,61 @@ module tb_crb_rdc;
     timed_previous_gate <= read_gate;
   end
 
+  localparam int TIMED_GATE = 0;
+  localparam int TIMED_PASS = 1;
+  localparam int TIMED_LIVE = 2;
+  localparam int TIMED_DONE = 0;
+  localparam int TIMED_MISSING = 1;
+  localparam int TIMED_LATE = 2;
+
+  function automatic int timed_count(input int list);
+    case (list)
+      TIMED_PASS: return pass_start_cycles.size();
+      TIMED_LIVE: return live_start_cycles.size();
+      default: return gate_rise_cycles.size();
+    endcase
+  endfunction
+
+  function automatic longint unsigned timed_entry(input int list, input int index);
+    case (list)
+      TIMED_PASS: return pass_start_cycles[index];
+      TIMED_LIVE: return live_start_cycles[index];
+      default: return gate_rise_cycles[index];
+    endcase
+  endfunction
+
+  // Wait of RAT, WAT and WPS
+  // The count-th entry of a start list must come within 100,000 clocks. A
+  // command that ends after the falling edge of clock target is too late.
+  task automatic timed_wait(input int list, input int count, input longint adjust,
+                            output longint unsigned target, output int result);
+    longint unsigned start;
+    target = 0;
+    start = cycle;
+    while (timed_count(list) < count) begin
+      @(posedge clk);
+      if (cycle - start > 100_000) begin
+        result = TIMED_MISSING;
+        return;
+      end
+    end
+    target = timed_entry(list, count - 1) + longint'(adjust);
+    if (cycle > target || (cycle == target && !clk)) begin
+      result = TIMED_LATE;
+      return;
+    end
+    while (cycle < target) begin
+      @(posedge clk);
+      #1;
+    end
+    result = TIMED_DONE;
+  endtask
+
   task automatic run_timed_read_command(input string op, input string line, output logic known);
-    int rise, offset, mode;
+    int rise, offset, mode, result;
     logic [31:0] address, value, mask, data, want;
     logic error;
-    longint unsigned start, target;
+    longint unsigned target;
     known = 1'b1;
     if (op != "RAT" && op != "WAT" && op != "WPS") begin
       known = 1'b0;
@@ -2315,25 +2365,15 @@ module tb_crb_rdc;
         fail_command($sformatf("bad pass wait '%s'", line));
         return;
       end
-      start = cycle;
-      while (pass_start_cycles.size() < rise) begin
-        @(posedge clk);
-        if (cycle - start > 100_000) begin
-          fail_command($sformatf("pass start %0d never came", rise));
-          return;
-        end
-      end
-      target = pass_start_cycles[rise-1] + longint'(offset) - 1;
-      if (cycle > target || (cycle == target && !clk)) begin
+      timed_wait(TIMED_PASS, rise, longint'(offset) - 1, target, result);
+      if (result == TIMED_MISSING) begin
+        fail_command($sformatf("pass start %0d never came", rise));
+      end else if (result == TIMED_LATE) begin
         fail_command($sformatf("WPS at %0d clocks after pass start %0d (clock %0d) comes too late",
                                offset, rise, pass_start_cycles[rise-1]));
-        return;
+      end else if (u_head.pending() != 0) begin
+        fail_command("WPS with beats still queued");
       end
-      while (cycle < target) begin
-        @(posedge clk);
-        #1;
-      end
-      if (u_head.pending() != 0) fail_command("WPS with beats still queued");
       return;
     end
     if (op == "WAT") begin
@@ -2347,29 +2387,17 @@ module tb_crb_rdc;
       fail_command($sformatf("bad timed read '%s'", line));
       return;
     end
-    start = cycle;
-    while ((rise > 0 ? gate_rise_cycles.size() : live_start_cycles.size())
-           < (rise > 0 ? rise : -rise)) begin
-      @(posedge clk);
-      if (cycle - start > 100_000) begin
-        fail_command($sformatf("sector start %0d never came", rise));
-        return;
-      end
-    end
-
     // The setup phase is driven in clock target, so the first access cycle
     // is target + 1.
-    target = (rise > 0 ? gate_rise_cycles[rise-1] + 3 : live_start_cycles[-rise-1])
-        + longint'(offset) - 1;
-
-    // A command that ends after the falling edge of clock target is too late.
-    if (cycle > target || (cycle == target && !clk)) begin
-      fail_command($sformatf("%s at c0 + %0d of rise %0d comes too late", op, offset, rise));
+    timed_wait(rise > 0 ? TIMED_GATE : TIMED_LIVE, rise > 0 ? rise : -rise,
+               (rise > 0 ? 3 : 0) + longint'(offset) - 1, target, result);
+    if (result == TIMED_MISSING) begin
+      fail_command($sformatf("sector start %0d never came", rise));
       return;
     end
-    while (cycle < target) begin
-      @(posedge clk);
-      #1;
+    if (result == TIMED_LATE) begin
+      fail_command($sformatf("%s at c0 + %0d of rise %0d comes too late", op, offset, rise));
+      return;
     end
     if (op == "WAT") return;
     u_apb.read(address[11:0], data, error);
