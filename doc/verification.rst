@@ -1299,6 +1299,13 @@ still fail.
        one frozen beat and is dropped, and the estimate is made over 16
        beats from the second. Two passes each at -300 and +300 ppm for each
        beat.
+   * - ``retimed_frozen_preamble``
+     - The channel, settings and checks of ``retimed_frozen_pairs`` with
+       the clipping stopped at the last preamble beat (beats 17, 25, ...
+       57), so that no mark or data sample is clipped. Four passes each at
+       -300 and +300 ppm with start phases within 0.4 UI either way. The
+       clipped samples after ``TR_SWITCH`` (symbols 395 and 459) are judged
+       by ``XRPLLOCK`` like every other preamble decision.
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a

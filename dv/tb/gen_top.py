@@ -1339,6 +1339,10 @@ import gen_tailsweep  # noqa: E402
 
 gen_tailsweep.register(globals())
 
+import gen_trpreamble  # noqa: E402
+
+gen_trpreamble.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
