@@ -1302,7 +1302,7 @@ still fail.
    * - ``retimed_frozen_preamble``
      - The channel, settings and checks of ``retimed_frozen_pairs`` with
        the clipping stopped at the last preamble beat (beats 17, 25, ...
-       57), so that no mark or data sample is clipped. Four passes each at
+       57), so that no mark or data sample is clipped. Eight passes each at
        -300 and +300 ppm with start phases within 0.4 UI either way. The
        clipped samples after ``TR_SWITCH`` (symbols 395 and 459) are judged
        by ``XRPLLOCK`` like every other preamble decision.

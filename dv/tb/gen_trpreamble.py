@@ -6,7 +6,7 @@ import gen_trfreeze as tf
 # The clipping of retimed_frozen_pairs, stopped at the last preamble beat
 PREAMBLE_LAST_BEAT = gl.LOCK_PREAMBLE // cm.LANES - 1
 PREAMBLE_PPM = (-300.0, 300.0)
-PREAMBLE_DRAWS = 4  # per offset
+PREAMBLE_DRAWS = 8  # per offset
 
 
 def clipped_preamble():
