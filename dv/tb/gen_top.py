@@ -1343,6 +1343,10 @@ import gen_slipsweep  # noqa: E402
 
 gen_slipsweep.register(globals())
 
+import gen_trpreamble  # noqa: E402
+
+gen_trpreamble.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
