@@ -70,18 +70,22 @@ module crb_tr_drift (
   // for it.
   wire [END_W-1:0] drift_switch = {1'b0, drift_switch_beats};
   wire [END_W-1:0] drift_long_end = {1'b0, drift_first_beat} + PAIR_BEATS + 1 + MOVE_BEATS;
-  wire [END_W-1:0] drift_long_last = drift_switch - MOVE_BEATS;
-  wire [END_W-1:0] drift_last = drift_switch - SHORT_END;
+
+  // The last pairs are kept from the sector start, because a path from the
+  // TR_SWITCH port through the estimate to the replay accumulator misses
+  // setup. The active TR_SWITCH cannot change while a sector is in flight.
+  reg [END_W-1:0] drift_long_last_q;
+  reg [END_W-1:0] drift_last_q;
 
   reg drift_long_q;  // a 16-beat estimate can still move the phase in time
   reg drift_have_free_q;
   reg [END_W-1:0] drift_beat_q;  // last beat of the pair whose angle is due
   wire drift_own = drift_pending & drift_result;
   wire drift_none_yet = ~drift_have_free_q & ~drift_free;
-  wire drift_long_gone = (drift_beat_q >= drift_long_last) |
-      (drift_none_yet & (drift_beat_q + PAIR_BEATS >= drift_long_last));
-  wire drift_due = drift_beat_q >= drift_last;
-  wire drift_gone = drift_due | (drift_none_yet & (drift_beat_q + SHORT_BEATS >= drift_last));
+  wire drift_long_gone = (drift_beat_q >= drift_long_last_q) |
+      (drift_none_yet & (drift_beat_q + PAIR_BEATS >= drift_long_last_q));
+  wire drift_due = drift_beat_q >= drift_last_q;
+  wire drift_gone = drift_due | (drift_none_yet & (drift_beat_q + SHORT_BEATS >= drift_last_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,11 +93,15 @@ module crb_tr_drift (
       drift_long_q <= 1'b0;
       drift_have_free_q <= 1'b0;
       drift_beat_q <= {END_W{1'b0}};
+      drift_long_last_q <= {END_W{1'b0}};
+      drift_last_q <= {END_W{1'b0}};
     end else if (drift_start) begin
       drift_pending <= drift_enable & ~drift_stop;
       drift_long_q <= drift_long_end <= drift_switch;
       drift_have_free_q <= 1'b0;
       drift_beat_q <= {1'b0, drift_first_beat} + 1'b1;
+      drift_long_last_q <= drift_switch - MOVE_BEATS;
+      drift_last_q <= drift_switch - SHORT_END;
     end else begin
       if (drift_stop || drift_quit || drift_apply) begin
         drift_pending <= 1'b0;
