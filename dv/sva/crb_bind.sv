@@ -284,6 +284,10 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
 bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .drift_pending(drift_pending),
+    .drift_switch_beats(drift_switch_beats),
+    .drift_long_last_q(drift_long_last_q),
+    .drift_last_q(drift_last_q),
     .drift_measure(drift_measure),
     .drift_phase_change(drift_phase_change),
     .drift_clamped(drift_clamped),

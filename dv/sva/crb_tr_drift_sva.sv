@@ -2,6 +2,10 @@
 module crb_tr_drift_sva (
     clk,
     rst_n,
+    drift_pending,
+    drift_switch_beats,
+    drift_long_last_q,
+    drift_last_q,
     drift_measure,
     drift_phase_change,
     drift_clamped,
@@ -11,9 +15,14 @@ module crb_tr_drift_sva (
   `include "crb_defs.vh"
 
   localparam int FREQ_LIMIT = CRB_TR_FREQ_LIMIT_RETIMED;
+  localparam int END_W = CRB_BEAT_IDX_W + 1;
 
   input logic clk;
   input logic rst_n;
+  input logic drift_pending;
+  input logic [CRB_BEAT_IDX_W-1:0] drift_switch_beats;
+  input logic [END_W-1:0] drift_long_last_q;
+  input logic [END_W-1:0] drift_last_q;
   input logic drift_measure;
   input logic [CRB_TR_ANGLE_W-1:0] drift_phase_change;
   input logic [CRB_FREQ_W:0] drift_clamped;
@@ -40,6 +49,13 @@ module crb_tr_drift_sva (
   endfunction
 
   /* verilator lint_off SYNCASYNCNET */
+
+  // The last pairs are taken from TR_SWITCH at the sector start, which holds
+  // only while the active TR_SWITCH stays put through the estimate.
+  a_drift_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drift_pending |-> drift_last_q == END_W'(int'(drift_switch_beats) - 1) &&
+      drift_long_last_q == END_W'(int'(drift_switch_beats) - 12));
 
   a_drift_freq :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -239,23 +239,29 @@ module crb_tr_sva (
   wire model_long_gone = model_beat_q && !model_done && (model_index_q >= model_long_last ||
       (model_none_yet && model_index_q + 2 * GRID >= model_long_last));
 
+  // Reset and the sector start both begin the estimate model here.
+  task automatic model_start(input logic active, input logic long_ok, input int long_last,
+                             input int last);
+    model_active <= active;
+    model_long <= long_ok;
+    model_long_last <= long_last;
+    model_last <= last;
+    model_done <= 1'b0;
+    model_have_free <= 1'b0;
+    model_seen_frozen <= 1'b0;
+    model_beat_q <= 1'b0;
+    model_history_q <= '0;
+    model_first_q <= '0;
+    model_apply_q <= '0;
+    model_quit_q <= '0;
+    model_frozen_line_q <= '0;
+  endtask
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_active <= 1'b0;
-      model_long <= 1'b0;
-      model_done <= 1'b0;
-      model_have_free <= 1'b0;
-      model_seen_frozen <= 1'b0;
+      model_start(1'b0, 1'b0, 0, 0);
       model_freeze_q <= 1'b0;
-      model_beat_q <= 1'b0;
-      model_index_q <= 0;
-      model_long_last <= 0;
-      model_last <= 0;
-      model_history_q <= '0;
-      model_first_q <= '0;
-      model_apply_q <= '0;
-      model_quit_q <= '0;
-      model_frozen_line_q <= '0;
+      model_index_q  <= 0;
     end else begin
       model_freeze_q <= frc_freeze[CRB_FREEZE_TIMING];
       model_beat_q <= model_pair;
@@ -267,20 +273,11 @@ module crb_tr_sva (
         model_frozen_line_q[1:0], model_beat_q && !model_done && !model_pair_free && !tr_sos
       };
       if (tr_sos) begin
-        model_active <= tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
-            (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch);
-        model_long <= (int'(frc_slew_beat) + 30) * 8 <= int'(regs_tr_switch);
-        model_long_last <= switch_beats - 12;
-        model_last <= switch_beats - 1;
-        model_done <= 1'b0;
-        model_have_free <= 1'b0;
-        model_seen_frozen <= 1'b0;
-        model_beat_q <= 1'b0;
-        model_history_q <= '0;
-        model_first_q <= '0;
-        model_apply_q <= '0;
-        model_quit_q <= '0;
-        model_frozen_line_q <= '0;
+        model_start(
+            tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
+                (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch),
+            (int'(frc_slew_beat) + 30) * 8 <= int'(regs_tr_switch), switch_beats - 12,
+            switch_beats - 1);
       end else begin
         if (model_beat_q && !model_done) begin
           model_history_q <= {model_history_q[2*GRID-2:0], model_pair_free};
