@@ -1069,8 +1069,11 @@ listed known failures.
        different 7 lock. The wrong bits left that the testbench names lie
        at the clipped samples, which saturation does not erase with that
        mask. One pass misses the sync mark, one of whose symbols is
-       clipped in every pass. A
-       freeze that covers every possible partner still leaves *F* at 0
+       clipped in every pass. In that pass the clipped symbol, sampled
+       near -1 code, makes three wrong bits in a row in the mark against
+       an ``ALT_SYNC_TOL`` of 2 while the pass stays locked, so the miss
+       is the forced sample's and not the loop's. A freeze that covers
+       every possible partner still leaves *F* at 0
        (``retimed_noseed_freeze`` at +500 ppm, 0.203 UI).
      - ``make test-top`` (``retimed_frozen_pairs``,
        ``retimed_spare_estimate``, ``retimed_half_frozen_pair``,
@@ -1099,7 +1102,10 @@ listed known failures.
        ``retimed_short_estimate`` delivers a wrong bit or misses the mark,
        and 26 of 32 lock. The 8-beat estimate is still about 1.4 times as
        noisy as a 16-beat one, and 6 passes miss the phase half of the rule
-       (0.100 to 0.227 UI).
+       (0.100 to 0.227 UI). The noise is that of the two-beat pair phases.
+       A least-squares fit over every pair measured by then is no less
+       noisy, so the rest needs phase measurements over more beats, an
+       architecture change that was not made.
      - ``make test-top`` (``retimed_short_estimate`` and
        ``retimed_noseed_short_preamble``, listed for the phase half of the
        rule), ``a_drift_freq`` and ``a_drift_lead`` in the estimate

@@ -813,9 +813,11 @@ from the drift between two of them. Pair *e* is beats *e* - 1 and *e*, and
 every pair from *e* = *b* + 2 on is measured, one per beat, while the
 estimate is pending. The estimate is made only on the preamble, and
 ``TR_SWITCH`` must not exceed the preamble length. Let *B* be
-``TR_SWITCH`` / 8 rounded down. A pass estimates only when
-8 x (*b* + 11) <= ``TR_SWITCH``, and a pass that does not estimate runs as
-a pass with a seed of 0.
+``TR_SWITCH`` / 8 rounded down, taken from the active ``TR_SWITCH`` when
+the first beat of the pass is at the front-end output. A commit cannot
+change it while the pass is in flight (see Commit). A pass estimates
+only when 8 x (*b* + 11) <= ``TR_SWITCH``, and a pass that does not
+estimate runs as a pass with a seed of 0.
 
 A pair is free when the timing is frozen on neither of its beats (see
 Coasting). The rules are as follows.

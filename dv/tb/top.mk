@@ -98,24 +98,31 @@ TOP_SEED := 20261220
 # erase with this FLT_MASK. The pass frozen4 at +300 ppm misses the sync
 # mark and delivers no byte (SECT_STATUS 0x215204 where 0x215104 is due,
 # SECT_BYTES 0). Symbol 523 of the mark is clipped in every pass, in
-# frozen4 from -1.0 codes to -32, and the miss has not been traced
-# further. Seven passes meet the phase half of the lock rule, and frozen6
+# frozen4 from -1.0 codes to -32, which makes three wrong bits in a row in
+# its mark against an ALT_SYNC_TOL of 2, while that pass stays locked
+# (0.081 UI). The other passes find the mark with at most one wrong bit,
+# and every wrong bit left unerased lies in the few bits after a clipped
+# sample. Seven passes meet the phase half of the lock rule, and frozen6
 # at +300 ppm misses it with 0.138 UI at symbol 560.
 # retimed_short_estimate (replay_phase): 32 passes that estimate over 8
 # beats deliver every byte with no preamble decision error from TR_SWITCH
 # on. 26 meet the phase half of the lock rule, and 6 miss it by 0.100 to
 # 0.227 UI (three of the eight passes with a 256-symbol preamble).
-# Its passes have no clipped sample.
+# Its passes have no clipped sample. The misses are among the passes
+# whose F is furthest off, from the phase noise of the pairs.
 # retimed_spare_estimate (replay_phase): all 16 passes at +300 ppm with the
 # pair 16 after the first frozen deliver every byte right, and one misses
 # the phase half of the lock rule (0.102 UI at symbol 391). Lane 3 is
 # positive on beats 33 and 34 of every pass, so both samples clip at +31.
+# The estimate completes on pair b + 21, so the second move reaches the
+# samples one beat after TR_SWITCH, and the miss is on that beat.
 # retimed_half_frozen_pair (replay_phase): every pass delivers every byte
 # right and decides the preamble right from TR_SWITCH on, but two of the
 # eight miss the phase half of the lock rule (0.123 UI at symbol 511 at
-# -300 ppm and 0.129 UI at symbol 576 at +300 ppm), where the estimate over
-# the grid of candidates locked all eight. Lane 3 is positive on beats 17
-# and 18 of every pass, so the clipped sample is at +31.
+# -300 ppm and 0.129 UI at symbol 576 at +300 ppm). Their F is among the
+# furthest off of the eight, from the phase noise of the two pairs 16
+# beats apart. Lane 3 is positive on beats 17 and 18 of every pass, so the
+# clipped sample is at +31.
 TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase retimed_noseed_ppm:apb retimed_noseed_ppm:erased \
 	slip_declared:unerased slip_after_coast:unerased retimed_noseed_freeze:apb \
 	retimed_noseed_freeze:erased \

@@ -84,10 +84,11 @@ Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
 Seven miss only the phase half of the lock rule in retimed passes, and
 `tail_discard_sweep` finds the next capture starting one buffer word late
-after some discards. On the current SDC `crb_frc` and `crb_tr` miss setup
-after routing, not every unit was laid out again, and the FDTS lane and
-context offset miss setup when laid out alone (see Layout). The gate-level
-sector check did not finish on this tree's netlist.
+after some discards. On the current SDC `crb_frc` misses setup after
+routing and `crb_tr` missed it on its earlier RTL, not every unit was laid
+out again, and the FDTS lane and context offset miss setup when laid out
+alone (see Layout). The gate-level sector check did not finish on this
+tree's netlist.
 
 ## Running
 
@@ -291,8 +292,8 @@ derived. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. The SDC column says whether a
 run used this tree's SDC (unit output windows, port drive and load) or the
-SDC before it. Every run but those of `crb_eq` and `crb_vit` used this
-tree's RTL of its unit. The verification
+SDC before it. Every run but those of `crb_eq`, `crb_vit` and `crb_tr`
+used this tree's RTL of its unit. The verification
 notes (Release runs) give the source copy, threads, memory and restarts of
 each run.
 
@@ -325,8 +326,11 @@ others in the time we had.
 path no time, because the sender already takes the input delay of
 1,351.5 ps and the output must settle by that time too. A register on that
 path, or a budget split between the two units, is needed and was not made.
-`crb_tr` misses at WC on paths from the `regs_tr_switch` port through the
-end of the frequency estimate to the phase accumulator (see the known
+`crb_tr` was laid out on the RTL before the last pairs of the frequency
+estimate were registered at the sector start. It missed at WC on paths
+from the `regs_tr_switch` port through the end of the estimate to the
+replay phase accumulator in the same clock. The port now reaches only
+registers, and the unit has not been laid out again (see the known
 issues).
 
 Recovery and removal of the reset, checked after the clock tree, are met at
@@ -376,13 +380,12 @@ Features and targets that are not met:
   only 786 ps lie between the port delays), and their detailed routes did
   not finish, so the tentative detector has no passing layout of its own
   (see Layout).
-- `crb_tr` misses setup at WC after routing (-69.78 ps, `make pnr-crb_tr`)
-  on paths from the `regs_tr_switch` port, whose input delay is 1,351.5 ps,
-  through the end-of-estimate comparisons of `crb_tr_drift` and the
-  estimate's arithmetic to the phase accumulator in the same clock. The
-  comparison limits depend only on `TR_SWITCH`, which does not change
-  within a sector, so registering them at the sector start would take the
-  port out of that path. That change was not made or laid out.
+- `crb_tr` has no passing layout. The last layout (-69.78 ps at WC, `make
+  pnr-crb_tr`) failed on paths from the `regs_tr_switch` port, whose input
+  delay is 1,351.5 ps, through the end-of-estimate comparisons of
+  `crb_tr_drift` to the replay phase accumulator. `crb_tr_drift` now keeps
+  those limits in registers loaded at the sector start, so the port feeds
+  only registers, but the unit has not been laid out on that RTL.
 - `make gls-sector` on the netlist of this tree's RTL did not finish in 35
   minutes, where the netlist of an earlier RTL passed in under 4 minutes
   and this tree's RTL passes the same test in Icarus in 15 s. Whether the
@@ -417,27 +420,42 @@ Features and targets that are not met:
   of lock after harmless coasts.
 - A retimed pass without a seed measures every preamble pair and estimates
   over 16 beats where it can, and over two 8-beat drifts only when no
-  16-beat estimate can land by `TR_SWITCH`. The 8-beat estimate is still
-  about 1.4 times as noisy, and 6 of the 32 passes of
-  `retimed_short_estimate` miss the phase half of the lock rule (0.100 to
-  0.227 UI) with every byte right. A freeze that covers every possible
-  partner leaves the estimate without a value and *F* at 0, and the
-  +500 ppm pass of `retimed_noseed_freeze` then strays 0.203 UI and posts a
-  late loss of lock that erases 395 right bits. `retimed_spare_estimate`
-  (1 of 16 passes, 0.102 UI), `retimed_spare_fallback` (2 of 6, up to
-  0.133 UI) and
+  16-beat estimate can land by `TR_SWITCH`. The error of *F* comes from
+  the noise of the pairs' phases, each a DFT over two beats, and not from
+  the estimate's arithmetic. The tracking loop takes a wrong *F* up
+  slowly, and the passes that miss the phase half of the lock rule are
+  among those whose *F* is furthest from the value the loop settles at. An
+  8-beat estimate is about 1.4 times as noisy as a 16-beat one, and 6 of
+  the 32 passes of `retimed_short_estimate` miss (0.100 to 0.227 UI) with
+  every byte right. A least-squares fit over every pair measured by then
+  is no less noisy for 8 beats and only slightly less for 16, so a better
+  estimate needs phase measurements over more beats than a pair, which
+  changes the architecture and was not made. A freeze that covers every
+  possible partner leaves the estimate without a value and *F* at 0, and
+  the +500 ppm pass of `retimed_noseed_freeze` then strays 0.203 UI and
+  posts a late loss of lock that erases 395 right bits.
+  `retimed_spare_estimate` (1 of 16 passes, 0.102 UI),
+  `retimed_spare_fallback` (2 of 6, up to 0.133 UI) and
   `retimed_half_frozen_pair` (2 of 8, 0.123 and 0.129 UI) miss the phase
-  half too. The last of these locked all 8 passes with the earlier grid
-  of candidate pairs. All are listed known failures (review rows 72 and
-  73).
+  half too. The earlier grid of candidate pairs also estimated from two
+  pairs 16 beats apart, with the same noise. In `retimed_spare_estimate`
+  the miss comes from the schedule instead, because the second move lands
+  one beat after `TR_SWITCH`, so the first symbols judged still carry the
+  first move's phase and the drift since it. All are listed known failures (review rows
+  72 and 73).
 - In `retimed_frozen_pairs` a full-scale sample of lane 3 on every eighth
   beat from beat 17, clipped at the rail of its own sign, freezes timing
   but is not erased with the test's `FLT_MASK` (0x1E1F1F01). The seven
   passes that deliver every byte carry 43 to 61 wrong bits unerased at the
   clipped samples, one pass at +300 ppm misses the sync mark, one of whose
   symbols is clipped, and delivers no byte, and one misses the phase half
-  of the lock rule (0.138 UI). The missed mark is not traced. A listed known
-  failure.
+  of the lock rule (0.138 UI). In the pass that misses the mark, the
+  clipped symbol was sampled near -1 code and forced to -32, which starts
+  a burst of three wrong bits, one more than the replay's sync tolerance
+  (`ALT_SYNC_TOL` 2), while its sampling phase stays locked (0.081 UI).
+  The other passes find the mark with one or no wrong bit. Every wrong
+  bit left unerased in the test lies in the few bits after a clipped
+  sample. A listed known failure.
 - Retimed passes at large offsets do not all meet the lock rule. Every
   pass of `retimed_noseed_ppm` delivers every bit right, but one of 23
   posts loss of lock and erases 15,539 bits, and 2 stray up to 0.113 UI
