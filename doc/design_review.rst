@@ -1104,8 +1104,10 @@ listed known failures.
        noisy as a 16-beat one, and 6 passes miss the phase half of the rule
        (0.100 to 0.227 UI). The noise is that of the two-beat pair phases.
        A least-squares fit over every pair measured by then is no less
-       noisy, so the rest needs phase measurements over more beats, an
-       architecture change that was not made.
+       noisy, and in these passes no later pair can be used without
+       landing the second move after ``TR_SWITCH``. The drift also carries
+       a gain error that grows with the offset, from the preamble's third
+       harmonic, which averaging does not remove.
      - ``make test-top`` (``retimed_short_estimate`` and
        ``retimed_noseed_short_preamble``, listed for the phase half of the
        rule), ``a_drift_freq`` and ``a_drift_lead`` in the estimate

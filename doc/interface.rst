@@ -886,16 +886,20 @@ lock is declared only by the beat-index rule, when the pass reaches beat
 ``FLT_LOL[31:16]``. The estimate is dropped when the pass ends.
 
 The estimate is exact for the interpolator's phase only when the
-de-rotation is a multiple of four steps, which holds for a capture whose
-live loop was off after its slew beat. Otherwise *r* can be off by up to
-three steps, about 180 ppm of *F* over 16 beats and more over 8, which the
-loop pulls in. The noise of the pairs' phases weighs about 1.4 times as
-much in an 8-beat estimate as in a 16-beat one, and twice as much at the
-last pair, so 8 beats are a fallback for a short preamble or for frozen
-pairs and not a replacement for 16 beats. A freeze that covers every
-partner leaves *F* at 0, and a pass whose second move lands after beat *B*
-starts tracking from the phase that the first move left, drifting at the
-whole offset until then.
+de-rotation is a multiple of four steps, which holds for a capture whose live
+loop was off after its slew beat. Otherwise *r* can be off by up to three
+steps, about 180 ppm of *F* over 16 beats and more over 8, which the loop
+pulls in. The noise of the pairs' phases weighs about 1.4 times as much in
+an 8-beat estimate as in a 16-beat one, and twice as much at the last pair,
+so 8 beats are a fallback for a short preamble or for frozen pairs and not
+a replacement for 16 beats. Apart from the noise, a drift carries a gain
+error that depends on the captured phase and grows with the offset. At one
+sample per symbol the third harmonic of the preamble aliases onto the
+preamble frequency, so the measured phase departs from the sampling phase
+by a term that repeats every UI. A freeze that covers every partner leaves
+*F* at 0, and a pass whose second move lands after beat *B* starts tracking
+from the phase that the first move left, drifting at the whole offset until
+then.
 
 Seed offer
 ~~~~~~~~~~

@@ -2314,7 +2314,10 @@ estimate runs, ``a_drift_first_move`` and ``a_drift_second_move`` assert
 the two moves, ``a_drift_quit_still`` asserts that an estimate that ends
 without a value makes no move, ``a_drift_freeze_drops`` asserts that a
 frozen pair never moves the phase, and ``a_drift_freq`` and
-``a_drift_lead`` recompute *F* and the lead. On the rebuilt estimate M072
+``a_drift_lead`` recompute *F* and the lead. ``a_drift_limits`` in
+``crb_tr_drift_sva`` asserts that the last pairs, which the unit keeps in
+registers from the sector start, stay those of the active ``TR_SWITCH``
+while the estimate is pending. On the rebuilt estimate M072
 first survived the suite, because the pair stream holds the CORDIC, so a
 schedule started from the first move used no error before the second move
 restarted it. ``a_drift_no_window`` (the detector windows stay shut while

@@ -425,29 +425,35 @@ Features and targets that are not met:
   of lock after harmless coasts.
 - A retimed pass without a seed measures every preamble pair and estimates
   over 16 beats where it can, and over two 8-beat drifts only when no
-  16-beat estimate can land by `TR_SWITCH`. The error of *F* comes from
-  the noise of the pairs' phases, each a DFT over two beats, and not from
-  the estimate's arithmetic. The tracking loop takes a wrong *F* up
-  slowly, and the passes that miss the phase half of the lock rule are
-  among those whose *F* is furthest from the value the loop settles at. An
-  8-beat estimate is about 1.4 times as noisy as a 16-beat one, and 6 of
-  the 32 passes of `retimed_short_estimate` miss (0.100 to 0.227 UI) with
-  every byte right. A least-squares fit over every pair measured by then
-  is no less noisy for 8 beats and only slightly less for 16, so a better
-  estimate needs phase measurements over more beats than a pair, which
-  changes the architecture and was not made. A freeze that covers every
-  possible partner leaves the estimate without a value and *F* at 0, and
-  the +500 ppm pass of `retimed_noseed_freeze` then strays 0.203 UI and
-  posts a late loss of lock that erases 395 right bits.
-  `retimed_spare_estimate` (1 of 16 passes, 0.102 UI),
-  `retimed_spare_fallback` (2 of 6, up to 0.133 UI) and
+  16-beat estimate can land by `TR_SWITCH`. The error of *F* has two
+  parts. One is the noise of the pairs' phases, each a DFT over two beats.
+  The other is a gain error on the drift that depends on the captured
+  phase and grows with the offset, because at one sample per symbol the
+  third harmonic of the 2T preamble aliases onto the preamble frequency,
+  so the measured phase departs from the sampling phase by a term that
+  repeats every UI. Averaging the drifts of more pairs lowers only the
+  noise, and only pairs whose second move still reaches beat
+  `TR_SWITCH` / 8 can be used. At the reset `TR_SWITCH` that leaves at
+  most three 16-beat drifts, and in the 8-beat passes of
+  `retimed_short_estimate` none after the first. The tracking loop takes a
+  wrong *F* up slowly, and the passes that miss the phase half of the lock
+  rule are among those whose *F* is furthest from the value the loop
+  settles at. An 8-beat estimate is about 1.4 times as noisy as a 16-beat
+  one, and 6 of the 32 passes of `retimed_short_estimate` miss (0.100 to
+  0.227 UI) with every byte right. A least-squares fit over every pair
+  measured by then is no less noisy for 8 beats and only slightly less
+  for 16. A freeze that covers every possible partner leaves the estimate
+  without a value and *F* at 0, and the +500 ppm pass of
+  `retimed_noseed_freeze` then strays 0.203 UI and posts a late loss of
+  lock that erases 395 right bits. `retimed_spare_estimate` (1 of 16
+  passes, 0.102 UI), `retimed_spare_fallback` (2 of 6, up to 0.133 UI) and
   `retimed_half_frozen_pair` (2 of 8, 0.123 and 0.129 UI) miss the phase
   half too. The earlier grid of candidate pairs also estimated from two
   pairs 16 beats apart, with the same noise. In `retimed_spare_estimate`
   the miss comes from the schedule instead, because the second move lands
   one beat after `TR_SWITCH`, so the first symbols judged still carry the
-  first move's phase and the drift since it. All are listed known failures (review rows
-  72 and 73).
+  first move's phase and the drift since it. All are listed known failures
+  (review rows 72 and 73).
 - In `retimed_frozen_pairs` a full-scale sample of lane 3 on every eighth
   beat from beat 17, clipped at the rail of its own sign, freezes timing
   but is not erased with the test's `FLT_MASK` (0x1E1F1F01). The seven
