@@ -2321,11 +2321,17 @@ while the estimate is pending. On the rebuilt estimate M072
 first survived the suite, because the pair stream holds the CORDIC, so a
 schedule started from the first move used no error before the second move
 restarted it. ``a_drift_no_window`` (the detector windows stay shut while
-the estimate is pending) was added and kills it. M070, M071, M073, M076 and
-M077 were run again on the rebuilt estimate and killed, and the check that
-the table names for them is the one of the earlier run. M084 to M086 were
-run on the rebuilt estimate only. M075 was killed on the estimate over the
-grid of candidates by ``retimed_half_frozen_pair`` before its line went.
+the estimate is pending) was added and kills it. M071, M076 and M077 were
+run again on the rebuilt estimate and killed, and the check that the table
+names for them is the one of the earlier run. M070, M073 and M084 to M086
+were run last on the estimate with the registered last pairs
+(``tools/mutants_run.sh`` with ``MUTANT_ROWS``), all killed, and the table
+gives the check that failed in that run. The suite stops M073 in
+``loop_owner_preempt``, the first of its tests to fail in the order of
+their run times, on ``a_drift_lead``. Run alone on the same mutant,
+``retimed_noseed_next`` fails on ``a_drift_lead`` too. M075 was killed on
+the estimate over the grid of candidates by ``retimed_half_frozen_pair``
+before its line went.
 
 .. list-table::
    :header-rows: 1
@@ -2337,7 +2343,7 @@ grid of candidates by ``retimed_half_frozen_pair`` before its line went.
      - Test
      - Result
    * - M070
-     - ``crb_tr_drift.v`` 241
+     - ``crb_tr_drift.v`` 177
      - drift not negated, so *F* takes the sign of the drift
      - ``retimed_slip_short_pad``
      - killed, ``a_drift_freq``
@@ -2352,10 +2358,10 @@ grid of candidates by ``retimed_half_frozen_pair`` before its line went.
      - ``test-top``
      - killed in ``late_seed``
    * - M073
-     - ``crb_tr_drift.v`` 264
+     - ``crb_tr_drift.v`` 197
      - phase lead of the second move with the wrong sign
      - ``test-top``
-     - killed in ``retimed_noseed_ends_early``
+     - killed, ``a_drift_lead`` (first in ``loop_owner_preempt``)
    * - M076
      - ``crb_tr.v`` 223
      - fit to ``TR_SWITCH`` inverted
@@ -2382,17 +2388,17 @@ grid of candidates by ``retimed_half_frozen_pair`` before its line went.
      - ``release_at_capture_end``
      - killed, ``a_release_at_take``
    * - M084
-     - ``crb_tr_drift.v`` 165
+     - ``crb_tr_drift.v`` 173
      - partner's phase added to the drift instead of taken off
      - ``retimed_noseed_zps_off``
      - killed, status check of the test
    * - M085
-     - ``crb_tr_drift.v`` 197
+     - ``crb_tr_drift.v`` 205
      - lead taken off the second move's aim instead of added
      - ``retimed_noseed_zps_off``
      - killed, preamble decisions of the lock rule
    * - M086
-     - ``crb_tr_drift.v`` 143
+     - ``crb_tr_drift.v`` 151
      - 8-beat estimate allowed only while a 16-beat one can still land
      - ``retimed_noseed_zps_off``
      - killed, ``a_drift_second_move``
