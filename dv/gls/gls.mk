@@ -37,16 +37,27 @@ $(GLS_BUILD)/net.vvp: $(GLS_TB) dv/gls/fakeram7_256x256.v $(wildcard $(GLS_NETLI
 	  grep -v "sorry: ifnone with an edge-sensitive path" $(GLS_BUILD)/net_compile.log | tail -n 30; \
 	  if [ $$status -ne 0 ] || [ ! -f $@ ]; then echo "GLS FAIL (netlist compile, log $(GLS_BUILD)/net_compile.log)"; exit 1; fi
 
-# Each run passes only on its own PASS line; a crash, a time-out or a
-# missing line is a FAIL.
+# Each run passes only on a zero exit with its own PASS line. A crash, a
+# missing line or a run past GLS_TIMEOUT seconds of wall time is a FAIL. The
+# wall-time bound catches a netlist stuck inside one time step, which the
+# testbench's clock budget cannot see, and the last progress line in the log
+# tells a stuck run from a slow one.
+GLS_TIMEOUT ?= 1800
+GLS_PROGRESS ?= 100
+
 define GLS_RUN
 	rm -f $(GLS_BUILD)/$(1).log
-	( /usr/bin/time -v vvp -n $(2) +test=$(3) +stim=$(GLS_STIM)/$(3).stim ) \
-	  > $(GLS_BUILD)/$(1).log 2>&1; true
+	status=0; ( /usr/bin/time -v timeout --kill-after=60 $(GLS_TIMEOUT) vvp -n $(2) +test=$(3) \
+	  +stim=$(GLS_STIM)/$(3).stim +progress=$(GLS_PROGRESS) ) > $(GLS_BUILD)/$(1).log 2>&1 || status=$$?; \
+	  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	    echo "GLS $(3) FAIL (no verdict within $(GLS_TIMEOUT) s of wall time)" >> $(GLS_BUILD)/$(1).log; \
+	  fi; \
+	  echo "exit status $$status" >> $(GLS_BUILD)/$(1).log
 	grep -v "^\s*\(Command\|Average\|Exit\|File\|Involuntary\|Major\|Minor\|Page\|Signals\|Socket\|Swaps\|System\|Voluntary\|Percent\|Elapsed\|User\|Maximum\|Swap\)" \
 	  $(GLS_BUILD)/$(1).log | tail -n 40 || true
 	@grep -E "Elapsed|Maximum resident" $(GLS_BUILD)/$(1).log || true
-	@if grep -q "^GLS $(3) PASS" $(GLS_BUILD)/$(1).log; then echo "$(1): PASS"; \
+	@if grep -q "^GLS $(3) PASS" $(GLS_BUILD)/$(1).log && grep -q "^exit status 0$$" $(GLS_BUILD)/$(1).log; then \
+	  echo "$(1): PASS"; \
 	else echo "$(1): FAIL (log $(GLS_BUILD)/$(1).log)"; exit 1; fi
 endef
 

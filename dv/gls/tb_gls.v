@@ -67,11 +67,14 @@ module tb_gls;
   integer budget;
   integer errors;
 
+  integer progress;
+
   initial begin
     clk = 1'b0;
     cycle = 0;
     budget = 0;
     errors = 0;
+    if (!$value$plusargs("progress=%d", progress)) progress = 0;
   end
 
   always #(HALF_PERIOD) clk = ~clk;
@@ -238,6 +241,15 @@ module tb_gls;
     queue_head = 0;
     queue_tail = 0;
     beats_seen = 0;
+  end
+
+  // A run that stops printing these lines is stuck inside one time step,
+  // which no cycle count can catch, so the make recipe bounds its wall time.
+  always @(posedge clk) begin
+    if (progress > 0 && cycle % progress == 0) begin
+      $display("[cycle %0d] progress, %0d beats checked, %0d errors", cycle, beats_seen, errors);
+      $fflush;
+    end
   end
 
   task check_beat;
