@@ -47,7 +47,7 @@ GLS_PROGRESS ?= 100
 
 define GLS_RUN
 	rm -f $(GLS_BUILD)/$(1).log
-	status=0; ( /usr/bin/time -v timeout --kill-after=60 $(GLS_TIMEOUT) vvp -n $(2) +test=$(3) \
+	status=0; ( /usr/bin/time -v timeout --foreground --kill-after=60 $(GLS_TIMEOUT) vvp -n $(2) +test=$(3) \
 	  +stim=$(GLS_STIM)/$(3).stim +progress=$(GLS_PROGRESS) ) > $(GLS_BUILD)/$(1).log 2>&1 || status=$$?; \
 	  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
 	    echo "GLS $(3) FAIL (no verdict within $(GLS_TIMEOUT) s of wall time)" >> $(GLS_BUILD)/$(1).log; \

@@ -6,6 +6,7 @@ module tb_gls;
   localparam HALF_PERIOD = 1562;
   localparam QUEUE_DEPTH = 8192;
   localparam REPORT_LIMIT = 20;
+  localparam ERROR_LIMIT = 200;
   localparam READY_LIMIT = 16;
 
   // BLOCK PORTS
@@ -397,6 +398,32 @@ module tb_gls;
     end
   endtask
 
+  // VERDICT
+  task finish_run;
+    begin
+      for (x_index = 0; x_index < 16; x_index = x_index + 1) begin
+        if (x_count[x_index] != 0) begin
+          $display("unknown output %0s: %0d sampled clocks, first at cycle %0d", x_name[x_index],
+                   x_count[x_index], x_first[x_index]);
+        end
+      end
+      $display("[cycle %0d] %0d decoder beats checked, %0d errors", cycle, beats_seen, errors);
+      if (errors == 0 && released) $display("GLS %0s PASS", test_name);
+      else $display("GLS %0s FAIL (%0d errors)", test_name, errors);
+      $finish;
+    end
+  endtask
+
+  // A run that fails on every clock stops here. It would otherwise wait out
+  // every poll and beat time-out of the stimulus, which takes the better part
+  // of an hour on the netlist.
+  always @(negedge clk) begin
+    if (errors >= ERROR_LIMIT) begin
+      $display("[cycle %0d] stopped at %0d errors", cycle, errors);
+      finish_run;
+    end
+  end
+
   // COMMAND INTERPRETER
   reg [8*400-1:0] stim_path;
   reg [8*8-1:0] command;
@@ -577,16 +604,7 @@ module tb_gls;
 
     repeat (4) @(posedge clk);
     if (queue_head != queue_tail) fail("expected decoder beats left at the end");
-    for (x_index = 0; x_index < 16; x_index = x_index + 1) begin
-      if (x_count[x_index] != 0) begin
-        $display("unknown output %0s: %0d sampled clocks, first at cycle %0d", x_name[x_index],
-                 x_count[x_index], x_first[x_index]);
-      end
-    end
-    $display("[cycle %0d] %0d decoder beats checked, %0d errors", cycle, beats_seen, errors);
-    if (errors == 0 && released) $display("GLS %0s PASS", test_name);
-    else $display("GLS %0s FAIL (%0d errors)", test_name, errors);
-    $finish;
+    finish_run;
   end
 
 endmodule
