@@ -1559,7 +1559,17 @@ same files on the simulation list.
   written byte with no erasure and the right flags and tag, and the status,
   counters, ``BUF_STATUS`` and ``irq`` are read after each pass.
 
-On the netlist of this tree's RTL (commit 3acb98d):
+A run passes only on its own PASS line and a zero exit. The testbench
+prints the cycle, the decoder beats checked and the errors every
+``GLS_PROGRESS`` clocks (100), and it ends a run with a FAIL at 200 errors.
+Without that stop, a netlist that fails on every clock waits out each poll
+and beat time-out of the stimulus, which takes about half an hour. The
+clock budget in the stimulus cannot end a netlist that is stuck inside one
+time step, so ``timeout`` bounds every run at ``GLS_TIMEOUT`` seconds of
+wall time (1,800), and a time-out is a FAIL. A run whose progress lines stop
+is stuck, and one whose lines keep coming is slow.
+
+On the netlist of this tree's RTL (commit 326dfc4):
 
 .. list-table::
    :header-rows: 1
@@ -1570,22 +1580,37 @@ On the netlist of this tree's RTL (commit 3acb98d):
      - Run time
    * - ``make gls-reset``
      - pass, no unknown control output
-     - 3 min 52 s beside a layout and a CI run, after a 65 s compile that
+     - 1 min 38 s at 2.5 GB beside two layouts, after a 65 s compile that
        peaks at 6.9 GB
    * - ``make gls-sector``
-     - not finished, stopped without a verdict
-     - over 35 minutes (28 minutes of CPU); the netlist of commit 7c26fd3
-       passed in 3 min 53 s (256 beats over 844 clocks, 0 errors)
+     - fail, ``dec_valid``, ``dec_first``, ``dec_last`` and
+       ``dec_erasure`` unknown from cycle 128, stopped at cycle 179 with 203
+       errors and no beat checked
+     - 2 min 7 s at 2.5 GB
 
 The same testbench on this tree's RTL (``make gls-rtl-sector``) passes in
-15 s, 256 beats over 844 clocks with 0 errors. The simulator wrote nothing
-to its log before it was stopped, so where the netlist run spent its time is
-not known.
+15 s, 256 beats over 844 clocks with 0 errors.
+
+The sector check fails because Viterbi engine 0 never leaves the unknown
+state, which is X-pessimism of the netlist and not a wrong function. The
+path metric and clean registers of ``crb_vit_acs`` have no reset and load
+in every clock, so an idle engine holds unknown metrics from its unknown
+branch metrics. The RTL clears them with the ``vit_first`` select at the
+first step of a window. In this netlist engine 0 implements that select in
+logic through which an unknown metric still reaches the next metrics, while
+engines 1 to 7 clear. Started from known values, the ACS netlist of engine 0
+gives the same metrics as the RTL at every step. Engine 0 decides window 0
+and every eighth window after it, so its bits are unknown from the preamble
+on, and the sync search then makes ``dec_valid`` unknown. Whether a netlist
+shows this depends on how synthesis maps each engine. The check counts as
+failed until the metric and clean registers are reset and load only on a
+step of their window.
 
 A planted unknown on ``dec_abort``, a wrong expected byte, a missing
 netlist and a stimulus line with missing fields each made a run fail, on
-copies. The runs do not cover the live timing loop, fault detection or
-erasures, because the stimulus is open-loop and noiseless.
+copies, and ``GLS_TIMEOUT`` set to 2 s made ``make gls-rtl-sector`` fail
+with its time-out line. The runs do not cover the live timing loop, fault
+detection or erasures, because the stimulus is open-loop and noiseless.
 
 Release runs
 ------------
@@ -1614,12 +1639,18 @@ For this tree we ran the following:
   table. While ``test-top`` still failed unlisted checks, those runs used
   a scratch copy of ``dv/tb/top.mk`` that listed them, so that the suite's
   baseline passed.
-- ``make synth`` on commit 3acb98d, whose RTL is that of this tree, then
-  ``make gls-reset`` and ``make gls-sector`` on its netlist, and ``make
-  gls-rtl-sector``. The synthesis took 78 minutes with two jobs beside the
-  layouts and simulations and gave 620,946 cells and +538.0 ps. The reset
-  check passed, and the sector check on the netlist was stopped without a
-  verdict after 35 minutes (see Gate-level simulation).
+- ``make synth`` on commit 326dfc4, whose RTL is that of commit 3acb98d,
+  then ``make gls-reset`` and ``make gls-sector`` on its netlist, and
+  ``make gls-rtl-reset`` and ``make gls-rtl-sector``. The synthesis took
+  33 minutes with two jobs beside two layouts and gave 620,946 cells,
+  +538.0 ps and a total negative slack of 0.0 ps. The reset checks passed,
+  and the sector check passed on the RTL and failed on the netlist (see
+  Gate-level simulation).
+- ``gls-sector`` on that netlist with its eight ACS blocks replaced by the
+  synthesized netlist of a copy of ``crb_vit_acs`` whose metric and clean
+  registers are reset and load only on a step. It passed from unknown
+  values, 256 beats over 844 clocks with 0 errors, in 6 min 23 s. That
+  change is not in this tree.
 - ``make pnr-crb_sync``, ``make pnr-crb_fdts_chain`` and ``make
   pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC, and the RTL of
   those units has not changed since), ``make pnr-crb_sfe`` and ``make
