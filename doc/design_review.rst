@@ -1139,3 +1139,26 @@ listed known failures.
        declarations and the whole-symbol steps), ``make test-vit``
        (``lol_declare``), ``a_lol_erase_at_detector`` in the fault checker
        and ``a_lol_erase_back`` in the Viterbi checker.
+   * - 75
+     - ``crb_frc`` failed its unit budgets after routing (-746.79 ps at WC,
+       -372.48 ps at BC) from ``sfe_fullscale`` to ``frc_beat_fault``.
+       Since every output settles by the input delay its receiver assumes,
+       a path from an input to an output of a unit has no time at all. A
+       synthesis of ``crb_frc`` alone found such paths from the front-end
+       sideband and measures and ``tr_lol`` to ``frc_beat_fault``, and from
+       the sector status of ``crb_sync`` and the buffer commands of
+       ``crb_regs`` to the RAM requests and the buffer events.
+     - High for sign-off
+     - ``crb_frc`` rebuilds the sideband and full-scale flags of a beat
+       from what it sends to the front end and judges saturation a clock
+       early. The RAM address follows the read request, and a capture's
+       overflow no longer waits for the discard decision. The remaining
+       paths start at flops of ``crb_sfe``, ``crb_tr``, ``crb_sync`` and
+       ``crb_regs`` or end at registers of ``crb_regs``, and the SDC splits
+       their budgets (see the README, Layout). ``crb_eq`` keeps its budget.
+       ``crb_frc_fault_sva`` checks the rebuilt sideband and flags against
+       the front end's.
+     - The flow's synthesis of ``crb_frc`` alone with OpenSTA on the SDC:
+       worst +128.3 ps at WC and +400.3 ps at BC, against -850.5 ps at WC
+       for the earlier RTL and SDC. ``make test-top``. No layout on the new
+       SDC.

@@ -1614,15 +1614,17 @@ For this tree we ran the following:
   table. While ``test-top`` still failed unlisted checks, those runs used
   a scratch copy of ``dv/tb/top.mk`` that listed them, so that the suite's
   baseline passed.
-- ``make synth`` on commit 3acb98d, whose RTL is that of this tree, then
+- ``make synth`` on commit 3acb98d, whose RTL is that of this tree but for
+  ``crb_frc``, then
   ``make gls-reset`` and ``make gls-sector`` on its netlist, and ``make
   gls-rtl-sector``. The synthesis took 78 minutes with two jobs beside the
   layouts and simulations and gave 620,946 cells and +538.0 ps. The reset
   check passed, and the sector check on the netlist was stopped without a
   verdict after 35 minutes (see Gate-level simulation).
 - ``make pnr-crb_sync``, ``make pnr-crb_fdts_chain`` and ``make
-  pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC, and the RTL of
-  those units has not changed since), ``make pnr-crb_sfe`` and ``make
+  pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC before the budget
+  split around ``crb_frc``, which left the budgets of the last two
+  unchanged, and the RTL of those units has not changed since), ``make pnr-crb_sfe`` and ``make
   pnr-crb_vit`` on a copy of commit 591481a with this tree's files of
   those units, and ``make pnr-crb_tr`` and ``make pnr-crb_frc`` on commit
   3acb98d (see Layout runs). The layout of ``crb_vit`` was still in its
@@ -1669,7 +1671,8 @@ make targets as ``python3 dv/model/itp_coef.py --error --delay``.
 Layout runs
 ~~~~~~~~~~~
 
-On this tree's SDC, each with two threads and none restarted, ``crb_sync``
+On this tree's SDC before the budget split, each with two threads and
+none restarted, ``crb_sync``
 took 41 minutes (2.2 GB), ``crb_fdts_chain`` 8 minutes (1.1 GB),
 ``crb_ram_sp`` 1 hour 45 minutes (7.3 GB), ``crb_sfe`` 55 minutes (4.3 GB),
 ``crb_tr`` 1 hour 15 minutes (4.8 GB) and ``crb_frc`` 1 hour 19 minutes

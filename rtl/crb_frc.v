@@ -265,6 +265,8 @@ module crb_frc (
       .frc_sb(frc_sb),
       .frc_rpl_span(rpl_span_q),
       .frc_rpl_blank(rpl_blank_q),
+      .frc_adc_data(frc_adc_data),
+      .frc_rpl_fullscale(frc_rpl_fullscale),
       .sfe_sb(sfe_sb),
       .sfe_fullscale(sfe_fullscale),
       .sfe_envelope(sfe_envelope),
@@ -500,9 +502,11 @@ module crb_frc (
   // RAM PORT
   // Capture and replay never overlap. A capture needs an unlocked buffer, a
   // pass needs a locked one, and a pass waits until no tail is written.
+  // The address follows the read request, which leaves registers, so that
+  // the discard of a capture reaches only the enable and the write strobe.
   assign ram_ce   = capt_we || read_re;
   assign ram_we   = capt_we;
-  assign ram_addr = capt_we ? capt_addr : read_addr;
+  assign ram_addr = read_re ? read_addr : capt_addr;
 
   // REPLAY BEAT INTO THE FRONT END
   // The close of a pass cut before its first beat has no interpolator beat

@@ -289,7 +289,7 @@ module crb_frc_buf #(
   wire capt_beat;  // the capture takes the sector beat on frc_sb
   wire cap_in = seq_beat && cap_on;
   wire [IDX_W-1:0] cap_index = cap_start_now ? {IDX_W{1'b0}} : cap_count;
-  wire cap_overflow = cap_in && !cap_start_now && (cap_count == cap_limit);
+  wire cap_overflow = seq_beat && cap_active && !cap_done && (cap_count == cap_limit);
   wire cap_discard = cap_active && held_lock_now;
   wire cap_stop = cap_overflow || cap_discard;
   wire cap_last = cap_in && seq_last && !cap_stop;

@@ -15,6 +15,8 @@ module crb_frc_fault (
     frc_sb,
     frc_rpl_span,
     frc_rpl_blank,
+    frc_adc_data,
+    frc_rpl_fullscale,
     sfe_sb,
     sfe_fullscale,
     sfe_envelope,
@@ -49,11 +51,15 @@ module crb_frc_fault (
   localparam SAT_WINDOW_W = 8;
   localparam TA_W = CRB_FE_BASE_W;
   localparam TA_CLEAR_LSB = 16;
+  localparam TA_HALF = TA_W / 2;
   localparam DROP_W = CRB_FE_ENV_W;
+  localparam DROP_HALF = DROP_W / 2;
   localparam DROP_TIME_LSB = 16;
   localparam DROP_TIME_W = 8;
   localparam MASK_STRIDE = 8;
   localparam SPAN_FREEZE_LSB = CRB_ALT_SPAN_FREEZE_LSB;
+  localparam [CRB_ADC_W-1:0] ADC_MIN_CODE = CRB_ADC_MIN[CRB_ADC_W-1:0];
+  localparam [CRB_ADC_W-1:0] ADC_MAX_CODE = CRB_ADC_MAX[CRB_ADC_W-1:0];
 
   // Counters and queue
   localparam FULL_W = 4;  // full-scale codes of one beat
@@ -89,8 +95,14 @@ module crb_frc_fault (
   input wire [CRB_SB_W-1:0] frc_sb;  // beat entering the front end
   input wire frc_rpl_span;  // replay beat inside a recorded span, with frc_sb
   input wire frc_rpl_blank;  // zero-code close of a pass cut before its first beat, with frc_sb
+  input wire [CRB_ADC_BUS_W-1:0] frc_adc_data;  // live codes, with frc_sb
+  input wire [CRB_LANES-1:0] frc_rpl_fullscale;  // replay flags, with frc_sb
+  // The front end's sideband and full-scale flags are rebuilt here from the
+  // beat that enters it, and the bound checker compares the two.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_SB_W-1:0] sfe_sb;
   input wire [CRB_LANES-1:0] sfe_fullscale;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CRB_FE_ENV_W-1:0] sfe_envelope;
   input wire [CRB_FE_BASE_W-1:0] sfe_baseline;
   input wire tr_lock;
@@ -163,12 +175,46 @@ module crb_frc_fault (
     end
   end
 
+  // FRONT-END STAGES
+  // The sideband and full-scale flags follow the beat through copies of the
+  // two front-end stages, so the erasure of a beat needs only its envelope,
+  // baseline and tr_lol in the clock it leaves the front end. Saturation is
+  // judged one stage early from the copies and its result registered.
+  reg [ CRB_SB_W-1:0] frc_flt_sb_s1;
+  reg [ CRB_SB_W-1:0] frc_flt_sb_s2;  // equals sfe_sb
+  reg [CRB_LANES-1:0] frc_flt_full_s1;  // flags of the beat on frc_flt_sb_s1
+  reg [CRB_LANES-1:0] frc_flt_entry_full;
+
+  always @(*) begin
+    for (lane = 0; lane < CRB_LANES; lane = lane + 1) begin
+      frc_flt_entry_full[lane] = frc_sb[CRB_SB_REPLAY] ? frc_rpl_fullscale[lane] :
+          (frc_adc_data[lane*CRB_ADC_W+:CRB_ADC_W] == ADC_MIN_CODE) ||
+          (frc_adc_data[lane*CRB_ADC_W+:CRB_ADC_W] == ADC_MAX_CODE);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_flt_sb_s1   <= {CRB_SB_W{1'b0}};
+      frc_flt_sb_s2   <= {CRB_SB_W{1'b0}};
+      frc_flt_full_s1 <= {CRB_LANES{1'b0}};
+    end else begin
+      frc_flt_sb_s1   <= frc_sb;
+      frc_flt_sb_s2   <= frc_flt_sb_s1;
+      frc_flt_full_s1 <= frc_flt_entry_full;
+    end
+  end
+
   // BEAT AT THE FRONT-END OUTPUT
-  wire frc_flt_valid = sfe_sb[CRB_SB_VALID];
-  wire frc_flt_sos = frc_flt_valid & sfe_sb[CRB_SB_SOS];
-  wire frc_flt_eos = frc_flt_valid & sfe_sb[CRB_SB_EOS];
-  wire frc_flt_replay = sfe_sb[CRB_SB_REPLAY];
+  wire frc_flt_valid = frc_flt_sb_s2[CRB_SB_VALID];
+  wire frc_flt_sos = frc_flt_valid & frc_flt_sb_s2[CRB_SB_SOS];
+  wire frc_flt_eos = frc_flt_valid & frc_flt_sb_s2[CRB_SB_EOS];
+  wire frc_flt_replay = frc_flt_sb_s2[CRB_SB_REPLAY];
   wire frc_flt_entry_sos = frc_sb[CRB_SB_VALID] & frc_sb[CRB_SB_SOS];
+
+  // Beat one stage ahead
+  wire frc_pre_valid = frc_flt_sb_s1[CRB_SB_VALID];
+  wire frc_pre_sos = frc_pre_valid & frc_flt_sb_s1[CRB_SB_SOS];
 
   // REPLAY SPAN AND BLANK FLAGS
   // The flags enter with the beat at the front-end input and are delayed
@@ -192,6 +238,7 @@ module crb_frc_fault (
   end
 
   wire frc_flt_judge = frc_flt_valid & ~frc_flt_blank_line[CRB_SFE_LATENCY-1];
+  wire frc_pre_judge = frc_pre_valid & ~frc_flt_blank_line[CRB_SFE_LATENCY-2];
   wire frc_flt_span_en = frc_cfg_alt_span_q[CRB_ALT_SPAN_EN];
   wire frc_flt_span = frc_flt_judge & frc_flt_replay & frc_flt_span_en &
       frc_flt_span_line[CRB_SFE_LATENCY-1];
@@ -211,22 +258,17 @@ module crb_frc_fault (
   always @(*) begin
     frc_sat_full = {FULL_W{1'b0}};
     for (lane = 0; lane < CRB_LANES; lane = lane + 1) begin
-      frc_sat_full = frc_sat_full + {{(FULL_W - 1) {1'b0}}, sfe_fullscale[lane]};
+      frc_sat_full = frc_sat_full + {{(FULL_W - 1) {1'b0}}, frc_flt_full_s1[lane]};
     end
   end
 
   wire frc_sat_window_end = frc_sat_pos_q >= frc_sat_window_last;
-  wire frc_sat_new_window = frc_flt_sos | frc_sat_window_end;
+  wire frc_sat_new_window = frc_pre_sos | frc_sat_window_end;
   wire [SAT_WINDOW_W-1:0] frc_sat_pos = frc_sat_new_window ? {SAT_WINDOW_W{1'b0}} : frc_sat_pos_q + WINDOW_ONE;
   wire [SAT_CNT_W-1:0] frc_sat_cnt_base = frc_sat_new_window ? {SAT_CNT_W{1'b0}} : frc_sat_cnt_q;
   wire [SAT_CNT_W:0] frc_sat_cnt_sum = {1'b0, frc_sat_cnt_base} + {{(SAT_CNT_W + 1 - FULL_W) {1'b0}}, frc_sat_full};
   wire [SAT_CNT_W-1:0] frc_sat_cnt = frc_sat_cnt_sum[SAT_CNT_W] ? SAT_CNT_MAX : frc_sat_cnt_sum[SAT_CNT_W-1:0];
 
-  // The count compare feeds the beat's erasure in the clock the beat
-  // arrives, so it is formed without the count adder. The codes still
-  // missing are found from registers for a fresh window and for the open
-  // one, and the beat's own codes and first-beat flag only meet them in the
-  // last gates.
   wire frc_sat_need_on = frc_sat_need != {SAT_COUNT_W{1'b0}};
   wire frc_sat_met_q = frc_sat_cnt_q >= {1'b0, frc_sat_need};
   wire [SAT_COUNT_W-1:0] frc_sat_short_q = frc_sat_need - frc_sat_cnt_q[SAT_COUNT_W-1:0];
@@ -234,8 +276,9 @@ module crb_frc_fault (
   wire frc_sat_reached_fresh = frc_sat_need_on & (frc_sat_full_ext >= frc_sat_need);
   wire frc_sat_reached_open = frc_sat_need_on & (frc_sat_met_q | (frc_sat_full_ext >= frc_sat_short_q));
   wire frc_sat_reached = frc_sat_new_window ? frc_sat_reached_fresh : frc_sat_reached_open;
-  wire frc_sat_prev = frc_flt_sos ? 1'b0 : frc_sat_new_window ? frc_sat_reached_q : frc_sat_prev_q;
-  wire frc_sat_active = frc_flt_judge & (frc_sat_reached | frc_sat_prev);
+  wire frc_sat_prev = frc_pre_sos ? 1'b0 : frc_sat_new_window ? frc_sat_reached_q : frc_sat_prev_q;
+  wire frc_sat_active_pre = frc_pre_judge & (frc_sat_reached | frc_sat_prev);
+  reg frc_sat_active;  // saturation of the beat at the front-end output
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,7 +286,7 @@ module crb_frc_fault (
       frc_sat_cnt_q <= {SAT_CNT_W{1'b0}};
       frc_sat_reached_q <= 1'b0;
       frc_sat_prev_q <= 1'b0;
-    end else if (frc_flt_valid) begin
+    end else if (frc_pre_valid) begin
       frc_sat_pos_q <= frc_sat_pos;
       frc_sat_cnt_q <= frc_sat_cnt;
       frc_sat_reached_q <= frc_sat_reached;
@@ -251,12 +294,31 @@ module crb_frc_fault (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_sat_active <= 1'b0;
+    end else begin
+      frc_sat_active <= frc_sat_active_pre;
+    end
+  end
+
   // THERMAL ASPERITY
   wire [TA_W-1:0] frc_ta_set = frc_flt_replay ? frc_cfg_alt_ta_q[TA_W-1:0] : frc_cfg_ta_q[TA_W-1:0];
   wire [TA_W-1:0] frc_ta_clear = frc_flt_replay ? frc_cfg_alt_ta_q[TA_CLEAR_LSB+:TA_W] :
       frc_cfg_ta_q[TA_CLEAR_LSB+:TA_W];
-  wire frc_ta_above = $signed(sfe_baseline) > $signed(frc_ta_set);
-  wire frc_ta_below = $signed(sfe_baseline) < $signed(frc_ta_clear);
+
+  // The measures arrive late in the clock, so each compare is split into
+  // halves that are decided side by side. The sign bits are inverted to
+  // compare the signed baseline as unsigned.
+  wire [TA_W-1:0] frc_ta_base_u = {~sfe_baseline[TA_W-1], sfe_baseline[TA_W-2:0]};
+  wire [TA_W-1:0] frc_ta_set_u = {~frc_ta_set[TA_W-1], frc_ta_set[TA_W-2:0]};
+  wire [TA_W-1:0] frc_ta_clear_u = {~frc_ta_clear[TA_W-1], frc_ta_clear[TA_W-2:0]};
+  wire frc_ta_above = (frc_ta_base_u[TA_W-1:TA_HALF] > frc_ta_set_u[TA_W-1:TA_HALF]) |
+      ((frc_ta_base_u[TA_W-1:TA_HALF] == frc_ta_set_u[TA_W-1:TA_HALF]) &
+       (frc_ta_base_u[TA_HALF-1:0] > frc_ta_set_u[TA_HALF-1:0]));
+  wire frc_ta_below = (frc_ta_base_u[TA_W-1:TA_HALF] < frc_ta_clear_u[TA_W-1:TA_HALF]) |
+      ((frc_ta_base_u[TA_W-1:TA_HALF] == frc_ta_clear_u[TA_W-1:TA_HALF]) &
+       (frc_ta_base_u[TA_HALF-1:0] < frc_ta_clear_u[TA_HALF-1:0]));
 
   reg frc_ta_q;  // asperity state after the last beat
 
@@ -276,7 +338,9 @@ module crb_frc_fault (
   wire [DROP_W-1:0] frc_drop_level = frc_cfg_drop_q[DROP_W-1:0];
   wire [DROP_TIME_W-1:0] frc_drop_time = frc_cfg_drop_q[DROP_TIME_LSB+:DROP_TIME_W];
   wire [DROP_TIME_W-1:0] frc_drop_need = (frc_drop_time == {DROP_TIME_W{1'b0}}) ? RUN_ONE : frc_drop_time;
-  wire frc_drop_low = sfe_envelope < frc_drop_level;
+  wire frc_drop_low = (sfe_envelope[DROP_W-1:DROP_HALF] < frc_drop_level[DROP_W-1:DROP_HALF]) |
+      ((sfe_envelope[DROP_W-1:DROP_HALF] == frc_drop_level[DROP_W-1:DROP_HALF]) &
+       (sfe_envelope[DROP_HALF-1:0] < frc_drop_level[DROP_HALF-1:0]));
 
   reg [DROP_TIME_W-1:0] frc_drop_run_q;  // low beats in a row up to the last beat
 
@@ -463,7 +527,7 @@ module crb_frc_fault (
       .frc_flt_sos(frc_flt_sos),
       .frc_flt_eos(frc_flt_eos),
       .frc_flt_replay(frc_flt_replay),
-      .frc_flt_tag(sfe_sb[CRB_SB_TAG_LSB+:CRB_TAG_W]),
+      .frc_flt_tag(frc_flt_sb_s2[CRB_SB_TAG_LSB+:CRB_TAG_W]),
       .frc_span_distance(frc_cfg_merge_q),
       .frc_span_kinds(frc_flt_active[CRB_SPAN_KINDS_W-1:0]),
       .frc_span_ta_raise(frc_ta_raise),

@@ -55,6 +55,42 @@ set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
+# BUDGET SPLIT AROUND CRB_FRC
+# These nets cross crb_frc through logic to an output in the clock they
+# arrive (the beat erasure, the RAM write strobe and the buffer events),
+# where the window above leaves no time. Each leaves a flop of its sender
+# with no logic after it, so the sender must settle by 8 % of the period
+# after the latest clock arrival, and every receiver takes the input that
+# much earlier. The senders are crb_sfe (sfe_envelope, sfe_baseline),
+# crb_tr (tr_lol), crb_sync (sector status) and crb_regs (buffer command,
+# auto-lock mask).
+set split_input_delay_max [expr {0.08 * $clk_period + $clock_arrival_max}]
+set split_inputs {
+  sfe_envelope* sfe_baseline* tr_lol sync_done sync_miss sync_replay sync_tag*
+  regs_cmd_valid regs_cmd_op* regs_cmd_tag* regs_flt_autolock*
+}
+
+# The buffer events and the retimed flag of a posted sector enter registers
+# of crb_regs through a few gates, so crb_regs takes them with an input
+# delay that leaves it 15 % of the period, and crb_frc gets the rest.
+set split_output_delay_max [expr {0.15 * $clk_period}]
+set split_outputs {frc_buf_err* frc_replay_done frc_sect_retimed}
+
+foreach port [get_ports -quiet $split_inputs] {
+  if {[get_property $port direction] == "input"} {
+    set_input_delay -clock clk -max $split_input_delay_max $port
+  } else {
+    set_output_delay -clock clk -max [expr {$clk_period - $split_input_delay_max}] $port
+  }
+}
+foreach port [get_ports -quiet $split_outputs] {
+  if {[get_property $port direction] == "output"} {
+    set_output_delay -clock clk -max $split_output_delay_max $port
+  } else {
+    set_input_delay -clock clk -max [expr {$clk_period - $split_output_delay_max}] $port
+  }
+}
+
 # PORT DRIVE AND LOAD
 # Inputs are driven like the port buffers the flow places at every unit
 # output, and outputs carry the platform's synthesis load of four BUF_X1

@@ -10,6 +10,10 @@ module crb_frc_fault_sva (
     frc_cfg_settings,
     frc_sb,
     sfe_sb,
+    sfe_fullscale,
+    frc_flt_sb_s1,
+    frc_flt_sb_s2,
+    frc_flt_full_s1,
     sync_done,
     tr_lol,
     tr_lock,
@@ -46,6 +50,10 @@ module crb_frc_fault_sva (
   input logic [SETTINGS_W-1:0] frc_cfg_settings;  // copy the detectors read
   input logic [CRB_SB_W-1:0] frc_sb;
   input logic [CRB_SB_W-1:0] sfe_sb;
+  input logic [CRB_LANES-1:0] sfe_fullscale;
+  input logic [CRB_SB_W-1:0] frc_flt_sb_s1;
+  input logic [CRB_SB_W-1:0] frc_flt_sb_s2;
+  input logic [CRB_LANES-1:0] frc_flt_full_s1;
   input logic sync_done;
   input logic tr_lol;
   input logic tr_lock;
@@ -150,6 +158,19 @@ module crb_frc_fault_sva (
   // which holds because a commit is applied only on a drained clock.
   a_settings_current_at_beat :
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> frc_cfg_settings == regs_settings);
+
+  // Saturation is judged one stage before the front-end output.
+  a_settings_current_before_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frc_flt_sb_s1[CRB_SB_VALID] |-> frc_cfg_settings == regs_settings);
+
+  // REBUILT FRONT-END SIDEBAND AND FLAGS
+  a_sideband_matches_front_end :
+  assert property (@(posedge clk) disable iff (!rst_n) frc_flt_sb_s2 == sfe_sb);
+
+  a_fullscale_matches_front_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(frc_flt_sb_s1[CRB_SB_VALID]) |-> sfe_fullscale == $past(frc_flt_full_s1));
 
   // FREEZE AND ASPERITY MODE
   a_freeze_held_through_holdoff :

@@ -84,9 +84,10 @@ Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
 Seven miss only the phase half of the lock rule in retimed passes, and
 `tail_discard_sweep` finds the next capture starting one buffer word late
-after some discards. On the current SDC `crb_frc` and `crb_tr` miss setup
-after routing, not every unit was laid out again, and the FDTS lane and
-context offset miss setup when laid out alone (see Layout). The gate-level
+after some discards. `crb_tr` misses setup after routing, `crb_frc` meets
+its budgets only in a synthesis of the unit, the units whose budgets the
+split around `crb_frc` changed were not laid out again, and the FDTS lane
+and context offset miss setup when laid out alone (see Layout). The gate-level
 sector check did not finish on this tree's netlist.
 
 ## Running
@@ -212,7 +213,8 @@ input.
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this tree (commit 3acb98d, and later commits change no RTL). The report
+of commit 3acb98d. Later commits changed only the RTL of `crb_frc` (see
+Layout), and `make synth` was not run on them. The report
 script fails the target on a negative worst or total setup slack.
 
 | Unit | Cells | Plan estimate |
@@ -265,7 +267,36 @@ of the period plus the latest arrival, 414.0 ps (the RAM macros of
 its receiver's inputs assume, a maximum delay of 1,773.5 ps (the period less
 1,351.5 ps) and a minimum of -100.1 ps, whether it leaves a flop or logic
 (the RAM requests, raw beats, fault and status outputs of `crb_frc` and the
-read data mux of `crb_ram_sp`). Every input is driven by a `BUFx2` cell, the
+read data mux of `crb_ram_sp`).
+
+Some nets cross `crb_frc` through logic to an output in the clock they
+arrive, where that window leaves no time. The SDC splits the budget of
+these paths, and each split has its reason in the SDC:
+
+| Nets | Sender | Receiver | Maximum delay |
+|---|---|---|---|
+| `sfe_envelope`, `sfe_baseline` | flop of `crb_sfe` | `crb_frc`, to `frc_beat_fault` | settle by 664.0 ps (8 % of the period after the latest arrival) |
+| `tr_lol` | flop of `crb_tr` | `crb_frc`, to `frc_beat_fault` | settle by 664.0 ps |
+| `sync_done`, `sync_miss`, `sync_replay`, `sync_tag` | flops of `crb_sync` | `crb_frc` (RAM strobes, buffer events) and `crb_regs` | settle by 664.0 ps |
+| `regs_cmd_valid`, `regs_cmd_op`, `regs_cmd_tag`, `regs_flt_autolock` | flops of `crb_regs` | `crb_frc`, to the RAM strobes and buffer events | settle by 664.0 ps |
+| `frc_buf_err`, `frc_replay_done`, `frc_sect_retimed` | logic of `crb_frc` | registers of `crb_regs` | settle by 2,656.3 ps (15 % of the period left to `crb_regs`) |
+
+The remaining paths of `crb_frc` from port to port were taken out in the
+RTL. The full-scale flags and the sideband of a beat are rebuilt inside
+`crb_frc` from the beat it sends to the front end, so saturation is judged
+a clock early and registered. The RAM address follows the read request,
+and the overflow of a capture no longer waits for the discard decision.
+The erasure of every beat and every status stay as the specification
+gives them. A synthesis of `crb_frc` alone with the flow's synthesis step
+and OpenSTA on this SDC (not a make target, no placement, ideal clock)
+leaves port-to-port paths only where the inputs or outputs are split
+above, with a worst setup slack of +128.3 ps at WC (`sync_tag` to `ram_ce`) and
++400.3 ps at BC, and no negative slack elsewhere in the unit. The split
+tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs` and
+loosens three inputs of `crb_regs`, so those units and `crb_frc` must be
+laid out again on this SDC. The budget of `crb_eq` is unchanged.
+
+Every input is driven by a `BUFx2` cell, the
 flow's own port buffer, and every output carries 3.898 fF, the platform's
 synthesis load of four `BUF_X1` inputs. The
 routed clock of `crb_sync` arrives earlier than its CTS estimate (56.6 ps at
@@ -290,18 +321,19 @@ or each other's logic and no split of that path over the parts has been
 derived. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. The SDC column says whether a
-run used this tree's SDC (unit output windows, port drive and load) or the
-SDC before it. Every run but those of `crb_eq` and `crb_vit` used this
-tree's RTL of its unit. The verification
+run used this tree's SDC (unit output windows, port drive and load, budget
+split), the same SDC before the budget split, or the SDC before the output
+windows. Every run but those of `crb_eq`, `crb_vit` and `crb_frc` used
+this tree's RTL of its unit. The verification
 notes (Release runs) give the source copy, threads, memory and restarts of
 each run.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | SDC | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `crb_sync` | full | 4,041 / 4,814 | 2,071.34 | +1,024.02 / +11.49 | +1,164.48 / +16.42 | 0 | 0 of 4,508 | this tree | pass | `make pnr-crb_sync` |
-| `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +978.57 / +27.62 | 0 | 0 of 15,027 | this tree | pass | `make pnr-crb_sfe` |
-| `crb_tr` | full | 16,589 / 18,095 | 4,419.59 | -69.78 / +26.12 | +902.55 / +21.63 | 0 | 0 of 17,708 | this tree | fails setup at WC | `make pnr-crb_tr` |
-| `crb_frc` | full | 10,849 / 15,271 | 4,198.78 | -746.79 / +26.11 | -372.48 / +25.60 | 0 | 0 of 15,090 | this tree | fails setup port to port | `make pnr-crb_frc` |
+| `crb_sync` | full | 4,041 / 4,814 | 2,071.34 | +1,024.02 / +11.49 | +1,164.48 / +16.42 | 0 | 0 of 4,508 | before the split | pass | `make pnr-crb_sync` |
+| `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +978.57 / +27.62 | 0 | 0 of 15,027 | before the split | pass | `make pnr-crb_sfe` |
+| `crb_tr` | full | 16,589 / 18,095 | 4,419.59 | -69.78 / +26.12 | +902.55 / +21.63 | 0 | 0 of 17,708 | before the split | fails setup at WC | `make pnr-crb_tr` |
+| `crb_frc` | full | 10,849 / 15,271 | 4,198.78 | -746.79 / +26.11 | -372.48 / +25.60 | 0 | 0 of 15,090 | before the split | fails setup port to port, on the RTL before the change | `make pnr-crb_frc` |
 | `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | this tree | pass | `make pnr-crb_ram_sp` |
 | `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | this tree | pass | `make pnr-crb_fdts_chain` |
 | `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | earlier | pass, on RTL before the erasure change | `make pnr-crb_vit` |
@@ -319,12 +351,11 @@ counts the sector starts in flight, nor on this tree's SDC, because its
 layout needs most of the machine's memory and could not run beside the
 others in the time we had.
 
-`crb_frc` fails on paths from port to port. The fault flag of a beat
-(`frc_beat_fault`) is formed by logic from the front end's full-scale flags
-(`sfe_fullscale`) in the same clock, and the output windows leave such a
-path no time, because the sender already takes the input delay of
-1,351.5 ps and the output must settle by that time too. A register on that
-path, or a budget split between the two units, is needed and was not made.
+The `crb_frc` row is the layout before the budget split and the RTL
+change above, when it failed on paths from port to port (the worst from
+`sfe_fullscale` to `frc_beat_fault`). The `crb_sync`, `crb_sfe` and `crb_tr`
+rows are on the SDC before the split, which tightened some of their
+outputs, and the `crb_regs` row is on an earlier SDC.
 `crb_tr` misses at WC on paths from the `regs_tr_switch` port through the
 end of the frequency estimate to the phase accumulator (see the known
 issues).
@@ -349,7 +380,7 @@ between the registers of `crb_fdts` in the design.
 
 ### Gate-level simulation
 
-The synthesized netlist of this tree's RTL (commit 3acb98d) runs in Icarus
+The synthesized netlist of the RTL of commit 3acb98d runs in Icarus
 Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
 macro, from unknown initial values (details in the verification notes).
 
@@ -383,20 +414,23 @@ Features and targets that are not met:
   comparison limits depend only on `TR_SWITCH`, which does not change
   within a sector, so registering them at the sector start would take the
   port out of that path. That change was not made or laid out.
-- `make gls-sector` on the netlist of this tree's RTL did not finish in 35
+- `make gls-sector` on the netlist of commit 3acb98d did not finish in 35
   minutes, where the netlist of an earlier RTL passed in under 4 minutes
   and this tree's RTL passes the same test in Icarus in 15 s. Whether the
   netlist hangs (for example on unknown values) or only runs slowly is not
   known, so the gate-level sector check counts as failed.
-- The unit budgets of the SDC now add up at every unit-to-unit port (each
-  output settles by the maximum input delay its receiver assumes), and
-  `crb_frc` fails them (-746.79 ps at WC, -372.48 ps at BC, `make
-  pnr-crb_frc`) on the path from `sfe_fullscale` through logic to
-  `frc_beat_fault`, which passes a unit in one clock (see Layout). The
-  assembled design has not been timed with the budgets after placement,
-  only unit by unit. `crb_eq`, `crb_itp`, `crb_regs`, `crb_vit`,
-  `crb_fdts_lane` and `crb_fdts_ctx_offset` have no finished layout on that
-  SDC (see Layout).
+- The unit budgets of the SDC add up at every unit-to-unit port (each
+  output settles by the maximum input delay its receiver assumes), with
+  the budget split around `crb_frc` (see Layout). `crb_frc` meets them in
+  a synthesis of the unit alone (+128.3 ps at WC), but it has not been
+  laid out on its new RTL and this SDC, and its last layout failed on
+  paths from port to port (-746.79 ps at WC, -372.48 ps at BC). The split
+  tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs`,
+  none of which has been laid out on it. The assembled design has not
+  been timed with the budgets after placement, only unit by unit.
+  `crb_eq`, `crb_itp`, `crb_vit`, `crb_fdts_lane` and
+  `crb_fdts_ctx_offset` have no finished layout on this SDC either (see
+  Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
