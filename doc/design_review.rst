@@ -1154,8 +1154,8 @@ listed known failures.
        early. The RAM address follows the read request, and a capture's
        overflow no longer waits for the discard decision. The remaining
        paths start at flops of ``crb_sfe``, ``crb_tr``, ``crb_sync`` and
-       ``crb_regs`` or end at registers of ``crb_regs``, and the SDC splits
-       their budgets (see the README, Layout). ``crb_eq`` keeps its budget.
+       ``crb_regs``, and the SDC splits their budgets (see the README,
+       Layout). ``crb_eq`` keeps its budget.
        ``crb_frc_fault_sva`` checks the rebuilt sideband and flags against
        the front end's.
      - The flow's synthesis of ``crb_frc`` alone with OpenSTA on the SDC:

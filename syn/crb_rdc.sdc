@@ -66,28 +66,15 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 # auto-lock mask).
 set split_input_delay_max [expr {0.08 * $clk_period + $clock_arrival_max}]
 set split_inputs {
-  sfe_envelope* sfe_baseline* tr_lol sync_done sync_miss sync_replay sync_tag*
+  sfe_envelope* sfe_baseline* tr_lol sync_done sync_miss sync_replay sync_tag* sync_abort
   regs_cmd_valid regs_cmd_op* regs_cmd_tag* regs_flt_autolock*
 }
-
-# The buffer events and the retimed flag of a posted sector enter registers
-# of crb_regs through a few gates, so crb_regs takes them with an input
-# delay that leaves it 15 % of the period, and crb_frc gets the rest.
-set split_output_delay_max [expr {0.15 * $clk_period}]
-set split_outputs {frc_buf_err* frc_replay_done frc_sect_retimed}
 
 foreach port [get_ports -quiet $split_inputs] {
   if {[get_property $port direction] == "input"} {
     set_input_delay -clock clk -max $split_input_delay_max $port
   } else {
     set_output_delay -clock clk -max [expr {$clk_period - $split_input_delay_max}] $port
-  }
-}
-foreach port [get_ports -quiet $split_outputs] {
-  if {[get_property $port direction] == "output"} {
-    set_output_delay -clock clk -max $split_output_delay_max $port
-  } else {
-    set_input_delay -clock clk -max [expr {$clk_period - $split_output_delay_max}] $port
   }
 }
 

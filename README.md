@@ -270,16 +270,16 @@ its receiver's inputs assume, a maximum delay of 1,773.5 ps (the period less
 read data mux of `crb_ram_sp`).
 
 Some nets cross `crb_frc` through logic to an output in the clock they
-arrive, where that window leaves no time. The SDC splits the budget of
-these paths, and each split has its reason in the SDC:
+arrive, where that window leaves no time. Each of them leaves a flop of
+its sender, so the SDC gives the sender a tighter output budget and every
+receiver, `crb_frc` among them, the matching earlier input:
 
 | Nets | Sender | Receiver | Maximum delay |
 |---|---|---|---|
 | `sfe_envelope`, `sfe_baseline` | flop of `crb_sfe` | `crb_frc`, to `frc_beat_fault` | settle by 664.0 ps (8 % of the period after the latest arrival) |
 | `tr_lol` | flop of `crb_tr` | `crb_frc`, to `frc_beat_fault` | settle by 664.0 ps |
-| `sync_done`, `sync_miss`, `sync_replay`, `sync_tag` | flops of `crb_sync` | `crb_frc` (RAM strobes, buffer events) and `crb_regs` | settle by 664.0 ps |
+| `sync_done`, `sync_miss`, `sync_replay`, `sync_tag`, `sync_abort` | flops of `crb_sync` | `crb_frc` (RAM strobes, buffer events) and `crb_regs` | settle by 664.0 ps |
 | `regs_cmd_valid`, `regs_cmd_op`, `regs_cmd_tag`, `regs_flt_autolock` | flops of `crb_regs` | `crb_frc`, to the RAM strobes and buffer events | settle by 664.0 ps |
-| `frc_buf_err`, `frc_replay_done`, `frc_sect_retimed` | logic of `crb_frc` | registers of `crb_regs` | settle by 2,656.3 ps (15 % of the period left to `crb_regs`) |
 
 The remaining paths of `crb_frc` from port to port were taken out in the
 RTL. The full-scale flags and the sideband of a beat are rebuilt inside
@@ -289,12 +289,15 @@ and the overflow of a capture no longer waits for the discard decision.
 The erasure of every beat and every status stay as the specification
 gives them. A synthesis of `crb_frc` alone with the flow's synthesis step
 and OpenSTA on this SDC (not a make target, no placement, ideal clock)
-leaves port-to-port paths only where the inputs or outputs are split
-above, with a worst setup slack of +128.3 ps at WC (`sync_tag` to `ram_ce`) and
+leaves port-to-port paths only from the inputs above, with a worst setup
+slack of +128.3 ps at WC (`sync_tag` to `ram_ce`) and
 +400.3 ps at BC, and no negative slack elsewhere in the unit. The split
-tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs` and
-loosens three inputs of `crb_regs`, so those units and `crb_frc` must be
-laid out again on this SDC. The budget of `crb_eq` is unchanged.
+tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs`, so
+those units and `crb_frc` must be laid out again on this SDC. The budget
+of `crb_eq` is unchanged. In the same kind of synthesis of each sender
+alone, the split outputs settle with at least 478.9 ps to spare at WC on
+an ideal clock, which must also cover the sender's clock arrival, and the
+worst slack of each sender is that of the SDC before the split.
 
 Every input is driven by a `BUFx2` cell, the
 flow's own port buffer, and every output carries 3.898 fF, the platform's
