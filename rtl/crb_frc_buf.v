@@ -500,8 +500,12 @@ module crb_frc_buf #(
           cap_lol <= 1'b1;
         end
       end
+      // A waiting capture discarded with no beat written in that clock
+      // drops its open word, so the next capture starts in that word.
       if (capt_write) begin
         cap_next <= capt_open_addr + ADDR_ONE;
+      end else if (cap_stop && cap_done) begin
+        cap_next <= capt_open_addr;
       end
       if (slew_hit) begin
         cap_slew_seen <= 1'b1;

@@ -9,9 +9,10 @@ TAILS = (31, 20)
 MODES = (cm.TR_MODE_HELD, cm.TR_MODE_RETIMED)
 SHORT_BEATS = (1, 2, 3)
 OFFSETS = range(3, 44)  # access phase of the LOCK or REPLAY, in clocks after B's c0
-# A command whose access phase is in c0 + k of B acts while B's beat k + 2 enters the
-# front end, and B's beat 0 follows A's last beat after the gate-low beats.
-DISCARD_BEAT = gturn.MIN_GAP_LOW + 2
+# A command whose access phase is in c0 + k of B acts in c0 + k + 1, while B's beat
+# k + 3 enters the front end, and B's beat 0 follows A's last beat after the gate-low beats.
+DISCARD_BEAT = gturn.MIN_GAP_LOW + 3
+COMMAND_LEAD = 3  # access phase in c0 + k - 3 acts with beat k
 ACCEPT_BEFORE = 3  # beats of the fill before it reaches A's first word
 REJECT_AFTER = 8  # beats of the fill after it reaches A's first word
 FILL_AFTER = 20  # fill beats past the probe
@@ -70,7 +71,7 @@ def fill_probe(stim, rises, word, held_tag, accept, filler):
     gr.emit_beats(stim, [filler] * (probe + FILL_AFTER), 1)
     stim.add(f"I {gturn.IDLE:x}", gturn.IDLE)
     rises += 1
-    stim.add(f"WAT {rises} {probe - 2}", 0)
+    stim.add(f"WAT {rises} {probe - COMMAND_LEAD}", 0)
     gr.command(stim, gr.LOCK, held_tag)
     if accept:
         stim.read(gr.top.BUF_ERR, 0)

@@ -67,7 +67,7 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Fifteen top-level tests are listed known
+Release 1.0 is not declared. Fourteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
 and any other failure of a listed test fails the run. Four of them deliver
@@ -82,9 +82,8 @@ wrong bits without erasure:
 
 Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
-Seven miss only the phase half of the lock rule in retimed passes, and
-`tail_discard_sweep` finds the next capture starting one buffer word late
-after some discards. `crb_tr` misses setup after routing, `crb_frc` meets
+Seven miss only the phase half of the lock rule in retimed passes.
+`crb_tr` misses setup after routing, `crb_frc` meets
 its budgets only in a synthesis of the unit, the units whose budgets the
 split around `crb_frc` changed were not laid out again, and the FDTS lane
 and context offset miss setup when laid out alone (see Layout). The gate-level
@@ -590,11 +589,6 @@ Open points and weaknesses:
   zero codes and no fault detector judges it, but the beat still enters
   the front end and the adaptive loops. `preempt_blank_close` cuts held
   passes only, with the loops off.
-- When a waiting capture is discarded after the held sector's tail has
-  ended, in a word that holds none of that tail, the word being written is
-  kept instead of dropped, so the next capture starts one word later than
-  the specification gives (`tail_discard_sweep`, 39 of 492 cases, a listed
-  known failure). No byte of any pass is lost.
 - If the replay buffer missed a clock while `crb_itp` is ready, the missing
   beat would be read as zeros. The buffer's reader keeps up by design and a
   bound checker flags a gap. The slip bound of the specification (81.2
