@@ -1019,9 +1019,12 @@ listed known failures.
      - The rest of the earlier tail is kept beside the later capture's
        count and takes over at the discard. A word that holds beats of the
        earlier tail is always written, closed by one more beat where
-       nothing else would finish it.
-     - ``make test-top`` (``tail_discard_held``), ``a_stream_beat`` and
-       ``a_raw_data`` in the replay checker.
+       nothing else would finish it. The open word of a waiting capture
+       that holds none of them is dropped, and the next capture starts in
+       that word.
+     - ``make test-top`` (``tail_discard_held``, and ``tail_discard_sweep``
+       over 492 discard clocks), ``a_stream_beat`` and ``a_raw_data`` in
+       the replay checker.
    * - 70
      - ``a_drift_second_move`` fired on retimed passes without a seed cut
        55 to 60 clocks after their start. The checker kept the second move

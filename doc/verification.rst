@@ -1629,6 +1629,21 @@ For this tree we ran the following:
   those units, and ``make pnr-crb_tr`` and ``make pnr-crb_frc`` on commit
   3acb98d (see Layout runs). The layout of ``crb_vit`` was still in its
   detailed route when this tree was closed.
+- For the budget split around ``crb_frc`` and the start of a capture after
+  a discard: the flow's synthesis step of ``crb_frc``, ``crb_sfe``,
+  ``crb_tr``, ``crb_sync`` and ``crb_regs`` alone, each timed by OpenSTA
+  on the SDC at WC (and ``crb_frc`` at BC) with an ideal clock, which is
+  not a make target (figures in the README, Layout). ``make lint``,
+  ``make elab``, ``make formal-replay`` (all four tasks passed) and ``make
+  gls-rtl-sector`` passed. ``make test-top`` gave 124 tests passed and 14
+  listed known failures, each failing only its listed kinds, and its logs
+  equal, line for line apart from the simulator's run times, those of the
+  same suite on commit 326dfc4 in every test but ``tail_discard_sweep``.
+  ``tail_discard_sweep`` on a copy without the RTL change failed 28 of its
+  492 cases. ``MUTANT_ROWS`` set to the rows in the changed files (M035,
+  M036, M051 to M055, M067, M082 and M083) killed all ten. ``make synth``,
+  ``make coverage``, the gate-level checks of a netlist and the layouts
+  were not run on these commits.
 - Scratch runs on copies of the tree, whose changes were not kept: the
   asperity stimulus with ``FLT_LOL`` out of reach (all sectors right), the
   asperity rule of the lock detector on 336 sectors of other asperity

@@ -199,8 +199,10 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 70 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
 The figures of this table are read from the logs of `.ci/run` (`make ci`)
-on clean clones of commits 14c2885 and f40c6d6, which have the RTL and tests
-of this tree and gave the same figures. Two figures are not in those logs,
+on clean clones of commits 14c2885 and f40c6d6, which gave the same
+figures. Later commits changed `crb_frc` (the budget split and the start of
+a capture after a discard) and were checked with the runs that the
+verification notes list under Release runs, not with a new `.ci/run`. Two figures are not in those logs,
 and their rows say where they come from.
 The 20 of 400 model draws that still record two spans in the
 `spans_asperity` row are from a scratch run of the fault model, and the
@@ -280,8 +282,9 @@ receiver, `crb_frc` among them, the matching earlier input:
 | `sync_done`, `sync_miss`, `sync_replay`, `sync_tag`, `sync_abort` | flops of `crb_sync` | `crb_frc` (RAM strobes, buffer events) and `crb_regs` | settle by 664.0 ps |
 | `regs_cmd_valid`, `regs_cmd_op`, `regs_cmd_tag`, `regs_flt_autolock` | flops of `crb_regs` | `crb_frc`, to the RAM strobes and buffer events | settle by 664.0 ps |
 
-The remaining paths of `crb_frc` from port to port were taken out in the
-RTL. The full-scale flags and the sideband of a beat are rebuilt inside
+The other paths of `crb_frc` from port to port, from the front end's
+sideband and full-scale flags and from `regs_capture_en`, were taken out in
+the RTL. The full-scale flags and the sideband of a beat are rebuilt inside
 `crb_frc` from the beat it sends to the front end, so saturation is judged
 a clock early and registered. The RAM address follows the read request,
 and the overflow of a capture no longer waits for the discard decision.
@@ -295,8 +298,10 @@ tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs`, so
 those units and `crb_frc` must be laid out again on this SDC. The budget
 of `crb_eq` is unchanged. In the same kind of synthesis of each sender
 alone, the split outputs settle with at least 478.9 ps to spare at WC on
-an ideal clock, which must also cover the sender's clock arrival, and the
-worst slack of each sender is that of the SDC before the split.
+an ideal clock, which must also cover the sender's clock arrival.
+`crb_sync` and `crb_regs` stay positive there, and `crb_sfe` and `crb_tr`
+keep the worst slack they had before the split (-23.4 and -217.4 ps, on
+other paths, before placement).
 
 Every input is driven by a `BUFx2` cell, the
 flow's own port buffer, and every output carries 3.898 fF, the platform's
