@@ -1154,14 +1154,16 @@ listed known failures.
      - High for sign-off
      - ``crb_frc`` rebuilds the sideband and full-scale flags of a beat
        from what it sends to the front end and judges saturation a clock
-       early. The RAM address follows the read request, and a capture's
-       overflow no longer waits for the discard decision. The remaining
-       paths start at flops of ``crb_sfe``, ``crb_tr``, ``crb_sync`` and
-       ``crb_regs``, and the SDC splits their budgets (see the README,
-       Layout). ``crb_eq`` keeps its budget.
-       ``crb_frc_fault_sva`` checks the rebuilt sideband and flags against
-       the front end's.
+       early, and its envelope and baseline compares are trees. The RAM
+       address follows the read request, a capture's overflow no longer
+       waits for the discard decision, and the RAM write strobe has its own
+       copy of that decision. The remaining paths start at flops of
+       ``crb_sfe``, ``crb_tr``, ``crb_sync`` and ``crb_regs``, and the SDC
+       splits their budgets (see the README, Layout). ``crb_eq`` keeps its
+       budget. ``crb_frc_fault_sva`` checks the rebuilt sideband and flags
+       against the front end's, and ``crb_frc_sva`` checks the copy of the
+       discard decision.
      - The flow's synthesis of ``crb_frc`` alone with OpenSTA on the SDC:
-       worst +128.3 ps at WC and +400.3 ps at BC, against -850.5 ps at WC
+       worst +136.9 ps at WC and +401.5 ps at BC, against -850.5 ps at WC
        for the earlier RTL and SDC. ``make test-top``. No layout on the new
        SDC.

@@ -1641,7 +1641,7 @@ For this tree we ran the following:
   same suite on commit 326dfc4 in every test but ``tail_discard_sweep``.
   ``tail_discard_sweep`` on a copy without the RTL change failed 28 of its
   492 cases. ``MUTANT_ROWS`` set to the rows in the changed files (M035,
-  M036, M051 to M055, M067, M082 and M083) killed all ten. ``make synth``,
+  M036, M051 to M055, M067 to M069, M082 and M083) killed all twelve. ``make synth``,
   ``make coverage``, the gate-level checks of a netlist and the layouts
   were not run on these commits.
 - Scratch runs on copies of the tree, whose changes were not kept: the

@@ -292,6 +292,12 @@ module crb_frc_buf #(
   wire cap_overflow = seq_beat && cap_active && !cap_done && (cap_count == cap_limit);
   wire cap_discard = cap_active && held_lock_now;
   wire cap_stop = cap_overflow || cap_discard;
+
+  // The write strobe of the RAM takes its own copy of cap_stop, formed from
+  // each lock term, so the wide fanout of cap_stop stays off the path from
+  // the command and status ports to the RAM.
+  wire cap_stop_write = cap_overflow || (cap_active && lock_held) || (cap_active && replay_held) ||
+      (cap_active && decide_lock);
   wire cap_last = cap_in && seq_last && !cap_stop;
   wire cap_wait = held_valid && !held_decided && !decide_now;
   wire cap_release = cap_active && cap_done && !cap_wait && !cap_stop;
@@ -331,6 +337,7 @@ module crb_frc_buf #(
       .cap_last(cap_last),
       .cap_room(cap_room),
       .cap_stop(cap_stop),
+      .cap_stop_write(cap_stop_write),
       .cap_done(cap_done),
       .str_slot(capt_slot),
       .tail_on(tail_on),

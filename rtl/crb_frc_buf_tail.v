@@ -12,6 +12,7 @@ module crb_frc_buf_tail #(
     cap_last,
     cap_room,
     cap_stop,
+    cap_stop_write,
     cap_done,
     str_slot,
     tail_on,
@@ -31,6 +32,7 @@ module crb_frc_buf_tail #(
   input wire cap_last;  // that beat is the sector's last
   input wire [IDX_W-1:0] cap_room;  // buffer beats left after that beat
   input wire cap_stop;  // the capture is discarded or overflows
+  input wire cap_stop_write;  // equals cap_stop, for the write strobe
   input wire cap_done;  // the capture has taken its last sector beat
   input wire [SLOT_W-1:0] str_slot;  // slot of the beat written now
   output wire tail_on;  // a tail beat is written this clock unless cut
@@ -92,11 +94,11 @@ module crb_frc_buf_tail #(
     end
   end
 
-  assign tail_on = (tail_count != {TAIL_W{1'b0}});
+  assign tail_on  = (tail_count != {TAIL_W{1'b0}});
 
   // WRITE STREAM
   assign str_beat = cap_beat || tail_beat || tail_close;
   assign str_last = str_beat && !(cap_beat && !cap_last) && (tail_left_next == {TAIL_W{1'b0}});
-  assign str_kill = cap_stop && !tail_write_kept;
+  assign str_kill = cap_stop_write && !tail_write_kept;
 
 endmodule

@@ -51,9 +51,7 @@ module crb_frc_fault (
   localparam SAT_WINDOW_W = 8;
   localparam TA_W = CRB_FE_BASE_W;
   localparam TA_CLEAR_LSB = 16;
-  localparam TA_HALF = TA_W / 2;
   localparam DROP_W = CRB_FE_ENV_W;
-  localparam DROP_HALF = DROP_W / 2;
   localparam DROP_TIME_LSB = 16;
   localparam DROP_TIME_W = 8;
   localparam MASK_STRIDE = 8;
@@ -126,6 +124,30 @@ module crb_frc_fault (
   output wire frc_rec_overflow;
 
   integer lane;
+
+  // The measures arrive late in the clock, so their compares are reduced
+  // as a tree of less and equal pairs instead of a carry chain.
+  localparam CMP_W = TA_W;  // equals DROP_W
+
+  function lower;  // a < b, unsigned
+    input [CMP_W-1:0] a;
+    input [CMP_W-1:0] b;
+    reg [CMP_W-1:0] less;
+    reg [CMP_W-1:0] same;
+    integer step;
+    integer bit_index;
+    begin
+      less = ~a & b;
+      same = ~(a ^ b);
+      for (step = 1; step < CMP_W; step = step * 2) begin
+        for (bit_index = 0; bit_index + step < CMP_W; bit_index = bit_index + 2 * step) begin
+          less[bit_index] = less[bit_index+step] | (same[bit_index+step] & less[bit_index]);
+          same[bit_index] = same[bit_index+step] & same[bit_index];
+        end
+      end
+      lower = less[0];
+    end
+  endfunction
 
   // SETTINGS
   // The detectors read a copy of their settings taken one clock after the
@@ -307,18 +329,12 @@ module crb_frc_fault (
   wire [TA_W-1:0] frc_ta_clear = frc_flt_replay ? frc_cfg_alt_ta_q[TA_CLEAR_LSB+:TA_W] :
       frc_cfg_ta_q[TA_CLEAR_LSB+:TA_W];
 
-  // The measures arrive late in the clock, so each compare is split into
-  // halves that are decided side by side. The sign bits are inverted to
-  // compare the signed baseline as unsigned.
+  // Inverting the sign bits compares the signed baseline as unsigned.
   wire [TA_W-1:0] frc_ta_base_u = {~sfe_baseline[TA_W-1], sfe_baseline[TA_W-2:0]};
   wire [TA_W-1:0] frc_ta_set_u = {~frc_ta_set[TA_W-1], frc_ta_set[TA_W-2:0]};
   wire [TA_W-1:0] frc_ta_clear_u = {~frc_ta_clear[TA_W-1], frc_ta_clear[TA_W-2:0]};
-  wire frc_ta_above = (frc_ta_base_u[TA_W-1:TA_HALF] > frc_ta_set_u[TA_W-1:TA_HALF]) |
-      ((frc_ta_base_u[TA_W-1:TA_HALF] == frc_ta_set_u[TA_W-1:TA_HALF]) &
-       (frc_ta_base_u[TA_HALF-1:0] > frc_ta_set_u[TA_HALF-1:0]));
-  wire frc_ta_below = (frc_ta_base_u[TA_W-1:TA_HALF] < frc_ta_clear_u[TA_W-1:TA_HALF]) |
-      ((frc_ta_base_u[TA_W-1:TA_HALF] == frc_ta_clear_u[TA_W-1:TA_HALF]) &
-       (frc_ta_base_u[TA_HALF-1:0] < frc_ta_clear_u[TA_HALF-1:0]));
+  wire frc_ta_above = lower(frc_ta_set_u, frc_ta_base_u);
+  wire frc_ta_below = lower(frc_ta_base_u, frc_ta_clear_u);
 
   reg frc_ta_q;  // asperity state after the last beat
 
@@ -338,9 +354,7 @@ module crb_frc_fault (
   wire [DROP_W-1:0] frc_drop_level = frc_cfg_drop_q[DROP_W-1:0];
   wire [DROP_TIME_W-1:0] frc_drop_time = frc_cfg_drop_q[DROP_TIME_LSB+:DROP_TIME_W];
   wire [DROP_TIME_W-1:0] frc_drop_need = (frc_drop_time == {DROP_TIME_W{1'b0}}) ? RUN_ONE : frc_drop_time;
-  wire frc_drop_low = (sfe_envelope[DROP_W-1:DROP_HALF] < frc_drop_level[DROP_W-1:DROP_HALF]) |
-      ((sfe_envelope[DROP_W-1:DROP_HALF] == frc_drop_level[DROP_W-1:DROP_HALF]) &
-       (sfe_envelope[DROP_HALF-1:0] < frc_drop_level[DROP_HALF-1:0]));
+  wire frc_drop_low = lower(sfe_envelope, frc_drop_level);
 
   reg [DROP_TIME_W-1:0] frc_drop_run_q;  // low beats in a row up to the last beat
 

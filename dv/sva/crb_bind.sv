@@ -100,6 +100,7 @@ bind crb_frc crb_frc_sva u_crb_frc_sva (
     .capt_beat(u_buf.capt_beat),
     .capt_first(u_buf.cap_start_now),
     .capt_kill(u_buf.cap_stop),
+    .capt_kill_write(u_buf.cap_stop_write),
     .capt_write(capt_write),
     .frc_sect_beats(frc_sect_beats),
     .capt_we(capt_we),

@@ -69,6 +69,7 @@ module crb_frc_sva (
     input logic capt_beat,  // the capture takes the sector beat on frc_sb
     input logic capt_first,  // first beat of a capture
     input logic capt_kill,  // the capture is discarded or overflows
+    input logic capt_kill_write,  // the copy of capt_kill for the RAM strobe
     input logic capt_write,  // the packer writes the beat on frc_adc_data
     input logic [12:0] frc_sect_beats,
     input logic capt_we,
@@ -620,6 +621,9 @@ module crb_frc_sva (
 
   a_port_one_side :
   assert property (@(posedge clk) disable iff (!rst_n) !(capt_we && read_re));
+
+  a_write_stop_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) capt_kill_write == capt_kill);
 
   a_read_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) read_re |-> pass_open);

@@ -286,14 +286,16 @@ The other paths of `crb_frc` from port to port, from the front end's
 sideband and full-scale flags and from `regs_capture_en`, were taken out in
 the RTL. The full-scale flags and the sideband of a beat are rebuilt inside
 `crb_frc` from the beat it sends to the front end, so saturation is judged
-a clock early and registered. The RAM address follows the read request,
-and the overflow of a capture no longer waits for the discard decision.
+a clock early and registered, and the envelope and baseline compares are
+reduced as trees. The RAM address follows the read request, the overflow
+of a capture no longer waits for the discard decision, and the RAM write
+strobe takes its own copy of that decision.
 The erasure of every beat and every status stay as the specification
 gives them. A synthesis of `crb_frc` alone with the flow's synthesis step
 and OpenSTA on this SDC (not a make target, no placement, ideal clock)
 leaves port-to-port paths only from the inputs above, with a worst setup
-slack of +128.3 ps at WC (`sync_tag` to `ram_ce`) and
-+400.3 ps at BC, and no negative slack elsewhere in the unit. The split
+slack of +136.9 ps at WC (`regs_cmd_tag` to `ram_ce`) and
++401.5 ps at BC, and no negative slack elsewhere in the unit. The split
 tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs`, so
 those units and `crb_frc` must be laid out again on this SDC. The budget
 of `crb_eq` is unchanged. In the same kind of synthesis of each sender
@@ -429,7 +431,7 @@ Features and targets that are not met:
 - The unit budgets of the SDC add up at every unit-to-unit port (each
   output settles by the maximum input delay its receiver assumes), with
   the budget split around `crb_frc` (see Layout). `crb_frc` meets them in
-  a synthesis of the unit alone (+128.3 ps at WC), but it has not been
+  a synthesis of the unit alone (+136.9 ps at WC), but it has not been
   laid out on its new RTL and this SDC, and its last layout failed on
   paths from port to port (-746.79 ps at WC, -372.48 ps at BC). The split
   tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs`,
