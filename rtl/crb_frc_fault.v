@@ -155,8 +155,9 @@ module crb_frc_fault (
   // frc_beat_fault. No beat sees the delay. A commit is applied only on a
   // drained clock, and the first beat sampled in that clock arrives here
   // four clocks later (two in the sequencer, two in the front end), when
-  // the copy has held the new value for two clocks. A replay pass never
-  // starts in the clock of a commit, and its beats take longer still.
+  // the copy has held the new value for two clocks, and saturation judges
+  // it a clock before that. A replay pass never starts in the clock of a
+  // commit, and its beats take longer still.
   reg [CRB_FLT_SAT_W-1:0] frc_cfg_sat_q;
   // Only the defined fields of these registers are read.
   /* verilator lint_off UNUSEDSIGNAL */
