@@ -1019,9 +1019,12 @@ listed known failures.
      - The rest of the earlier tail is kept beside the later capture's
        count and takes over at the discard. A word that holds beats of the
        earlier tail is always written, closed by one more beat where
-       nothing else would finish it.
-     - ``make test-top`` (``tail_discard_held``), ``a_stream_beat`` and
-       ``a_raw_data`` in the replay checker.
+       nothing else would finish it. The open word of a waiting capture
+       that holds none of them is dropped, and the next capture starts in
+       that word.
+     - ``make test-top`` (``tail_discard_held``, and ``tail_discard_sweep``
+       over 492 discard clocks), ``a_stream_beat`` and ``a_raw_data`` in
+       the replay checker.
    * - 70
      - ``a_drift_second_move`` fired on retimed passes without a seed cut
        55 to 60 clocks after their start. The checker kept the second move
@@ -1147,3 +1150,28 @@ listed known failures.
        declarations and the whole-symbol steps), ``make test-vit``
        (``lol_declare``), ``a_lol_erase_at_detector`` in the fault checker
        and ``a_lol_erase_back`` in the Viterbi checker.
+   * - 75
+     - ``crb_frc`` failed its unit budgets after routing (-746.79 ps at WC,
+       -372.48 ps at BC) from ``sfe_fullscale`` to ``frc_beat_fault``.
+       Since every output settles by the input delay its receiver assumes,
+       a path from an input to an output of a unit has no time at all. A
+       synthesis of ``crb_frc`` alone found such paths from the front-end
+       sideband and measures and ``tr_lol`` to ``frc_beat_fault``, and from
+       the sector status of ``crb_sync`` and the buffer commands of
+       ``crb_regs`` to the RAM requests and the buffer events.
+     - High for sign-off
+     - ``crb_frc`` rebuilds the sideband and full-scale flags of a beat
+       from what it sends to the front end and judges saturation a clock
+       early, and its envelope and baseline compares are trees. The RAM
+       address follows the read request, a capture's overflow no longer
+       waits for the discard decision, and the RAM write strobe has its own
+       copy of that decision. The remaining paths start at flops of
+       ``crb_sfe``, ``crb_tr``, ``crb_sync`` and ``crb_regs``, and the SDC
+       splits their budgets (see the README, Layout). ``crb_eq`` keeps its
+       budget. ``crb_frc_fault_sva`` checks the rebuilt sideband and flags
+       against the front end's, and ``crb_frc_sva`` checks the copy of the
+       discard decision.
+     - The flow's synthesis of ``crb_frc`` alone with OpenSTA on the SDC:
+       worst +136.9 ps at WC and +401.5 ps at BC, against -850.5 ps at WC
+       for the earlier RTL and SDC. ``make test-top``. No layout on the new
+       SDC.

@@ -1677,12 +1677,28 @@ For this tree we ran the following:
   values, 256 beats over 844 clocks with 0 errors, in 6 min 23 s. That
   change is not in this tree.
 - ``make pnr-crb_sync``, ``make pnr-crb_fdts_chain`` and ``make
-  pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC, and the RTL of
-  those units has not changed since), ``make pnr-crb_sfe`` and ``make
+  pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC before the budget
+  split around ``crb_frc``, which left the budgets of the last two
+  unchanged, and the RTL of those units has not changed since), ``make pnr-crb_sfe`` and ``make
   pnr-crb_vit`` on a copy of commit 591481a with this tree's files of
   those units, and ``make pnr-crb_tr`` and ``make pnr-crb_frc`` on commit
   3acb98d (see Layout runs). The layout of ``crb_vit`` was still in its
   detailed route when this tree was closed.
+- For the budget split around ``crb_frc`` and the start of a capture after
+  a discard: the flow's synthesis step of ``crb_frc``, ``crb_sfe``,
+  ``crb_tr``, ``crb_sync`` and ``crb_regs`` alone, each timed by OpenSTA
+  on the SDC at WC (and ``crb_frc`` at BC) with an ideal clock, which is
+  not a make target (figures in the README, Layout). ``make lint``,
+  ``make elab``, ``make formal-replay`` (all four tasks passed) and ``make
+  gls-rtl-sector`` passed. ``make test-top`` gave 124 tests passed and 14
+  listed known failures, each failing only its listed kinds, and its logs
+  equal, line for line apart from the simulator's run times, those of the
+  same suite on commit 326dfc4 in every test but ``tail_discard_sweep``.
+  ``tail_discard_sweep`` on a copy without the RTL change failed 28 of its
+  492 cases. ``MUTANT_ROWS`` set to the rows in the changed files (M035,
+  M036, M051 to M055, M067 to M069, M082 and M083) killed all twelve. ``make synth``,
+  ``make coverage``, the gate-level checks of a netlist and the layouts
+  were not run on these commits.
 - Scratch runs on copies of the tree, whose changes were not kept: the
   asperity stimulus with ``FLT_LOL`` out of reach (all sectors right), the
   asperity rule of the lock detector on 336 sectors of other asperity
@@ -1725,7 +1741,8 @@ make targets as ``python3 dv/model/itp_coef.py --error --delay``.
 Layout runs
 ~~~~~~~~~~~
 
-On this tree's SDC, each with two threads and none restarted, ``crb_sync``
+On this tree's SDC before the budget split, each with two threads and
+none restarted, ``crb_sync``
 took 41 minutes (2.2 GB), ``crb_fdts_chain`` 8 minutes (1.1 GB),
 ``crb_ram_sp`` 1 hour 45 minutes (7.3 GB), ``crb_sfe`` 55 minutes (4.3 GB),
 ``crb_tr`` 1 hour 15 minutes (4.8 GB) and ``crb_frc`` 1 hour 19 minutes
