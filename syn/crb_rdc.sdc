@@ -55,18 +55,19 @@ set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
-# BUDGET SPLIT AROUND CRB_FRC
+# BUDGET SPLIT
 # These nets cross crb_frc through logic to an output in the clock they
 # arrive (the beat erasure, the RAM write strobe and the buffer events),
-# where the window above leaves no time. Each leaves a flop of its sender
-# with no logic after it, so the sender must settle by 8 % of the period
-# after the latest clock arrival, and every receiver takes the input that
-# much earlier. The senders are crb_sfe (sfe_envelope, sfe_baseline),
-# crb_tr (tr_lol), crb_sync (sector status) and crb_regs (buffer command,
-# auto-lock mask).
+# where the window above leaves no time, or, for the beat sideband, select
+# the equalizer's coefficients ahead of its multipliers in the clock they
+# arrive. Each leaves a flop of its sender with no logic after it, so the
+# sender must settle by 8 % of the period after the latest clock arrival,
+# and every receiver takes the input that much earlier. The senders are
+# crb_sfe (sfe_sb, sfe_envelope, sfe_baseline), crb_tr (tr_lol), crb_sync
+# (sector status) and crb_regs (buffer command, auto-lock mask).
 set split_input_delay_max [expr {0.08 * $clk_period + $clock_arrival_max}]
 set split_inputs {
-  sfe_envelope* sfe_baseline* tr_lol sync_done sync_miss sync_replay sync_tag* sync_abort
+  sfe_sb* sfe_envelope* sfe_baseline* tr_lol sync_done sync_miss sync_replay sync_tag* sync_abort
   regs_cmd_valid regs_cmd_op* regs_cmd_tag* regs_flt_autolock*
 }
 
