@@ -438,41 +438,38 @@ module crb_tr (
   wire tr_acq_use = angle_valid & angle_tag[TAG_ACQ] & tr_acq_open & ~tr_sos;
   wire tr_trk_use = det_mm_valid & tr_trk_open & ~tr_sos;
 
-  // COASTING
-  // The freeze of a beat arrives one clock after the beat leaves the front
-  // end and is delayed to the clock in which that beat's error is formed.
-  reg [TRK_FREEZE_DELAY-1:0] tr_freeze_line_q;
-  wire tr_acq_frozen = tr_freeze_line_q[ACQ_FREEZE_DELAY-1];
-  wire tr_trk_frozen = tr_freeze_line_q[TRK_FREEZE_DELAY-1];
+  // COASTING AND ASPERITY
+  // The timing freeze and the asperity flag of a beat arrive one clock after
+  // the beat leaves the front end and are delayed in one line to the clock
+  // in which that beat's error is formed. The asperity flag disarms the
+  // threshold rule at that error, and the acquisition limit is counted
+  // again from the last such beat.
+  localparam FLAG_FREEZE = 0;
+  localparam FLAG_TA = 1;
+  localparam FLAG_W = 2;
+
+  reg [TRK_FREEZE_DELAY*FLAG_W-1:0] tr_flag_line_q;
+  wire tr_acq_frozen = tr_flag_line_q[(ACQ_FREEZE_DELAY-1)*FLAG_W+FLAG_FREEZE];
+  wire tr_trk_frozen = tr_flag_line_q[(TRK_FREEZE_DELAY-1)*FLAG_W+FLAG_FREEZE];
   wire tr_frozen = (tr_trk_use || (!tr_acq_use && tr_tracking_q)) ? tr_trk_frozen : tr_acq_frozen;
+  wire tr_ta_disarm = tr_flag_line_q[(TRK_FREEZE_DELAY-1)*FLAG_W+FLAG_TA];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_freeze_line_q <= {TRK_FREEZE_DELAY{1'b0}};
+      tr_flag_line_q <= {(TRK_FREEZE_DELAY * FLAG_W) {1'b0}};
     end else begin
-      tr_freeze_line_q <= {tr_freeze_line_q[TRK_FREEZE_DELAY-2:0], frc_freeze[CRB_FREEZE_TIMING]};
+      tr_flag_line_q <= {
+        tr_flag_line_q[(TRK_FREEZE_DELAY-1)*FLAG_W-1:0], frc_ta_beat, frc_freeze[CRB_FREEZE_TIMING]
+      };
     end
   end
 
-  // ASPERITY
-  // The asperity flag of a beat disarms the threshold rule at that beat's
-  // error, and the acquisition limit is counted again from the last such beat.
-  reg [TRK_FREEZE_DELAY-1:0] tr_ta_line_q;
   reg tr_ta_seen_q;
   reg [CRB_FLT_LOL_LIMIT_W-1:0] tr_ta_beats_q;  // beats since the last asperity beat
-  wire tr_ta_disarm = tr_ta_line_q[TRK_FREEZE_DELAY-1];
   wire [CRB_FLT_LOL_LIMIT_W-1:0] tr_ta_beats = frc_ta_beat ? {{(CRB_FLT_LOL_LIMIT_W - 1) {1'b0}}, 1'b1} :
       tr_ta_beats_q + 1'b1;
   wire tr_ta_due = (tr_ta_seen_q | frc_ta_beat) & tr_beat & ~tr_sos &
       (tr_ta_beats == regs_flt_lol[CRB_FLT_LOL_LIMIT_LSB+:CRB_FLT_LOL_LIMIT_W]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tr_ta_line_q <= {TRK_FREEZE_DELAY{1'b0}};
-    end else begin
-      tr_ta_line_q <= {tr_ta_line_q[TRK_FREEZE_DELAY-2:0], frc_ta_beat};
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
