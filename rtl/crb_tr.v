@@ -100,7 +100,7 @@ module crb_tr (
   input wire rst_n;
   input wire [CRB_SB_W-1:0] frc_sb;
   input wire [CRB_FE_BUS_W-1:0] sfe_data;
-  // Only valid, start, end and replay of the sidebands are used. The
+  // Only valid, start, end, replay and fault of the sidebands are used. The
   // decisions enter through the ideal samples, which are formed from them.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CRB_SB_W-1:0] sfe_sb;
@@ -250,6 +250,9 @@ module crb_tr (
   wire [CRB_TR_VEC_W-1:0] det_vec_q;
   wire det_mm_valid;
   wire [CRB_TR_MM_W-1:0] det_mm;
+  wire [CRB_TR_SUM_W-1:0] det_swing;
+  wire [CRB_TR_SUM_W-1:0] det_level;
+  wire det_flagged;
   reg [CRB_TR_VEC_W-1:0] tr_zps_i_q;
   reg [CRB_TR_VEC_W-1:0] tr_zps_q_q;
 
@@ -275,11 +278,15 @@ module crb_tr (
       .fdts_eq(fdts_eq),
       .fdts_ideal(fdts_ideal),
       .fdts_valid(fdts_sb[CRB_SB_VALID]),
+      .fdts_fault(fdts_sb[CRB_SB_FAULT]),
       .det_vec_valid(det_vec_valid),
       .det_vec_i(det_vec_i),
       .det_vec_q(det_vec_q),
       .det_mm_valid(det_mm_valid),
-      .det_mm(det_mm)
+      .det_mm(det_mm),
+      .det_swing(det_swing),
+      .det_level(det_level),
+      .det_flagged(det_flagged)
   );
 
   // BLANKING AND SCHEDULE
@@ -442,7 +449,7 @@ module crb_tr (
   // The timing freeze and the asperity flag of a beat arrive one clock after
   // the beat leaves the front end and are delayed in one line to the clock
   // in which that beat's error is formed. The asperity flag disarms the
-  // threshold rule at that error, and the acquisition limit is counted
+  // loss-of-lock rules at that error, and the acquisition limit is counted
   // again from the last such beat.
   localparam FLAG_FREEZE = 0;
   localparam FLAG_TA = 1;
@@ -698,6 +705,9 @@ module crb_tr (
       .lock_tracking(tr_trk_use),
       .lock_limit(tr_lol_due | tr_ta_due),
       .lock_mag(tr_lock_mag),
+      .lock_swing(det_swing),
+      .lock_level(det_level),
+      .lock_flagged(det_flagged),
       .regs_tr_lock(regs_tr_lock),
       .lock_lol_threshold(regs_flt_lol[CRB_TR_MAG_W-1:0]),
       .tr_lock(tr_lock),

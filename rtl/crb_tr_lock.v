@@ -1,4 +1,4 @@
-// Timing lock and loss-of-lock detector on the averaged loop error.
+// Timing lock and loss-of-lock detector on the averaged loop error and decision-error swing.
 module crb_tr_lock (
     clk,
     rst_n,
@@ -9,6 +9,9 @@ module crb_tr_lock (
     lock_disarm,
     lock_limit,
     lock_mag,
+    lock_swing,
+    lock_level,
+    lock_flagged,
     regs_tr_lock,
     lock_lol_threshold,
     tr_lock,
@@ -31,6 +34,9 @@ module crb_tr_lock (
   input wire lock_disarm;
   input wire lock_limit;
   input wire [CRB_TR_MAG_W-1:0] lock_mag;
+  input wire [CRB_TR_SUM_W-1:0] lock_swing;
+  input wire [CRB_TR_SUM_W-1:0] lock_level;
+  input wire lock_flagged;
   input wire [CRB_TR_LOCK_W-1:0] regs_tr_lock;
   input wire [CRB_TR_MAG_W-1:0] lock_lol_threshold;
   output reg tr_lock;
@@ -121,8 +127,85 @@ module crb_tr_lock (
 
   assign lock_armed = lol_armed_q;
 
+  // DECISION-ERROR SWING
+  // Near a half-UI offset M stays low while the decisions are wrong, and the
+  // swing of the decision error shows it at once. The level average L holds
+  // while the rule is armed, so a gain loss that drives the ideal samples to
+  // zero does not shrink the reference. Flagged beats are not judged, and the
+  // run of 16 lets a fault that is flagged a few beats late clear it first.
+  localparam SWING_FRAC = 2;
+  localparam SWING_AVG_W = CRB_TR_SUM_W + SWING_FRAC + 1;
+  localparam LEVEL_AVG_W = CRB_TR_SUM_W + AVG_FRAC + 1;
+  localparam CMP_W = LEVEL_AVG_W + 4;
+  localparam RUN_W = 5;
+  localparam [RUN_W-1:0] RUN_MIN = 16;
+
+  reg [SWING_AVG_W-1:0] swing_avg_q;
+  reg [LEVEL_AVG_W-1:0] level_avg_q;
+  reg [ARM_COUNT_W-1:0] swing_count_q;
+  reg swing_armed_q;
+  reg [RUN_W-1:0] swing_run_q;
+  wire swing_judged = lock_sample & lock_tracking & ~lock_flagged;
+
+  wire [SWING_AVG_W-1:0] swing_ext = {1'b0, lock_swing, {SWING_FRAC{1'b0}}};
+  wire [SWING_AVG_W-1:0] swing_diff = swing_ext - swing_avg_q;
+  wire [SWING_AVG_W-1:0] swing_avg_next = swing_avg_q + $unsigned(
+      $signed(swing_diff) >>> SWING_FRAC
+  );
+  wire [LEVEL_AVG_W-1:0] level_ext = {1'b0, lock_level, {AVG_FRAC{1'b0}}};
+  wire [LEVEL_AVG_W-1:0] level_diff = level_ext - level_avg_q;
+  wire [LEVEL_AVG_W-1:0] level_avg_next = level_avg_q + $unsigned($signed(level_diff) >>> AVG_FRAC);
+  wire [LEVEL_AVG_W-1:0] level_used = swing_armed_q ? level_avg_q : level_avg_next;
+
+  // Declared at 16 S > 9 L and armed at 4 S <= L, with the fraction bits
+  wire [CMP_W-1:0] swing_64 = {swing_avg_next, 6'b0};
+  wire [CMP_W-1:0] swing_16 = {2'b0, swing_avg_next, 4'b0};
+  wire [CMP_W-1:0] level_1 = {4'b0, level_used};
+  wire [CMP_W-1:0] level_9 = {1'b0, level_used, 3'b0} + {4'b0, level_used};
+  wire swing_high = swing_64 > level_9;
+  wire swing_low = swing_16 <= level_1;
+  wire [ARM_COUNT_W-1:0] swing_count_next = !swing_low ? {ARM_COUNT_W{1'b0}} :
+      (swing_count_q == ARM_COUNT_MAX[ARM_COUNT_W-1:0]) ? swing_count_q : swing_count_q + 1'b1;
+  wire [RUN_W-1:0] swing_run_next = !swing_high ? {RUN_W{1'b0}} :
+      (swing_run_q == RUN_MIN) ? swing_run_q : swing_run_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swing_avg_q <= {SWING_AVG_W{1'b0}};
+      level_avg_q <= {LEVEL_AVG_W{1'b0}};
+    end else if (lock_start) begin
+      swing_avg_q <= {SWING_AVG_W{1'b0}};
+      level_avg_q <= {LEVEL_AVG_W{1'b0}};
+    end else if (swing_judged) begin
+      swing_avg_q <= swing_avg_next;
+      level_avg_q <= level_used;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swing_count_q <= {ARM_COUNT_W{1'b0}};
+      swing_armed_q <= 1'b0;
+      swing_run_q   <= {RUN_W{1'b0}};
+    end else if (lock_start || lock_disarm) begin
+      swing_count_q <= {ARM_COUNT_W{1'b0}};
+      swing_armed_q <= 1'b0;
+      swing_run_q   <= {RUN_W{1'b0}};
+    end else if (lock_coast || (lock_sample && lock_tracking && lock_flagged)) begin
+      swing_count_q <= {ARM_COUNT_W{1'b0}};
+      swing_run_q   <= {RUN_W{1'b0}};
+    end else if (swing_judged) begin
+      swing_count_q <= swing_count_next;
+      swing_run_q   <= swing_armed_q ? swing_run_next : {RUN_W{1'b0}};
+      if (swing_low && swing_count_next >= lol_count_min) begin
+        swing_armed_q <= 1'b1;
+      end
+    end
+  end
+
   wire lol_error = lock_sample & lock_tracking & lol_armed_q & ~lock_disarm &
       (lock_mean > lock_lol_threshold);
+  wire lol_swing = swing_judged & swing_armed_q & ~lock_disarm & (swing_run_next == RUN_MIN);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin
@@ -130,7 +213,7 @@ module crb_tr_lock (
       tr_lol <= 1'b0;
     end else if (lock_start) begin
       tr_lol <= 1'b0;
-    end else if (lol_error || lol_late) begin
+    end else if (lol_error || lol_swing || lol_late) begin
       tr_lol <= 1'b1;
     end
   end

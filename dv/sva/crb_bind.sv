@@ -278,7 +278,10 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_move_result(tr_move_result),
     .tr_phase(tr_phase),
     .tr_live_move(tr_live_move),
-    .regs_tr_freq(regs_tr_freq)
+    .regs_tr_freq(regs_tr_freq),
+    .fdts_eq(fdts_eq),
+    .fdts_ideal(fdts_ideal),
+    .fdts_sb(fdts_sb)
 );
 
 bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (

@@ -39,7 +39,10 @@ module crb_tr_sva (
     tr_move_result,
     tr_phase,
     tr_live_move,
-    regs_tr_freq
+    regs_tr_freq,
+    fdts_eq,
+    fdts_ideal,
+    fdts_sb
 );
 
   `include "crb_defs.vh"
@@ -89,6 +92,9 @@ module crb_tr_sva (
   input logic [CRB_PHASE_ACC_W-1:0] tr_phase;
   input logic [CRB_PHASE_ACC_W-1:0] tr_live_move;
   input logic [CRB_FREQ_W-1:0] regs_tr_freq;
+  input logic [CRB_EQ_BUS_W-1:0] fdts_eq;
+  input logic [CRB_EQ_BUS_W-1:0] fdts_ideal;
+  input logic [CRB_SB_W-1:0] fdts_sb;
 
   // CLOCKS SINCE RESET
   logic settled_q;
@@ -434,16 +440,134 @@ module crb_tr_sva (
   wire lol_by_limit = tr_beat && !tr_sos && !tr_lock &&
       (int'(tr_beat_index) == int'(tr_lol_limit) || (ta_after != 0 && ta_after == int'(tr_lol_limit)));
 
+  // SWING RULE
+  // Per beat, the sum over lanes of min(255, |e(k) - e(k-1)|) with e = y - d
+  // and index -1 being lane 7 of the clock before, and the sum of |d(k)|.
+  // Both are rebuilt from the tentative detector's output and delayed with
+  // the beat's fault flag to the clock of its tracking error. The swing
+  // average S takes 2 fraction bits, the level average L 4, and L holds
+  // while the rule is armed. A flagged error is not judged and restarts the
+  // counts like a coast.
+  localparam int SUM_DELAY = 3;
+  localparam int SWING_RUN = 16;
+
+  logic signed [CRB_EQ_W-1:0] last_y_q;
+  logic signed [CRB_EQ_W-1:0] last_d_q;
+  int swing_beat;
+  int level_beat;
+
+  always_comb begin
+    int e_before;
+    int e_now;
+    int step;
+    swing_beat = 0;
+    level_beat = 0;
+    e_before = int'(last_y_q) - int'(last_d_q);
+    for (int k = 0; k < CRB_LANES; k++) begin
+      e_now = int'($signed(fdts_eq[k*CRB_EQ_W+:CRB_EQ_W])) -
+          int'($signed(fdts_ideal[k*CRB_EQ_W+:CRB_EQ_W]));
+      step = (e_now > e_before) ? e_now - e_before : e_before - e_now;
+      swing_beat += (step > 255) ? 255 : step;
+      level_beat += (fdts_ideal[k*CRB_EQ_W+CRB_EQ_W-1]) ?
+          -int'($signed(fdts_ideal[k*CRB_EQ_W+:CRB_EQ_W])) :
+          int'($signed(fdts_ideal[k*CRB_EQ_W+:CRB_EQ_W]));
+      e_before = e_now;
+    end
+  end
+
+  int swing_line_q[SUM_DELAY];
+  int level_line_q[SUM_DELAY];
+  logic [SUM_DELAY-1:0] flag_line_q;
+
+  always_ff @(posedge clk) begin
+    last_y_q <= $signed(fdts_eq[(CRB_LANES-1)*CRB_EQ_W+:CRB_EQ_W]);
+    last_d_q <= $signed(fdts_ideal[(CRB_LANES-1)*CRB_EQ_W+:CRB_EQ_W]);
+    swing_line_q[0] <= swing_beat;
+    level_line_q[0] <= level_beat;
+    for (int k = 1; k < SUM_DELAY; k++) begin
+      swing_line_q[k] <= swing_line_q[k-1];
+      level_line_q[k] <= level_line_q[k-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_line_q <= '0;
+    end else begin
+      flag_line_q <= {flag_line_q[SUM_DELAY-2:0], fdts_sb[CRB_SB_VALID] & fdts_sb[CRB_SB_FAULT]};
+    end
+  end
+
+  wire swing_flagged = flag_line_q[SUM_DELAY-1];
+  wire swing_judged = lol_tracking && !swing_flagged;
+  int swing_avg_q;
+  int level_avg_q;
+  int swing_count_q;
+  int swing_run_q;
+  logic swing_armed_q;
+  int swing_avg_next;
+  int level_used;
+  int swing_run_next;
+  logic swing_high;
+  logic swing_low;
+
+  always_comb begin
+    swing_avg_next = swing_avg_q + ((swing_line_q[SUM_DELAY-1] * 4 - swing_avg_q) >>> 2);
+    level_used = swing_armed_q ? level_avg_q :
+        level_avg_q + ((level_line_q[SUM_DELAY-1] * 16 - level_avg_q) >>> 4);
+    swing_high = 64 * swing_avg_next > 9 * level_used;
+    swing_low = 16 * swing_avg_next <= level_used;
+    swing_run_next = !swing_high ? 0 : (swing_run_q >= SWING_RUN) ? SWING_RUN : swing_run_q + 1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swing_avg_q <= 0;
+      level_avg_q <= 0;
+      swing_count_q <= 0;
+      swing_run_q <= 0;
+      swing_armed_q <= 1'b0;
+    end else if (lock_restart) begin
+      swing_avg_q <= 0;
+      level_avg_q <= 0;
+      swing_count_q <= 0;
+      swing_run_q <= 0;
+      swing_armed_q <= 1'b0;
+    end else begin
+      if (swing_judged) begin
+        swing_avg_q <= swing_avg_next;
+        level_avg_q <= level_used;
+      end
+      if (ta_error) begin
+        swing_count_q <= 0;
+        swing_run_q <= 0;
+        swing_armed_q <= 1'b0;
+      end else if (tr_coast || (lol_tracking && swing_flagged)) begin
+        swing_count_q <= 0;
+        swing_run_q <= 0;
+      end else if (swing_judged) begin
+        swing_count_q <= swing_low ? swing_count_q + 1 : 0;
+        swing_run_q <= swing_armed_q ? swing_run_next : 0;
+        if (swing_low && swing_count_q + 1 >= int'(lol_run_min)) swing_armed_q <= 1'b1;
+      end
+    end
+  end
+
+  wire lol_by_swing = swing_armed_q && !ta_error && swing_judged && swing_run_next >= SWING_RUN;
+
   a_lol_threshold :
   assert property (@(posedge clk) disable iff (!rst_n)
       !lock_restart && lol_by_threshold |=> tr_lol);
+
+  a_lol_swing :
+  assert property (@(posedge clk) disable iff (!rst_n) !lock_restart && lol_by_swing |=> tr_lol);
 
   a_lol_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !lock_restart && lol_by_limit |=> tr_lol);
 
   a_lol_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !lock_restart && !tr_lol && !lol_by_threshold && !lol_by_limit |=> !tr_lol);
+      !lock_restart && !tr_lol && !lol_by_threshold && !lol_by_limit && !lol_by_swing |=> !tr_lol);
 
   // SLEW DONE
   a_slew_done_pulse :
@@ -484,6 +608,10 @@ module crb_tr_sva (
 
   c_lol :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(tr_lol));
+
+  c_lol_swing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !lock_restart && lol_by_swing && !lol_by_threshold && !tr_lol);
 
   c_lol_disarm :
   cover property (@(posedge clk) disable iff (!rst_n) lol_armed_q && ta_error && !lock_restart);

@@ -44,16 +44,10 @@ TOP_SEED := 20261220
 # slip_declared (unerased): fails only on the whole-symbol steps. Steps of
 # +1.0 and -1.0 UI leave the sampling phase right and are never declared, so
 # every bit after the step comes one symbol early or late (1,257 and 1,267
-# wrong bits, none erased). The steps of 0.25 to 0.6 UI either way and the
-# one-symbol ramps are declared, and the declaration erases the bits decided
-# before it, so none of them delivers a wrong bit unerased.
-# slip_after_coast (unerased): a 0.5 UI step inside a 30-beat dropout or
-# overdrive that freezes timing is declared as loss of lock once the loop is
-# out of the coast. A declaration erases only the 65 beats ahead of it, and
-# two of the four steps are declared later than that after the fault ends:
-# the +0.5 UI step in the dropout leaves 200 wrong bits unerased and the
-# -0.5 UI step in the overdrive 3. The other two steps and the faults
-# without a step deliver every unerased bit right.
+# wrong bits, none erased). No timing or decision measure can see such a
+# step. The steps of 0.25 to 0.6 UI either way and the one-symbol ramps are
+# declared, and the declaration erases the bits decided before it, so none
+# of them delivers a wrong bit unerased.
 # retimed_seed_kept (replay_phase): every pass delivers every byte and
 # decides the preamble right from TR_SWITCH on, but the sampling phase of
 # all three passes (seeded at +-1,000 ppm) is 0.130 to 0.153 UI from its
@@ -117,7 +111,7 @@ TOP_SEED := 20261220
 # the grid of candidates locked all eight. Lane 3 is positive on beats 17
 # and 18 of every pass, so the clipped sample is at +31.
 TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase retimed_noseed_ppm:apb retimed_noseed_ppm:erased \
-	slip_declared:unerased slip_after_coast:unerased retimed_noseed_freeze:apb \
+	slip_declared:unerased retimed_noseed_freeze:apb \
 	retimed_noseed_freeze:erased \
 	retimed_noseed_sweep:apb retimed_noseed_sweep:erased \
 	retimed_seed_kept:replay_phase retimed_noseed_next:replay_phase \

@@ -174,6 +174,7 @@ localparam CRB_TR_ANGLE_W     = 10;                      // 2^-10 UI, modulo 1 U
 localparam CRB_TR_MM_W        = 20;                      // Mueller-Muller beat sum
 localparam CRB_TR_ERR_W       = 30;                      // loop error, 2^-16 steps
 localparam CRB_TR_MAG_W       = 16;                      // error magnitude, 2^-12 UI
+localparam CRB_TR_SUM_W       = CRB_EQ_W + 3;            // beat sum of error swings or ideal levels
 localparam CRB_TR_LOCK_COUNT_LSB = 16;
 localparam CRB_TR_LOCK_COUNT_W = 8;
 localparam CRB_FLT_LOL_LIMIT_LSB = 16;
