@@ -29,12 +29,6 @@ SLIP_DRAWS_PER_STEP = 4
 SLIP_PPM = 100.0  # either way
 SLIP_FIRST = (1200, 2400)  # data symbols
 
-# Loss of lock can be declared up to about 50 beats after a step, and the
-# main detector holds about 70 beats, so a declaration may erase back to
-# some 20 beats ahead of the step. Erasures are allowed from 96 beats ahead,
-# which bounds that reach and keeps the clean start of the sector judged.
-SLIP_ERASE_AHEAD = 96  # beats
-
 # The loop setup quiets the fault detectors, so these go back to reset.
 RESET_REGISTERS = ("FLT_SAT", "FLT_TA", "FLT_DROP", "FLT_LOL", "FLT_MASK", "FLT_HOLDOFF",
                    "FLT_TA_COMP", "ALT_FLT_TA", "ERASE_GUARD", "TR_LOCK", "TR_GAIN_ACQ",
@@ -154,8 +148,9 @@ def slip_sector(stim, rng, delay, name, step=None):
     """One live sector with a phase step in its data, or none.
 
     No bit may reach the decoder wrong and unerased, and every byte must
-    come framed after the mark. Erasures may reach back SLIP_ERASE_AHEAD
-    beats ahead of the step, and a sector without a step may have none.
+    come framed after the mark. A declaration cannot come before the step,
+    so erasures may reach back only as far as a declaration's own reach
+    ahead of the step, and a sector without a step may have none.
     """
     position = int(rng.integers(SLIP_FIRST[0], SLIP_FIRST[1] + 1))
     first = DATA_START + position
@@ -169,8 +164,9 @@ def slip_sector(stim, rng, delay, name, step=None):
         allowed = [0] * SECTOR_DATA_BYTES
         stim.note(f"{name}: start {channel.phase:+.3f} UI, {channel.ppm:+.1f} ppm, no step")
     else:
-        earliest = first - cm.LANES * SLIP_ERASE_AHEAD
-        allowed = gr.defect_lanes(SECTOR_DATA_BYTES, sector.mark_end, earliest, len(sector.bits), 0)
+        guard = stim.active.erase_guard
+        earliest = gs.erase_start(first, delay, guard)
+        allowed = gs.erasable_from(sector, first, delay, guard, SECTOR_DATA_BYTES)
         stim.note(f"{name}: start {channel.phase:+.3f} UI, {channel.ppm:+.1f} ppm, step of "
                   f"{step:+.2f} UI at data symbol {position} (symbol {first}), erasures allowed from "
                   f"symbol {earliest}")

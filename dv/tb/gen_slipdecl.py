@@ -35,8 +35,8 @@ IRQ_LOCK_LOST = 1 << 8
 IRQ_ALL = 0x1FF
 
 
-def erasable_from(sector, first_symbol, delay, guard):
-    """Per data byte, the lanes on or after the first symbol a flag can reach.
+def erase_start(first_symbol, delay, guard):
+    """The first symbol that a flag or declaration from first_symbol on can erase.
 
     A fault flags whole beats and the erasure guard widens them by guard
     beats. A declaration of loss of lock, which cannot come before the
@@ -44,9 +44,14 @@ def erasable_from(sector, first_symbol, delay, guard):
     flags. The decided symbols trail the front-end beats by the equalizer
     delay, so no bit ahead of that reach may be erased.
     """
-    earliest = first_symbol - cm.LANES * (max(guard, cm.LOL_REACH) + 1) - delay
+    return first_symbol - cm.LANES * (max(guard, cm.LOL_REACH) + 1) - delay
+
+
+def erasable_from(sector, first_symbol, delay, guard, data_bytes=DECL_BYTES):
+    """Per data byte, the lanes on or after erase_start."""
+    earliest = erase_start(first_symbol, delay, guard)
     masks = []
-    for k in range(DECL_BYTES):
+    for k in range(data_bytes):
         mask = 0
         for lane in range(cm.LANES):
             if sector.mark_end + 1 + cm.LANES * k + lane >= earliest:
@@ -92,7 +97,7 @@ def decl_sector(stim, rng, delay, name, events, first_symbol=None, kinds=0):
     else:
         allowed = erasable_from(sector, first_symbol, delay, guard)
         stim.note(f"{name}: events {events}, erasures allowed from symbol "
-                  f"{first_symbol - cm.LANES * (max(guard, cm.LOL_REACH) + 1) - delay}")
+                  f"{erase_start(first_symbol, delay, guard)}")
 
     stim.add("XWCLR")
     gr.expect_written(stim, data, tag, False, allowed)
