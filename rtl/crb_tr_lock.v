@@ -133,6 +133,7 @@ module crb_tr_lock (
   // while the rule is armed, so a gain loss that drives the ideal samples to
   // zero does not shrink the reference. Flagged beats are not judged, and the
   // run of 16 lets a fault that is flagged a few beats late clear it first.
+  // A threshold of 0xFFFF, which M can never pass, turns this rule off too.
   localparam SWING_FRAC = 2;
   localparam SWING_AVG_W = CRB_TR_SUM_W + SWING_FRAC + 1;
   localparam LEVEL_AVG_W = CRB_TR_SUM_W + AVG_FRAC + 1;
@@ -205,7 +206,8 @@ module crb_tr_lock (
 
   wire lol_error = lock_sample & lock_tracking & lol_armed_q & ~lock_disarm &
       (lock_mean > lock_lol_threshold);
-  wire lol_swing = swing_judged & swing_armed_q & ~lock_disarm & (swing_run_next == RUN_MIN);
+  wire lol_swing = swing_judged & swing_armed_q & ~lock_disarm & ~(&lock_lol_threshold) &
+      (swing_run_next == RUN_MIN);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin

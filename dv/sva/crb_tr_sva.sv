@@ -553,7 +553,9 @@ module crb_tr_sva (
     end
   end
 
-  wire lol_by_swing = swing_armed_q && !ta_error && swing_judged && swing_run_next >= SWING_RUN;
+  // FLT_LOL[15:0] = 0xFFFF turns the swing rule off with the threshold rule.
+  wire lol_by_swing = swing_armed_q && !ta_error && swing_judged && swing_run_next >= SWING_RUN &&
+      tr_lol_threshold != '1;
 
   a_lol_threshold :
   assert property (@(posedge clk) disable iff (!rst_n)
