@@ -158,11 +158,13 @@ module crb_tr_lock (
   wire [LEVEL_AVG_W-1:0] level_avg_next = level_avg_q + $unsigned($signed(level_diff) >>> AVG_FRAC);
   wire [LEVEL_AVG_W-1:0] level_used = swing_armed_q ? level_avg_q : level_avg_next;
 
-  // Declared at 16 S > 9 L and armed at 4 S <= L, with the fraction bits
+  // Declared at 16 S > 9 L and armed at 4 S <= L, with the fraction bits.
+  // The run counts only while L holds, so 9 L is formed from the register,
+  // which keeps the level update off the declaration path.
   wire [CMP_W-1:0] swing_64 = {swing_avg_next, 6'b0};
   wire [CMP_W-1:0] swing_16 = {2'b0, swing_avg_next, 4'b0};
   wire [CMP_W-1:0] level_1 = {4'b0, level_used};
-  wire [CMP_W-1:0] level_9 = {1'b0, level_used, 3'b0} + {4'b0, level_used};
+  wire [CMP_W-1:0] level_9 = {1'b0, level_avg_q, 3'b0} + {4'b0, level_avg_q};
   wire swing_high = swing_64 > level_9;
   wire swing_low = swing_16 <= level_1;
   wire [ARM_COUNT_W-1:0] swing_count_next = !swing_low ? {ARM_COUNT_W{1'b0}} :
