@@ -810,22 +810,26 @@ listed known failures.
        fault that freezes timing was never declared, because the freeze
        disarmed the threshold rule (313 to 841 wrong bits unerased).
      - High (data corruption)
-     - In part. An armed threshold rule now stays armed through a timing
-       freeze, which restarts only the arming count, so a step inside the
-       freeze is declared once the loop is out of the coast (81 to 342
-       wrong bits unerased). A bound on the errors after a coast before the
-       rule rearms was tried first and rejected, because harmless coasts in
-       retimed replays also stay unarmed. Traces of the whole suite showed
-       that a shorter average at a higher threshold declares the 0.4 to
-       0.6 UI steps no earlier, and that a lower threshold has no margin
-       (clean armed sectors reach *M* = 939 against 1,024). The bits decided
-       before a declaration are now erased by it (row 74). A whole-symbol
-       step leaves the sampling phase right and is not visible to timing
-       recovery, only to a second mark or the decoder.
-     - ``make test-top`` (``slip_declared`` and ``slip_after_coast``, listed
-       known failures, and ``coast_no_false_lol``, harmless coasts of 30 to
-       400 beats in 35 sectors with no loss of lock at the reset settings),
-       and ``a_lol_threshold`` in the timing checker.
+     - In part. An armed rule stays armed through a timing freeze, which
+       restarts only its counts, so a step inside the freeze is declared
+       once the loop is out of the coast. A bound on the errors after a
+       coast before the rule rearms was tried first and rejected, because
+       harmless coasts in retimed replays also stay unarmed. Near half a UI
+       the Mueller-Muller error sits at the unstable zero of its S-curve,
+       so *M* stays low while the decisions are wrong, and no threshold on
+       *M* has margin (clean armed sectors reach *M* = 939 against 1,024).
+       A second rule now declares on the swing of the decision error
+       against the level of the ideal samples (interface specification,
+       Lock and loss of lock), and every fractional step of the slip tests
+       is declared within the reach of its erasures (row 74). A
+       whole-symbol step leaves the sampling phase and the decisions right
+       and is not visible to timing recovery, only to a second mark or the
+       decoder.
+     - ``make test-top`` (``slip_erased`` and ``slip_after_coast``,
+       ``slip_declared``, listed for the whole-symbol steps alone, and
+       ``coast_no_false_lol``, harmless coasts of 30 to 400 beats in 35
+       sectors with no loss of lock at the reset settings), and
+       ``a_lol_threshold`` and ``a_lol_swing`` in the timing checker.
    * - 57
      - A retimed pass without a seed whose ``TR_SWITCH`` was below
        8 x (*b* + 19) made no estimate and ran from *F* = 0. With a
@@ -1113,29 +1117,23 @@ listed known failures.
        wrong and unerased (12 to 524 per sector at -100 to +100 ppm, 305 at
        -0.5 UI with status 0x082101).
      - High (data corruption)
-     - In part. A declaration now erases every beat of its sector that was
-       at the front-end output in the 65 clocks before it, which are the
-       sector's beats still inside the main detector. It leaves ``crb_frc``
-       as a pulse delayed by the equalizer latency, and ``crb_vit_erase``
-       marks its line back to the sector's first beat. The few beats in the
-       framing stage are not reached. Most steps are declared within the 65
-       beats. Two +0.5 UI steps of ``slip_erased`` were declared later than
-       that (5 and 48 wrong bits unerased), and so were two of the four
-       steps inside a timing freeze in ``slip_after_coast``, counted from
-       the end of the freeze (200 and 3 bits). In a scratch trace of
-       ``slip_erased`` the 0.35 UI steps were declared 26 to 44 beats after
-       the step and the 0.5 UI steps 36 to 85, so the reach leaves little
-       margin at 0.5 UI. An earlier declaration needs a change of the lock
-       detector and was not made. A rule that also declares once *M* has
-       stayed above half of ``FLT_LOL[15:0]`` for 16 armed tracking errors
-       was tried on a copy. It erased every step of ``slip_erased`` in
-       time, but it declared loss of lock after harmless coasts in
-       ``coast_no_false_lol`` and in retimed passes of
-       ``retimed_lost_lock``, ``retimed_auto_mode`` and
-       ``retimed_noseed_zps_off``. A whole-symbol step is
-       still never declared (row 56).
-     - ``make test-top`` (``slip_erased``, ``slip_declared`` and
-       ``slip_after_coast``, listed known failures for the late
-       declarations and the whole-symbol steps), ``make test-vit``
-       (``lol_declare``), ``a_lol_erase_at_detector`` in the fault checker
-       and ``a_lol_erase_back`` in the Viterbi checker.
+     - Fixed for fractional steps. A declaration erases every beat of its
+       sector that was at the front-end output in the 65 clocks before it,
+       which are the sector's beats still inside the main detector. It
+       leaves ``crb_frc`` as a pulse delayed by the equalizer latency, and
+       ``crb_vit_erase`` marks its line back to the sector's first beat.
+       The few beats in the framing stage are not reached. With the
+       threshold rule alone two +0.5 UI steps of ``slip_erased`` and two
+       steps inside a timing freeze in ``slip_after_coast`` were declared
+       beyond that reach. A rule that also declared once *M* had stayed
+       above half of ``FLT_LOL[15:0]`` for 16 armed tracking errors was
+       tried on a copy and declared loss of lock after harmless coasts. The
+       swing rule of row 56 declared the 0.35 and 0.5 UI steps of
+       ``slip_erased`` 26 to 38 beats after the step, and the steps inside
+       a freeze about 40 to 48 beats after the last flagged beat, in a
+       scratch trace (not a make target), so every one falls within the
+       reach. A whole-symbol step is still never declared (row 56).
+     - ``make test-top`` (``slip_erased`` and ``slip_after_coast``, and
+       ``slip_declared``, listed for the whole-symbol steps alone), ``make
+       test-vit`` (``lol_declare``), ``a_lol_erase_at_detector`` in the
+       fault checker and ``a_lol_erase_back`` in the Viterbi checker.

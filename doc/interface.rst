@@ -714,33 +714,56 @@ keeps its average *M* with four fraction bits, from 0 at the sector start,
 as ``M = M + ((magnitude - M) >> 4)`` on the value with its fraction bits,
 and compares the integer part of *M*.
 
+Each tracking error also gives two sums over the eight samples of its beat.
+With *y* the equalized samples, *d* the ideal samples and the decision error
+``v(k) = y(k) - d(k)``, index -1 being lane 7 of the beat before as in the
+tracking detector, they are
+
+- the swing ``s = sum_{k=0..7} min(255, |v(k) - v(k-1)|)``,
+- the level ``l = sum_{k=0..7} |d(k)|``.
+
+A tracking error is judged by the swing rule when it is used and its beat is
+not flagged for erasure (see Response). Every judged error updates the swing
+average *S*, kept with two fraction bits as ``S = S + ((s - S) >> 2)``, and,
+while the swing rule is not armed, the level average *L*, kept with four
+fraction bits as ``L = L + ((l - L) >> 4)``. *L* holds while the rule is
+armed. Both start from 0 at the sector start, and they are compared on their
+values with the fraction bits.
+
 - ``tr_lock`` is high once *M* has been at or below ``TR_LOCK[15:0]`` for
   ``TR_LOCK[23:16]`` consecutive errors, and drops with the first error that
   leaves *M* above it.
-- Loss of lock is declared when a tracking error leaves *M* above
-  ``FLT_LOL[15:0]``, or when the beat with index ``FLT_LOL[31:16]`` is at the
-  front-end output and ``tr_lock`` is low. The first rule is armed only once
-  2 x ``TR_LOCK[23:16]`` consecutive tracking errors have left *M* at or
-  below ``TR_LOCK[15:0] >> 1``, so neither the settling after the change
-  from acquisition to tracking nor a dip while the loop still pulls in a
-  frequency offset is taken for a locked loop. A loop whose *M* never gets
-  that low is not armed and is judged by the second rule alone. A timing
-  freeze restarts the count of a rule that is not yet armed. Once armed,
-  the first rule stays armed through any timing freeze, so a loop that
-  comes out of a coast off its phase is declared as soon as *M* rises above
-  ``FLT_LOL[15:0]``. Once declared, loss of lock holds until the next
-  sector starts. A sector shorter than ``FLT_LOL[31:16]`` beats is never
-  judged by the second rule.
+- Loss of lock is declared by the first of three rules. The threshold rule
+  declares when a tracking error leaves *M* above ``FLT_LOL[15:0]``. The
+  swing rule declares when 16 consecutive judged errors after it is armed
+  leave 16 *S* above 9 *L*. The acquisition limit declares when the beat with index
+  ``FLT_LOL[31:16]`` is at the front-end output and ``tr_lock`` is low.
+- The threshold rule is armed only once 2 x ``TR_LOCK[23:16]`` consecutive
+  tracking errors have left *M* at or below ``TR_LOCK[15:0] >> 1``, so
+  neither the settling after the change from acquisition to tracking nor a
+  dip while the loop still pulls in a frequency offset is taken for a
+  locked loop. The swing rule is armed once 2 x ``TR_LOCK[23:16]``
+  consecutive judged errors have left 4 *S* at or below *L*. A loop that
+  never gets that low is judged by the acquisition limit alone.
+- A timing freeze restarts the counts of both rules, and so does the
+  tracking error of a flagged beat for the swing rule. A rule that is armed
+  stays armed through any freeze, so a loop that comes out of a coast off
+  its phase is declared as soon as the rule sees it. Once declared, loss of
+  lock holds until the next sector starts. A sector shorter than
+  ``FLT_LOL[31:16]`` beats is never judged by the acquisition limit.
+- ``FLT_LOL[15:0]`` = 0xFFFF, which *M* can never pass, turns the swing
+  rule off as well, so ``FLT_LOL`` = 0xFFFFFFFF keeps loss of lock out of
+  reach.
 - After a thermal asperity the loop is judged again as after the sector
   start. The tracking error of a beat on which the asperity fault is
-  active disarms the first rule and is not judged by it, and the rule is
-  armed again by the same count. The second rule is applied once more when
-  the beat ``FLT_LOL[31:16]`` beats after the last such beat of the sector
-  is at the front-end output, so a loop that has not locked again by then
-  is declared.
-- Both are cleared in clock *c0* + 1 of every sector and describe that
-  sector until clock *c0* + 1 of the next one. Both stay low while
-  ``LOOP_EN`` is 0.
+  active disarms the threshold and swing rules and is not judged by them,
+  and each is armed again by its own count. The acquisition limit is
+  applied once more when the beat ``FLT_LOL[31:16]`` beats after the last
+  such beat of the sector is at the front-end output, so a loop that has
+  not locked again by then is declared.
+- ``tr_lock`` and the loss of lock are cleared in clock *c0* + 1 of every
+  sector and describe that sector until clock *c0* + 1 of the next one.
+  Both stay low while ``LOOP_EN`` is 0.
 
 ``SECT_STATUS.LOCKED`` reports the sector's own ``tr_lock``, taken as the
 register map states.
@@ -748,14 +771,24 @@ register map states.
 The reset values of ``TR_LOCK`` and ``FLT_LOL`` are set for the
 {24, 24, -24, -24} target on a Lorentzian channel, where the tracking
 detector's slope, and with it *M*, is about 2.5 times that of the reset
-target. The threshold rule declares a slip that holds *M* above
-``FLT_LOL[15:0]``, but it can miss a quick one-symbol slip whose *M* peaks
-lower, and a step of a whole symbol leaves the sampling phase right and is
-not seen at all. The bits decided between a slip and its declaration are
-erased only when the declaration comes within 65 beats of the slip (see
-Response). Because the rule stays armed through a freeze,
-``FLT_LOL[15:0]`` must also clear the rise of *M* while the loop resettles
-after a harmless coast. Another target needs its own values.
+target. Another target needs its own values. The threshold rule declares a
+slip that holds *M* above ``FLT_LOL[15:0]``, but near a half-UI offset the
+Mueller-Muller error sits at the unstable zero of its S-curve and *M* stays
+low while the decisions are wrong. The swing rule covers that case. Its
+thresholds are ratios to the level of the ideal samples and have no
+register. The difference of adjacent decision errors drops an offset that
+the two samples share, such as an asperity tail that is no longer
+flagged, and *L* is held so that a loss of gain that leaves the decisions
+at zero does not shrink the reference. The run of 16 errors lets a fault
+that is flagged some beats after its start (an overdrive before the
+saturation count is reached) clear the run before it declares. A tracking
+error is formed 13 clocks after its beat and the run takes 16 more errors,
+so a step that puts the phase near half a UI is declared some 30 beats
+after it, within the 65 beats that a declaration erases (see Response). A
+step of a whole symbol leaves the sampling phase and the decisions right,
+one symbol early or late, and is not seen by any rule. Because the rules
+stay armed through a freeze, ``FLT_LOL[15:0]`` must also clear the rise of
+*M* while the loop resettles after a harmless coast.
 
 An asperity is treated differently from other coasts because its tail
 still offsets the samples after the fault clears (by about 12 codes at the
@@ -763,8 +796,8 @@ reset ``FLT_TA`` clear threshold). The decision errors of that offset raise
 *M* above ``FLT_LOL[15:0]`` for tens of beats while the sampling phase
 stays right, and a declaration would erase the rest of the sector and
 freeze its adaptive loops. The cost is that a slip inside an asperity, or
-in the beats after it before the first rule is armed again, is declared
-only by the second rule, ``FLT_LOL[31:16]`` beats after the asperity.
+in the beats after it before the rules are armed again, is declared only
+by the acquisition limit, ``FLT_LOL[31:16]`` beats after the asperity.
 
 Replay passes
 ~~~~~~~~~~~~~
@@ -952,8 +985,9 @@ Registers
        consecutive errors.
    * - ``FLT_LOL``
      - 0x01000400
-     - [15:0] loss-of-lock threshold on *M* during tracking, [31:16] beat
-       index by which the sector must be locked.
+     - [15:0] loss-of-lock threshold on *M* during tracking (0xFFFF also
+       turns the swing rule off), [31:16] beat index by which the sector
+       must be locked.
    * - ``ALT_TR_GAIN_ACQ``
      - 0x0C04
      - As ``TR_GAIN_ACQ``, for a retimed pass.
@@ -2310,7 +2344,8 @@ replay pass uses.
    * - 0x20C
      - ``FLT_LOL``
      - 0x01000400
-     - [15:0] error threshold, [31:16] acquisition limit in beats.
+     - [15:0] error threshold (0xFFFF keeps both rules on tracking errors
+       off), [31:16] acquisition limit in beats.
    * - 0x210
      - ``FLT_MASK``
      - 0x1E1F1F1F

@@ -67,14 +67,14 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Fifteen top-level tests are listed known
+Release 1.0 is not declared. Thirteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
-and any other failure of a listed test fails the run. Four of them deliver
+and any other failure of a listed test fails the run. Two of them deliver
 wrong bits without erasure:
 
-- timing slips that loss of lock declares too late for its erasures or
-  never (`slip_erased`, `slip_declared`, `slip_after_coast`);
+- timing steps of a whole symbol, which no rule of loss of lock sees
+  (`slip_declared`);
 - retimed passes whose preamble pairs are frozen by clipped samples that
   saturation does not erase with the test's fault mask
   (`retimed_frozen_pairs`, which also loses one sector to a missed sync
@@ -181,8 +181,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed that estimate over 8 beats: a 256-symbol preamble with `TR_SWITCH` 256, and `TR_SWITCH` 253 and 303 at -300 ppm and 251 at +300 ppm (32 passes) | every byte right, lock | every byte right in all 32, 26 locked, 6 miss the phase half (0.100 to 0.227 UI), a listed known failure | `make test-top-retimed_short_estimate` |
 | Retimed passes without a seed with a full-scale lane-3 sample on beats 33 and 34 at +300 ppm (16 passes) | every byte right, lock | every byte right, 15 of 16 locked (0.102 UI), a listed known failure | `make test-top-retimed_spare_estimate` |
 | Retimed passes without a seed with a full-scale sample on beat 17 or 18 alone at +-300 ppm (8 passes) | every byte right, lock | every byte right, 6 of 8 locked (0.123 and 0.129 UI), a listed known failure | `make test-top-retimed_half_frozen_pair` |
-| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, a 0.5 UI step inside a freeze leaves 200 and 3 in two of four sectors, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
-| Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased | 14 of 16 sectors have none, two +0.5 UI steps declared late leave 5 and 48, a listed known failure | `make test-top-slip_erased` |
+| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
+| A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
+| Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays. With `FLT_LOL[15:0]` lowered to 832 in a scratch copy of the stimulus a 400-beat overdrive is declared, at 864 none is | `make test-top-coast_no_false_lol` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
@@ -212,7 +213,8 @@ input.
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of this tree (commit 3acb98d, and later commits change no RTL). The report
+of commit 3acb98d. Its RTL is that of this tree but for the swing rule of
+loss of lock in `crb_tr`, which has not been synthesized. The report
 script fails the target on a negative worst or total setup slack.
 
 | Unit | Cells | Plan estimate |
@@ -291,8 +293,9 @@ derived. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. The SDC column says whether a
 run used this tree's SDC (unit output windows, port drive and load) or the
-SDC before it. Every run but those of `crb_eq` and `crb_vit` used this
-tree's RTL of its unit. The verification
+SDC before it. Every run but those of `crb_eq`, `crb_vit` and `crb_tr` used
+this tree's RTL of its unit. The `crb_tr` run predates the swing rule of
+loss of lock. The verification
 notes (Release runs) give the source copy, threads, memory and restarts of
 each run.
 
@@ -300,7 +303,7 @@ each run.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `crb_sync` | full | 4,041 / 4,814 | 2,071.34 | +1,024.02 / +11.49 | +1,164.48 / +16.42 | 0 | 0 of 4,508 | this tree | pass | `make pnr-crb_sync` |
 | `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +978.57 / +27.62 | 0 | 0 of 15,027 | this tree | pass | `make pnr-crb_sfe` |
-| `crb_tr` | full | 16,589 / 18,095 | 4,419.59 | -69.78 / +26.12 | +902.55 / +21.63 | 0 | 0 of 17,708 | this tree | fails setup at WC | `make pnr-crb_tr` |
+| `crb_tr` | full | 16,589 / 18,095 | 4,419.59 | -69.78 / +26.12 | +902.55 / +21.63 | 0 | 0 of 17,708 | this tree | fails setup at WC, on RTL before the swing rule | `make pnr-crb_tr` |
 | `crb_frc` | full | 10,849 / 15,271 | 4,198.78 | -746.79 / +26.11 | -372.48 / +25.60 | 0 | 0 of 15,090 | this tree | fails setup port to port | `make pnr-crb_frc` |
 | `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | this tree | pass | `make pnr-crb_ram_sp` |
 | `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | this tree | pass | `make pnr-crb_fdts_chain` |
@@ -349,7 +352,8 @@ between the registers of `crb_fdts` in the design.
 
 ### Gate-level simulation
 
-The synthesized netlist of this tree's RTL (commit 3acb98d) runs in Icarus
+The synthesized netlist of commit 3acb98d (this tree's RTL before the swing
+rule of `crb_tr`) runs in Icarus
 Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
 macro, from unknown initial values (details in the verification notes).
 
@@ -400,21 +404,16 @@ Features and targets that are not met:
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
-- Timing slips can still reach the decoder as wrong bits with no erasure.
-  A declaration of loss of lock erases the beats of its sector that were at
-  the front-end output in the 65 clocks before it (those still in the main
-  detector), so every step of 0.25 to 0.6 UI in `slip_declared` and 14 of
-  the 16 steps of 0.35 and 0.5 UI in `slip_erased` deliver no wrong bit
-  unerased. Two +0.5 UI steps of `slip_erased` are declared later than that
-  reach and leave 5 and 48 wrong bits unerased, and two of the four 0.5 UI
-  steps inside a timing freeze in `slip_after_coast` leave 200 and 3. A
-  whole-symbol step leaves the sampling phase right and is never declared,
-  so every later bit comes one symbol early or late (1,257 and 1,267 wrong
-  bits in `slip_declared`). All three are listed known failures (review
-  rows 56 and 74). An earlier declaration needs a change of the lock
-  detector. A rule that also declared once the error average stayed above
-  half the threshold for 16 errors was tried on a copy and declared loss
-  of lock after harmless coasts.
+- A timing step of a whole symbol leaves the sampling phase and the
+  tentative decisions right, one symbol early or late, so no rule of loss
+  of lock declares it and every later bit reaches the decoder wrong and
+  unerased (1,257 and 1,267 bits for +1.0 and -1.0 UI in `slip_declared`,
+  a listed known failure, review row 56). Only a second mark or the
+  decoder can see it. The fractional steps of the slip tests are declared
+  by the swing rule or the threshold rule within the 65 beats that a
+  declaration erases, so `slip_erased`, `slip_after_coast` and the
+  fractional steps of `slip_declared` deliver no wrong bit unerased
+  (review row 74).
 - A retimed pass without a seed measures every preamble pair and estimates
   over 16 beats where it can, and over two 8-beat drifts only when no
   16-beat estimate can land by `TR_SWITCH`. The 8-beat estimate is still
@@ -487,20 +486,39 @@ Open points and weaknesses:
   the second move are applied in the clock the angle arrives.
 - The erasures of a loss of lock reach back 65 beats, the beats still in
   the main detector, and not the few in the framing stage. In a scratch
-  trace of `slip_erased` (not a make target) the 0.5 UI steps were declared
-  36 to 85 beats after the step.
-- The loss-of-lock threshold rule arms only after twice the lock count of
-  tracking errors at half the lock threshold, and it stays armed through a
-  timing freeze, so the resettling after a harmless coast must keep the
-  error average below the threshold. The tracking error of a beat with the
-  asperity fault active disarms the rule, and the acquisition limit applies
-  again `FLT_LOL[31:16]` beats after the last asperity beat, so a slip
-  inside or just after an asperity is declared only at that limit. In
-  scratch runs (not a make target) a 0.5 UI slip there left 238 to 777
-  wrong bits unerased per sector, and no test of the suite covers it. A
-  replay pass whose own asperity detector is out of reach (`ALT_FLT_TA`)
-  gets no disarm from a recorded asperity span, which is not tested. A quick slip whose error average peaks
-  below the threshold is not declared by it. The never-locked check at beat
+  trace of `slip_erased` (not a make target) the 0.35 and 0.5 UI steps
+  were declared 26 to 38 beats after the step, and in `slip_after_coast`
+  about 40 to 48 beats after the last flagged beat of the fault, so the
+  margin to the reach is about 20 beats after a freeze.
+- The thresholds of the swing rule (armed at 4 *S* <= *L*, declared after
+  16 errors at 16 *S* > 9 *L*) are fixed and were chosen from traces of
+  every top-level test, taken with a probe copy of the testbench (not a
+  make target).
+  There the worst sustained swing outside the slip tests was about 0.51
+  *L* (the overdrive with the gain loop unfrozen in `loop_freeze` and the
+  gain loss in `freeze_alignment`, both sectors whose decisions are
+  wrong), and every 0.35 to 0.6 UI step reached at least 0.61 *L*, so the
+  margin is about a tenth either way. The 0.25 UI steps and the ramps can
+  stay below the swing threshold and are then declared by the threshold
+  rule. A channel, target or noise level outside those of the suite has
+  not been tried. A gain
+  disturbance that is not flagged within about 16 beats and drives the
+  swing above 9/16 *L* for 16 errors is declared as loss of lock.
+- Both rules arm only after twice the lock count of tracking errors
+  (the threshold rule at half the lock threshold, the swing rule at 4 *S*
+  <= *L*), and they stay armed through a timing freeze, so the resettling
+  after a harmless coast must stay below both thresholds. The tracking
+  error of a beat with the asperity fault active disarms both, and the
+  acquisition limit applies again `FLT_LOL[31:16]` beats after the last
+  asperity beat, so a slip inside or just after an asperity is declared
+  only at that limit. In scratch runs of the threshold rule alone (not a
+  make target) a 0.5 UI slip there left 238 to 777 wrong bits unerased per
+  sector, it was not repeated with the swing rule, and no test of the suite
+  covers it. A replay pass whose own asperity detector is out of reach
+  (`ALT_FLT_TA`) gets no disarm from a recorded asperity span. The held
+  pass of `retimed_auto_mode` is such a pass, and neither rule declares on
+  its asperity tail, because the swing drops the shared offset. A quick
+  slip whose averages peak below both thresholds is not declared. The never-locked check at beat
   256 does not judge a sector shorter than that. A loss of lock freezes the
   adaptation loops only on the beats that leave the front end after it is
   declared, so the errors already in their pipelines still update the LMS,
