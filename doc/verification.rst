@@ -921,7 +921,8 @@ We count as follows:
   boundaries, the engine checker on every Viterbi engine) is one point.
 
 The targets are 90 % of lines, 90 % of branches and every cover point hit.
-``make coverage`` in the CI run of commit f40c6d6 (Release runs) gave:
+``make coverage`` on this tree with the swing rule of loss of lock
+(Release runs) gave:
 
 .. list-table::
    :header-rows: 1
@@ -934,20 +935,20 @@ The targets are 90 % of lines, 90 % of branches and every cover point hit.
      - Target
      - Result
    * - Lines
-     - 2,408
-     - 2,423
+     - 2,461
+     - 2,476
      - 99.4 %
      - 90 %
      - met
    * - Branches
-     - 1,179
-     - 1,205
-     - 97.8 %
+     - 1,206
+     - 1,232
+     - 97.9 %
      - 90 %
      - met
    * - Cover points
-     - 62
-     - 62
+     - 63
+     - 63
      - 100 %
      - all
      - met
@@ -1640,15 +1641,16 @@ For this tree we ran the following:
   listed kinds, and every log other than those of ``slip_erased``,
   ``slip_after_coast`` and ``slip_declared`` the same as on the tree before
   the rule but for the simulator's run times), ``make gls-rtl-sector``
-  (256 beats, 0 errors) and ``make mutants`` with ``MUTANT_ROWS`` set to
+  (256 beats, 0 errors), ``make coverage`` (the figures above, with every
+  line and branch of ``crb_tr_det.v`` and ``crb_tr_lock.v`` covered and
+  ``c_lol_swing`` hit) and ``make mutants`` with ``MUTANT_ROWS`` set to
   the twelve rows of ``crb_tr.v`` (M039, M040, M042, M060 to M062, M071,
   M072, M076, M077, M081 and M088, all killed). Three faults planted on copies of ``crb_tr_lock.v`` (the
   rule tied off, its threshold at 16 *S* > 8 *L*, and a run of 15) each
   failed ``slip_erased`` on ``a_lol_swing`` or ``a_lol_cause``. The
   thresholds were chosen from traces of every top-level test taken with a
   probe bound to ``crb_tr`` in a scratch build, which was not kept. ``make
-  coverage``, ``make formal``, ``make synth`` and ``make pnr-crb_tr`` were
-  not run on it.
+  formal``, ``make synth`` and ``make pnr-crb_tr`` were not run on it.
 - Scratch runs on copies of the tree, whose changes were not kept: the
   asperity stimulus with ``FLT_LOL`` out of reach (all sectors right), the
   asperity rule of the lock detector on 336 sectors of other asperity

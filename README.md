@@ -196,7 +196,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,408 of 2,423), branches 97.8 % (1,179 of 1,205), cover points 62 of 62 | `make coverage` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,461 of 2,476), branches 97.9 % (1,206 of 1,232), cover points 63 of 63 | `make coverage` |
 | Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 70 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
 The figures of this table are read from the logs of `.ci/run` (`make ci`)
