@@ -67,14 +67,14 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Fourteen top-level tests are listed known
+Release 1.0 is not declared. Thirteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
-and any other failure of a listed test fails the run. Five of them deliver
+and any other failure of a listed test fails the run. Two of them deliver
 wrong bits without erasure:
 
-- timing slips that loss of lock declares too late for its erasures or
-  never (`slip_erased`, `slip_sweep`, `slip_declared`, `slip_after_coast`);
+- timing steps of a whole symbol, which no rule of loss of lock sees
+  (`slip_declared`);
 - retimed passes whose preamble pairs are frozen by clipped samples that
   saturation does not erase with the test's fault mask
   (`retimed_frozen_pairs`, which also loses one sector to a missed sync
@@ -181,8 +181,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed that estimate over 8 beats: a 256-symbol preamble with `TR_SWITCH` 256, and `TR_SWITCH` 253 and 303 at -300 ppm and 251 at +300 ppm (32 passes) | every byte right, lock | every byte right in all 32, 26 locked, 6 miss the phase half (0.100 to 0.227 UI), a listed known failure | `make test-top-retimed_short_estimate` |
 | Retimed passes without a seed with a full-scale lane-3 sample on beats 33 and 34 at +300 ppm (16 passes) | every byte right, lock | every byte right, 15 of 16 locked (0.102 UI), a listed known failure | `make test-top-retimed_spare_estimate` |
 | Retimed passes without a seed with a full-scale sample on beat 17 or 18 alone at +-300 ppm (8 passes) | every byte right, lock | every byte right, 6 of 8 locked (0.123 and 0.129 UI), a listed known failure | `make test-top-retimed_half_frozen_pair` |
-| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way, one-symbol ramps, and a 0.5 UI step inside a fault that freezes timing | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, a 0.5 UI step inside a freeze leaves 200 and 3 in two of four sectors, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), listed known failures | `make test-top-slip_declared`, `make test-top-slip_after_coast` |
-| Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased | 14 of 16 sectors have none, two +0.5 UI steps declared late leave 5 and 48, a listed known failure | `make test-top-slip_erased` |
+| Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
+| A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
+| Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
 | The same steps with 0.6 codes of noise (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, 12 of 16 sectors have no wrong bit unerased, four 0.5 UI steps declared late leave 25, 26, 62 and 159, a listed known failure | `make test-top-slip_sweep` |
 | Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays. With `FLT_LOL[15:0]` lowered to 832 in a scratch copy of the stimulus a 400-beat overdrive is declared, at 864 none is | `make test-top-coast_no_false_lol` |
@@ -197,7 +198,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,408 of 2,423), branches 97.8 % (1,179 of 1,205), cover points 62 of 62 | `make coverage` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,461 of 2,476), branches 97.9 % (1,206 of 1,232), cover points 63 of 63 | `make coverage` |
 | Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 70 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
 The figures of this table are read from the logs of `.ci/run` (`make ci`)
@@ -216,8 +217,8 @@ input.
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on the RTL
-of commit 3acb98d. Later commits changed only the RTL of `crb_frc` (see
-Layout), and `make synth` was not run on them. The report
+of commit 3acb98d. Its RTL is that of this tree but for the swing rule of
+loss of lock in `crb_tr`, which has not been synthesized. The report
 script fails the target on a negative worst or total setup slack.
 
 | Unit | Cells | Plan estimate |
@@ -391,7 +392,8 @@ between the registers of `crb_fdts` in the design.
 
 ### Gate-level simulation
 
-The synthesized netlist of the RTL of commit 3acb98d runs in Icarus
+The synthesized netlist of commit 3acb98d (this tree's RTL before the swing
+rule of `crb_tr`) runs in Icarus
 Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
 macro, from unknown initial values (details in the verification notes).
 
@@ -445,24 +447,16 @@ Features and targets that are not met:
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
   the whole design is only synthesized and timed before placement (`make
   synth`), where hold is reported for reference only.
-- Timing slips can still reach the decoder as wrong bits with no erasure.
-  A declaration of loss of lock erases the beats of its sector that were at
-  the front-end output in the 65 clocks before it (those still in the main
-  detector), so every step of 0.25 to 0.6 UI in `slip_declared` and 14 of
-  the 16 steps of 0.35 and 0.5 UI in `slip_erased` deliver no wrong bit
-  unerased. Two +0.5 UI steps of `slip_erased` are declared later than that
-  reach and leave 5 and 48 wrong bits unerased. With 0.6 codes of noise
-  (`slip_sweep`) every step is declared, but four of the eight 0.5 UI
-  steps are declared too late and leave 25 to 159 wrong bits unerased.
-  Two of the four 0.5 UI steps inside a timing freeze in
-  `slip_after_coast` leave 200 and 3. A
-  whole-symbol step leaves the sampling phase right and is never declared,
-  so every later bit comes one symbol early or late (1,257 and 1,267 wrong
-  bits in `slip_declared`). All four are listed known failures (review
-  rows 56 and 74). An earlier declaration needs a change of the lock
-  detector. A rule that also declared once the error average stayed above
-  half the threshold for 16 errors was tried on a copy and declared loss
-  of lock after harmless coasts.
+- A timing step of a whole symbol leaves the sampling phase and the
+  tentative decisions right, one symbol early or late, so no rule of loss
+  of lock declares it and every later bit reaches the decoder wrong and
+  unerased (1,257 and 1,267 bits for +1.0 and -1.0 UI in `slip_declared`,
+  a listed known failure, review row 56). Only a second mark or the
+  decoder can see it. The fractional steps of the slip tests are declared
+  by the swing rule or the threshold rule within the 65 beats that a
+  declaration erases, so `slip_erased`, `slip_after_coast` and the
+  fractional steps of `slip_declared` deliver no wrong bit unerased
+  (review row 74).
 - A retimed pass without a seed measures every preamble pair and estimates
   over 16 beats where it can, and over two 8-beat drifts only when no
   16-beat estimate can land by `TR_SWITCH`. The error of *F* has two
@@ -556,20 +550,39 @@ Open points and weaknesses:
   the second move are applied in the clock the angle arrives.
 - The erasures of a loss of lock reach back 65 beats, the beats still in
   the main detector, and not the few in the framing stage. In a scratch
-  trace of `slip_erased` (not a make target) the 0.5 UI steps were declared
-  36 to 85 beats after the step.
-- The loss-of-lock threshold rule arms only after twice the lock count of
-  tracking errors at half the lock threshold, and it stays armed through a
-  timing freeze, so the resettling after a harmless coast must keep the
-  error average below the threshold. The tracking error of a beat with the
-  asperity fault active disarms the rule, and the acquisition limit applies
-  again `FLT_LOL[31:16]` beats after the last asperity beat, so a slip
-  inside or just after an asperity is declared only at that limit. In
-  scratch runs (not a make target) a 0.5 UI slip there left 238 to 777
-  wrong bits unerased per sector, and no test of the suite covers it. A
-  replay pass whose own asperity detector is out of reach (`ALT_FLT_TA`)
-  gets no disarm from a recorded asperity span, which is not tested. A quick slip whose error average peaks
-  below the threshold is not declared by it. The never-locked check at beat
+  trace of `slip_erased` (not a make target) the 0.35 and 0.5 UI steps
+  were declared 26 to 38 beats after the step, and in `slip_after_coast`
+  about 40 to 48 beats after the last flagged beat of the fault, so the
+  margin to the reach is about 20 beats after a freeze.
+- The thresholds of the swing rule (armed at 4 *S* <= *L*, declared after
+  16 errors at 16 *S* > 9 *L*) are fixed and were chosen from traces of
+  every top-level test, taken with a probe copy of the testbench (not a
+  make target).
+  There the worst sustained swing outside the slip tests was about 0.51
+  *L* (the overdrive with the gain loop unfrozen in `loop_freeze` and the
+  gain loss in `freeze_alignment`, both sectors whose decisions are
+  wrong), and every 0.35 to 0.6 UI step reached at least 0.61 *L*, so the
+  margin is about a tenth either way. The 0.25 UI steps and the ramps can
+  stay below the swing threshold and are then declared by the threshold
+  rule. A channel, target or noise level outside those of the suite has
+  not been tried. A gain
+  disturbance that is not flagged within about 16 beats and drives the
+  swing above 9/16 *L* for 16 errors is declared as loss of lock.
+- Both rules arm only after twice the lock count of tracking errors
+  (the threshold rule at half the lock threshold, the swing rule at 4 *S*
+  <= *L*), and they stay armed through a timing freeze, so the resettling
+  after a harmless coast must stay below both thresholds. The tracking
+  error of a beat with the asperity fault active disarms both, and the
+  acquisition limit applies again `FLT_LOL[31:16]` beats after the last
+  asperity beat, so a slip inside or just after an asperity is declared
+  only at that limit. In scratch runs of the threshold rule alone (not a
+  make target) a 0.5 UI slip there left 238 to 777 wrong bits unerased per
+  sector, it was not repeated with the swing rule, and no test of the suite
+  covers it. A replay pass whose own asperity detector is out of reach
+  (`ALT_FLT_TA`) gets no disarm from a recorded asperity span. The held
+  pass of `retimed_auto_mode` is such a pass, and neither rule declares on
+  its asperity tail, because the swing drops the shared offset. A quick
+  slip whose averages peak below both thresholds is not declared. The never-locked check at beat
   256 does not judge a sector shorter than that. A loss of lock freezes the
   adaptation loops only on the beats that leave the front end after it is
   declared, so the errors already in their pipelines still update the LMS,
