@@ -1147,3 +1147,24 @@ listed known failures.
        declarations and the whole-symbol steps), ``make test-vit``
        (``lol_declare``), ``a_lol_erase_at_detector`` in the fault checker
        and ``a_lol_erase_back`` in the Viterbi checker.
+   * - 75
+     - ``make gls-sector`` on the netlist of ``make synth``, started from
+       unknown values, made ``dec_valid``, ``dec_first``, ``dec_last`` and
+       ``dec_erasure`` unknown from cycle 128. The path metrics and clean
+       flags of ``crb_vit_acs`` had no reset and loaded in every clock, so an
+       idle engine took unknown metrics from its unknown branch metrics. The
+       RTL restarts them with a select at the first step of a window, but in
+       the netlist of engine 0 an unknown metric still passed through that
+       select. Engine 0 decides window 0 and every eighth window, and the
+       sync search turned its unknown bits into unknown flags.
+     - High (release check fails, state relied on its initial value)
+     - The metric and clean registers are reset (metrics 0, flags set) and
+       load only on a step, so they are known from reset whatever the inputs
+       of an idle engine are. The survivors keep no reset. The bit of every
+       decided symbol is written at its own step and only copied after that,
+       so an unknown survivor bit can stay only past the end of a short
+       window, and those bits are never output. The ports and decisions are
+       unchanged.
+     - ``make gls-sector`` (not yet run on a netlist of this RTL).
+       ``make test-vit``, ``make test-vit-ber`` and ``make test-top`` for
+       the unchanged decisions.

@@ -113,11 +113,24 @@ module crb_vit_acs (
         assign vit_sur_next[2*pair+1] = vit_write ? S[0] : vit_sur_sel[2*pair+1];
       end
 
-      // No enable is needed, because the decision is taken in the clock after
-      // the last step and the next window restarts its metrics.
+      // Metrics and clean flags are reset and load only on a step. An idle
+      // engine sees unknown branch metrics, and a gate netlist can carry an
+      // unknown metric through the restart select into the next window.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          vit_pm_q[state*PM_W+:PM_W] <= {PM_W{1'b0}};
+          vit_clean_q[state]         <= 1'b1;
+        end else if (vit_step) begin
+          vit_pm_q[state*PM_W+:PM_W] <= vit_pm_next;
+          vit_clean_q[state]         <= vit_clean_next;
+        end
+      end
+
+      // Survivors need no reset. The bit of every decided symbol is written at
+      // its own step and only copied after that, so an unknown from the idle
+      // clocks stays in bits past the end of a short window, which are never
+      // output.
       always @(posedge clk) begin
-        vit_pm_q[state*PM_W+:PM_W]    <= vit_pm_next;
-        vit_clean_q[state]            <= vit_clean_next;
         vit_sur_q[state*SUR_W+:SUR_W] <= vit_sur_next;
       end
     end
