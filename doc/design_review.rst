@@ -1166,5 +1166,6 @@ listed known failures.
        window, and those bits are never output. The ports and decisions are
        unchanged.
      - ``make gls-sector`` (not yet run on a netlist of this RTL).
+       ``a_acs_reset_value`` and ``a_acs_hold`` in the engine checker, and
        ``make test-vit``, ``make test-vit-ber`` and ``make test-top`` for
        the unchanged decisions.

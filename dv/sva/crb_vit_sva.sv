@@ -160,12 +160,16 @@ bind crb_vit crb_vit_sva #(
     .vit_start    (vit_start)
 );
 
-bind crb_vit_engine crb_vit_engine_sva u_crb_vit_engine_sva (
+bind crb_vit_engine crb_vit_engine_sva #(
+    .ACS_W($bits({u_acs.vit_pm_q, u_acs.vit_clean_q}))
+) u_crb_vit_engine_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .vit_start    (vit_start),
     .vit_wr_active(vit_wr_active),
     .vit_rd_active(vit_rd_active),
     .vit_rd_last  (vit_rd_last),
-    .vit_abort    (vit_abort)
+    .vit_abort    (vit_abort),
+    .vit_step     (vit_step_s4),
+    .vit_acs_state({u_acs.vit_pm_q, u_acs.vit_clean_q})
 );
