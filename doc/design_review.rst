@@ -1173,3 +1173,25 @@ listed known failures.
        worst +136.9 ps at WC and +401.5 ps at BC, against -850.5 ps at WC
        for the earlier RTL and SDC. ``make test-top``. No layout on the new
        SDC.
+   * - 76
+     - ``make gls-sector`` on the netlist of ``make synth``, started from
+       unknown values, made ``dec_valid``, ``dec_first``, ``dec_last`` and
+       ``dec_erasure`` unknown from cycle 128. The path metrics and clean
+       flags of ``crb_vit_acs`` had no reset and loaded in every clock, so an
+       idle engine took unknown metrics from its unknown branch metrics. The
+       RTL restarts them with a select at the first step of a window, but in
+       the netlist of engine 0 an unknown metric still passed through that
+       select. Engine 0 decides window 0 and every eighth window, and the
+       sync search turned its unknown bits into unknown flags.
+     - High (release check fails, state relied on its initial value)
+     - The metric and clean registers are reset (metrics 0, flags set) and
+       load only on a step, so they are known from reset whatever the inputs
+       of an idle engine are. The survivors keep no reset. The bit of every
+       decided symbol is written at its own step and only copied after that,
+       so an unknown survivor bit can stay only past the end of a short
+       window, and those bits are never output. The ports and decisions are
+       unchanged.
+     - ``make gls-sector`` (not yet run on a netlist of this RTL).
+       ``a_acs_reset_value`` and ``a_acs_hold`` in the engine checker, and
+       ``make test-vit``, ``make test-vit-ber`` and ``make test-top`` for
+       the unchanged decisions.

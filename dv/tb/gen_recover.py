@@ -1,3 +1,5 @@
+import math
+
 import channel as ch
 import crb_model as cm
 import gen_loops as gl
@@ -11,6 +13,7 @@ START_PHASE = 0.5  # UI either way
 
 # ASPERITY DRAWS
 ASPERITY_PPM = -21.0
+ASPERITY_NOISE_CODES = 0.6  # RMS at the ADC, as the recovery target states
 ASPERITY_FIRST = (1000, 1150)  # data symbols
 ASPERITY_RISE = 8  # symbols
 RECOVERY_SYMBOLS = 64
@@ -58,6 +61,12 @@ def play_sector(stim, sector, delay, tau=None):
     stim.add(f"I {gr.CLOSED_IDLE:x}", gr.CLOSED_IDLE)
 
 
+def noise_snr_db(noise):
+    """SNR of the loop channel that gives noise codes RMS at the ADC."""
+    nominal = ch.lorentzian_sigma(gl.PW50, gl.AMPLITUDE, gl.NOMINAL_SNR_DB)
+    return gl.NOMINAL_SNR_DB + 20.0 * math.log10(nominal / noise)
+
+
 def draw_channel(rng, ppm, events):
     phase = float(rng.uniform(-START_PHASE, START_PHASE))
     return gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)), events=events)
@@ -91,6 +100,7 @@ def recovery_sector(stim, rng, delay, name, amplitude, tau):
     first = DATA_START + position
     events = [(gl.EVENT_ASPERITY, first, first, amplitude, ASPERITY_RISE)]
     channel = draw_channel(rng, ASPERITY_PPM, events)
+    channel.snr_db = noise_snr_db(ASPERITY_NOISE_CODES)
     data = gr.top.random_data(rng, SECTOR_DATA_BYTES)
     sector = gl.loop_sector(rng, name, data, channel, pad=SECTOR_PAD)
     if sector.mark_end + 1 != DATA_START:

@@ -1,8 +1,5 @@
-import math
-
 import numpy as np
 
-import channel as ch
 import crb_model as cm
 import fault_model as fm
 import gen_loops as gl
@@ -31,12 +28,6 @@ SECT_KINDS = 0xF << 16
 STATUS_MASK = 0xFF | gr.top.SECT_SYNC_FOUND | gs.SECT_SYNC_MISS | gs.SECT_SHORT | cm.SECT_REPLAY
 
 
-def snr_db(noise):
-    """SNR of the loop channel that gives noise codes RMS at the ADC."""
-    nominal = ch.lorentzian_sigma(gl.PW50, gl.AMPLITUDE, gl.NOMINAL_SNR_DB)
-    return gl.NOMINAL_SNR_DB + 20.0 * math.log10(nominal / noise)
-
-
 def unflagged(stim, sector):
     """Raise unless the reset fault rules leave every beat unflagged at every word.
 
@@ -54,7 +45,7 @@ def unflagged(stim, sector):
 
 def draw_sector(stim, rng, name, ppm, noise, events, check_lock=False):
     channel = rv.draw_channel(rng, ppm, events)
-    channel.snr_db = snr_db(noise)
+    channel.snr_db = rv.noise_snr_db(noise)
     data = gr.top.random_data(rng, SECTOR_DATA_BYTES)
     sector = gl.loop_sector(rng, name, data, channel, pad=rv.SECTOR_PAD, check_lock=check_lock)
     if sector.mark_end + 1 != rv.DATA_START:
