@@ -75,19 +75,18 @@ wrong bits without erasure:
 
 - timing steps of a whole symbol, which no rule of loss of lock sees
   (`slip_declared`);
-- retimed passes whose preamble pairs are frozen by clipped samples that
-  saturation does not erase with the test's fault mask
-  (`retimed_frozen_pairs`, which also loses one sector to a missed sync
-  mark).
+- retimed passes whose samples are clipped on every eighth beat through
+  the whole sector, where saturation does not erase with the test's fault
+  mask (`retimed_frozen_pairs`, which also loses one sector to a missed
+  sync mark).
 
 Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
-Seven miss only the phase half of the lock rule in retimed passes.
-`crb_tr` misses setup after routing, `crb_frc` meets
-its budgets only in a synthesis of the unit, the units whose budgets the
-split around `crb_frc` changed were not laid out again, and the FDTS lane
-and context offset miss setup when laid out alone (see Layout). The gate-level
-sector check did not finish on this tree's netlist.
+Eight miss only the phase half of the lock rule in retimed passes. The FDTS
+lane and context offset miss setup when laid out alone, `crb_vit` is laid
+out at one engine, and the assembled design is timed with the routed units
+in place of their synthesized netlists but without wires between units
+(see Layout).
 
 ## Running
 
@@ -126,6 +125,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
   cell models.
 - `make formal-replay-induct` tries the replay request and data properties
   by induction, with a 30-minute limit.
+- `make sta-assembled` times the synthesized top with the routed units of
+  `make pnr` (`PNR_WORK`) in their place (see Layout).
 
 ## Layout of the repository
 
@@ -145,7 +146,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | `doc/` | `interface.rst` (ports, registers, behaviour), `architecture.rst`, `design_review.rst`, `verification.rst` |
 | `sw/` | C register header |
 | `syn/` | flow config for synthesis and layout, SDC, timing script and make fragments |
-| `tools/` | mutant draw and run scripts, synthesis and layout report readers |
+| `tools/` | mutant draw and run scripts, synthesis and layout report readers, assembled timing netlist and report reader |
 
 ## Measured results
 
@@ -216,32 +217,30 @@ input.
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
-pins, before placement and with ideal wires) gave these figures on the RTL
-of commit 3acb98d. Its RTL is that of this tree but for the swing rule of
-loss of lock in `crb_tr`, which has not been synthesized. The report
-script fails the target on a negative worst or total setup slack.
+pins, before placement and with ideal wires) gave these figures on this
+tree's RTL. The report script fails the target on a negative worst or
+total setup slack.
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 251,597 | 70,000 |
-| `crb_fdts` | 199,301 | 90,000 |
-| `crb_eq` | 61,412 | 20,000 |
-| `crb_itp` | 31,356 | 15,000 |
+| `crb_vit` | 255,959 | 70,000 |
+| `crb_fdts` | 206,177 | 90,000 |
+| `crb_eq` | 61,526 | 20,000 |
+| `crb_itp` | 31,183 | 15,000 |
 | `crb_regs` | 25,225 | 12,000 |
-| `crb_tr` | 19,586 | |
+| `crb_tr` | 22,400 | |
 | `crb_sfe` | 14,554 | |
-| `crb_frc` | 11,584 | |
-| `crb_sync` | 4,077 | |
+| `crb_frc` | 11,678 | |
+| `crb_sync` | 4,121 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 620,946 | about 225,000 |
+| Total | 635,077 | about 225,000 |
 
-The worst setup slack is +538.0 ps at 3,125 ps with 50 ps of uncertainty and
+The worst setup slack is +452.3 ps at 3,125 ps with 50 ps of uncertainty and
 the derived port delays, and the total negative slack is 0, on the
-half-clock path from the held sector's tail count in `crb_frc` to the
-falling-edge request register of `crb_ram_sp`. Units whose RTL did not
-change since the previous synthesis moved by up to 3 % (`crb_fdts` 199,301
-against 205,515), which we did not trace.
+half-clock path from the held sector's beat count in `crb_frc` to the
+falling-edge request register of `crb_ram_sp`. The run took 52 minutes and
+3.1 GB beside the unit layouts.
 
 ### Layout
 
@@ -392,15 +391,19 @@ between the registers of `crb_fdts` in the design.
 
 ### Gate-level simulation
 
-The synthesized netlist of commit 3acb98d (this tree's RTL before the swing
-rule of `crb_tr`) runs in Icarus
-Verilog 13 with the ASAP7 cell models and a testbench model of the RAM
-macro, from unknown initial values (details in the verification notes).
+The synthesized netlist of this tree's RTL runs in Icarus Verilog 13 with
+the ASAP7 cell models and a testbench model of the RAM macro, from unknown
+initial values (details in the verification notes). The netlist compile
+takes 1 min 52 s and peaks at 7.0 GB, and each run at 2.6 GB.
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 3 min 52 s after a 65 s compile that peaks at 6.9 GB, beside a layout and a CI run | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | not finished: stopped without a verdict after 35 minutes of simulation (over 28 minutes of CPU), where the netlist of an earlier RTL passed in 3 min 53 s and this tree's RTL passes the same testbench in 15 s (`make gls-rtl-sector`, 256 beats, 0 errors). The cause is not traced, so this check counts as failed | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 0 errors, 2 min 23 s | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats over 844 clocks, 0 errors, 7 min 54 s | `make gls-sector` |
+
+The same testbench passes on the RTL (`make gls-rtl-reset`, `make
+gls-rtl-sector`). The sector stimulus is open-loop and noiseless, so these
+runs do not cover the live timing loop, fault detection or erasures.
 
 ### CI time
 
@@ -420,33 +423,17 @@ Features and targets that are not met:
   only 786 ps lie between the port delays), and their detailed routes did
   not finish, so the tentative detector has no passing layout of its own
   (see Layout).
-- `crb_tr` misses setup at WC after routing (-69.78 ps, `make pnr-crb_tr`)
-  on paths from the `regs_tr_switch` port, whose input delay is 1,351.5 ps,
-  through the end-of-estimate comparisons of `crb_tr_drift` and the
-  estimate's arithmetic to the phase accumulator in the same clock. The
-  comparison limits depend only on `TR_SWITCH`, which does not change
-  within a sector, so registering them at the sector start would take the
-  port out of that path. That change was not made or laid out.
-- `make gls-sector` on the netlist of commit 3acb98d did not finish in 35
-  minutes, where the netlist of an earlier RTL passed in under 4 minutes
-  and this tree's RTL passes the same test in Icarus in 15 s. Whether the
-  netlist hangs (for example on unknown values) or only runs slowly is not
-  known, so the gate-level sector check counts as failed.
 - The unit budgets of the SDC add up at every unit-to-unit port (each
   output settles by the maximum input delay its receiver assumes), with
-  the budget split around `crb_frc` (see Layout). `crb_frc` meets them in
-  a synthesis of the unit alone (+136.9 ps at WC), but it has not been
-  laid out on its new RTL and this SDC, and its last layout failed on
-  paths from port to port (-746.79 ps at WC, -372.48 ps at BC). The split
-  tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs`,
-  none of which has been laid out on it. The assembled design has not
-  been timed with the budgets after placement, only unit by unit.
-  `crb_eq`, `crb_itp`, `crb_vit`, `crb_fdts_lane` and
-  `crb_fdts_ctx_offset` have no finished layout on this SDC either (see
-  Layout).
-- `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, and
-  the whole design is only synthesized and timed before placement (`make
-  synth`), where hold is reported for reference only.
+  the budget split of the nets that cross `crb_frc` through logic or
+  select the equalizer's coefficients (see Layout). `make sta-assembled`
+  times them together with the routed units in place, but the nets
+  between units carry no wire, because the block has no floorplan, and
+  `crb_vit` and `crb_fdts` keep their synthesized netlists there.
+- `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, so
+  the eight-engine detector and the whole tentative detector have no
+  layout, and `make sta-assembled` times them as synthesized, unplaced and
+  with an ideal clock.
 - A timing step of a whole symbol leaves the sampling phase and the
   tentative decisions right, one symbol early or late, so no rule of loss
   of lock declares it and every later bit reaches the decoder wrong and
