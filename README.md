@@ -273,45 +273,35 @@ its receiver's inputs assume, a maximum delay of 1,773.5 ps (the period less
 read data mux of `crb_ram_sp`).
 
 Some nets cross `crb_frc` through logic to an output in the clock they
-arrive, where that window leaves no time. Each of them leaves a flop of
-its sender, so the SDC gives the sender a tighter output budget and every
-receiver, `crb_frc` among them, the matching earlier input:
+arrive, where that window leaves no time, and the beat sideband of the
+front end selects the equalizer's coefficients ahead of its multipliers in
+the clock it arrives. Each of these nets leaves a flop of its sender with
+no logic after it, so the SDC gives the sender a tighter output budget and
+every receiver the matching earlier input:
 
-| Nets | Sender | Receiver | Maximum delay |
+| Nets | Sender | Receivers | Maximum delay |
 |---|---|---|---|
-| `sfe_envelope`, `sfe_baseline` | flop of `crb_sfe` | `crb_frc`, to `frc_beat_fault` | settle by 664.0 ps (8 % of the period after the latest arrival) |
+| `sfe_sb` | flop of `crb_sfe` | `crb_eq` (coefficient select), `crb_frc`, `crb_tr` and `crb_regs` | settle by 664.0 ps (8 % of the period after the latest arrival) |
+| `sfe_envelope`, `sfe_baseline` | flop of `crb_sfe` | `crb_frc`, to `frc_beat_fault` | settle by 664.0 ps |
 | `tr_lol` | flop of `crb_tr` | `crb_frc`, to `frc_beat_fault` | settle by 664.0 ps |
 | `sync_done`, `sync_miss`, `sync_replay`, `sync_tag`, `sync_abort` | flops of `crb_sync` | `crb_frc` (RAM strobes, buffer events) and `crb_regs` | settle by 664.0 ps |
 | `regs_cmd_valid`, `regs_cmd_op`, `regs_cmd_tag`, `regs_flt_autolock` | flops of `crb_regs` | `crb_frc`, to the RAM strobes and buffer events | settle by 664.0 ps |
 
 The other paths of `crb_frc` from port to port, from the front end's
-sideband and full-scale flags and from `regs_capture_en`, were taken out in
-the RTL. The full-scale flags and the sideband of a beat are rebuilt inside
+full-scale flags and from `regs_capture_en`, were taken out in the RTL.
+The full-scale flags and the sideband of a beat are rebuilt inside
 `crb_frc` from the beat it sends to the front end, so saturation is judged
 a clock early and registered, and the envelope and baseline compares are
 reduced as trees. The RAM address follows the read request, the overflow
 of a capture no longer waits for the discard decision, and the RAM write
-strobe takes its own copy of that decision.
-The erasure of every beat and every status stay as the specification
-gives them. A synthesis of `crb_frc` alone with the flow's synthesis step
-and OpenSTA on this SDC (not a make target, no placement, ideal clock)
-leaves port-to-port paths only from the inputs above, with a worst setup
-slack of +136.9 ps at WC (`regs_cmd_tag` to `ram_ce`) and
-+401.5 ps at BC, and no negative slack elsewhere in the unit. The split
-tightens outputs of `crb_sfe`, `crb_tr`, `crb_sync` and `crb_regs`, so
-those units and `crb_frc` must be laid out again on this SDC. The budget
-of `crb_eq` is unchanged. In the same kind of synthesis of each sender
-alone, the split outputs settle with at least 478.9 ps to spare at WC on
-an ideal clock, which must also cover the sender's clock arrival.
-`crb_sync` and `crb_regs` stay positive there, and `crb_sfe` and `crb_tr`
-keep the worst slack they had before the split (-23.4 and -217.4 ps, on
-other paths, before placement).
+strobe takes its own copy of that decision. The erasure of every beat and
+every status stay as the specification gives them.
 
 Every input is driven by a `BUFx2` cell, the
 flow's own port buffer, and every output carries 3.898 fF, the platform's
 synthesis load of four `BUF_X1` inputs. The
-routed clock of `crb_sync` arrives earlier than its CTS estimate (56.6 ps at
-BC), so the minimum input delay is about 11 ps later than that arrival
+routed clock of `crb_sync` arrives earlier than its CTS estimate (55.0 ps at
+BC), so the minimum input delay is about 13 ps later than that arrival
 would give. The RAM macros' clock pins sit about 300 ps later on the tree
 than the earliest flops, so `crb_ram_sp` takes its requests on the falling
 edge, half a clock after they are launched and still in the same clock
