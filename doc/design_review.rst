@@ -1165,14 +1165,17 @@ listed known failures.
        waits for the discard decision, and the RAM write strobe has its own
        copy of that decision. The remaining paths start at flops of
        ``crb_sfe``, ``crb_tr``, ``crb_sync`` and ``crb_regs``, and the SDC
-       splits their budgets (see the README, Layout). ``crb_eq`` keeps its
-       budget. ``crb_frc_fault_sva`` checks the rebuilt sideband and flags
+       splits their budgets (see the README, Layout). The beat sideband
+       ``sfe_sb``, which selects the equalizer's coefficients ahead of its
+       multipliers, is split the same way. ``crb_frc_fault_sva`` checks the rebuilt sideband and flags
        against the front end's, and ``crb_frc_sva`` checks the copy of the
        discard decision.
-     - The flow's synthesis of ``crb_frc`` alone with OpenSTA on the SDC:
-       worst +136.9 ps at WC and +401.5 ps at BC, against -850.5 ps at WC
-       for the earlier RTL and SDC. ``make test-top``. No layout on the new
-       SDC.
+     - ``make pnr-crb_frc`` on this RTL and SDC passes (+0.92 ps of setup
+       at WC), as do ``make pnr-crb_eq``, ``make pnr-crb_sfe``, ``make
+       pnr-crb_sync`` and ``make pnr-crb_tr`` (README, Layout). Every
+       unit-to-unit net was checked against the SDC in OpenSTA, unit by
+       unit, and the sender and receiver windows agree. ``make
+       test-top``.
    * - 76
      - ``make gls-sector`` on the netlist of ``make synth``, started from
        unknown values, made ``dec_valid``, ``dec_first``, ``dec_last`` and

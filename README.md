@@ -160,8 +160,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | {1, 2, 1} truncated squared distance | 5 at depth 1, 6 at depth 3 with the code, 2 without | 5, 6 and 2 | `make test-fdts-model` |
 | Timing lock within 256 preamble symbols from +-0.5 UI at +-200 ppm (5 seeds each, 20 sectors) | every sector locked: phase within +-0.1 UI of its settled value from symbol 256 on, tentative preamble decisions right from symbol 256 | 20 of 20 locked, worst excursion after symbol 256 0.072 UI, latest first correct symbol 143 | `make test-top-lock_target` |
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
-| Recovery after a thermal asperity under the specification's conditions (Recovery target): 32 sectors at -21 ppm from start phases within +-0.5 UI, 40-code asperities decaying over 300 symbols at data symbols 1,000 to 1,150, baseline loop on, every fault, lock and timing register at its reset value | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 32 of 32: no tentative error, no decoder bit wrong or erased, and the sampling phase within 0.1 UI of its settled value from 64 symbols on (worst excursion 0.073 UI). The gain, baseline and LMS states are not measured | `make test-top-asperity_lol_recovery` |
-| The same with the baseline loop off, 48- and 64-code asperities decaying over 500 symbols (12 sectors) | as above | 12 of 12 (worst excursion 0.094 UI) | `make test-top-asperity_lol_recovery_blw_off` |
+| Recovery after a thermal asperity under the specification's conditions (Recovery target): 32 sectors at -21 ppm from start phases within +-0.5 UI, 40-code asperities decaying over 300 symbols at data symbols 1,000 to 1,150, 0.6 codes RMS of noise, baseline loop on, every fault, lock and timing register at its reset value | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 32 of 32: no tentative error, no decoder bit wrong or erased, and the sampling phase within 0.1 UI of its settled value from 64 symbols on. The gain, baseline and LMS states are not measured | `make test-top-asperity_lol_recovery` |
+| The same with the baseline loop off, 48- and 64-code asperities decaying over 500 symbols, 0.6 codes RMS of noise (12 sectors) | as above | 12 of 12 | `make test-top-asperity_lol_recovery_blw_off` |
 | Recovery with the loss-of-lock detector off (`FLT_LOL` = 0xFFFFFFFF) and `FLT_TA` at 200/100: 48- and 64-code asperities decaying over 500 symbols at data symbols 100, 800 and 1,500 | as above | 6 of 6 (worst excursion 0.058 UI), decoder bits right from 66 symbols on | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm from start phases of +-0.25 and +-0.5 UI, reset adapt mask 0x3F7, `EQ_LMS` 0x18 | coefficient centroid within 0.25 tap of the table's, sampling phase within 0.1 UI of its settled value from symbol 256 on, error-free data | centroid within 0.021 tap, worst phase excursion 0.077 UI, no data error | `make test-top-eq_delay_long` |
@@ -182,10 +182,11 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed that estimate over 8 beats: a 256-symbol preamble with `TR_SWITCH` 256, and `TR_SWITCH` 253 and 303 at -300 ppm and 251 at +300 ppm (32 passes) | every byte right, lock | every byte right in all 32, 26 locked, 6 miss the phase half (0.100 to 0.227 UI), a listed known failure | `make test-top-retimed_short_estimate` |
 | Retimed passes without a seed with a full-scale lane-3 sample on beats 33 and 34 at +300 ppm (16 passes) | every byte right, lock | every byte right, 15 of 16 locked (0.102 UI), a listed known failure | `make test-top-retimed_spare_estimate` |
 | Retimed passes without a seed with a full-scale sample on beat 17 or 18 alone at +-300 ppm (8 passes) | every byte right, lock | every byte right, 6 of 8 locked (0.123 and 0.129 UI), a listed known failure | `make test-top-retimed_half_frozen_pair` |
+| Retimed passes without a seed whose preamble pairs a full-scale lane-3 sample freezes on beats 17, 25, 33 and 41, before `TR_SWITCH` 0x180, at -300 and +300 ppm (16 passes) | every byte right, lock | every byte right with no erasure, 14 of 16 locked (worst 0.108 UI), a listed known failure | `make test-top-retimed_frozen_preamble` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
 | A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
-| The same steps with 0.6 codes of noise (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, 12 of 16 sectors have no wrong bit unerased, four 0.5 UI steps declared late leave 25, 26, 62 and 159, a listed known failure | `make test-top-slip_sweep` |
+| The same steps with 0.6 codes of noise, independent draws (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_sweep` |
 | Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays. With `FLT_LOL[15:0]` lowered to 832 in a scratch copy of the stimulus a 400-beat overdrive is declared, at 864 none is | `make test-top-coast_no_false_lol` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
@@ -199,15 +200,13 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,461 of 2,476), branches 97.9 % (1,206 of 1,232), cover points 63 of 63 | `make coverage` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,503 of 2,518), branches 97.9 % (1,216 of 1,242), cover points 63 of 63 | `make coverage` |
 | Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 70 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
-The figures of this table are read from the logs of `.ci/run` (`make ci`)
-on clean clones of commits 14c2885 and f40c6d6, which gave the same
-figures. Later commits changed `crb_frc` (the budget split and the start of
-a capture after a discard) and were checked with the runs that the
-verification notes list under Release runs, not with a new `.ci/run`. Two figures are not in those logs,
-and their rows say where they come from.
+The figures of this table are read from the logs of `make ci` (`JOBS` = 2)
+on a clean clone of this tree's RTL, in which `test-top` gave 128 passes,
+13 listed known failures and no other failure. Two figures are not in
+those logs, and their rows say where they come from.
 The 20 of 400 model draws that still record two spans in the
 `spans_asperity` row are from a scratch run of the fault model, and the
 `FLT_LOL[15:0]` settings of 832 and 864 in the `coast_no_false_lol` row are
@@ -323,52 +322,40 @@ derived. `crb_vit` is laid out with one engine.
 
 Slack is in ps at WC and BC after routing. The SDC column says whether a
 run used this tree's SDC (unit output windows, port drive and load, budget
-split), the same SDC before the budget split, or the SDC before the output
-windows. Every run but those of `crb_eq`, `crb_vit` and `crb_frc` used
-this tree's RTL of its unit. The verification
-notes (Release runs) give the source copy, threads, memory and restarts of
-each run.
+split with the beat sideband), the same SDC before the budget split, or an
+earlier SDC. The RTL column says whether the unit's RTL was that of this
+tree.
 
-| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | SDC | Result | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `crb_sync` | full | 4,041 / 4,814 | 2,071.34 | +1,024.02 / +11.49 | +1,164.48 / +16.42 | 0 | 0 of 4,508 | before the split | pass | `make pnr-crb_sync` |
-| `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +978.57 / +27.62 | 0 | 0 of 15,027 | before the split | pass | `make pnr-crb_sfe` |
-| `crb_tr` | full | 16,589 / 18,095 | 4,419.59 | -69.78 / +26.12 | +902.55 / +21.63 | 0 | 0 of 17,708 | before the split | fails setup at WC | `make pnr-crb_tr` |
-| `crb_frc` | full | 10,849 / 15,271 | 4,198.78 | -746.79 / +26.11 | -372.48 / +25.60 | 0 | 0 of 15,090 | before the split | fails setup port to port, on the RTL before the change | `make pnr-crb_frc` |
-| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | this tree | pass | `make pnr-crb_ram_sp` |
-| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | this tree | pass | `make pnr-crb_fdts_chain` |
-| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | earlier | pass, on RTL before the erasure change | `make pnr-crb_vit` |
-| `crb_eq` | full | 60,931 / 64,732 | 16,200.50 | +30.29 / +49.59 | +928.62 / +17.34 | 0 | 0 of 62,719 | earlier | pass, on RTL before the LMS ownership change | `make pnr-crb_eq` |
-| `crb_itp` | full | 30,927 / 31,405 | 8,234.66 | +562.61 / +50.39 | +1,209.95 / +31.89 | 0 | 0 of 30,357 | earlier | pass | `make pnr-crb_itp` |
-| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | earlier | pass | `make pnr-crb_regs` |
-| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | earlier | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
-| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | earlier | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
+| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | SDC | RTL | Result | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `crb_eq` | full | 60,267 / 63,715 | 16,066.6 | +204.10 / +53.94 | +998.76 / +20.27 | 0 | 0 of 61,946 | this tree | this tree | pass | `make pnr-crb_eq` |
+| `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +464.48 / +27.62 | 0 | 0 of 15,027 | this tree | this tree | pass | `make pnr-crb_sfe` |
+| `crb_sync` | full | 4,041 / 4,822 | 2,071.34 | +336.90 / +9.70 | +477.30 / +15.67 | 0 | 0 of 4,515 | this tree | this tree | pass | `make pnr-crb_sync` |
+| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | this tree | this tree | pass | `make pnr-crb_fdts_chain` |
+| `crb_tr` | full | 18,967 / 20,155 | 5,140.17 | +167.18 / +25.89 | +454.06 / +21.46 | 0 | 0 of 19,695 | this tree | this tree | pass | `make pnr-crb_tr` |
+| `crb_frc` | full | 11,009 / 15,281 | 4,270.88 | +0.92 / +29.74 | +375.52 / +22.90 | 0 | 0 of 15,069 | this tree | this tree | pass | `make pnr-crb_frc` |
+| `crb_itp` | full | 31,346 placed | 8,234.66 | +562.16 / +35.96 | +1,098.81 / +30.87 | 0 | 0 of 30,302 | before the split | this tree | pass | `make pnr-crb_itp` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | before the split | this tree | pass | `make pnr-crb_ram_sp` |
+| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | earlier | before the erasure change and the ACS reset | pass | `make pnr-crb_vit` |
+| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | earlier | earlier | pass | `make pnr-crb_regs` |
+| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | earlier | this tree | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
+| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | earlier | this tree | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
 
-`make pnr-crb_vit` on this tree's RTL and SDC was still in its detailed
-route when this tree was closed, so the `crb_vit` row is that of the
-earlier RTL (before the loss-of-lock erasure change) and SDC. `crb_eq` has
-not been laid out on this tree's RTL, whose LMS loop now
-counts the sector starts in flight, nor on this tree's SDC, because its
-layout needs most of the machine's memory and could not run beside the
-others in the time we had.
-
-The `crb_frc` row is the layout before the budget split and the RTL
-change above, when it failed on paths from port to port (the worst from
-`sfe_fullscale` to `frc_beat_fault`). The `crb_sync`, `crb_sfe` and `crb_tr`
-rows are on the SDC before the split, which tightened some of their
-outputs, and the `crb_regs` row is on an earlier SDC.
-`crb_tr` misses at WC on paths from the `regs_tr_switch` port through the
-end of the frequency estimate to the phase accumulator (see the known
-issues).
+The `crb_itp` and `crb_ram_sp` runs used the SDC before the beat sideband
+and the other split nets got their budgets, which changes no port of
+either unit. `make pnr-crb_vit` and `make pnr-crb_regs` on this tree's RTL
+and SDC were in their detailed route when this tree was closed, so their
+rows are of earlier runs. The `crb_frc` layout meets setup at WC by
+0.92 ps only.
 
 Recovery and removal of the reset, checked after the clock tree, are met at
 both corners in every unit with reset flops that was laid out on this
 tree's SDC. At BC the routed clock reaches the earliest flops of `crb_sfe`
-at 69.84 ps, `crb_tr` at 79.60 ps and `crb_frc` at 82.93 ps, after the
-67.9 ps that the minimum input delay assumes, and those of `crb_sync` at
-56.09 ps, before it. The latest arrival at WC, 477.70 ps at the RAM macros
-of `crb_ram_sp`, is later than the 414.0 ps of the earlier clock tree
-estimate behind the maximum input delay.
+at 69.84 ps and of `crb_eq` at 136.13 ps, after the 67.9 ps that the
+minimum input delay assumes, and those of `crb_sync` at 55.00 ps, before
+it. The latest arrival at WC in the `crb_ram_sp` run, 477.70 ps at the RAM
+macros, is later than the 414.0 ps of the clock tree estimate behind the
+maximum input delay.
 
 The detailed routes of `crb_fdts_lane` and `crb_fdts_ctx_offset` did not
 finish for memory and time on the shared machine. Their rows give
@@ -378,6 +365,16 @@ the context offset miss setup there on paths from port to port (offset
 inputs to conditional decisions, decision feedback to offsets), which get
 only 786 ps between the port delays when they are laid out alone and sit
 between the registers of `crb_fdts` in the design.
+
+`make sta-assembled` times the block as assembled. It links `crb_rdc` from
+the netlist of `make synth` (same `BUILD`, or `SYN_NETLIST`) and replaces
+each unit with a finished full-size layout under `PNR_WORK` by that
+layout's routed netlist and the parasitics the flow extracted from it.
+`crb_vit`, `crb_fdts`, `crb_reset_sync` and any unit whose layout has not
+finished keep their synthesized netlist, unplaced and with an ideal clock,
+and the target prints where each unit came from. It was not run on this
+tree's netlist with this tree's layouts, so the budgets are shown to hold
+only unit by unit.
 
 ### Gate-level simulation
 
@@ -431,8 +428,8 @@ Features and targets that are not met:
   a listed known failure, review row 56). Only a second mark or the
   decoder can see it. The fractional steps of the slip tests are declared
   by the swing rule or the threshold rule within the 65 beats that a
-  declaration erases, so `slip_erased`, `slip_after_coast` and the
-  fractional steps of `slip_declared` deliver no wrong bit unerased
+  declaration erases, so `slip_erased`, `slip_sweep`, `slip_after_coast`
+  and the fractional steps of `slip_declared` deliver no wrong bit unerased
   (review row 74).
 - A retimed pass without a seed measures every preamble pair and estimates
   over 16 beats where it can, and over two 8-beat drifts only when no
@@ -634,7 +631,7 @@ Open points and weaknesses:
   adapted coefficients from the table after any write to it, so firmware
   that rewrites every register before each commit restarts adaptation each
   time.
-- Synthesized area is far over the plan's budget (620,946 cells against
+- Synthesized area is far over the plan's budget (635,077 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
