@@ -394,12 +394,12 @@ runs do not cover the live timing loop, fault detection or erasures.
 
 ### CI time
 
-A full `.ci/run` of commit f40c6d6 on a clean clone with an empty home
-folder passed in 1,490 s (25 minutes) on the 8-core machine of the
-development flow, while a layout, the gate-level simulations and the end of
-the synthesis ran beside it. This tree has not been timed on two cores. The
-last two-core run, of an earlier tree with about 15 fewer top-level tests,
-took 1,339 s. The verification notes (CI time) give the time of each step.
+`make ci` with `JOBS` = 2 on a clean clone of this tree's RTL passed in
+7,388 s on the 8-core machine of the development flow, while nine unit
+layouts and the gate-level simulations ran beside it (mutants 5,067 s,
+coverage 1,221 s, formal-replay 669 s, test-top 427 s). This tree has not
+been timed by `.ci/run` alone or on two cores. The verification notes (CI
+time) give the times of earlier trees.
 
 ## Known issues
 
