@@ -1167,9 +1167,9 @@ listed known failures.
        ``crb_sfe``, ``crb_tr``, ``crb_sync`` and ``crb_regs``, and the SDC
        splits their budgets (see the README, Layout). The beat sideband
        ``sfe_sb``, which selects the equalizer's coefficients ahead of its
-       multipliers, is split the same way. ``crb_frc_fault_sva`` checks the rebuilt sideband and flags
-       against the front end's, and ``crb_frc_sva`` checks the copy of the
-       discard decision.
+       multipliers, is split the same way. ``crb_frc_fault_sva`` checks the
+       rebuilt sideband and flags against the front end's, and
+       ``crb_frc_sva`` checks the copy of the discard decision.
      - ``make pnr-crb_frc`` on this RTL and SDC passes (+0.92 ps of setup
        at WC), as do ``make pnr-crb_eq``, ``make pnr-crb_sfe``, ``make
        pnr-crb_sync`` and ``make pnr-crb_tr`` (README, Layout). Every

@@ -84,9 +84,8 @@ Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
 Eight miss only the phase half of the lock rule in retimed passes. The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
-out at one engine, and the assembled design is timed with the routed units
-in place of their synthesized netlists but without wires between units
-(see Layout).
+out at one engine, and the assembled design has not been timed with this
+tree's layouts (see Layout).
 
 ## Running
 
@@ -345,8 +344,9 @@ The `crb_itp` and `crb_ram_sp` runs used the SDC before the beat sideband
 and the other split nets got their budgets, which changes no port of
 either unit. `make pnr-crb_vit` and `make pnr-crb_regs` on this tree's RTL
 and SDC were in their detailed route when this tree was closed, so their
-rows are of earlier runs. The `crb_frc` layout meets setup at WC by
-0.92 ps only.
+rows are of earlier runs. The `crb_frc` and `crb_tr` rows are of earlier
+runs whose RTL and SDC of those units are those of this tree. The
+`crb_frc` layout meets setup at WC by 0.92 ps only.
 
 Recovery and removal of the reset, checked after the clock tree, are met at
 both corners in every unit with reset flops that was laid out on this
@@ -414,12 +414,13 @@ Features and targets that are not met:
   output settles by the maximum input delay its receiver assumes), with
   the budget split of the nets that cross `crb_frc` through logic or
   select the equalizer's coefficients (see Layout). `make sta-assembled`
-  times them together with the routed units in place, but the nets
-  between units carry no wire, because the block has no floorplan, and
-  `crb_vit` and `crb_fdts` keep their synthesized netlists there.
+  would time them together with the routed units in place, but it has not
+  been run with this tree's layouts. Its nets between units carry no wire,
+  because the block has no floorplan, and `crb_vit` and `crb_fdts` keep
+  their synthesized netlists there.
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, so
   the eight-engine detector and the whole tentative detector have no
-  layout, and `make sta-assembled` times them as synthesized, unplaced and
+  layout, and `make sta-assembled` takes them as synthesized, unplaced and
   with an ideal clock.
 - A timing step of a whole symbol leaves the sampling phase and the
   tentative decisions right, one symbol early or late, so no rule of loss
