@@ -338,7 +338,7 @@ module crb_regs_ctrl (
       CRB_REG_ID, CRB_REG_CTRL, CRB_REG_COMMIT, CRB_REG_STATUS, CRB_REG_IRQ_STATUS,
       CRB_REG_IRQ_ENABLE, CRB_REG_BUF_CMD, CRB_REG_BUF_STATUS, CRB_REG_BUF_ERR,
       CRB_REG_SECT_STATUS, CRB_REG_SECT_SYNC_POS, CRB_REG_SECT_BYTES,
-      CRB_REG_CNT_SECTORS, CRB_REG_CNT_SYNC_MISS, CRB_REG_CNT_SHORT, CRB_REG_CNT_LATE,
+      CRB_REG_CNT_SECTORS, CRB_REG_CNT_SYNC_MISS, CRB_REG_CNT_SHORT, CRB_REG_CNT_LATE_START,
       CRB_REG_CNT_FAULT, CRB_REG_CNT_REPLAY, CRB_REG_CNT_CMD_ERR,
       CRB_REG_RB_GAIN, CRB_REG_RB_FREQ, CRB_REG_RB_PHASE, CRB_REG_RB_BASELINE:
       regs_ctrl_hit = 1'b1;
@@ -378,7 +378,7 @@ module crb_regs_ctrl (
       CRB_REG_CNT_SECTORS: regs_ctrl_rdata = regs_cnt_sectors;
       CRB_REG_CNT_SYNC_MISS: regs_ctrl_rdata = regs_cnt_sync_miss;
       CRB_REG_CNT_SHORT: regs_ctrl_rdata = regs_cnt_short;
-      CRB_REG_CNT_LATE: regs_ctrl_rdata = regs_cnt_late;
+      CRB_REG_CNT_LATE_START: regs_ctrl_rdata = regs_cnt_late;
       CRB_REG_CNT_FAULT: regs_ctrl_rdata = regs_cnt_fault;
       CRB_REG_CNT_REPLAY: regs_ctrl_rdata = regs_cnt_replay;
       CRB_REG_CNT_CMD_ERR: regs_ctrl_rdata = regs_cnt_cmd_err;
