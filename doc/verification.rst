@@ -475,16 +475,8 @@ full-size *X* and *Q* are checked only in simulation (``a_pass_progress``).
 Tightening *X* by one clock makes the proof fail at step 20.
 
 ``make formal-replay-induct``, outside CI, tries the request and data
-properties by induction. On commit 9d5da23, whose RTL and proof files are
-those of b3913a5, it proved 30 of the 31 and failed on its 30-minute limit
-with the frequency seed at a pass start (``crb_frc_replay_proof.sv`` line
-832) undecided, with no counterexample up to pdr frame 53, so those
-properties stand as bounded to depth 30. An earlier tree gave 28 of 29 with
-the same property undecided. Its first run found a counterexample of 47
-clocks in the checker's request shadow (a REPLAY accepted in the clock its
-capture was discarded stayed marked as waiting), which was fixed in the
-harness and the bound checker. It was not run again on the current RTL,
-whose capture tail and fault ports have changed since.
+properties by induction with a 30-minute limit. It has not been run on
+the current RTL, so those properties stand as bounded to depth 30.
 
 Replay and retry tests
 ----------------------
@@ -548,32 +540,26 @@ count of such positions is printed. Every judged pass prints its settled
 phase and worst excursion, and ``REPLAY LOCK SUMMARY`` gives the worst of a
 test.
 
-We checked the rebuilt phase on copies of the testbench or the RTL of a
-tree before the reworked estimate (commit d0201ad) and the interpolator
-table of commit 75457f1, with a probe or a deliberate test bug that is not
-part of the suite:
+The rebuild was checked with deliberate test bugs and a probe on copies of
+the testbench and the RTL. None of them is part of the suite, and they were
+not repeated on the current RTL:
 
 - With ``ALT_TR_MODE`` set to held in ``retimed_lock``, the rebuilt phase of
-  all 3,768 symbols of each of the five held passes equals the live record
-  of its capture exactly.
+  every symbol of the five held passes equals the live record of its
+  capture exactly.
 - With 16 steps (0.125 UI) added to ``h[m]`` from beat 100 on, all five
-  passes of ``retimed_lock`` fail the phase half with worst excursions of
-  0.121 to 0.135 UI, while their decisions stay right from symbol 256.
-- With mutant M073 of the mutant table (the sign of the frequency
-  estimate's lead) applied to a copy of the RTL, the +1,000 ppm pass of
-  ``retimed_noseed_next``, which meets the rule on the design, misses the
-  phase half with a worst excursion of 0.189 UI and no preamble decision
-  error. In ``retimed_noseed_ppm`` it leaves 3 of the 23 passes locked
-  against 13, and 22 of them with no preamble decision error.
+  passes of ``retimed_lock`` fail the phase half, while their decisions
+  stay right from symbol 256.
+- With mutant M073 (the sign of the frequency estimate's lead) applied to a
+  copy of the RTL, the +1,000 ppm pass of ``retimed_noseed_next`` misses
+  the phase half with no preamble decision error, and fewer passes of
+  ``retimed_noseed_ppm`` meet the phase half.
 - A probe took the phase of each replayed preamble beat from its own
   front-end output by the zero-phase-start DFT and compared it with the
-  rebuilt phase over beats 8 to 63, in means of 8 beats. On the five held
-  passes, where the rebuilt phase is the head model's record, the
-  difference spans 0.018 to 0.047 UI, which is the error of the DFT
-  itself. On the retimed passes of ``retimed_lock``, ``retimed_seed_kept``
-  and ``retimed_noseed_next`` it spans 0.017 to 0.062 UI while the rebuilt
-  phase moves by up to 0.62 UI. The probe cannot resolve a rebuild error
-  below a few hundredths of a UI.
+  rebuilt phase in means of 8 beats. On held passes, where the rebuilt
+  phase is the head model's record, and on retimed passes the difference
+  stayed within the error of the DFT itself, a few hundredths of a UI, so
+  the probe cannot resolve a rebuild error below that.
 
 .. list-table::
    :header-rows: 1
@@ -921,43 +907,13 @@ We count as follows:
   boundaries, the engine checker on every Viterbi engine) is one point.
 
 The targets are 90 % of lines, 90 % of branches and every cover point hit.
-``make coverage`` on this tree with the swing rule of loss of lock
-(Release runs) gave:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 16 16 16 14 14
-
-   * - Measure
-     - Covered
-     - Total
-     - Figure
-     - Target
-     - Result
-   * - Lines
-     - 2,461
-     - 2,476
-     - 99.4 %
-     - 90 %
-     - met
-   * - Branches
-     - 1,206
-     - 1,232
-     - 97.9 %
-     - 90 %
-     - met
-   * - Cover points
-     - 63
-     - 63
-     - 100 %
-     - all
-     - met
+The figures of ``make coverage`` are in the README (Measured results).
 
 The report in the build folder (``cov/report.txt``) gives the figures per
 file, ``cov/uncovered.txt`` lists every uncovered point with its source line,
 and ``cov/annotate`` holds the sources annotated by ``verilator_coverage``.
-Every cover point is hit, and no measure is listed as a known unmet one
-(``COV_KNOWN_UNMET`` in ``dv/cov/cov.mk`` is empty).
+No measure is listed as a known unmet one (``COV_KNOWN_UNMET`` in
+``dv/cov/cov.mk`` is empty), so a missed target fails the run.
 
 One point is excluded in ``dv/cov/exclusions.txt``: the implicit else of the
 coefficient test in the write case of ``crb_regs_set``. A write reaches that
@@ -984,16 +940,11 @@ The uncovered points fall into a few groups:
   already equals the locked one.
 
 The cover point ``c_drift_fallback`` marks an estimate made after a frozen
-pair. It was hit 40 times in that run, counted over the merged top-level
-tests, and ``crb_tr_drift`` is fully covered.
+pair. Like every cover point it is counted over the merged top-level tests,
+which include the listed known failures, so a hit does not show that a
+passing test reaches it.
 
-The figures above are those of the CI run. They supersede an earlier run
-of ``make coverage JOBS=2`` on the merged tree of that time, beside a layout
-and a synthesis run. The models are now compiled at -O1 with two build
-jobs. On commit c285370, ``make coverage JOBS=2`` pinned to two cores
-(``taskset -c 0,1``), with none of their objects in the C++ cache, wrote the
-same report, every count included, in 365 s at -O1 against 523 s at -O0 just
-before, beside layouts and other simulations. ``COV_JOBS`` top-level tests
+The instrumented models are compiled at -O1. ``COV_JOBS`` top-level tests
 run at a time, by default as many as the machine has cores (``JOBS``).
 ``make ci`` runs ``make coverage`` in the same build folder as ``make test``,
 in a pool of ``JOBS`` slots with the test targets, ``make elab``, the two
@@ -1002,17 +953,9 @@ proofs and the mutants.
 Release tests
 -------------
 
-Each test below was written from the specification before its fix and
-failed on the RTL before it, except ``spans_follow_79``,
-``retimed_slip_limit``, ``retimed_tail_next``, ``retimed_tail_start``,
-``retimed_tail_buffer_end`` and ``retimed_seed_kept``, which delivered
-their data there too, ``retimed_noseed_ends_early``, which passed on
-the RTL before the preamble fit and freeze rules of the frequency
-estimate, and ``retimed_half_frozen_pair``, which was added to catch
-mutant M075 and passed on the estimate over the grid of candidates. On the
-rebuilt estimate it is a listed known failure for the phase half of the
-lock rule. The tests that are listed known failures have no fix yet and
-still fail.
+These tests cover the cases of the release review (from row 24 of the
+design review). The ones that are listed known failures are named with
+their figures in the README (Measured results and Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1026,9 +969,7 @@ still fail.
        then a captured sector of 1, 8, 64 or 79 beats at the minimum gap.
        The first sector auto-locks with ``SPAN_COUNT`` 1, the later capture
        is discarded, and a held replay is bit-exact with the model and
-       erases from the span's lead. A captured follow-on of 69 beats or
-       fewer completes before the first sector's status on the old RTL, so
-       the 79-beat case passed there too.
+       erases from the span's lead.
    * - ``spans_short_next``
      - The same case with B of 1, 8 and 79 beats, and a fourth case with
        dropout out of ``FLT_AUTOLOCK``, where B waits, becomes held with no
@@ -1066,9 +1007,7 @@ still fail.
        0.25 tap of the table's, the sampling phase within 0.1 UI of its
        settled value from symbol 256 to the end of the sector (the lock
        rule), and the data are exact. Two more sectors under the first two
-       conditions, with every tap adapting, are reported and not judged. The
-       old RTL failed the test's first version only on the reset value of
-       the masks.
+       conditions, with every tap adapting, are reported and not judged.
    * - ``lms_source_reset``
      - After a reset with ``EQ_LMS`` [5] set and adaptation off (disabled,
        or enabled with an empty mask), two sectors deliver the model's data
@@ -1078,9 +1017,7 @@ still fail.
        and the next sector, after no commit and then after a commit without
        a coefficient write, reads at beat 16 the values the sector before
        left. Each sector moves at least one coefficient, so the adapted
-       values differ from the table at least after the first sector. The
-       old RTL read the reset table after every committed table and missed
-       the mark of the adapting sectors.
+       values differ from the table at least after the first sector.
    * - ``lms_source_replay``
      - ``EQ_LMS`` [5] and ``ALT_EQ_LMS`` [5] set, adaptation off. A table
        committed while a replay waits for the capture to drain is applied
@@ -1088,7 +1025,6 @@ still fail.
        committed during a pass leaves the pass and ``RB_COEF`` on the old
        table until the pass ends, and the next live sector starts from the
        new one. Decoder beats come from the model with the active table.
-       The old RTL read the reset table after both commits.
    * - ``freeze_alignment``
      - Saturation on beats 150 to 269. With a holdoff of 96 every readback
        holds from beat 174 to past beat 293 and moves afterwards. With a
@@ -1110,9 +1046,7 @@ still fail.
        -1,000 ppm the pass slips forward and reads the last written symbols
        from the capture's tail, and every byte comes out with no erasure.
        The captures offer no frequency seed, so both passes take *F* from
-       the drift between their two preamble pairs. Before that estimate the
-       +1,000 ppm case delivered two wrong bits near the start of the data
-       (data bits 194 and 197).
+       the drift between two preamble pairs.
    * - ``retimed_tail_next``
      - Two 2,048-byte sectors at -300 ppm with the live loop on, the second
        entering 8 clocks after the first one's last beat, so that its first
@@ -1187,19 +1121,19 @@ still fail.
    * - ``retimed_spare_fallback``
      - The second-pair freeze of ``retimed_noseed_freeze`` at small
        offsets, so that the pair 16 beats after the first free pair is
-       frozen and the estimate completes on a later pair. Six passes with start phases, noise and data
-       of their own, two each at 0, +200 and -200 ppm, one of each pair
+       frozen and the estimate completes on a later pair. Six passes with
+       start phases, noise and data of their own, two each at 0, +200 and -200 ppm, one of each pair
        frozen through the span and one through the pass's own dropout
        fault, all with ``ZPS_EN`` set. The checks are those of
        ``retimed_noseed_freeze``.
    * - ``retimed_noseed_ends_early``
      - Passes of preamble-only captures of 12, 26 and 34 beats, which end
-       before, between and inside the pairs. Each posts a sync miss with
+       before the first measured pair, between it and the pair 16 beats
+       later, and inside that pair. Each posts a sync miss with
        ``LOCKED`` clear. With ``FLT_LOL`` [31:16] at its reset value none
        declares loss of lock, and at 20 the 26- and 34-beat passes do and
        the 12-beat one does not, with ``ZPS_EN`` set and clear in the pass.
-       A complete pass then locks. Another is
-       cut by a live gate near beat 28, between its pairs, and posts
+       A complete pass then locks. Another is cut by a live gate near beat 28, between those pairs, and posts
        ``ABORT`` with ``LOCKED`` clear, and its rerun delivers every byte
        and locks.
    * - ``retimed_noseed_sweep``
@@ -1253,8 +1187,8 @@ still fail.
        -100 to +100 ppm. Each must find the mark, deliver every byte with
        no wrong bit unerased, and post the loss-of-lock kind and
        ``LOCK_LOST``. A declaration cannot come before the step and erases
-       65 beats back, so no bit more than 66 beats and the equalizer delay
-       ahead of the step may be erased.
+       the 65 beats ahead of it, so no bit ahead of that reach, counted from
+       the step's beat and widened by the equalizer delay, may be erased.
    * - ``lol_clean_guard``
      - The same channel and settings with no step, at offsets drawn from
        -200 to +200 ppm and start phases within 0.5 UI either way, 12
@@ -1294,8 +1228,9 @@ still fail.
        at or above 0, -32 below) on beat 17 and every eighth beat after
        it, and ``FLT_SAT`` 0x0101, ``FLT_MASK`` 0x1E1F1F01 and
        ``FLT_HOLDOFF`` 0 make saturation freeze timing alone on those
-       beats, so every candidate pair and the spare have a frozen beat.
-       The other fault settings are at reset.
+       beats, so every pair that holds one of them is frozen. The recorded
+       spans are off (``ALT_SPAN`` 0), and the other fault settings are at
+       reset.
        Four passes each at -300 and +300 ppm, with start phases within
        0.4 UI either way, must deliver every byte with no erasure, meet
        ``XRPLLOCK`` from ``TR_SWITCH`` on and post ``LOCKED`` with the
@@ -1311,29 +1246,31 @@ still fail.
        ``TR_SWITCH``, ``XRPLLOCK`` judges the phase half alone.
    * - ``retimed_spare_estimate``
      - The same with ``TR_SWITCH`` 0x180 and lane 3 clipped at the rail of
-       its own sign on beats 33 and 34, so that the second pair is frozen
-       and the estimate comes from the spare. Sixteen passes at +300 ppm.
+       its own sign on beats 33 and 34 alone, the pair 16 beats after the
+       first free pair, so that the estimate cannot complete on it and
+       completes on a later pair. Sixteen passes at +300 ppm.
    * - ``retimed_half_frozen_pair``
      - The same with ``TR_SWITCH`` 440 and lane 3 clipped at the rail of
-       its own sign on beat 17 or on beat 18 alone. The first candidate has
-       one frozen beat and is dropped, and the estimate is made over 16
-       beats from the second. Two passes each at -300 and +300 ppm for each
-       beat.
+       its own sign on beat 17 or on beat 18 alone, so that the first
+       measured pair is frozen by one of its beats and the first free pair
+       comes later. ``TR_SWITCH`` 440 leaves room for a 16-beat estimate
+       from it. Two passes each at -300 and +300 ppm for each beat.
    * - ``retimed_frozen_preamble``
      - The channel, settings and checks of ``retimed_frozen_pairs`` with
-       the clipping stopped at the last preamble beat (beats 17, 25, ...
-       57), so that no mark or data sample is clipped. Eight passes each at
-       -300 and +300 ppm with start phases within 0.4 UI either way. The
-       clipped samples after ``TR_SWITCH`` (symbols 395 and 459) are judged
-       by ``XRPLLOCK`` like every other preamble decision.
+       lane 3 clipped on beats 17, 25, 33 and 41 only, all before
+       ``TR_SWITCH``. Every pair the
+       estimate can use lies before it, and no sample that ``XRPLLOCK``
+       judges or that carries the mark or data is clipped. Eight passes
+       each at -300 and +300 ppm with start phases within 0.4 UI either
+       way.
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a
 timing freeze and disarmed by the tracking error of an asperity beat, and
 ``a_lol_threshold`` asserts that every tracking error that leaves the
 average above ``FLT_LOL[15:0]`` in an armed sector raises ``tr_lol`` in the
-next clock. Against a lock detector that disarms the rule on a freeze it
-fails in ``slip_after_coast``. The checker also forms the swing and level
+next clock. A copy of the lock detector that disarms the rule on a freeze
+fails it in ``slip_after_coast``. The checker also forms the swing and level
 sums of the swing rule itself from the tentative detector's equalized and
 ideal samples and fault flags, and models the averages, the held level,
 the arming and the run of 16, and ``a_lol_swing`` asserts that the 16th
@@ -1350,10 +1287,9 @@ the rule of ``BUF_STATUS.LOCK_LOST`` (``a_capture_lock_lost``), requires a
 RELEASE accepted in the clock a capture completes to leave the sector Held
 (``a_release_at_take``), and checks that the one-beat close of a pass
 pre-empted before its first beat carries zero codes and raises no fault
-(``a_blank_codes``, ``a_blank_no_fault``). Each of the last three failed on
-the RTL before its fix in a scratch testbench of its case.
+(``a_blank_codes``, ``a_blank_no_fault``).
 
-Two bound checkers came with these fixes. ``crb_frc_span_sva`` checks that
+Two more bound checkers follow the buffer and the loops. ``crb_frc_span_sva`` checks that
 the held sector's span record arrives by its status and equals its own
 capture's record, and that a capture waits only on an undecided held sector.
 
@@ -1414,9 +1350,7 @@ at *t* + 4, as its Coasting paragraph also states. The checker uses four.
 With four, the first acquisition error of every sector in the
 tests we ran comes from the beat at *S* + 7, as the schedule requires. With
 six it would come from the beat at *S* + 5, sampled before the last step of
-the zero-phase-start move. In ``loop_freeze_acquisition`` the move took
-three slew clocks, so it was more than 32 steps, and the first *P* was
-4,096, an error of one step.
+the zero-phase-start move.
 
 For each loop the checker asserts that
 
@@ -1450,11 +1384,11 @@ input, where the restart overrides the update.
 
 ``loop_freeze_acquisition`` places the same overdrive on preamble beats 26
 to 29 (flagged on 26 to 30, holdoff 4), where timing acquisition uses the
-beats and no other loop adapts yet. It failed on the RTL before the
-acquisition freeze delay was corrected: the timing loop took the acquisition
-errors of beats 26 and 27, which are frozen, and dropped those of beats 35
-and 36, the first two after the holdoff, because the freeze acted six clocks
-after the front end instead of four. It passes now.
+beats and no other loop adapts yet. The timing loop must drop the
+acquisition errors of the frozen beats and take those of beats 35 and 36,
+the first two after the holdoff, so a freeze that acts at the wrong clock
+after the front end fails it. A second sector runs the same overdrive with a
+holdoff of 3.
 
 We applied three deliberate test bugs by hand to copies of the tree, never
 to the product, and ran ``loop_freeze_edges`` on each. Every one failed in
@@ -1601,42 +1535,8 @@ time step, so ``timeout`` bounds every run at ``GLS_TIMEOUT`` seconds of
 wall time (1,800), and a time-out is a FAIL. A run whose progress lines stop
 is stuck, and one whose lines keep coming is slow.
 
-On the netlist of this tree's RTL (commit 326dfc4):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 40 30
-
-   * - Target
-     - Result
-     - Run time
-   * - ``make gls-reset``
-     - pass, no unknown control output
-     - 1 min 38 s at 2.5 GB beside two layouts, after a 65 s compile that
-       peaks at 6.9 GB
-   * - ``make gls-sector``
-     - fail, ``dec_valid``, ``dec_first``, ``dec_last`` and
-       ``dec_erasure`` unknown from cycle 128, stopped at cycle 179 with 203
-       errors and no beat checked
-     - 2 min 7 s at 2.5 GB
-
-The same testbench on this tree's RTL (``make gls-rtl-sector``) passes in
-15 s, 256 beats over 844 clocks with 0 errors.
-
-The sector check fails because Viterbi engine 0 never leaves the unknown
-state, which is X-pessimism of the netlist and not a wrong function. The
-path metric and clean registers of ``crb_vit_acs`` have no reset and load
-in every clock, so an idle engine holds unknown metrics from its unknown
-branch metrics. The RTL clears them with the ``vit_first`` select at the
-first step of a window. In this netlist engine 0 implements that select in
-logic through which an unknown metric still reaches the next metrics, while
-engines 1 to 7 clear. Started from known values, the ACS netlist of engine 0
-gives the same metrics as the RTL at every step. Engine 0 decides window 0
-and every eighth window after it, so its bits are unknown from the preamble
-on, and the sync search then makes ``dec_valid`` unknown. Whether a netlist
-shows this depends on how synthesis maps each engine. The check counts as
-failed until the metric and clean registers are reset and load only on a
-step of their window.
+The results of both runs on the netlist of ``make synth``, with their run
+times, are in the README (Gate-level simulation).
 
 A planted unknown on ``dec_abort``, a wrong expected byte, a missing
 netlist and a stimulus line with missing fields each made a run fail, on
@@ -1644,169 +1544,12 @@ copies, and ``GLS_TIMEOUT`` set to 2 s made ``make gls-rtl-sector`` fail
 with its time-out line. The runs do not cover the live timing loop, fault
 detection or erasures, because the stimulus is open-loop and noiseless.
 
-Release runs
-------------
+Results
+-------
 
-For this tree we ran the following:
-
-- ``.ci/run`` on a clean clone of commit f40c6d6 with an empty home folder
-  on the 8-core development machine, beside the end of the synthesis, a
-  layout and the gate-level runs (see CI time). It passed in 1,490 s with
-  123 top-level tests passed and 15 listed known failures, each failing only
-  its listed kinds, every measure of ``make coverage`` met and all 73
-  mutant rows run (70 killed, 2 proved equivalent, 1 waived). The same run
-  on commit 14c2885 failed only on mutant M087, which did not build.
-- ``make test-top`` on each merged tree while the changes of this tree went
-  in, and each new or changed test on its own while it was written or
-  mended. The run of commit 81f97b6 used a model built from the sources
-  before the erasure change was merged, so its slip figures were taken
-  again with ``make test-top-slip_erased`` on a fresh build.
-- ``make lint``, ``make elab``, ``make coverage`` and ``make formal-replay``
-  on the branches of the mends before they were merged, and ``make
-  mutants`` with ``MUTANT_ROWS`` set to the rows whose lines a mend touched
-  (M027, M036, M062, M068, M069, M070 to M073, M076, M077 and M084 to
-  M086, all killed). Mutant M088 was run by hand on a copy with its catching
-  test. M087, the first row on the same disarm, tied the port to 0 and left
-  its signal unused, so it did not build under lint warnings and left the
-  table. While ``test-top`` still failed unlisted checks, those runs used
-  a scratch copy of ``dv/tb/top.mk`` that listed them, so that the suite's
-  baseline passed.
-- ``make synth`` on commit 326dfc4, whose RTL is that of commit 3acb98d,
-  then ``make gls-reset`` and ``make gls-sector`` on its netlist, and
-  ``make gls-rtl-reset`` and ``make gls-rtl-sector``. The synthesis took
-  33 minutes with two jobs beside two layouts and gave 620,946 cells,
-  +538.0 ps and a total negative slack of 0.0 ps. The reset checks passed,
-  and the sector check passed on the RTL and failed on the netlist (see
-  Gate-level simulation).
-- ``gls-sector`` on that netlist with its eight ACS blocks replaced by the
-  synthesized netlist of a copy of ``crb_vit_acs`` whose metric and clean
-  registers are reset and load only on a step. It passed from unknown
-  values, 256 beats over 844 clocks with 0 errors, in 6 min 23 s. That
-  change is not in this tree.
-- ``make pnr-crb_sync``, ``make pnr-crb_fdts_chain`` and ``make
-  pnr-crb_ram_sp`` on commit a4b9bce (this tree's SDC before the budget
-  split around ``crb_frc``, which left the budgets of the last two
-  unchanged, and the RTL of those units has not changed since), ``make pnr-crb_sfe`` and ``make
-  pnr-crb_vit`` on a copy of commit 591481a with this tree's files of
-  those units, and ``make pnr-crb_tr`` and ``make pnr-crb_frc`` on commit
-  3acb98d (see Layout runs). The layout of ``crb_vit`` was still in its
-  detailed route when this tree was closed.
-- For the budget split around ``crb_frc`` and the start of a capture after
-  a discard: the flow's synthesis step of ``crb_frc``, ``crb_sfe``,
-  ``crb_tr``, ``crb_sync`` and ``crb_regs`` alone, each timed by OpenSTA
-  on the SDC at WC (and ``crb_frc`` at BC) with an ideal clock, which is
-  not a make target (figures in the README, Layout). ``make lint``,
-  ``make elab``, ``make formal-replay`` (all four tasks passed) and ``make
-  gls-rtl-sector`` passed. ``make test-top`` gave 124 tests passed and 14
-  listed known failures, each failing only its listed kinds, and its logs
-  equal, line for line apart from the simulator's run times, those of the
-  same suite on commit 326dfc4 in every test but ``tail_discard_sweep``.
-  ``tail_discard_sweep`` on a copy without the RTL change failed 28 of its
-  492 cases. ``MUTANT_ROWS`` set to the rows in the changed files (M035,
-  M036, M051 to M055, M067 to M069, M082 and M083) killed all twelve. ``make synth``,
-  ``make coverage``, the gate-level checks of a netlist and the layouts
-  were not run on these commits.
-- On the swing rule of loss of lock: ``make lint``, ``make elab``, ``make
-  test-top`` (125 passed and 13 listed known failures, each failing only its
-  listed kinds, and every log other than those of ``slip_erased``,
-  ``slip_after_coast`` and ``slip_declared`` the same as on the tree before
-  the rule but for the simulator's run times), ``make gls-rtl-sector``
-  (256 beats, 0 errors), ``make coverage`` (the figures above, with every
-  line and branch of ``crb_tr_det.v`` and ``crb_tr_lock.v`` covered and
-  ``c_lol_swing`` hit) and ``make mutants`` with ``MUTANT_ROWS`` set to
-  the twelve rows of ``crb_tr.v`` (M039, M040, M042, M060 to M062, M071,
-  M072, M076, M077, M081 and M088, all killed). Three faults planted on copies of ``crb_tr_lock.v`` (the
-  rule tied off, its threshold at 16 *S* > 8 *L*, and a run of 15) each
-  failed ``slip_erased`` on ``a_lol_swing`` or ``a_lol_cause``. The
-  thresholds were chosen from traces of every top-level test taken with a
-  probe bound to ``crb_tr`` in a scratch build, which was not kept. ``make
-  formal``, ``make synth`` and ``make pnr-crb_tr`` were not run on it.
-- Scratch runs on copies of the tree, whose changes were not kept: the
-  asperity stimulus with ``FLT_LOL`` out of reach (all sectors right), the
-  asperity rule of the lock detector on 336 sectors of other asperity
-  heights, decays and offsets, slips inside and after an asperity (238 to
-  777 wrong bits unerased per sector at 0.5 UI), traces of the declaration
-  delay of the steps of ``slip_erased``, a second loss-of-lock rule that
-  declared after harmless coasts, probe copies of the tail and estimate
-  checkers with a planted fault, and a sweep of the REPLAY time of the
-  discarded-capture case on the mended tail.
-
-The README also quotes these runs on earlier trees, none of which was
-repeated on this tree:
-
-- the layouts of ``crb_eq``, ``crb_itp``, ``crb_regs``, ``crb_fdts_lane``
-  and ``crb_fdts_ctx_offset``, on the SDC before the unit output windows
-  and the port drive and load, whose RTL has not changed since they ran
-  (the layout of ``crb_itp`` on this tree's SDC was started and stopped in
-  its detailed route to free the machine for the units whose RTL changed);
-- the clock arrivals behind the SDC's input delays: the flow's own ``cts``
-  step, run per unit with ``syn/config.mk`` on the earlier port delays with
-  timing repair skipped, for ``crb_sync``, ``crb_sfe``, ``crb_tr``,
-  ``crb_itp``, ``crb_frc``, ``crb_regs``, ``crb_vit`` and ``crb_ram_sp``,
-  read with ``report_clock_latency``;
-- ``make pnr-crb_ram_sp`` on the RTL before the falling-edge requests
-  (-210.6 ps of hold after 792 hold buffers);
-- one synthesis of ``crb_fdts`` at three lanes (83,987 cells);
-- ``make formal-replay-induct`` on commit 9d5da23 (30 of 31 properties
-  proved, one undecided at the 30-minute limit);
-- scratch runs of the fault model for the span merge distance (400 draws of
-  the 64-code asperity) and for false asperity faults at the reset
-  ``FLT_TA`` (3 of 403 clean sectors);
-- one simulation that measured 75 clocks from a sector's last beat to its
-  status, behind the depth of the lock queue.
-
-The interpolation error and the row delay error of the coefficient table
-(0.58 codes RMS on PW50 2.0, 0.0036 UI at 0.625 and 0.0232 UI at 0.75 of
-the Nyquist frequency) come from the table's generator, run outside the
-make targets as ``python3 dv/model/itp_coef.py --error --delay``.
-
-Layout runs
-~~~~~~~~~~~
-
-On this tree's SDC before the budget split, each with two threads and
-none restarted, ``crb_sync``
-took 41 minutes (2.2 GB), ``crb_fdts_chain`` 8 minutes (1.1 GB),
-``crb_ram_sp`` 1 hour 45 minutes (7.3 GB), ``crb_sfe`` 55 minutes (4.3 GB),
-``crb_tr`` 1 hour 15 minutes (4.8 GB) and ``crb_frc`` 1 hour 19 minutes
-(8.0 GB). They ran three to five at a time on the 8-core, 23 GB machine of
-the development flow, beside the synthesis, simulations and CI runs, with a
-12 GB swap file added for the session, so these are not the times of a
-machine to itself. ``crb_itp`` was stopped in its detailed route after
-about an hour and a half to free the machine for the units whose RTL had
-changed, and ``crb_vit`` had not finished its detailed route after about
-two and a half hours.
-
-The rows of the earlier SDC come from earlier trees with the same RTL of
-their unit, except ``crb_eq`` and ``crb_vit``, whose RTL has changed since.
-The equalizer's detailed route ran with no other detailed route beside it
-(1 hour 44 minutes with six threads, peaking at 18.4 GB). The detailed
-routes of ``crb_regs`` were started from their global route several times,
-killed by the kernel's out-of-memory killer or stopped when several routes
-together ran out of memory, and finished when resumed once more from the
-same global route (1 hour 59 minutes at 10.3 GB). Those of
-``crb_fdts_lane`` and ``crb_fdts_ctx_offset`` never finished, and both miss
-setup from port to port after their global route.
-
-CI time
-~~~~~~~
-
-A full ``.ci/run`` (``make ci``) on a clean clone of commit f40c6d6 with an
-empty home folder passed in 1,490 s (25 minutes) on the 8-core machine
-(``JOBS`` 8): lint 23 s, the shared models and stimulus 264 s, then a pool
-of eight slots in which coverage took 1,200 s, the mutants 1,056 s,
-formal-replay 812 s, test-top 390 s, formal-fdts 377 s, test-fdts-model
-193 s, test-vit-ber 157 s, elab 83 s and the other test targets 67 s
-together. A layout, the gate-level simulations and the end of the synthesis
-ran beside it, so these are not the times of a machine to itself. The run
-of commit 14c2885 before it, with the same RTL and tests, took 1,942 s
-under a heavier load and failed only because mutant M087 did not build.
-
-This tree has not been run pinned to two cores. The last two-core run, of
-commit dbebca9 with about 15 fewer top-level tests, passed in 1,339 s
-(22 minutes): lint 15 s, the shared models and stimulus 144 s, then a pool
-of two slots in which the mutants took 785 s, coverage 210 s,
-formal-replay 228 s, formal-fdts 144 s, test-fdts-model 84 s, test-vit-ber
-46 s, test-top 32 s, elab 27 s and the other test targets 22 s together.
+The measured results, the synthesis, layout and gate-level figures and the
+CI time are given once, in the README, each with the make target that
+measured it and the RTL and SDC it ran on. These notes do not repeat them.
 
 Sector turnover tests
 ---------------------
@@ -1897,19 +1640,6 @@ a given number of clocks after ``frc_pass_start``.
        ``frc_pass_start``. The live sector and the rerun must deliver every
        written byte with no erasure, and the cut pass posts its abort
        status.
-
-We also ran each test on that RTL with the checkers made non-fatal
-(``+verilator+error+limit``) to see the port checks alone:
-
-- ``tr_restart_next`` fires no checker, and all 32 of its timed reads
-  that expect a value fail (four more only keep ``RB_PHASE``).
-- ``loop_owner_short`` fails 50 of its 72 timed reads and
-  ``loop_owner_preempt`` 14 of its 27, beside the checkers of the three
-  loops.
-- In ``tail_discard_held`` both cases of A alone pass, and the LOCK of
-  every discard case is accepted, beside ``a_stream_beat``.
-- ``drift_cut_late`` delivers every byte and fires only
-  ``a_drift_second_move``, so it fails on that checker alone.
 
 Limits of the tests
 -------------------
@@ -2066,18 +1796,12 @@ when the mutant changes its set of failed kinds or makes a checker fire.
 ``$(BUILD)/mutants/results.tsv`` gives each row's build and run time in
 seconds.
 
-Results
-~~~~~~~
+Rows by unit
+~~~~~~~~~~~~
 
-The per-unit figures below are from the CI run of commit b3913a5
-(``.ci/run`` pinned to two cores, see Release runs), which ran all 73 rows
-in 966 s with two jobs. Earlier, with the 64 rows of commit 0dfeb47, a CI
-run beside layout, synthesis and gate-level jobs took 2,696 s for the
-mutants, and ``make mutants JOBS=2`` on its own (commit 893c399) 1,733 s
-after the mutant builds moved to the flags of ``make test``. There the
-rows' builds took 2,587 s and their runs 349 s, summed over both jobs, so a
-row's cost is its model build, of which Verilator's own conversion is about
-half.
+The table below splits the rows of ``dv/mutants/table.tsv`` by unit and by
+their state in ``make mutants``. The totals are those of the mutant row of
+the README (Measured results).
 
 .. list-table::
    :header-rows: 1
@@ -2156,26 +1880,17 @@ half.
    * - ``crb_tr``
      - 17
      - 11
-     - 16
+     - 17
      - 0
-     - 1
+     - 0
      - 0
    * - Total
      - 73
      - 45
-     - 69
+     - 70
      - 2
-     - 2
+     - 1
      - 0
-
-Rows M074 to M083 were added after commit 0dfeb47, and the row of M078 left
-with its line. The CI run of commit b3913a5 ran those 73 rows: 69 killed,
-M033 and M037 proved equivalent, and M004 and M075 waived. The rebuilt
-estimate then removed the lines of M074, M075, M079 and M080, and M084 to
-M086 were added. M087, on the asperity disarm, did not build and left, and
-M088 took its place, so the table now holds 73 rows, 45 of them in control
-logic, and M004 is the only waived row. The CI run of commit f40c6d6 ran
-all 73: 70 killed, M033 and M037 proved equivalent and M004 waived.
 
 The rows that are not killed:
 
@@ -2186,58 +1901,57 @@ The rows that are not killed:
   (``crb_frc_fault_span``, ``>`` to ``>=`` in a subtraction clamped at 0)
   give the same value when the two operands are equal. ``eqy`` proves each
   equivalent to the unchanged unit (``sat`` strategy, depth 5) in every run.
-- M035 (``crb_frc_buf``, ``&&`` to ``||`` in the slew-beat capture) was
-  waived as equivalent in operation while a capture always ended with its
-  sector. With a capture that waits for the held sector's status it is
-  killed by ``random_spans``, and its waiver is gone.
+
+Some rows are caught only by a particular test or checker:
+
+- M035 (``crb_frc_buf``, ``&&`` to ``||`` in the slew-beat capture) makes a
+  difference only for a capture that waits for the held sector's status,
+  which ``random_spans`` plays.
 - M040 (``crb_tr``, ``&`` to ``|`` in the retimed flag taken at the start of
   a sector) runs the retimed schedule inside ``crb_tr`` for a held replay
   pass while the replayed data stay bit-exact. ``held_acquisition_limit``
-  kills it: with the lock threshold at its top value the lock comes with
+  catches it: with the lock threshold at its top value the lock comes with
   the eighth used error, and by the held schedule neither pass may miss the
   acquisition limit at beat 38, while the retimed schedule acquires from
   beat 31 at the earliest and declares loss of lock.
+- M014 (first flop of the reset synchronizer reset to 1) leaves reset one
+  clock early. The bound checker ``crb_reset_sva`` asserts that reset is
+  asserted at once and released at the second rising edge after ``rst_n``
+  rises, as the clock and reset section of the interface specification
+  gives, and catches it. ``crb_held_pass_sva`` asserts that
+  ``tr_itp_phase`` is 0 on every beat of a held pass.
 
-M014 (first flop of the reset synchronizer reset to 1) leaves reset one
-clock early, which no test saw. The bound checker ``crb_reset_sva`` now
-asserts that reset is asserted at once and released at the second rising
-edge after ``rst_n`` rises, as the clock and reset section of the interface
-specification gives, and it kills M014. A second new checker,
-``crb_held_pass_sva``, asserts that ``tr_itp_phase`` is 0 on every beat of a
-held pass.
-
-Nine rows were removed, because their lines are gone from the files they
-name: M041 (``crb_tr.v``, the second zero-phase-start sum, now formed on its
-way into the CORDIC, and the same fault on the new line, applied to a copy,
-is killed by ``lock_target``), M044 (``crb_eq_lms.v``, the LMS freeze, now
-applied to the error of its own beat), M001 (``crb_eq.v``, the line moved to
-``crb_eq_lms.v``), M006 (``crb_frc.v``, the tied-off replay data), M017
-(``crb_sfe.v``, the zero fraction bits of a live code) and M023 to M026
-(``crb_tr.v``, rewritten with the detectors). No row failed to build. M020
-(``crb_sync``, the pre-empted replay path) was waived as unreachable before
-the replay buffer existed. It is now killed by ``replay_preempt`` and its
-waiver is gone. Rows M035 to M042 (seed ``crb-mutants-2``, ``crb_tr`` and
-``crb_frc``) and M043 to M046 (seed ``crb-mutants-3``, ``crb_eq`` and
-``crb_sfe``) were drawn and committed before their first run.
+A row leaves the table only when its mutant does not build or its line is
+gone, so the ids have gaps (M001, M006, M017, M023 to M026, M041, M044,
+M074, M075, M078 to M080 and M087). Rows M035 to M042 (seed
+``crb-mutants-2``, ``crb_tr`` and ``crb_frc``) and M043 to M046 (seed
+``crb-mutants-3``, ``crb_eq`` and ``crb_sfe``) were drawn and committed
+before their first run.
 
 Rows chosen by hand
 ~~~~~~~~~~~~~~~~~~~
 
-Rows M047 to M069 were chosen by hand on the logic added since the last
-draw: the per-stage freeze delay lines of the front end, the LMS loop and
-timing recovery, the ``ADAPT_START`` compare in ``crb_sfe`` and
-``crb_eq_lms``, the capture wait and release in ``crb_frc_buf``, the span
-merge distance in ``crb_frc_fault_span`` and the capture tail in
-``crb_frc_buf`` and ``crb_frc_buf_tail``. Seventeen of them are in control
-logic by the draw's rule. Each names one top-level test (``test-top-<name>``)
-that kills it.
+Rows M047 to M069 are chosen by hand on the per-stage freeze delay lines of
+the front end, the LMS loop and timing recovery, the ``ADAPT_START`` compare
+in ``crb_sfe`` and ``crb_eq_lms``, the capture wait and release in
+``crb_frc_buf``, the span merge distance in ``crb_frc_fault_span`` and the
+capture tail in ``crb_frc_buf`` and ``crb_frc_buf_tail``. Seventeen of them
+are in control logic by the draw's rule. Rows M070 to M073, M076, M077 and
+M084 to M086 are on the frequency estimate of a retimed pass without a seed
+(``crb_tr_drift.v`` and ``crb_tr.v``), M081 on the live accumulator load
+with the loop off and zero-phase start on, M082 and M083 on the capture's
+own loss of lock and a RELEASE in the clock a capture completes, and M088 on
+the asperity disarm of the loss-of-lock rules (review rows 59, 62, 63 and
+71).
 
-They ran in two runs with ``MUTANT_ROWS``, ``MUTANT_UNITS=all`` and
-``MUTANT_JOBS=2``. The ``crb_frc`` rows M051 to M055 and M063 to M068 ran
-with their 8 baselines in 17 min 4 s on the tree just before the corrected
-acquisition freeze delay and the traced freeze checker were added, which
-change no ``crb_frc`` file. The other twelve rows ran on the current tree
-with their 5 baselines in 12 min 34 s. Every row was killed.
+Each row names the top-level test that catches it (``test-top-<name>``) or
+the whole suite (``test-top``). The Line column gives the line that holds
+the row's text in the current RTL. ``dv/mutants/table.tsv`` keeps the line
+each row was written with, and the runner takes the nearest line that holds
+exactly its text. The Failing check column gives the check that failed when
+the row was last run alone (``tools/mutants_run.sh`` with
+``MUTANT_ROWS``), where that run recorded it. Whether every row is killed
+in the current tree is the result of ``make mutants`` in the README.
 
 .. list-table::
    :header-rows: 1
@@ -2247,282 +1961,241 @@ with their 5 baselines in 12 min 34 s. Every row was killed.
      - Line
      - Fault
      - Test
-     - Result
+     - Failing check
    * - M047
      - ``crb_eq_lms.v`` 32
      - LMS freeze delay one clock long
      - ``freeze_alignment``
-     - killed, ``a_lms_frozen_beat``
+     - ``a_lms_frozen_beat``
    * - M048
      - ``crb_eq_lms.v`` 34
      - error beat counted as 4 symbols, not 8
      - ``adapt_start``
-     - killed, ``a_lms_released``
+     - ``a_lms_released``
    * - M049
-     - ``crb_eq_lms.v`` 101
+     - ``crb_eq_lms.v`` 110
      - ``>=`` to ``>`` in the adaptation start
      - ``adapt_start``
-     - killed, ``a_lms_released``
+     - ``a_lms_released``
    * - M050
-     - ``crb_eq_lms.v`` 122
+     - ``crb_eq_lms.v`` 131
      - LMS freeze line fed from the gain freeze bit
      - ``freeze_alignment``
-     - killed, ``a_lms_frozen_beat``
+     - ``a_lms_frozen_beat``
    * - M051
-     - ``crb_frc_buf.v`` 283
+     - ``crb_frc_buf.v`` 288
      - ``&&`` to ``||``, the capture takes beats after its last one
      - ``spans_short_next``
-     - killed, ``a_locked_not_written``
+     - ``a_locked_not_written``
    * - M052
-     - ``crb_frc_buf.v`` 291
+     - ``crb_frc_buf.v`` 302
      - a capture waits only in the clock of the status, so never
      - ``spans_short_next``
-     - killed, ``a_held_tail_done_before_next``
+     - ``a_held_tail_done_before_next``
    * - M053
-     - ``crb_frc_buf.v`` 295
+     - ``crb_frc_buf.v`` 306
      - beat count of a released capture one short
      - ``spans_short_next``
-     - killed, ``a_sector_beats``
+     - ``a_sector_beats``
    * - M054
-     - ``crb_frc_buf.v`` 300
+     - ``crb_frc_buf.v`` 315
      - ``==`` to ``!=`` on the tag of a waiting capture's span record
      - ``spans_wait_own``
-     - killed, ``a_held_spans_own``
+     - ``a_held_spans_own``
    * - M055
-     - ``crb_frc_buf.v`` 565
+     - ``crb_frc_buf.v`` 594
      - lock state of a released and of an ending capture swapped
      - ``capture_lock_state``
-     - killed, ``BUF_STATUS`` reads
+     - ``BUF_STATUS`` reads
    * - M056
-     - ``crb_sfe.v`` 215
+     - ``crb_sfe.v`` 225
      - ``>=`` to ``>`` in the adaptation start
      - ``adapt_start``
-     - killed, ``a_gain_released``
+     - ``a_gain_released``
    * - M057
-     - ``crb_sfe.v`` 221
+     - ``crb_sfe.v`` 231
      - error beat count wraps at beat 512 instead of holding
      - ``loop_freeze``
-     - killed, ``a_gain_released``
+     - ``a_gain_released``
    * - M058
-     - ``crb_sfe.v`` 231
+     - ``crb_sfe.v`` 241
      - gain and baseline freeze bits swapped
      - ``freeze_alignment``
-     - killed, ``a_gain_released``
+     - ``a_gain_released``
    * - M059
      - ``crb_sfe.v`` 55
      - front-end freeze delay one clock short
      - ``freeze_alignment``
-     - killed, ``a_gain_before_fault``
+     - ``a_gain_before_fault``
    * - M060
-     - ``crb_tr.v`` 48
+     - ``crb_tr.v`` 55
      - acquisition freeze delay one clock long (3 to 4)
      - ``loop_freeze_acquisition``
-     - killed, ``a_timing_frozen_error``
+     - ``a_timing_frozen_error`` (holdoff-4 sector)
    * - M061
-     - ``crb_tr.v`` 49
+     - ``crb_tr.v`` 56
      - tracking freeze delay one clock short
      - ``freeze_alignment``
-     - killed, ``a_timing_released``
+     - ``a_timing_released``
    * - M062
-     - ``crb_tr.v`` 433
+     - ``crb_tr.v`` 461
      - acquisition and tracking freeze taps swapped
      - ``freeze_alignment``
-     - killed, ``a_timing_released``
+     - ``a_timing_released``
    * - M063
      - ``crb_frc_fault_span.v`` 114
      - ``<=`` to ``<`` in the reach of a dropout run
      - ``spans_merge_edge``
-     - killed, ``BUF_STATUS`` read and replay flags
+     - ``BUF_STATUS`` read and replay flags
    * - M064
      - ``crb_frc_fault_span.v`` 121
      - ``&`` to ``|`` in the shared-kind rule
      - ``spans_merge_kinds``
-     - killed, ``BUF_STATUS`` read and replay flags
+     - ``BUF_STATUS`` read and replay flags
    * - M065
      - ``crb_frc_fault_span.v`` 123
      - ``!=`` to ``==`` on the span count in the merge
      - ``spans_asperity``
-     - killed, ``BUF_STATUS`` reads and replay flags
+     - ``BUF_STATUS`` reads and replay flags
    * - M066
      - ``crb_frc_fault_span.v`` 129
      - merge reach one beat long
      - ``spans_merge_edge``
-     - killed, ``BUF_STATUS`` read and replay flags
+     - ``BUF_STATUS`` read and replay flags
    * - M067
-     - ``crb_frc_buf.v`` 310
+     - ``crb_frc_buf.v`` 325
      - room left for the tail one beat long
      - ``tail_buffer_end``
-     - killed, ``a_stream_beat``
+     - ``a_stream_beat``
    * - M068
-     - ``crb_frc_buf_tail.v`` 52
+     - ``crb_frc_buf_tail.v`` 66
      - tail count runs up instead of down
      - ``tail_buffer_end``
-     - killed, ``a_stream_beat``
+     - ``a_stream_beat``
    * - M069
-     - ``crb_frc_buf_tail.v`` 66
+     - ``crb_frc_buf_tail.v`` 101
      - ``==`` to ``!=`` where the tail closes the packer's word
      - ``tail_retimed_ppm``
-     - killed, ``a_raw_data``
-
-Rows M070 to M078 were chosen by hand on the frequency estimate of a
-retimed pass without a seed (``crb_tr_drift.v`` and ``crb_tr.v``). Rows M070
-to M073 were first drawn on the earlier estimate and were moved to the
-rewritten lines. M073, M074, M076 and M077 named ``retimed_noseed_next``,
-which became a listed known failure when the replay phase check was added,
-so they now name the whole suite. On that RTL, M073, M076 and M077
-first survived the whole suite, and three checks were added to
-``crb_tr_sva`` and ``crb_tr_drift_sva`` from the specification's rules:
-``a_drift_starts`` (a pass without a seed whose pairs fit below
-``TR_SWITCH`` estimates), ``a_drift_lead`` (the lead of the drift) and
-``a_retimed_first_move`` (with ``ZPS_EN`` set, the first pair moves the
-replay phase at once).
-
-The estimate was then rewritten for the grid of candidate pairs, the 8-beat
-distance and the spare, and later rebuilt on a history of every pair of
-adjacent beats. The lines of M074, M075, M078, M079 and M080 went with
-these changes, so their rows left the table. ``DRIFT_BEATS`` (M071) now sets
-the 16-beat distance and the history depth through the drift unit's
-``PAIR_BEATS``, and ``tr_drift_wait`` (M072) also selects the streamed
-pairs. M084 to M086 were added by hand on the drift, the second move's aim
-and the choice of 8 beats. The checkers follow the rule:
-``a_drift_schedule`` keeps its own pair history and asserts when the
-estimate runs, ``a_drift_first_move`` and ``a_drift_second_move`` assert
-the two moves, ``a_drift_quit_still`` asserts that an estimate that ends
-without a value makes no move, ``a_drift_freeze_drops`` asserts that a
-frozen pair never moves the phase, and ``a_drift_freq`` and
-``a_drift_lead`` recompute *F* and the lead. ``a_drift_limits`` in
-``crb_tr_drift_sva`` asserts that the last pairs, which the unit keeps in
-registers from the sector start, stay those of the active ``TR_SWITCH``
-while the estimate is pending. On the rebuilt estimate M072
-first survived the suite, because the pair stream holds the CORDIC, so a
-schedule started from the first move used no error before the second move
-restarted it. ``a_drift_no_window`` (the detector windows stay shut while
-the estimate is pending) was added and kills it. M071, M076 and M077 were
-run again on the rebuilt estimate and killed, and the check that the table
-names for them is the one of the earlier run. M070, M073 and M084 to M086
-were run last on the estimate with the registered last pairs
-(``tools/mutants_run.sh`` with ``MUTANT_ROWS``), all killed, and the table
-gives the check that failed in that run. The suite stops M073 in
-``loop_owner_preempt``, the first of its tests to fail in the order of
-their run times, on ``a_drift_lead``. Run alone on the same mutant,
-``retimed_noseed_next`` fails on ``a_drift_lead`` too. M075 was killed on
-the estimate over the grid of candidates by ``retimed_half_frozen_pair``
-before its line went.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 22 34 18 18
-
-   * - Row
-     - Line
-     - Fault
-     - Test
-     - Result
+     - ``a_raw_data``
    * - M070
      - ``crb_tr_drift.v`` 177
      - drift not negated, so *F* takes the sign of the drift
      - ``retimed_slip_short_pad``
-     - killed, ``a_drift_freq``
+     - ``a_drift_freq``
    * - M071
-     - ``crb_tr.v`` 55
-     - candidate grid of 4 beats and pairs 8 beats apart, scaled as 8 and 16
+     - ``crb_tr.v`` 63
+     - drift distance and pair history halved, 8 beats instead of 16
      - ``retimed_slip_short_pad``
-     - killed, two checks of the test
+     - not recorded
    * - M072
-     - ``crb_tr.v`` 399
+     - ``crb_tr.v`` 418
      - schedule starts from the first move, not the second
      - ``test-top``
-     - killed in ``late_seed``
+     - not recorded
    * - M073
      - ``crb_tr_drift.v`` 197
      - phase lead of the second move with the wrong sign
      - ``test-top``
-     - killed, ``a_drift_lead`` (first in ``loop_owner_preempt``)
+     - ``a_drift_lead`` (first in ``loop_owner_preempt``)
    * - M076
-     - ``crb_tr.v`` 223
+     - ``crb_tr.v`` 230
      - fit to ``TR_SWITCH`` inverted
      - ``test-top``
-     - killed in ``late_seed``
+     - not recorded
    * - M077
-     - ``crb_tr.v`` 282
+     - ``crb_tr.v`` 297
      - a pass with ``ZPS_EN`` set taken for one that makes no move
      - ``test-top``
-     - killed in ``retimed_six_defects``
+     - not recorded
    * - M081
-     - ``crb_tr.v`` 575
+     - ``crb_tr.v`` 642
      - accumulator loaded with ``TR_PHASE`` when ``ZPS_EN`` is set
      - ``live_zps_loop_off``
-     - killed, ``a_zps_loop_off_no_load``
+     - ``a_zps_loop_off_no_load``
    * - M082
-     - ``crb_frc_buf.v`` 496
+     - ``crb_frc_buf.v`` 506
      - capture takes ``tr_lol`` before its own first beat
      - ``buf_lol_carry``
-     - killed, ``a_capture_lock_lost``
+     - ``a_capture_lock_lost``
    * - M083
-     - ``crb_frc_buf.v`` 569
+     - ``crb_frc_buf.v`` 583
      - RELEASE in the clock a capture completes ignored
      - ``release_at_capture_end``
-     - killed, ``a_release_at_take``
+     - ``a_release_at_take``
    * - M084
      - ``crb_tr_drift.v`` 173
      - partner's phase added to the drift instead of taken off
      - ``retimed_noseed_zps_off``
-     - killed, status check of the test
+     - status check of the test
    * - M085
      - ``crb_tr_drift.v`` 205
      - lead taken off the second move's aim instead of added
      - ``retimed_noseed_zps_off``
-     - killed, preamble decisions of the lock rule
+     - preamble decisions of the lock rule
    * - M086
      - ``crb_tr_drift.v`` 151
      - 8-beat estimate allowed only while a 16-beat one can still land
      - ``retimed_noseed_zps_off``
-     - killed, ``a_drift_second_move``
+     - ``a_drift_second_move``
+   * - M088
+     - ``crb_tr.v`` 704
+     - asperity disarm of the lock detector tied off
+     - ``asperity_lol_recovery``
+     - not recorded
 
-With 16 beats between the pairs kept for a second move that lands before
-``TR_SWITCH``, ``retimed_slip_short_pad`` estimates over 8 beats and no
-longer catches M072, so its row names the whole suite, where ``late_seed``
-kills it. M081 to M083 were added by hand on the loop-off zero-phase start
-and on the two buffer fixes (review rows 59, 62 and 63). The results in
-this table are those of the CI run of Release runs.
+A row that names ``test-top`` runs the whole suite and stops at its first
+failure in the order of the baseline's run times, so the test that stops
+it is the first to fail, not the only one. M073, M076 and M077 name the
+whole suite because the test they were written against,
+``retimed_noseed_next``, is a listed known failure, and a row's own test
+must pass in the baseline. M072 names it because
+``retimed_slip_short_pad`` estimates over 8 beats and does not reach the
+schedule that M072 changes.
 
-Four rows survived their first runs, made before the capture tail was
-added, and each got a test in ``dv/tb/gen_mutants.py``
-(``dv/tb/mutants.mk``):
+The estimate checkers in ``crb_tr_sva`` and ``crb_tr_drift_sva`` are
+written from the specification's rules. ``a_drift_starts`` asserts that a
+pass without a seed whose pairs fit below ``TR_SWITCH`` estimates,
+``a_drift_schedule`` keeps its own pair history and asserts when the
+estimate runs, ``a_drift_first_move`` and ``a_drift_second_move`` assert
+the two moves, ``a_retimed_first_move`` asserts that with ``ZPS_EN`` set
+the first pair moves the replay phase at once, ``a_drift_quit_still``
+asserts that an estimate that ends without a value makes no move,
+``a_drift_freeze_drops`` asserts that a frozen pair never moves the phase,
+and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the lead.
+``a_drift_no_window`` asserts that the detector windows stay shut while
+the estimate is pending, which matters because the pair stream holds the
+CORDIC, so a schedule started from the first move would use no error before
+the second move restarted it. ``a_drift_limits`` in ``crb_tr_drift_sva``
+asserts that the last pairs, which the unit keeps in registers from the
+sector start, stay those of the active ``TR_SWITCH`` while the estimate is
+pending.
 
-- ``spans_wait_own`` for M054, which passed ``spans_short_next`` and every
-  other top-level test. No test had a waiting capture whose own span
-  record arrives while it waits. A and B each have a dropout that does not
+Five tests in ``dv/tb/gen_mutants.py`` (``dv/tb/mutants.mk``) make the cases
+that these rows need:
+
+- ``spans_wait_own`` for M054: a waiting capture whose own span record
+  arrives while it waits. A and B each have a dropout that does not
   auto-lock, B (40 beats) follows at the minimum gap, and B must be held
   with one span and replay from it.
-- ``capture_lock_state`` for M055, which also passed every top-level test.
-  Sectors alternate between the timing loop open and closed, and each
-  capture must be held with its own lock-lost bit in ``BUF_STATUS``.
-- ``freeze_acquisition`` for M060, which also passed every top-level test,
-  because no test froze timing while it acquires. Saturation flags
-  preamble beats 26 to 30 with a holdoff of 3, and the freeze checker
-  compares every acquisition error with its own beat's freeze. It passed
-  on the RTL before the acquisition freeze delay was corrected, because the
-  checker of that time used the same six clocks. It is now the second
-  sector of ``loop_freeze_acquisition``, which came with the correction
-  and runs the same overdrive with a holdoff of 4 first.
-- ``spans_merge_kinds`` for M064, which passed ``random_spans``. At the
-  reset merge distance, a dropout followed 12 beats later by a saturation
-  run records two spans, and by a second dropout one.
+- ``capture_lock_state`` for M055: sectors alternate between the timing
+  loop open and closed, and each capture must be held with its own
+  lock-lost bit in ``BUF_STATUS``.
+- ``spans_merge_kinds`` for M064: at the reset merge distance, a dropout
+  followed 12 beats later by a saturation run records two spans, and by a
+  second dropout one.
+- ``spans_merge_edge`` for M063 and M066: the span tests keep their cases
+  far enough from the edge of the merge distance that moving the reach by
+  one beat (``random_spans``) or four (``spans_asperity``) either way gives
+  the same spans. With no merge the model gives the gap *G* from the first
+  dropout span's last beat to the second run's first beat (15 beats), and
+  the same sector then records one span at ``FLT_SPAN_MERGE`` *G* and two
+  at *G* - 1. Those two rows are not run against the other tests.
+- ``held_lock`` plays two clean sectors at -0.5 and +0.25 UI and 200 ppm
+  with the timing loop closed and replays each held. The live and the held
+  pass must both deliver the written data and report
+  ``SECT_STATUS.LOCKED``, and the held pass must not be marked retimed.
 
-``held_lock``, in the same file, plays two clean sectors at -0.5 and +0.25
-UI and 200 ppm with the timing loop closed and replays each held. The live
-and the held pass must both deliver the written data and report
-``SECT_STATUS.LOCKED``, and the held pass must not be marked retimed.
-
-``spans_merge_edge`` was written with M063 and M066, because the span tests
-keep their cases far enough from the edge of the merge distance that
-moving the reach by one beat (``random_spans``) or four
-(``spans_asperity``) either way gives the same spans. Those two rows were
-not run against the other tests. With no merge the model gives the gap
-*G* from the first dropout span's last beat to the second run's first beat
-(15 beats), and the same sector then records one span at
-``FLT_SPAN_MERGE`` *G* and two at *G* - 1.
-
-M069 survived ``tail_held_exact``, its first test, because a held pass
-delivers no tail beat. ``tail_retimed_ppm`` reads the tail.
+M060 is caught in ``loop_freeze_acquisition``, whose saturation flags
+preamble beats 26 to 30 while timing acquires, and the freeze checker
+compares every acquisition error with its own beat's freeze. M069 names
+``tail_retimed_ppm``, because a held pass reads no tail beat.
