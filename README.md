@@ -187,11 +187,11 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
 | The same steps with 0.6 codes of noise, independent draws (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_sweep` |
 | Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
-| Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays. With `FLT_LOL[15:0]` lowered to 832 in a scratch copy of the stimulus a 400-beat overdrive is declared, at 864 none is | `make test-top-coast_no_false_lol` |
+| Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays | `make test-top-coast_no_false_lol` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
-| One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) was chosen as the smallest that merges these 40, and in 400 model draws of the same asperity 20 still record two spans at 40 (a scratch run of the fault model, not a make target) | `make test-top-spans_asperity` |
+| One span per asperity: 40 model draws of a 64-code asperity at the reset settings | one span each | 40 of 40 with one span, the model's span in every case. The reset merge distance (40 beats) is the smallest that merges these 40 (the note at the head of the test's stimulus) | `make test-top-spans_asperity` |
 | Lost-lock sector recovered by one retimed replay (+200 ppm, +-0.5 UI, an 800-symbol defect at data symbols 600, 1,400 and 2,100, five seeds each) | the live pass loses lock and delivers wrong bits. The replay's bits equal the written bits outside erasures, and its erasures lie within the recorded spans with lead and guard | 15 of 15 recovered. Every live pass lost lock (58 to 829 wrong bits away from the defect, erased to the end of the sector). Every automatic-mode replay ran retimed with 0 unerased wrong bits and 928 to 944 erased bits, all within the bound | `make test-top-retimed_lost_lock` |
 | LMS measure (table within 16 LSB of least squares, `EQ_LMS` = 0x18) | mean squared error of the adapted coefficients over the last 8,192 symbols at most 1.2 times that of the least-squares coefficients | 11.385 against a limit of 13.152 (least squares 10.960, start table 14.797) | `make test-top-loop_lms` |
 | Gain measure from `FE_GAIN` 512 and 128 | `RB_GAIN` within 4 % of the least-squares gain | 257 and 254 against 254 | `make test-top-loop_gain` |
@@ -204,14 +204,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 
 The figures of this table are read from the logs of `make ci` (`JOBS` = 2)
 on a clean clone of this tree's RTL, in which `test-top` gave 128 passes,
-13 listed known failures and no other failure. Two figures are not in
-those logs, and their rows say where they come from.
-The 20 of 400 model draws that still record two spans in the
-`spans_asperity` row are from a scratch run of the fault model, and the
-`FLT_LOL[15:0]` settings of 832 and 864 in the `coast_no_false_lol` row are
-from a scratch copy of its stimulus. Each BER point uses about a million
-bits. The SNR is the target energy over the noise variance at the Viterbi
-input.
+13 listed known failures and no other failure. Each BER point uses about
+a million bits. The SNR is the target energy over the noise variance at
+the Viterbi input.
 
 Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
@@ -302,17 +297,13 @@ routed clock of `crb_sync` arrives earlier than its CTS estimate (55.0 ps at
 BC), so the minimum input delay is about 13 ps later than that arrival
 would give. The RAM macros' clock pins sit about 300 ps later on the tree
 than the earliest flops, so `crb_ram_sp` takes its requests on the falling
-edge, half a clock after they are launched and still in the same clock
-(no hold violation was left after the clock tree, where `make
-pnr-crb_ram_sp` on the RTL before that change left -210.6 ps after 792 hold
-buffers), on a 180 x 140 um die.
+edge, half a clock after they are launched and still in the same clock.
+It is laid out on a 180 x 140 um die.
 
-`crb_fdts` does not elaborate below three lanes, and at three it is larger
-than the whole equalizer (83,987 cells in one synthesis of the unit on an
-earlier tree, not repeated since), so its lane, lookahead chain and context
-offset are laid out at full size instead. The chain and the context offset
-have no flops, so their paths run from port to port through both port
-delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
+`crb_fdts` does not elaborate below three lanes, so its lane, lookahead
+chain and context offset are laid out at full size instead, each alone.
+The chain and the context offset have no flops, so their paths run from
+port to port through both port delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
 937.5 ps of output delay and 50 ps of uncertainty), where in `crb_fdts` they
 sit between registers. The parts keep that output delay of 30 % of the
 period, and a minimum of 0, because their ports meet registers of `crb_fdts`
@@ -398,8 +389,7 @@ runs do not cover the live timing loop, fault detection or erasures.
 7,388 s on the 8-core machine of the development flow, while nine unit
 layouts and the gate-level simulations ran beside it (mutants 5,067 s,
 coverage 1,221 s, formal-replay 669 s, test-top 427 s). This tree has not
-been timed by `.ci/run` alone or on two cores. The verification notes (CI
-time) give the times of earlier trees.
+been timed by `.ci/run` alone or on two cores.
 
 ## Known issues
 
@@ -564,11 +554,9 @@ Open points and weaknesses:
   gain and baseline loops.
 - The request and data properties of the replay proof are bounded (depth
   30 from reset, `CAPT_TAIL` held at 0). `make formal-replay-induct`
-  (outside CI) proved 30 of its 31 properties by induction on an earlier
-  tree (commit 9d5da23) and left the frequency seed at a pass start
-  undecided after 30 minutes. It was not repeated after this tree's changes
-  to the capture tail and the fault ports of the replay buffer. The pass bound is proved by induction under the harness's
-  contract, so the full-size figures are checked only in simulation.
+  (outside CI) tries them by induction, but it has not been run on this
+  RTL. The pass bound is proved by induction under the harness's contract,
+  so the full-size figures are checked only in simulation.
 - The lock margin of the live loop is 0.023 UI over 202 sectors (0.1 UI
   less the worst excursion of 0.077 UI in `make test-lock-many`). The worst
   sectors of that run start at about +-0.2 to 0.4 UI. The aliased third
@@ -580,24 +568,23 @@ Open points and weaknesses:
   the sampling phase, so timing cannot be measured there. `TR_SWITCH` must
   not exceed the preamble. With the timing loop disabled, timing recovery
   never reports lock, so every captured sector counts as never locked and
-  the automatic mode always retimes. The retimed acquisition latency is 2
-  clocks shorter since the zero-phase-start change, and the alternate gains
-  were not retuned for it.
+  the automatic mode always retimes. The alternate gains were tuned for a
+  retimed acquisition latency two clocks longer than the one built and
+  have not been tuned for it.
 - The loss-of-lock kind of a sector counts a declaration up to 16 clocks
   after the sector's last beat has left the front end, or until the next
   sector starts there. A later declaration is lost from its status.
 - A saturation window that reached its count keeps the fault raised through
   the whole next window, so up to two windows of beats after the last
   full-scale code are flagged and frozen.
-- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), which still leaves
-  some asperities in two spans (see the `spans_asperity` row above). Of the
-  same 400 draws at `FLT_TA` 400/200, 5 record two spans at 64 and all
-  merge at 134. A distance of 40 also joins defects whose spans lie up to
-  40 beats apart, so their replay erases and freezes the clean beats
-  between them. In the model, 3 of 403 clean noise-free 600-byte sectors
-  raise the asperity fault at the reset `FLT_TA`, and `spans_asperity`
-  redraws such sectors. Both model figures come from scratch runs of the
-  fault model, not from a make target.
+- Span merging uses `FLT_SPAN_MERGE` (reset 40 beats), the smallest
+  distance that merges the 40 draws of `spans_asperity`. Other draws of
+  the same asperity can still record two spans at that distance, as
+  scratch runs of the fault model (not a make target) showed. A distance
+  of 40 also joins defects whose spans lie up to 40 beats apart, so their
+  replay erases and freezes the clean beats between them. In the model, a
+  few clean noise-free sectors raise the asperity fault at the reset
+  `FLT_TA`, and `spans_asperity` redraws such sectors.
 - A live sector that starts while a finished capture waits for the held
   sector's status is not captured, so in a run of sectors shorter than
   about 70 beats at the minimum gap only some can be replayed.
@@ -618,10 +605,10 @@ Open points and weaknesses:
   the reset `CAPT_TAIL` of 12 beats leaves one beat over the 11 the bound
   needs.
 - The interpolator's coefficient table (a Kaiser-windowed sinc, 10 bits)
-  gives 0.58 codes RMS error on a PW50 2.0 read-back signal, and up to
-  0.023 UI of row delay error at 0.75 of the Nyquist frequency. The figures
-  are printed by the table's generator (`python3 dv/model/itp_coef.py
-  --error --delay`), which no make target runs.
+  has an interpolation error on a PW50 2.0 read-back signal and a row
+  delay error that grows toward the Nyquist frequency. No make
+  target measures either. The table's generator prints both
+  (`python3 dv/model/itp_coef.py --error --delay`).
 - The baseline loop is driven by the detector's error, which reaches it 15
   clocks (120 symbols) after the sample, so it removes only slow wander.
   Step sizes depend on the channel. The gain, baseline and LMS loops start
@@ -642,10 +629,9 @@ Open points and weaknesses:
 - `SECT_STATUS.LOCKED` is taken one clock after the sector's last beat,
   while `BUF_STATUS.LOCK_LOST` waits for the loop's judgement of the last
   beats, so a sector that loses lock in its last few detector errors can
-  report both. The 16-entry lock queue rests on one measurement in a
-  simulation of an earlier tree (75 clocks from a last beat to its status,
-  about ten one-beat sectors in flight), which no make target repeats, and
-  its overflow is checked only in simulation.
+  report both. The depth of the 16-entry lock queue rests on a one-off
+  simulation of the time from a sector's last beat to its status, which no
+  make target repeats, and its overflow is checked only in simulation.
 
 The limits of the tests themselves (checker scope and the assumptions of a
 test) are listed in the verification notes (Limits of the tests).
