@@ -952,54 +952,9 @@ pass need not pull in the whole offset from 0.
 Registers
 ~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 12 68
-
-   * - Register
-     - Reset
-     - Fields and use
-   * - ``TR_CTRL``
-     - 0
-     - [0] ``LOOP_EN`` enables the detectors, the loop and the lock
-       detector. [1] ``ZPS_EN`` enables the zero-phase-start move.
-   * - ``TR_PHASE``
-     - 0
-     - [6:0] phase loaded at a live sector start while ``LOOP_EN`` and
-       ``ZPS_EN`` are 0.
-   * - ``TR_FREQ``
-     - 0
-     - [19:0] frequency, signed, 2^-16 steps per clock. The loop starts
-       every live sector from it.
-   * - ``TR_GAIN_ACQ``
-     - 0x0C04
-     - [4:0] *kp*, [12:8] *ki* for acquisition errors.
-   * - ``TR_GAIN_TRK``
-     - 0x0D07
-     - [4:0] *kp*, [12:8] *ki* for tracking errors.
-   * - ``TR_SWITCH``
-     - 0x180
-     - [10:0] symbol of the sector at which tracking takes over. It must
-       not exceed the preamble length.
-   * - ``TR_ZPS_TARGET``
-     - 0
-     - [6:0] target preamble phase in steps, as defined above. Also the
-       acquisition detector's target.
-   * - ``TR_LOCK``
-     - 0x00200400
-     - [15:0] lock threshold on *M* in 2^-12 UI, [23:16] count of
-       consecutive errors.
-   * - ``FLT_LOL``
-     - 0x01000400
-     - [15:0] loss-of-lock threshold on *M* during tracking (0xFFFF also
-       turns the swing rule off), [31:16] beat index by which the sector
-       must be locked.
-   * - ``ALT_TR_GAIN_ACQ``
-     - 0x0C04
-     - As ``TR_GAIN_ACQ``, for a retimed pass.
-   * - ``ALT_TR_GAIN_TRK``
-     - 0x0D07
-     - As ``TR_GAIN_TRK``, for a retimed pass.
+The fields and reset values of the timing registers (``TR_CTRL`` to
+``TR_LOCK``, ``FLT_LOL``, ``ALT_TR_GAIN_ACQ`` and ``ALT_TR_GAIN_TRK``) are
+given once, in the register map (Datapath settings).
 
 Lock target
 ~~~~~~~~~~~
@@ -1589,6 +1544,12 @@ interpolator with the raw beats.
      - Dir
      - Width
      - Description
+   * - ``tr_slew_done``
+     - in
+     - 1
+     - High for one clock, clock *S* of a live sector, in which the last
+       step of its zero-phase-start move leaves ``phase_word`` (see Sector
+       schedule). It marks the slew beat.
    * - ``tr_phase_word``
      - in
      - 7
@@ -2265,36 +2226,46 @@ replay pass uses.
    * - 0x180
      - ``TR_CTRL``
      - 0
-     - [0] ``LOOP_EN``, [1] ``ZPS_EN``.
+     - [0] ``LOOP_EN`` enables the detectors, the loop and the lock
+       detector. [1] ``ZPS_EN`` enables the zero-phase-start move.
    * - 0x184
      - ``TR_PHASE``
      - 0
-     - [6:0] phase loaded at sector start while the loop is disabled.
+     - [6:0] phase loaded into the accumulator at a live sector start while
+       ``LOOP_EN`` and ``ZPS_EN`` are both 0 (see Phase word and loop
+       arithmetic).
    * - 0x188
      - ``TR_FREQ``
      - 0
-     - [19:0] frequency, signed, 2^-16 steps per clock.
+     - [19:0] frequency, signed, 2^-16 steps per clock. The loop starts
+       every live sector from it.
    * - 0x18C
      - ``TR_GAIN_ACQ``
      - 0x0C04
-     - [4:0] proportional shift, [12:8] integral shift, acquisition.
+     - [4:0] proportional shift *kp*, [12:8] integral shift *ki*, for
+       acquisition errors.
    * - 0x190
      - ``TR_GAIN_TRK``
      - 0x0D07
-     - [4:0] proportional shift, [12:8] integral shift, tracking.
+     - [4:0] proportional shift *kp*, [12:8] integral shift *ki*, for
+       tracking errors.
    * - 0x194
      - ``TR_SWITCH``
      - 0x180
-     - [10:0] preamble symbols before tracking gains.
+     - [10:0] symbol of the sector at which tracking takes over from
+       acquisition. It must not exceed the preamble length.
    * - 0x198
      - ``TR_ZPS_TARGET``
      - 0
-     - [6:0] target preamble phase for zero-phase start.
+     - [6:0] target preamble phase in steps, as Zero-phase start defines
+       it. Also the acquisition detector's target.
    * - 0x19C
      - ``TR_LOCK``
      - 0x00200400
-     - [15:0] lock threshold, [23:16] lock count in detector errors, used by
-       the lock detector as the timing recovery section states.
+     - [15:0] lock threshold on *M* in 2^-12 UI, [23:16] count of
+       consecutive errors for lock. Twice that count (2 x
+       ``TR_LOCK[23:16]``) is also the arming count of the threshold and
+       swing rules of loss of lock (see Lock and loss of lock).
    * - 0x1C0
      - ``VIT_MASK``
      - 0xFFFF
@@ -2350,8 +2321,10 @@ replay pass uses.
    * - 0x20C
      - ``FLT_LOL``
      - 0x01000400
-     - [15:0] error threshold (0xFFFF keeps both rules on tracking errors
-       off), [31:16] acquisition limit in beats.
+     - [15:0] loss-of-lock threshold on *M* during tracking (0xFFFF keeps
+       both rules on tracking errors off), [31:16] acquisition limit, the
+       beat index by which the sector must be locked (see Lock and loss of
+       lock).
    * - 0x210
      - ``FLT_MASK``
      - 0x1E1F1F1F
@@ -2404,13 +2377,11 @@ by replay passes.
    * - 0x2AC
      - ``ALT_TR_GAIN_ACQ``
      - 0x0C04
-     - [4:0] proportional shift, [12:8] integral shift, acquisition gains
-       of a retimed pass.
+     - As ``TR_GAIN_ACQ``, for the acquisition errors of a retimed pass.
    * - 0x2B0
      - ``ALT_TR_GAIN_TRK``
      - 0x0D07
-     - [4:0] proportional shift, [12:8] integral shift, tracking gains of a
-       retimed pass.
+     - As ``TR_GAIN_TRK``, for the tracking errors of a retimed pass.
    * - 0x2B4
      - ``ALT_SPAN``
      - 0xF21
