@@ -486,8 +486,8 @@ listed known failures.
      - Every parallel run takes its job count from the core count
        (``JOBS``), the top-level tests run side by side, and the mutant run
        has a limit of its own (``MUTANTS_TIMEOUT``, 5,400 s).
-     - ``.ci/run`` pinned to two cores (the time is in the verification
-       notes, Release runs).
+     - ``.ci/run`` pinned to two cores (``taskset -c 0,1``). The README
+       (CI time) says which runs were timed.
    * - 36
      - Laid out alone, ``crb_frc`` and the RAM wrapper ``crb_ram_sp`` fail
        hold repair after the clock tree. Their inputs are constrained with a
@@ -501,15 +501,12 @@ listed known failures.
        laid-out units: a minimum of 100.1 ps (the earliest arrival, 67.9 ps,
        plus the fastest clock-to-Q at BC, 32.2 ps) and a maximum of 1,351.5
        ps (30 % of the period plus the latest arrival, 414.0 ps at the RAM
-       macros). ``crb_frc`` then met hold at both corners. The RAM macros'
-       clocks still arrive about 300 ps after the earliest flops, which left
-       -210.6 ps after 792 hold buffers, so ``crb_ram_sp`` takes its
-       requests on the falling edge, which leaves no hold violation after
-       the clock tree. The setup miss of ``crb_frc`` that these delays
-       exposed (8.15 ps at WC) is row 43 and is fixed there.
-     - ``make pnr-crb_frc`` (hold and setup met at both corners after
-       routing), ``make pnr-crb_ram_sp`` (hold and setup met at both
-       corners after routing). Figures in the README.
+       macros). The RAM macros' clocks still arrive about 300 ps after the
+       earliest flops, so ``crb_ram_sp`` takes its requests on the falling
+       edge. The setup miss of ``crb_frc`` that these delays exposed
+       (8.15 ps at WC) is row 43 and is fixed there.
+     - ``make pnr-crb_frc`` and ``make pnr-crb_ram_sp``. The README
+       (Layout) gives their results and the RTL and SDC of each run.
    * - 37
      - With ``EQ_LMS`` [5] set, a coefficient table committed by firmware
        was never used. The adapted set held the reset table after reset,
@@ -632,10 +629,10 @@ listed known failures.
        join them only in the last gates. Paths from the front-end measures
        and ``tr_lol`` to ``frc_beat_fault`` remain, because they carry the
        beat's own measures in its own clock.
-     - The flow's synthesis and floorplan of ``crb_frc`` with OpenSTA from
-       inputs to outputs at WC: worst +119.4 ps (``sfe_fullscale`` to
-       ``frc_beat_fault``) against -7.0 ps for the earlier RTL in the same
-       run. ``make test-top``, and ``make pnr-crb_frc`` (see the README).
+     - ``make pnr-crb_frc`` (README, Layout) and ``make test-top``. The
+       flow's synthesis and floorplan of ``crb_frc``, timed from inputs to
+       outputs in OpenSTA at WC outside the make targets, met setup on the
+       path from ``sfe_fullscale`` to ``frc_beat_fault``.
    * - 44
      - A retimed pass without a seed at 1,000 ppm set *F* to the limit
        *L* = 67,109, which equals the offset, so its integrator had no
@@ -647,9 +644,8 @@ listed known failures.
      - *L* is 83,886 (1,250 ppm), and the drift counts the phase that the
        interpolator applied to the second pair. The swing is row 55. What
        remains is listed there.
-     - ``make test-top`` (``retimed_noseed_ppm``, a listed known failure:
-       1 of 23 passes posts loss of lock, 2 more miss the phase half of the
-       rule, no unerased wrong bit).
+     - ``make test-top`` (``retimed_noseed_ppm``, a listed known failure,
+       with its figures in the README).
    * - 45
      - With ``ZPS_EN`` = 0 a retimed pass without a seed made no move, and
        because its schedule started from the second pair, acquisition got
@@ -696,8 +692,8 @@ listed known failures.
        file, the inputs that several targets read are made once, every
        target then runs in a pool of ``JOBS`` slots longest first, and
        the mutant baselines start from the made stimulus.
-     - ``.ci/run`` pinned to two cores (see Release runs in the
-       verification notes).
+     - ``.ci/run`` pinned to two cores (``taskset -c 0,1``). The README
+       (CI time) says which runs were timed.
    * - 49
      - A retimed pass without a seed measured its second pair on beats
        *b* + 17 and *b* + 18, and no rule tied the preamble length to that,
@@ -766,14 +762,10 @@ listed known failures.
        ``tr_itp_phase``, the offered live record and the head model's
        record, and ``XRPLLOCKCHK`` applies both halves of the lock rule.
        It found the design cases of rows 44, 45, 55 and 66.
-     - ``make test-top``. On the RTL before commits d0201ad and 75457f1
-       (the reworked estimate and the interpolator table),
-       ``retimed_lock`` passed with a worst 0.047 UI, and
-       ``retimed_seed_kept`` (0.134 to 0.164 UI at +-1,000 ppm),
-       ``retimed_noseed_next`` (0.120 UI at -1,000 ppm) and
-       ``retimed_noseed_ppm`` (every pass at +-500 ppm, 0.129 to 0.139 UI)
-       became listed known failures. The README gives their figures on
-       this tree.
+     - ``make test-top`` (``XRPLLOCKCHK`` in ``retimed_lock`` and every
+       retimed test without a seed, the listed ``retimed_seed_kept``,
+       ``retimed_noseed_next`` and ``retimed_noseed_ppm`` among them, with
+       their figures in the README).
    * - 55
      - A retimed pass at a large offset did not hold its phase within
        0.1 UI. At +-500 ppm the phase swung by about 0.13 UI, and *F* by
@@ -788,12 +780,10 @@ listed known failures.
        degrees in a linear model) doubles a disturbance that repeats every
        250 beats.
      - High (retries of good sectors erased or off the lock rule)
-     - The table's window shape is 4.0, which keeps every row's delay
-       within 0.004 UI up to 0.625 of the Nyquist frequency (0.036 UI
-       before). Scratch runs of ``retimed_noseed_ppm`` on the earlier
-       estimate gave 2 passes with erasures against 9. About 0.03 UI of the
-       detector offset has another cause, not found, and the loop's peaking
-       remains. A seeded pass at +-1,000 ppm starts from half the offset
+     - The table's window shape is 4.0, chosen for the row delay error up
+       to 0.625 of the Nyquist frequency, which the table's generator
+       prints. About 0.03 UI of the detector offset has another cause, not
+       found, and the loop's peaking remains. A seeded pass at +-1,000 ppm starts from half the offset
        and pulls in the rest only after the lock symbol. Other tracking
        gains shrink the swing but slow the pull-in, and a table with rows
        moved to cancel the measured offset was tuned to this channel and
@@ -825,30 +815,33 @@ listed known failures.
        whole-symbol step leaves the sampling phase and the decisions right
        and is not visible to timing recovery, only to a second mark or the
        decoder.
-     - ``make test-top`` (``slip_erased`` and ``slip_after_coast``,
-       ``slip_declared``, listed for the whole-symbol steps alone, and
-       ``coast_no_false_lol``, harmless coasts of 30 to 400 beats in 35
-       sectors with no loss of lock at the reset settings), and
-       ``a_lol_threshold`` and ``a_lol_swing`` in the timing checker.
+     - ``make test-top`` (``slip_erased``, ``slip_sweep`` and
+       ``slip_after_coast``, ``slip_declared``, listed for the whole-symbol
+       steps alone, ``coast_no_false_lol``, harmless coasts of 30 to 400
+       beats in 35 sectors with no loss of lock at the reset settings, and
+       ``lol_clean_guard``, clean sectors at up to 200 ppm and 1.0 codes of
+       noise with no loss of lock), and ``a_lol_threshold`` and
+       ``a_lol_swing`` in the timing checker.
    * - 57
      - A retimed pass without a seed whose ``TR_SWITCH`` was below
        8 x (*b* + 19) made no estimate and ran from *F* = 0. With a
        256-symbol preamble and ``TR_SWITCH`` 240 the +1,000 ppm pass
        delivered 5 wrong bits unerased before it posted loss of lock.
      - High (wrong bits on a retry)
-     - In part. Where 16 beats between the pairs do not fit (row 65), the
-       pairs are 8 beats apart (an estimate needs
-       8 x (*b* + 11) <= ``TR_SWITCH``), with *F* and the lead scaled to
-       the shorter distance. Both 256-symbol passes now deliver every byte,
-       but they miss the phase half of the lock rule. The noise of each
-       pair's phase weighs twice as much over 8 beats, and at +1,000 ppm the
-       worst point lies on beats that the first move has not reached. The
+     - In part. Where a 16-beat estimate cannot move the phase before
+       ``TR_SWITCH`` (row 65), the pass estimates over 8 beats (an estimate
+       needs 8 x (*b* + 11) <= ``TR_SWITCH``), with *F* and the lead scaled
+       to the shorter distance and the drifts of two pairs added (row 73).
+       Both 256-symbol passes now deliver every byte, and the README gives
+       which of them meet the phase half of the lock rule. The noise of the
+       pairs' phases weighs more over 8 beats, and at +1,000 ppm the worst
+       point lies on beats that the first move has not reached. The
        estimate is applied in the clock its angle arrives, because one or
        two pipeline clocks cost the -1,000 ppm pass a wrong bit in a
        scratch run.
      - ``make test-top`` (``retimed_noseed_short_preamble``, a listed
-       known failure), ``a_drift_schedule`` and ``a_drift_fallback`` in
-       the timing checker, mutants M079 and M080.
+       known failure, and ``retimed_short_estimate``), ``a_drift_schedule``
+       and ``a_drift_second_move`` in the timing checker, mutant M086.
    * - 58
      - A dropout on the first measured pair, frozen by its span, still
        moved the phase from the dropout's samples, and the freeze kept
@@ -858,21 +851,21 @@ listed known failures.
        alone missed the phase half of the rule (0.124 UI at +500 ppm with a
        late loss of lock).
      - High (wrong bits on a retry)
-     - In part. Candidate pairs lie every 8 beats from *b* + 1. The first
-       pair is the first candidate with no frozen beat, and only it makes
-       the zero-phase-start move, so a frozen pair never moves the phase.
-       A frozen second pair falls back to the spare pair between the two,
-       over 8 beats. The second move sets the replay phase outright, so the
-       first move is never counted twice. No pass delivers a wrong bit
-       unerased now, but of the passes that fall back to the spare, two of
-       four in ``retimed_noseed_freeze`` and one of six in
-       ``retimed_spare_fallback`` miss the phase half of the rule. A seeded
-       pass, or one without room to estimate, still makes its first move
-       from a frozen first pair.
+     - In part. Only the first free pair makes the zero-phase-start move,
+       so a frozen pair never moves the phase, and the estimate completes
+       on the first free pair whose partner 16 pairs before is free, so a
+       frozen partner moves the estimate to a later pair (row 72, which
+       replaced the grid of candidate pairs first chosen here). The second
+       move sets the replay phase outright, so the first move is never
+       counted twice. A freeze that covers every possible partner still
+       leaves *F* at 0. Passes of ``retimed_noseed_freeze`` and
+       ``retimed_spare_fallback`` miss the phase half of the rule, as the
+       README gives. A seeded pass, or one without room to estimate, still
+       makes its first move from a frozen first pair.
      - ``make test-top`` (``retimed_noseed_freeze`` and
        ``retimed_spare_fallback``, listed known failures),
-       ``a_drift_freeze_drops`` in the timing checker. Mutant
-       M075 stays waived while both tests are listed.
+       ``a_drift_freeze_drops`` and ``a_drift_first_move`` in the timing
+       checker.
    * - 59
      - With ``LOOP_EN`` = 0 and ``ZPS_EN`` = 1 the zero-phase-start move was
        measured on beats sampled with the previous sector's word but added
@@ -908,8 +901,8 @@ listed known failures.
      - Medium (kills that prove nothing)
      - The runner takes such a row's baseline as failed unless that test
        itself passed in it, and builds the model before the test, so a
-       build failure is recorded as no-build. Rows M073 to M077 name
-       ``test-top``.
+       build failure is recorded as no-build. Rows M072, M073, M076 and
+       M077 name ``test-top``.
      - ``make mutants``.
    * - 62
      - Sector A declares loss of lock and is not auto-locked, and sector B
@@ -958,13 +951,14 @@ listed known failures.
        Traces of *F*, the replay accumulator and the applied phase showed
        that the estimate acts when the specification says.
      - Medium (retries off the lock rule)
-     - A pass uses 16 beats only when 8 x (*b* + 31 + 8 *j*) <=
-       ``TR_SWITCH`` for a first pair at candidate *j*, so that the second
-       move reaches the samples below ``TR_SWITCH``, and 8 beats
-       otherwise. ``retimed_noseed_zps_off`` now passes, and two passes of
-       ``retimed_noseed_sweep`` that now estimate over 8 beats miss the
-       rule instead. A move of more than 31 steps still lands one or two
-       beats later, and the 8-beat second move can land after
+     - A pass completes a 16-beat estimate only on a pair *e* <= *B* - 12
+       (*B* = ``TR_SWITCH`` / 8), so that the second move reaches the
+       samples below ``TR_SWITCH``, and estimates over 8 beats otherwise
+       (Frequency estimate in the interface specification, which row 72
+       gave its present form). ``retimed_noseed_zps_off`` passes, and some
+       passes of ``retimed_noseed_sweep`` that estimate over 8 beats miss
+       the rule instead. A move of more than 31 steps still lands one or
+       two beats later, and the 8-beat second move can land after
        ``TR_SWITCH`` too.
      - ``make test-top`` (``retimed_noseed_zps_off``, and the listed
        ``retimed_noseed_ppm`` and ``retimed_noseed_sweep``),
@@ -1084,12 +1078,15 @@ listed known failures.
        (``retimed_noseed_freeze`` at +500 ppm, 0.203 UI).
      - ``make test-top`` (``retimed_frozen_pairs``,
        ``retimed_spare_estimate``, ``retimed_half_frozen_pair``,
-       ``retimed_noseed_freeze`` and ``retimed_spare_fallback``, listed
-       for the phase half of the rule, and the first also for its
-       unerased clipped samples and its missed mark),
-       ``a_drift_schedule``, ``a_drift_first_move``, ``a_drift_quit_still``, ``a_drift_no_window`` and
-       ``a_drift_freeze_drops`` in the timing checker, mutants M084 to
-       M086.
+       ``retimed_noseed_freeze``, ``retimed_spare_fallback`` and
+       ``retimed_frozen_preamble``, listed for the phase half of the rule,
+       and the first also for its unerased clipped samples and its missed
+       mark). ``retimed_frozen_preamble`` takes the defect over the
+       preamble as clipped samples on beats 17, 25, 33 and 41 alone, with
+       the recorded spans off. ``a_drift_schedule``,
+       ``a_drift_first_move``, ``a_drift_quit_still``,
+       ``a_drift_no_window`` and ``a_drift_freeze_drops`` in the timing
+       checker, mutants M084 to M086.
    * - 73
      - Retimed passes that estimated over 8 beats (a 256-symbol preamble
        with ``TR_SWITCH`` 256, or ``TR_SWITCH`` 251 to 303) with
@@ -1144,9 +1141,11 @@ listed known failures.
        a freeze about 40 to 48 beats after the last flagged beat, in a
        scratch trace (not a make target), so every one falls within the
        reach. A whole-symbol step is still never declared (row 56).
-     - ``make test-top`` (``slip_erased`` and ``slip_after_coast``, and
-       ``slip_declared``, listed for the whole-symbol steps alone), ``make
-       test-vit`` (``lol_declare``), ``a_lol_erase_at_detector`` in the
+     - ``make test-top`` (``slip_erased``, ``slip_sweep`` with 0.6 codes of
+       noise and ``slip_after_coast``, ``slip_declared``, listed for the
+       whole-symbol steps alone, and ``lol_clean_guard`` for clean sectors
+       that the swing rule must not declare), ``make test-vit``
+       (``lol_declare``), ``a_lol_erase_at_detector`` in the
        fault checker and ``a_lol_erase_back`` in the Viterbi checker.
    * - 75
      - ``crb_frc`` failed its unit budgets after routing (-746.79 ps at WC,
@@ -1170,12 +1169,11 @@ listed known failures.
        multipliers, is split the same way. ``crb_frc_fault_sva`` checks the
        rebuilt sideband and flags against the front end's, and
        ``crb_frc_sva`` checks the copy of the discard decision.
-     - ``make pnr-crb_frc`` on this RTL and SDC passes (+0.92 ps of setup
-       at WC), as do ``make pnr-crb_eq``, ``make pnr-crb_sfe``, ``make
-       pnr-crb_sync`` and ``make pnr-crb_tr`` (README, Layout). Every
-       unit-to-unit net was checked against the SDC in OpenSTA, unit by
-       unit, and the sender and receiver windows agree. ``make
-       test-top``.
+     - ``make pnr-crb_frc``, ``make pnr-crb_eq``, ``make pnr-crb_sfe``,
+       ``make pnr-crb_sync`` and ``make pnr-crb_tr``, with their results in
+       the README (Layout). The sender and receiver windows of every
+       unit-to-unit net were compared on the SDC in OpenSTA unit by unit, a
+       check outside the make targets. ``make test-top``.
    * - 76
      - ``make gls-sector`` on the netlist of ``make synth``, started from
        unknown values, made ``dec_valid``, ``dec_first``, ``dec_last`` and
@@ -1194,7 +1192,7 @@ listed known failures.
        so an unknown survivor bit can stay only past the end of a short
        window, and those bits are never output. The ports and decisions are
        unchanged.
-     - ``make gls-sector`` (not yet run on a netlist of this RTL).
+     - ``make gls-sector`` (README, Gate-level simulation).
        ``a_acs_reset_value`` and ``a_acs_hold`` in the engine checker, and
        ``make test-vit``, ``make test-vit-ber`` and ``make test-top`` for
        the unchanged decisions.
