@@ -421,18 +421,18 @@ The logic that must close in one clock is:
    * - Clock
      - 3,125 ps at the ASAP7 slow corner with 50 ps of setup uncertainty for
        phase slewing
-     - met with positive setup slack before placement in the README's
-       ``make synth`` results
+     - timed before placement by ``make synth``, with the slack in the
+       README
    * - Area
      - about 225,000 cells with the replay interpolator (210,000 before
        it) plus four RAM macros, an estimate and not a requirement
-     - well over the estimate in the same results
+     - well over the estimate in the ``make synth`` results of the README
    * - RAM
      - one port, with one 256-bit access every five clocks for capture and
        one every 4.4 clocks for a retimed pass
      - at most one access every five clocks in both, the retimed excess
        coming from the prefilled raw buffer
 
-The ``make synth`` figures in the README were taken on the RTL of this
-release, with the live phase record, the de-rotation, the frequency seed and
-the per-sector lock queue in place.
+The ``make synth`` figures in the README cover the whole design, the live
+phase record, the de-rotation, the frequency seed and the per-sector lock
+queue included.
