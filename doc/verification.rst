@@ -1100,8 +1100,8 @@ their figures in the README (Measured results and Known issues).
        pair below ``TR_SWITCH`` but not its move, so they estimate over 8
        beats.
        Six more with the same offsets and phases end it at 8 x (*b* + 31)
-       symbols (376 and 400), the shortest with which the 16-beat second
-       move reaches the samples below ``TR_SWITCH``. Every byte must come
+       symbols (376 and 400), long enough for the 16-beat second move to
+       reach the samples below ``TR_SWITCH``. Every byte must come
        out with no erasure, and the pass must post ``LOCKED`` with no fault
        kind. No preamble symbol is left after ``TR_SWITCH`` for
        ``XRPLLOCK`` to compare, so it is not applied to these twelve
