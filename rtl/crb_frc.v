@@ -57,6 +57,7 @@ module crb_frc (
     frc_beat_fault,
     frc_lol_erase,
     frc_freeze,
+    frc_estimate_freeze,
     frc_ta_beat,
     frc_ta_mode,
     frc_preempt,
@@ -161,6 +162,7 @@ module crb_frc (
   output wire frc_beat_fault;
   output wire frc_lol_erase;
   output wire [CRB_FREEZE_W-1:0] frc_freeze;
+  output wire frc_estimate_freeze;
   output wire frc_ta_beat;
   output wire frc_ta_mode;
   output wire frc_preempt;
@@ -277,6 +279,7 @@ module crb_frc (
       .frc_beat_fault(frc_beat_fault),
       .frc_lol_erase(frc_lol_erase),
       .frc_freeze(frc_freeze),
+      .frc_estimate_freeze(frc_estimate_freeze),
       .frc_ta_beat(frc_ta_beat),
       .frc_ta_mode(frc_ta_mode),
       .frc_fault_kinds(flt_kinds),

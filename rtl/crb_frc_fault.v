@@ -27,6 +27,7 @@ module crb_frc_fault (
     frc_beat_fault,
     frc_lol_erase,
     frc_freeze,
+    frc_estimate_freeze,
     frc_ta_beat,
     frc_ta_mode,
     frc_fault_kinds,
@@ -109,6 +110,7 @@ module crb_frc_fault (
   output wire frc_beat_fault;
   output wire frc_lol_erase;  // declaration, aligned with its beat at the main detector input
   output reg [CRB_FREEZE_W-1:0] frc_freeze;
+  output reg frc_estimate_freeze;  // timing freeze of the same beat for the frequency estimate
   output reg frc_ta_beat;
   output reg frc_ta_mode;
   output wire [CRB_FAULT_KINDS_W-1:0] frc_fault_kinds;
@@ -478,6 +480,47 @@ module crb_frc_fault (
     end else if (frc_flt_valid) begin
       frc_hold_mask_q <= frc_beat_freeze;
       frc_hold_left_q <= frc_hold_left;
+    end
+  end
+
+  // TIMING FREEZE FOR THE FREQUENCY ESTIMATE
+  // The timing freeze that the detectors of this sector cause on their own,
+  // with the same holdoff, as if no recorded span were applied, because they
+  // judge the replayed codes again. A span beat whose envelope is already
+  // low stays frozen too: the dropout detector raises its fault only after
+  // its run of low beats, which the recorded span has moved back over.
+  reg frc_own_hold_q;
+  reg [CRB_FLT_HOLDOFF_W-1:0] frc_own_left_q;
+  reg frc_own_cause;
+
+  always @(*) begin
+    frc_own_cause = 1'b0;
+    for (kind = 0; kind < CRB_FAULT_KINDS_W; kind = kind + 1) begin
+      frc_own_cause = frc_own_cause |
+          (frc_flt_active[kind] & frc_cfg_mask_q[kind*MASK_STRIDE+CRB_FREEZE_TIMING]);
+    end
+  end
+
+  wire frc_own_any = |frc_flt_active;
+  wire frc_own_hold_base = ~frc_flt_sos & frc_own_hold_q;
+  wire [CRB_FLT_HOLDOFF_W-1:0] frc_own_left_base = frc_flt_sos ? {CRB_FLT_HOLDOFF_W{1'b0}} : frc_own_left_q;
+  wire frc_own_hold_on = frc_own_left_base != {CRB_FLT_HOLDOFF_W{1'b0}};
+  wire frc_own_beat = frc_own_any ? (frc_own_hold_base | frc_own_cause) : (frc_own_hold_on & frc_own_hold_base);
+  wire [CRB_FLT_HOLDOFF_W-1:0] frc_own_left = frc_own_any ? frc_cfg_holdoff_q :
+      frc_own_hold_on ? frc_own_left_base - HOLD_ONE : {CRB_FLT_HOLDOFF_W{1'b0}};
+  wire frc_own_span_low = frc_flt_span & frc_cfg_alt_span_q[SPAN_FREEZE_LSB+CRB_FREEZE_TIMING] & frc_drop_low;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frc_own_hold_q <= 1'b0;
+      frc_own_left_q <= {CRB_FLT_HOLDOFF_W{1'b0}};
+      frc_estimate_freeze <= 1'b0;
+    end else begin
+      if (frc_flt_valid) begin
+        frc_own_hold_q <= frc_own_beat;
+        frc_own_left_q <= frc_own_left;
+      end
+      frc_estimate_freeze <= frc_flt_valid & (frc_own_beat | frc_own_span_low);
     end
   end
 

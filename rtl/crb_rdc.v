@@ -135,6 +135,7 @@ module crb_rdc (
   wire frc_beat_fault;
   wire frc_lol_erase;
   wire [CRB_FREEZE_W-1:0] frc_freeze;
+  wire frc_estimate_freeze;
   wire frc_ta_beat;
   wire frc_ta_mode;
   wire frc_preempt;
@@ -412,6 +413,7 @@ module crb_rdc (
       .frc_beat_fault(frc_beat_fault),
       .frc_lol_erase(frc_lol_erase),
       .frc_freeze(frc_freeze),
+      .frc_estimate_freeze(frc_estimate_freeze),
       .frc_ta_beat(frc_ta_beat),
       .frc_ta_mode(frc_ta_mode),
       .frc_preempt(frc_preempt),
@@ -568,6 +570,7 @@ module crb_rdc (
       .fdts_dec(fdts_dec),
       .fdts_sb(fdts_sb),
       .frc_freeze(frc_freeze),
+      .frc_estimate_freeze(frc_estimate_freeze),
       .frc_ta_beat(frc_ta_beat),
       .regs_tr_ctrl(regs_tr_ctrl),
       .regs_tr_phase(regs_tr_phase),

@@ -10,6 +10,7 @@ module crb_tr (
     fdts_dec,
     fdts_sb,
     frc_freeze,
+    frc_estimate_freeze,
     frc_ta_beat,
     regs_tr_ctrl,
     regs_tr_phase,
@@ -109,6 +110,7 @@ module crb_tr (
   input wire [CRB_LANES-1:0] fdts_dec;
   input wire [CRB_SB_W-1:0] fdts_sb;
   input wire [CRB_FREEZE_W-1:0] frc_freeze;
+  input wire frc_estimate_freeze;  // timing freeze of the beat on frc_freeze for the estimate
   input wire frc_ta_beat;
   input wire [CRB_TR_CTRL_W-1:0] regs_tr_ctrl;
   input wire [CRB_PHASE_W-1:0] regs_tr_phase;
@@ -524,14 +526,16 @@ module crb_tr (
   // DRIFT ESTIMATE
   // The freeze of a beat arrives with its registered measure flag, so a
   // pair is free when neither that freeze nor the one of the clock before
-  // is set. The phase applied to a beat left the replay slew six clocks
-  // before the beat was at the front-end output.
+  // is set. A beat that only a recorded span freezes can count as free,
+  // because the fault detectors judge the replayed codes again.
+  // The phase applied to a beat left the replay slew six clocks before the
+  // beat was at the front-end output.
   wire [CRB_FREQ_W-1:0] drift_freq;
   reg tr_pair_frozen_q;
   reg [ROW_LINE*ROW_W-1:0] tr_row_line_q;
   wire [ROW_W-1:0] tr_row_first = tr_row_line_q[(ROW_LINE-1)*ROW_W+:ROW_W];
   wire [ROW_W-1:0] tr_row_second = tr_row_line_q[(ROW_LINE-2)*ROW_W+:ROW_W];
-  assign tr_pair_free = ~tr_pair_frozen_q & ~frc_freeze[CRB_FREEZE_TIMING];
+  assign tr_pair_free = ~tr_pair_frozen_q & ~frc_estimate_freeze;
   assign tr_pair_record = {tr_row_first[ROW_W-1], tr_row_first, {ROW_SHIFT{1'b0}}} +
       {tr_row_second[ROW_W-1], tr_row_second, {ROW_SHIFT{1'b0}}};
 
@@ -540,7 +544,7 @@ module crb_tr (
       tr_pair_frozen_q <= 1'b0;
       tr_row_line_q <= {(ROW_LINE * ROW_W) {1'b0}};
     end else begin
-      tr_pair_frozen_q <= frc_freeze[CRB_FREEZE_TIMING];
+      tr_pair_frozen_q <= frc_estimate_freeze;
       tr_row_line_q <= {
         tr_row_line_q[(ROW_LINE-1)*ROW_W-1:0], tr_itp_phase[CRB_PHASE_W-1:ROW_SHIFT]
       };

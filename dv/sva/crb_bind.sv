@@ -272,7 +272,7 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .tr_eos(tr_eos),
     .tr_beat_index(tr_beat_index),
     .frc_slew_beat(frc_slew_beat),
-    .frc_freeze(frc_freeze),
+    .frc_estimate_freeze(frc_estimate_freeze),
     .frc_ta_beat(frc_ta_beat),
     .regs_tr_switch(regs_tr_switch),
     .drift_pending(drift_pending),
@@ -289,17 +289,29 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .fdts_sb(fdts_sb)
 );
 
-bind crb_tr_drift crb_tr_drift_sva u_crb_tr_drift_sva (
+bind crb_rdc crb_tr_drift_sva u_crb_tr_drift_sva (
     .clk(clk),
-    .rst_n(rst_n),
-    .drift_pending(drift_pending),
-    .drift_switch_beats(drift_switch_beats),
-    .drift_long_last_q(drift_long_last_q),
-    .drift_last_q(drift_last_q),
-    .drift_measure(drift_measure),
-    .drift_phase_change(drift_phase_change),
-    .drift_clamped(drift_clamped),
-    .drift_lead(drift_lead)
+    .rst_n(rst_sync_n),
+    .drift_pending(u_tr.u_drift.drift_pending),
+    .drift_switch_beats(u_tr.u_drift.drift_switch_beats),
+    .drift_long_last_q(u_tr.u_drift.drift_long_last_q),
+    .drift_last_q(u_tr.u_drift.drift_last_q),
+    .drift_measure(u_tr.u_drift.drift_measure),
+    .drift_phase_change(u_tr.u_drift.drift_phase_change),
+    .drift_clamped(u_tr.u_drift.drift_clamped),
+    .drift_lead(u_tr.u_drift.drift_lead),
+    .sfe_sb(sfe_sb),
+    .sfe_envelope(sfe_envelope),
+    .flt_active(u_frc.u_fault.frc_flt_active),
+    .flt_span(u_frc.u_fault.frc_flt_span),
+    .regs_flt_mask(regs_flt_mask),
+    .regs_flt_holdoff(regs_flt_holdoff),
+    .drop_threshold(regs_flt_drop[CRB_FE_ENV_W-1:0]),
+    .regs_span_freeze(regs_alt_span[CRB_ALT_SPAN_FREEZE_LSB+:CRB_FREEZE_W]),
+    .frc_freeze(frc_freeze),
+    .frc_estimate_freeze(frc_estimate_freeze),
+    .pair_measured(u_tr.tr_meas_pair_s1),
+    .pair_free(u_tr.tr_pair_free)
 );
 
 // MAIN DETECTOR

@@ -28,7 +28,7 @@ module crb_tr_sva (
     tr_eos,
     tr_beat_index,
     frc_slew_beat,
-    frc_freeze,
+    frc_estimate_freeze,
     frc_ta_beat,
     regs_tr_switch,
     drift_pending,
@@ -80,7 +80,7 @@ module crb_tr_sva (
   input logic tr_eos;
   input logic [CRB_BEAT_IDX_W-1:0] tr_beat_index;
   input logic [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
-  input logic [CRB_FREEZE_W-1:0] frc_freeze;
+  input logic frc_estimate_freeze;
   input logic frc_ta_beat;
   input logic [CRB_TR_SWITCH_W-1:0] regs_tr_switch;
   input logic drift_pending;
@@ -206,7 +206,8 @@ module crb_tr_sva (
 
   // PAIR SCHEDULE OF THE ESTIMATE
   // The checker keeps its own schedule. Every pair of adjacent beats from
-  // b + 1 on is measured, and a pair is free when neither beat is frozen.
+  // b + 1 on is measured, and a pair is free when neither beat is frozen
+  // for the estimate (frc_estimate_freeze, checked in crb_tr_drift_sva).
   // The first free pair makes the zero-phase-start move. The estimate is
   // made on the first free pair whose partner 16 pairs before is free or,
   // once no 16-beat estimate can land by beat TR_SWITCH / 8, whose partner
@@ -234,8 +235,7 @@ module crb_tr_sva (
   assign switch_beats = int'(regs_tr_switch) / 8;
   wire model_pair = tr_beat && !tr_sos && !tr_eos && model_active && !model_done &&
       int'(tr_beat_index) >= int'(frc_slew_beat) + 2;
-  wire model_pair_free = model_beat_q && !model_done && !frc_freeze[CRB_FREEZE_TIMING] &&
-      !model_freeze_q;
+  wire model_pair_free = model_beat_q && !model_done && !frc_estimate_freeze && !model_freeze_q;
   wire model_none_yet = !model_have_free && !model_pair_free;
   wire model_complete = model_pair_free && (model_history_q[2*GRID-1] || (!model_long &&
       model_history_q[GRID-1] && ((model_history_q[GRID+1] && model_history_q[1]) ||
@@ -269,7 +269,7 @@ module crb_tr_sva (
       model_freeze_q <= 1'b0;
       model_index_q  <= 0;
     end else begin
-      model_freeze_q <= frc_freeze[CRB_FREEZE_TIMING];
+      model_freeze_q <= frc_estimate_freeze;
       model_beat_q <= model_pair;
       model_index_q <= int'(tr_beat_index);
       model_first_q <= {model_first_q[1:0], model_pair_free && !model_have_free && !tr_sos};
