@@ -852,8 +852,18 @@ change it while the pass is in flight (see Commit). A pass estimates
 only when 8 x (*b* + 11) <= ``TR_SWITCH``, and a pass that does not
 estimate runs as a pass with a seed of 0.
 
-A pair is free when the timing is frozen on neither of its beats (see
-Coasting). The rules are as follows.
+A pair is free when the faults of the pass freeze timing on neither of
+its beats. That freeze is the one that the fault detectors and
+``FLT_HOLDOFF`` give without the recorded spans (see Response), because
+the detectors judge the replayed codes as they judge a live sector. A beat
+that only a recorded span freezes (see Spans in a replay pass), such as a
+beat of the lead or of a merged gap, therefore counts as free, although
+its detector error is still discarded. The exception is a span beat whose
+envelope measure is below the dropout threshold (``FLT_DROP`` [9:0]) while
+``ALT_SPAN`` freezes timing. A dropout is raised only on the last of its
+*T* low beats and its recorded span starts *T* - 1 beats earlier, so those
+beats carry no preamble before any fault of the pass is active on them.
+The rules are as follows.
 
 - The first free pair makes the zero-phase-start move, whether or not
   ``ZPS_EN`` is set, and no frozen pair makes a move. Its samples need
@@ -871,8 +881,11 @@ Coasting). The rules are as follows.
 - The last pair measured is *B* - 1. The estimate ends without a value
   there, or earlier at the first pair *e* with no free pair so far and
   *e* + 8 >= *B* - 1. *F* then stays at 0, no second move is made, and
-  *S* is clock *c0* + *e* + 5 for the pair *e* at which it ends, so the
-  loop pulls in the offset alone.
+  *S* is clock *c0* + *e* + 5 for the pair *e* at which it ends. Only
+  faults that the pass's own detectors find on the preamble, and the low
+  beats of a dropout inside a span, can end an estimate this way, never a
+  recorded span alone. The loop must then pull in the whole offset from
+  *F* = 0 in the few beats up to ``TR_SWITCH`` and in tracking.
 
 A retimed beat is interpolated at the value that ``tr_itp_phase`` had six
 clocks before the beat is at the front-end output. For each pair let
@@ -929,10 +942,10 @@ a replacement for 16 beats. Apart from the noise, a drift carries a gain
 error that depends on the captured phase and grows with the offset. At one
 sample per symbol the third harmonic of the preamble aliases onto the
 preamble frequency, so the measured phase departs from the sampling phase
-by a term that repeats every UI. A freeze that covers every partner leaves
-*F* at 0, and a pass whose second move lands after beat *B* starts tracking
-from the phase that the first move left, drifting at the whole offset until
-then.
+by a term that repeats every UI. Faults of the pass that freeze every
+partner leave *F* at 0, and a pass whose second move lands after beat *B*
+starts tracking from the phase that the first move left, drifting at the
+whole offset until then.
 
 Seed offer
 ~~~~~~~~~~

@@ -65,10 +65,10 @@ TOP_SEED := 20261220
 # 255, on beats that the first move has not reached yet.
 # retimed_noseed_freeze (replay_phase apb erased): no pass delivers a wrong bit
 # unerased, and four of the five lock (worst 0.059 UI). In the +500 ppm
-# pass the freeze covers every pair from b + 14 to b + 29, so no pair has a
-# free partner 16 or 8 pairs before it by TR_SWITCH and the estimate ends
-# without a value. The loop pulls in the offset from F = 0, swings to
-# 0.203 UI at symbol 655 and posts a late loss of lock (SECT_STATUS
+# pass the recorded span over the dropout freezes the pairs of its low
+# beats, so the estimate completes only at pair b + 29 (partner b + 13,
+# over 16 beats), whose second move lands after TR_SWITCH. The pass swings
+# to 0.112 UI at symbol 455 and posts a late loss of lock (SECT_STATUS
 # 0x2c7103 where 0x247103 is due, and LOCK_LOST), whose erasures reach back
 # over 395 right bits, which fails its status and erasure checks.
 # retimed_noseed_sweep (replay_phase apb erased): the checks of retimed_noseed_ppm on
@@ -79,9 +79,9 @@ TOP_SEED := 20261220
 # retimed_spare_fallback (replay_phase): the pair 16 after the first is
 # frozen in all six passes, so the estimate completes on a later pair.
 # Every pass delivers every byte with no preamble decision error from
-# TR_SWITCH on, and four lock (worst 0.087 UI). The two -200 ppm passes
-# miss the phase half of the rule with 0.133 UI at symbol 759 and 0.100 UI
-# at symbol 647.
+# TR_SWITCH on, and five lock (worst 0.087 UI). The -200 ppm pass frozen by
+# its own fault misses the phase half of the rule with 0.100 UI at symbol
+# 647.
 # retimed_frozen_pairs (apb bytes replay_phase unerased): lane 3 is
 # clipped at the rail of its own sign on every eighth beat from beat 17,
 # which freezes timing on one pair in four. Seven of the eight passes at

@@ -172,8 +172,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | The same checks on 24 more passes, 1,024-byte sectors at +-500 and +-1,000 ppm with seeds of their own | as above | 20 of 24 locked, 4 stray up to 0.114 UI, one of them with loss of lock (1,251 right bits erased), a listed known failure | `make test-top-retimed_noseed_sweep` |
 | The same with `ZPS_EN` = 0, at -1,000 and +1,000 ppm (6 passes) | as above | 6 of 6 locked by both halves (worst excursion 0.099 UI), no preamble decision error, every byte | `make test-top-retimed_noseed_zps_off` |
 | Retimed passes without a seed on the shortest preambles that let them estimate over 8 beats (6 passes) and over 16 beats (6 passes, 376 and 400 symbols), and two passes on a 256-symbol preamble | every byte, lock | the twelve short passes deliver every byte and lock. On the 256-symbol preamble both passes deliver every bit, the 0 ppm pass locks and the +1,000 ppm pass misses the phase half of the rule (0.260 UI at symbol 255), a listed known failure | `make test-top-retimed_noseed_short_preamble` |
-| Retimed passes without a seed with a timing freeze on measured pairs (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 4 of 5 locked. The +500 ppm pass whose freeze covers every possible partner makes no estimate, strays 0.203 UI and posts a late loss of lock that erases 395 right bits, a listed known failure | `make test-top-retimed_noseed_freeze` |
-| Retimed passes without a seed whose pair 16 after the first is frozen (6 passes at 0, +200 and -200 ppm, frozen by the span and by the pass's own fault) | every byte, lock | every byte and no preamble decision error from `TR_SWITCH` on, 4 of 6 locked. The two -200 ppm passes miss the phase half (0.133 and 0.100 UI), a listed known failure | `make test-top-retimed_spare_fallback` |
+| Retimed passes without a seed with a timing freeze on measured pairs (5 passes at 0 and +500 ppm) | every byte, lock | no unerased wrong bit, 4 of 5 locked. In the +500 ppm pass the span over the dropout lets the estimate complete only at pair *b* + 29, so the second move lands after `TR_SWITCH`. That pass strays 0.112 UI and posts a late loss of lock that erases 395 right bits, a listed known failure | `make test-top-retimed_noseed_freeze` |
+| Retimed passes without a seed whose pair 16 after the first is frozen (6 passes at 0, +200 and -200 ppm, frozen by the span and by the pass's own fault) | every byte, lock | every byte and no preamble decision error from `TR_SWITCH` on, 5 of 6 locked. The -200 ppm pass frozen by its own fault misses the phase half (0.100 UI), a listed known failure | `make test-top-retimed_spare_fallback` |
 | Retimed passes without a seed that end before, between or inside their pairs, and one cut by a live gate between them | lock state as specified, rerun locks | as specified, the complete pass and the rerun locked (worst 0.019 UI) | `make test-top-retimed_noseed_ends_early` |
 | Retimed passes of seeded captures at +-1,000 ppm (3 passes) | lock from symbol `TR_SWITCH` on | every byte delivered, but 0 of 3 locked by the phase half (up to 0.153 UI), a listed known failure | `make test-top-retimed_seed_kept` |
 | Retimed passes without a seed of captures at +1,000 and -1,000 ppm, each followed at the minimum gap by the next sector, judged against that sector's decisions | lock from symbol `TR_SWITCH` on, every byte | every byte, the +1,000 ppm pass locked (worst 0.069 UI), the -1,000 ppm pass 0.129 UI from its settled phase at symbol 559, a listed known failure | `make test-top-retimed_noseed_next` |
@@ -451,11 +451,21 @@ Features and targets that are not met:
   one, and 6 of the 32 passes of `retimed_short_estimate` miss (0.100 to
   0.227 UI) with every byte right. A least-squares fit over every pair
   measured by then is no less noisy for 8 beats and only slightly less
-  for 16. A freeze that covers every possible partner leaves the estimate
-  without a value and *F* at 0, and the +500 ppm pass of
-  `retimed_noseed_freeze` then strays 0.203 UI and posts a late loss of
-  lock that erases 395 right bits. `retimed_spare_estimate` (1 of 16
-  passes, 0.102 UI), `retimed_spare_fallback` (2 of 6, up to 0.133 UI) and
+  for 16. A beat that only a recorded span freezes counts as free unless
+  its envelope is below the dropout threshold. A span over a dropout
+  therefore still freezes the pairs of its low beats, and in the +500 ppm
+  pass of `retimed_noseed_freeze` the estimate completes only at pair
+  *b* + 29, whose second move lands after `TR_SWITCH`. That pass strays 0.112 UI and posts a late loss of lock
+  that erases 395 right bits. Faults of the pass itself on every pair
+  still leave *F* at 0. In a scratch probe with a full-scale sample on
+  every preamble beat from 17 to 47 (8 passes at -300 and +300 ppm, not a
+  make target) no pass locked, two missed the sync mark and four posted
+  loss of lock. Two kinds of span beat count as free although their
+  samples can be disturbed: the beat ahead of an asperity's raise, where
+  the recorded span starts one beat early, and the lead beats, whose
+  interpolator taps reach into the defect. No test measures their effect
+  on the estimate. `retimed_spare_estimate` (1 of 16
+  passes, 0.102 UI), `retimed_spare_fallback` (1 of 6, 0.100 UI) and
   `retimed_half_frozen_pair` (2 of 8, 0.123 and 0.129 UI) miss the phase
   half too. The earlier grid of candidate pairs also estimated from two
   pairs 16 beats apart, with the same noise. In `retimed_spare_estimate`
