@@ -487,8 +487,8 @@ module crb_frc_fault (
   // The timing freeze that the detectors of this sector cause on their own,
   // with the same holdoff, as if no recorded span were applied, because they
   // judge the replayed codes again. A span beat whose envelope is already
-  // low stays frozen too: the dropout detector raises its fault only after
-  // its run of low beats, which the recorded span has moved back over.
+  // low stays frozen too, because the dropout fault is raised only after
+  // its run of low beats and the recorded span starts at the first of them.
   reg frc_own_hold_q;
   reg [CRB_FLT_HOLDOFF_W-1:0] frc_own_left_q;
   reg frc_own_cause;
@@ -505,7 +505,8 @@ module crb_frc_fault (
   wire frc_own_hold_base = ~frc_flt_sos & frc_own_hold_q;
   wire [CRB_FLT_HOLDOFF_W-1:0] frc_own_left_base = frc_flt_sos ? {CRB_FLT_HOLDOFF_W{1'b0}} : frc_own_left_q;
   wire frc_own_hold_on = frc_own_left_base != {CRB_FLT_HOLDOFF_W{1'b0}};
-  wire frc_own_beat = frc_own_any ? (frc_own_hold_base | frc_own_cause) : (frc_own_hold_on & frc_own_hold_base);
+  wire frc_own_beat = frc_own_any ? (frc_own_hold_base | frc_own_cause) :
+      (frc_own_hold_on & frc_own_hold_base);
   wire [CRB_FLT_HOLDOFF_W-1:0] frc_own_left = frc_own_any ? frc_cfg_holdoff_q :
       frc_own_hold_on ? frc_own_left_base - HOLD_ONE : {CRB_FLT_HOLDOFF_W{1'b0}};
   wire frc_own_span_low = frc_flt_span & frc_cfg_alt_span_q[SPAN_FREEZE_LSB+CRB_FREEZE_TIMING] & frc_drop_low;
