@@ -376,9 +376,14 @@ frequency at the captured seed, and the live phase word holds. Zero-phase
 start measures beats *b* + 1 and *b* + 2, where *b* is the recorded slew
 beat, because the captured samples already carry the live move. A pass
 without a seed starts from frequency 0 and, in ``crb_tr_drift``, measures
-every pair of adjacent beats from *b* + 1 on. The first unfrozen pair makes
+every pair of adjacent beats from *b* + 1 on. A pair is free when the
+pass's own fault detectors freeze timing on neither beat. A beat that only
+a recorded span freezes carries the same codes that the detectors judge
+again, so it counts as free unless its envelope is below the dropout
+threshold. ``crb_frc`` sends this freeze as ``frc_estimate_freeze`` beside
+``frc_freeze``. The first free pair makes
 the zero-phase-start move whatever ``ZPS_EN`` says, and the frequency comes
-from the first unfrozen pair whose partner 16 pairs before is unfrozen too,
+from the first free pair whose partner 16 pairs before is free too,
 kept in a 16-entry history. The pass takes 8 beats only when no 16-beat
 estimate can move the phase before ``TR_SWITCH``, and then adds the
 drifts of two pairs to halve the noise. A frozen pair never moves

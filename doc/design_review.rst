@@ -1196,3 +1196,25 @@ listed known failures.
        ``a_acs_reset_value`` and ``a_acs_hold`` in the engine checker, and
        ``make test-vit``, ``make test-vit-ber`` and ``make test-top`` for
        the unchanged decisions.
+   * - 77
+     - A retimed pass without a seed lost its sector when saturation runs
+       on the preamble merged into one recorded span. With
+       ``FLT_SPAN_MERGE`` at reset, lane 3 clipped on beats 17, 25, 33 and
+       41 records one span over beats 17 to 42, and with its lead the pass
+       froze timing on beats 15 to 42. No pair was free, the estimate ended
+       without a value, and tracking started from the captured phase with
+       *F* at 0, which at 300 ppm missed the sync mark.
+     - High (sector lost on a legal setting)
+     - The estimate takes its pair freeze from ``frc_estimate_freeze``, the
+       timing freeze that the pass's own fault detectors cause with their
+       masks and holdoff, with the span left out. The detectors judge the
+       replayed codes again, so only the clipped beats freeze pairs. A span
+       beat whose envelope is below the dropout threshold stays frozen,
+       because a dropout is raised only on the last of its low beats while
+       the span reaches back to the first. The loops and erasures still
+       follow ``frc_freeze`` and the span.
+     - ``make test-top`` (``retimed_span_preamble``, listed for the phase
+       half of the lock rule on one pass of 16, ``retimed_frozen_preamble``,
+       ``retimed_noseed_freeze`` and ``retimed_spare_fallback`` for the
+       dropout spans), ``a_estimate_freeze``, ``a_estimate_within_freeze``
+       and ``a_pair_free`` in ``crb_tr_drift_sva``.

@@ -1263,6 +1263,16 @@ their figures in the README (Measured results and Known issues).
        judges or that carries the mark or data is clipped. Eight passes
        each at -300 and +300 ppm with start phases within 0.4 UI either
        way.
+   * - ``retimed_span_preamble``
+     - The clipping of ``retimed_frozen_preamble`` with ``ALT_SPAN`` and
+       ``FLT_SPAN_MERGE`` at their reset values. The capture records one
+       saturation span, beats 17 to 42, which the fault model confirms, and
+       with its lead the pass freezes timing from beat 15 to 42. Only the
+       clipped beats freeze the estimate, so the 16-beat estimate still
+       lands before ``TR_SWITCH``. Every byte must be right, no data bit may
+       be erased, and the status must carry the saturation kind and
+       ``FAULT``. Eight passes each at -300 and +300 ppm
+       (``dv/tb/gen_trspan.py``).
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a
@@ -2161,6 +2171,13 @@ the two moves, ``a_retimed_first_move`` asserts that with ``ZPS_EN`` set
 the first pair moves the replay phase at once, ``a_drift_quit_still``
 asserts that an estimate that ends without a value makes no move,
 ``a_drift_freeze_drops`` asserts that a frozen pair never moves the phase,
+``a_estimate_freeze`` rebuilds the estimate's freeze from the detectors,
+masks and holdoff with the span left out and asserts ``frc_estimate_freeze``
+against it, ``a_estimate_within_freeze`` asserts that it never freezes a
+beat that ``frc_freeze`` leaves free, ``a_pair_free`` asserts the free flag
+of each pair from it, and ``c_pair_span_only`` covers a free pair inside a
+span. The estimate checker is bound at ``crb_rdc`` so that it sees the
+fault unit and timing recovery together,
 and ``a_drift_freq`` and ``a_drift_lead`` recompute *F* and the lead.
 ``a_drift_no_window`` asserts that the detector windows stay shut while
 the estimate is pending, which matters because the pair stream holds the
