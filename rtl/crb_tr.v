@@ -449,8 +449,8 @@ module crb_tr (
   // The timing freeze and the asperity flag of a beat arrive one clock after
   // the beat leaves the front end and are delayed in one line to the clock
   // in which that beat's error is formed. The asperity flag disarms the
-  // loss-of-lock rules at that error, and the acquisition limit is counted
-  // again from the last such beat.
+  // threshold rule at that error and keeps it from the swing rule, and the
+  // acquisition limit is counted again from the last such beat.
   localparam FLAG_FREEZE = 0;
   localparam FLAG_TA = 1;
   localparam FLAG_W = 2;

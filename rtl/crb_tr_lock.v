@@ -93,8 +93,8 @@ module crb_tr_lock (
   // restarts the count but leaves an armed threshold armed, so a slip inside
   // the coast is still declared once the loop comes out. An asperity beat
   // disarms it, because the baseline error of the tail raises the average
-  // with the phase still right. A sector that never locks, or does not lock
-  // again after an asperity, is caught by the acquisition limit.
+  // with the phase still right. The swing rule below stays armed and covers
+  // a slip in the tail.
   localparam ARM_COUNT_W = CRB_TR_LOCK_COUNT_W + 1;
   localparam ARM_COUNT_MAX = (1 << ARM_COUNT_W) - 1;
 
@@ -131,22 +131,29 @@ module crb_tr_lock (
   // Near a half-UI offset M stays low while the decisions are wrong, and the
   // swing of the decision error shows it at once. The level average L holds
   // while the rule is armed, so a gain loss that drives the ideal samples to
-  // zero does not shrink the reference. Flagged beats are not judged, and the
-  // run of 16 lets a fault that is flagged a few beats late clear it first.
-  // A threshold of 0xFFFF, which M can never pass, turns this rule off too.
+  // zero does not shrink the reference. Flagged and asperity beats are not
+  // judged and restart the counts, but leave the rule armed. The run of 16
+  // lets a fault that is flagged a few beats late clear it first. After an
+  // asperity the tail can still upset the decisions for up to about 40
+  // errors with the phase right, so the run is 44 until the arming count
+  // is met again. A threshold of 0xFFFF, which M can never pass, turns this
+  // rule off too.
   localparam SWING_FRAC = 2;
   localparam SWING_AVG_W = CRB_TR_SUM_W + SWING_FRAC + 1;
   localparam LEVEL_AVG_W = CRB_TR_SUM_W + AVG_FRAC + 1;
   localparam CMP_W = LEVEL_AVG_W + 4;
-  localparam RUN_W = 5;
+  localparam RUN_W = 6;
   localparam [RUN_W-1:0] RUN_MIN = 16;
+  localparam [RUN_W-1:0] TAIL_RUN_MIN = 44;
 
   reg [SWING_AVG_W-1:0] swing_avg_q;
   reg [LEVEL_AVG_W-1:0] level_avg_q;
   reg [ARM_COUNT_W-1:0] swing_count_q;
   reg swing_armed_q;
   reg [RUN_W-1:0] swing_run_q;
-  wire swing_judged = lock_sample & lock_tracking & ~lock_flagged;
+  reg swing_tail_q;
+  wire swing_skipped = lock_sample & lock_tracking & (lock_flagged | lock_disarm);
+  wire swing_judged = lock_sample & lock_tracking & ~lock_flagged & ~lock_disarm;
 
   wire [SWING_AVG_W-1:0] swing_ext = {1'b0, lock_swing, {SWING_FRAC{1'b0}}};
   wire [SWING_AVG_W-1:0] swing_diff = swing_ext - swing_avg_q;
@@ -169,8 +176,10 @@ module crb_tr_lock (
   wire swing_low = swing_16 <= level_1;
   wire [ARM_COUNT_W-1:0] swing_count_next = !swing_low ? {ARM_COUNT_W{1'b0}} :
       (swing_count_q == ARM_COUNT_MAX[ARM_COUNT_W-1:0]) ? swing_count_q : swing_count_q + 1'b1;
+  wire swing_requalified = swing_low && (swing_count_next >= lol_count_min);
+  wire [RUN_W-1:0] swing_run_goal = swing_tail_q ? TAIL_RUN_MIN : RUN_MIN;
   wire [RUN_W-1:0] swing_run_next = !swing_high ? {RUN_W{1'b0}} :
-      (swing_run_q == RUN_MIN) ? swing_run_q : swing_run_q + 1'b1;
+      (swing_run_q >= swing_run_goal) ? swing_run_goal : swing_run_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,26 +199,39 @@ module crb_tr_lock (
       swing_count_q <= {ARM_COUNT_W{1'b0}};
       swing_armed_q <= 1'b0;
       swing_run_q   <= {RUN_W{1'b0}};
-    end else if (lock_start || lock_disarm) begin
+    end else if (lock_start) begin
       swing_count_q <= {ARM_COUNT_W{1'b0}};
       swing_armed_q <= 1'b0;
       swing_run_q   <= {RUN_W{1'b0}};
-    end else if (lock_coast || (lock_sample && lock_tracking && lock_flagged)) begin
+    end else if (lock_coast || swing_skipped) begin
       swing_count_q <= {ARM_COUNT_W{1'b0}};
       swing_run_q   <= {RUN_W{1'b0}};
     end else if (swing_judged) begin
       swing_count_q <= swing_count_next;
       swing_run_q   <= swing_armed_q ? swing_run_next : {RUN_W{1'b0}};
-      if (swing_low && swing_count_next >= lol_count_min) begin
+      if (swing_requalified) begin
         swing_armed_q <= 1'b1;
       end
     end
   end
 
+  // ASPERITY TAIL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swing_tail_q <= 1'b0;
+    end else if (lock_start) begin
+      swing_tail_q <= 1'b0;
+    end else if (lock_disarm) begin
+      swing_tail_q <= 1'b1;
+    end else if (swing_judged && swing_requalified) begin
+      swing_tail_q <= 1'b0;
+    end
+  end
+
   wire lol_error = lock_sample & lock_tracking & lol_armed_q & ~lock_disarm &
       (lock_mean > lock_lol_threshold);
-  wire lol_swing = swing_judged & swing_armed_q & ~lock_disarm & ~(&lock_lol_threshold) &
-      (swing_run_next == RUN_MIN);
+  wire lol_swing = swing_judged & swing_armed_q & ~(&lock_lol_threshold) &
+      (swing_run_next == swing_run_goal);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin

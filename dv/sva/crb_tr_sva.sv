@@ -443,10 +443,14 @@ module crb_tr_sva (
   // Both are rebuilt from the tentative detector's output and delayed with
   // the beat's fault flag to the clock of its tracking error. The swing
   // average S takes 2 fraction bits, the level average L 4, and L holds
-  // while the rule is armed. A flagged error is not judged and restarts the
-  // counts like a coast.
+  // while the rule is armed. The error of a flagged beat or of a beat with
+  // the asperity fault active is not judged and restarts the counts like a
+  // coast. Neither disarms the rule. From an asperity beat until 2 x
+  // TR_LOCK[23:16] judged errors in a row have left 4 S <= L again, the run
+  // must be 44 errors long instead of 16.
   localparam int SUM_DELAY = 3;
   localparam int SWING_RUN = 16;
+  localparam int TAIL_RUN = 44;
 
   logic signed [CRB_EQ_W-1:0] last_y_q;
   logic signed [CRB_EQ_W-1:0] last_d_q;
@@ -496,12 +500,15 @@ module crb_tr_sva (
   end
 
   wire swing_flagged = flag_line_q[SUM_DELAY-1];
-  wire swing_judged = lol_tracking && !swing_flagged;
+  wire swing_skipped = lol_tracking && (swing_flagged || ta_error);
+  wire swing_judged = lol_tracking && !swing_skipped;
   int swing_avg_q;
   int level_avg_q;
   int swing_count_q;
   int swing_run_q;
   logic swing_armed_q;
+  logic swing_tail_q;
+  int swing_goal;
   int swing_avg_next;
   int level_used;
   int swing_run_next;
@@ -514,7 +521,8 @@ module crb_tr_sva (
         level_avg_q + ((level_line_q[SUM_DELAY-1] * 16 - level_avg_q) >>> 4);
     swing_high = 64 * swing_avg_next > 9 * level_used;
     swing_low = 16 * swing_avg_next <= level_used;
-    swing_run_next = !swing_high ? 0 : (swing_run_q >= SWING_RUN) ? SWING_RUN : swing_run_q + 1;
+    swing_goal = swing_tail_q ? TAIL_RUN : SWING_RUN;
+    swing_run_next = !swing_high ? 0 : (swing_run_q >= swing_goal) ? swing_goal : swing_run_q + 1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -524,7 +532,9 @@ module crb_tr_sva (
       swing_count_q <= 0;
       swing_run_q <= 0;
       swing_armed_q <= 1'b0;
+      swing_tail_q <= 1'b0;
     end else if (lock_restart) begin
+      swing_tail_q <= 1'b0;
       swing_avg_q <= 0;
       level_avg_q <= 0;
       swing_count_q <= 0;
@@ -535,11 +545,7 @@ module crb_tr_sva (
         swing_avg_q <= swing_avg_next;
         level_avg_q <= level_used;
       end
-      if (ta_error) begin
-        swing_count_q <= 0;
-        swing_run_q <= 0;
-        swing_armed_q <= 1'b0;
-      end else if (tr_coast || (lol_tracking && swing_flagged)) begin
+      if (tr_coast || swing_skipped) begin
         swing_count_q <= 0;
         swing_run_q <= 0;
       end else if (swing_judged) begin
@@ -547,11 +553,13 @@ module crb_tr_sva (
         swing_run_q <= swing_armed_q ? swing_run_next : 0;
         if (swing_low && swing_count_q + 1 >= int'(lol_run_min)) swing_armed_q <= 1'b1;
       end
+      if (ta_error) swing_tail_q <= 1'b1;
+      else if (swing_judged && swing_low && swing_count_q + 1 >= int'(lol_run_min)) swing_tail_q <= 1'b0;
     end
   end
 
   // FLT_LOL[15:0] = 0xFFFF turns the swing rule off with the threshold rule.
-  wire lol_by_swing = swing_armed_q && !ta_error && swing_judged && swing_run_next >= SWING_RUN &&
+  wire lol_by_swing = swing_armed_q && swing_judged && swing_run_next >= swing_goal &&
       tr_lol_threshold != '1;
 
   a_lol_threshold :
@@ -614,6 +622,10 @@ module crb_tr_sva (
 
   c_lol_disarm :
   cover property (@(posedge clk) disable iff (!rst_n) lol_armed_q && ta_error && !lock_restart);
+
+  c_lol_swing_tail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !lock_restart && lol_by_swing && swing_tail_q && !tr_lol);
 
   c_itp_move :
   cover property (@(posedge clk) disable iff (!rst_n) tr_itp_phase != $past(tr_itp_phase));
