@@ -722,8 +722,9 @@ tracking detector, they are
 - the swing ``s = sum_{k=0..7} min(255, |v(k) - v(k-1)|)``,
 - the level ``l = sum_{k=0..7} |d(k)|``.
 
-A tracking error is judged by the swing rule when it is used and its beat is
-not flagged for erasure (see Response). Every judged error updates the swing
+A tracking error is judged by the swing rule when it is used, its beat is
+not flagged for erasure (see Response) and the asperity fault is not active
+on its beat. Every judged error updates the swing
 average *S*, kept with two fraction bits as ``S = S + ((s - S) >> 2)``, and,
 while the swing rule is not armed, the level average *L*, kept with four
 fraction bits as ``L = L + ((l - L) >> 4)``. *L* holds while the rule is
@@ -735,8 +736,9 @@ values with the fraction bits.
   leaves *M* above it.
 - Loss of lock is declared by the first of three rules. The threshold rule
   declares when a tracking error leaves *M* above ``FLT_LOL[15:0]``. The
-  swing rule declares when 16 consecutive judged errors after it is armed
-  leave 16 *S* above 9 *L*. The acquisition limit declares when the beat with index
+  swing rule declares when *R* consecutive judged errors after it is armed
+  leave 16 *S* above 9 *L*, where the run *R* is 16, or 44 after an
+  asperity (below). The acquisition limit declares when the beat with index
   ``FLT_LOL[31:16]`` is at the front-end output and ``tr_lock`` is low.
 - The threshold rule is armed only once 2 x ``TR_LOCK[23:16]`` consecutive
   tracking errors have left *M* at or below ``TR_LOCK[15:0] >> 1``, so
@@ -746,7 +748,8 @@ values with the fraction bits.
   consecutive judged errors have left 4 *S* at or below *L*. A loop that
   never gets that low is judged by the acquisition limit alone.
 - A timing freeze restarts the counts of both rules, and so does the
-  tracking error of a flagged beat for the swing rule. A rule that is armed
+  tracking error of a flagged beat, or of a beat on which the asperity
+  fault is active, for the swing rule. A rule that is armed
   stays armed through any freeze, so a loop that comes out of a coast off
   its phase is declared as soon as the rule sees it. Once declared, loss of
   lock holds until the next sector starts. A sector shorter than
@@ -754,13 +757,14 @@ values with the fraction bits.
 - ``FLT_LOL[15:0]`` = 0xFFFF, which *M* can never pass, turns the swing
   rule off as well, so ``FLT_LOL`` = 0xFFFFFFFF keeps loss of lock out of
   reach.
-- After a thermal asperity the loop is judged again as after the sector
-  start. The tracking error of a beat on which the asperity fault is
-  active disarms the threshold and swing rules and is not judged by them,
-  and each is armed again by its own count. The acquisition limit is
-  applied once more when the beat ``FLT_LOL[31:16]`` beats after the last
-  such beat of the sector is at the front-end output, so a loop that has
-  not locked again by then is declared.
+- The tracking error of a beat on which the asperity fault is active
+  disarms the threshold rule, which is armed again by its own count. The
+  swing rule stays armed and does not judge that error. From that error
+  until 2 x ``TR_LOCK[23:16]`` consecutive judged errors have left 4 *S*
+  at or below *L* again, *R* is 44. The acquisition limit is applied once
+  more when the beat ``FLT_LOL[31:16]`` beats after the last such beat of
+  the sector is at the front-end output, so a loop that has not locked
+  again by then is declared.
 - ``tr_lock`` and the loss of lock are cleared in clock *c0* + 1 of every
   sector and describe that sector until clock *c0* + 1 of the next one.
   Both stay low while ``LOOP_EN`` is 0.
@@ -784,7 +788,9 @@ that is flagged some beats after its start (an overdrive before the
 saturation count is reached) clear the run before it declares. A tracking
 error is formed 13 clocks after its beat and the run takes 16 more errors,
 so a step that puts the phase near half a UI is declared some 30 beats
-after it, within the 65 beats that a declaration erases (see Response). A
+after it, within the 65 beats that a declaration erases (see Response).
+After an asperity the run of 44 puts the declaration about 60 beats after
+the step, which is still within that reach. A
 step of a whole symbol leaves the sampling phase and the decisions right,
 one symbol early or late, and is not seen by any rule. Because the rules
 stay armed through a freeze, ``FLT_LOL[15:0]`` must also clear the rise of
@@ -795,9 +801,12 @@ still offsets the samples after the fault clears (by about 12 codes at the
 reset ``FLT_TA`` clear threshold). The decision errors of that offset raise
 *M* above ``FLT_LOL[15:0]`` for tens of beats while the sampling phase
 stays right, and a declaration would erase the rest of the sector and
-freeze its adaptive loops. The cost is that a slip inside an asperity, or
-in the beats after it before the rules are armed again, is declared only
-by the acquisition limit, ``FLT_LOL[31:16]`` beats after the asperity.
+freeze its adaptive loops, so the threshold rule is disarmed. The
+difference of adjacent decision errors drops the offset itself, but while
+the tail is still large the tentative decisions can be wrong for a few
+tens of errors in a row with the phase right. The longer run keeps the
+swing rule from declaring on that, and it ends once the swing has settled
+at the arming level again.
 
 Replay passes
 ~~~~~~~~~~~~~

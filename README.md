@@ -533,17 +533,32 @@ Open points and weaknesses:
   not been tried. A gain
   disturbance that is not flagged within about 16 beats and drives the
   swing above 9/16 *L* for 16 errors is declared as loss of lock.
+- After an asperity the swing rule needs a run of 44 errors until it
+  requalifies at 4 *S* <= *L*. In the probe traces the longest run above
+  9/16 *L* after the asperity fault was 22 errors in
+  `asperity_lol_recovery`, 42 in `asperity_lol_recovery_blw_off` and 24 in
+  40 scratch sectors under the conditions of the recovery target (40 to 64
+  codes, 300 to 500 symbols, up to 200 ppm either way, not a make target).
+  The margin to the baseline-off test is therefore only 2 errors, and a
+  longer or slower tail than those tried can still be declared as loss of
+  lock. The longer run also moves a declaration after a step in the tail
+  to about 60 beats, close to the reach of 65.
 - Both rules arm only after twice the lock count of tracking errors
   (the threshold rule at half the lock threshold, the swing rule at 4 *S*
   <= *L*), and they stay armed through a timing freeze, so the resettling
   after a harmless coast must stay below both thresholds. The tracking
-  error of a beat with the asperity fault active disarms both, and the
-  acquisition limit applies again `FLT_LOL[31:16]` beats after the last
-  asperity beat, so a slip inside or just after an asperity is declared
-  only at that limit. In scratch runs of the threshold rule alone (not a
-  make target) a 0.5 UI slip there left 238 to 777 wrong bits unerased per
-  sector, it was not repeated with the swing rule, and no test of the suite
-  covers it. A replay pass whose own asperity detector is out of reach
+  error of a beat with the asperity fault active disarms the threshold
+  rule only, and the acquisition limit applies again `FLT_LOL[31:16]`
+  beats after the last asperity beat. In 24 scratch sectors (not a make
+  target) with steps of 0.35 and 0.5 UI either way 450 to 850 symbols
+  after the start of a 40-code asperity decaying over 300 symbols, baseline
+  loop on, every step was declared by the swing rule, and 23 delivered no
+  wrong bit unerased. In the other (+0.35 UI, 716 symbols after the
+  asperity's start) the swing stayed above 9/16 *L* for 39 errors, fell
+  below it for 2 and rose again, so the declaration came late and 67 wrong
+  bits reached the decoder unerased. A shorter tail run would declare on
+  the tail of `asperity_lol_recovery_blw_off`, so this rule cannot meet
+  both. A replay pass whose own asperity detector is out of reach
   (`ALT_FLT_TA`) gets no disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
   its asperity tail, because the swing drops the shared offset. A quick
