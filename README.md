@@ -549,16 +549,15 @@ Open points and weaknesses:
   after a harmless coast must stay below both thresholds. The tracking
   error of a beat with the asperity fault active disarms the threshold
   rule only, and the acquisition limit applies again `FLT_LOL[31:16]`
-  beats after the last asperity beat. In 24 scratch sectors (not a make
+  beats after the last asperity beat. In 72 scratch sectors (not a make
   target) with steps of 0.35 and 0.5 UI either way 450 to 850 symbols
   after the start of a 40-code asperity decaying over 300 symbols, baseline
-  loop on, every step was declared by the swing rule, and 23 delivered no
-  wrong bit unerased. In the other (+0.35 UI, 716 symbols after the
-  asperity's start) the swing stayed above 9/16 *L* for 39 errors, fell
-  below it for 2 and rose again, so the declaration came late and 67 wrong
-  bits reached the decoder unerased. A shorter tail run would declare on
-  the tail of `asperity_lol_recovery_blw_off`, so this rule cannot meet
-  both. A replay pass whose own asperity detector is out of reach
+  loop on, -100 to +100 ppm, every step was declared and 67 delivered no
+  wrong bit unerased. In the other 5 the swing after the step fell below
+  9/16 *L* after 14 to 39 errors, so the run of 44 was not met in time,
+  and 18 to 71 wrong bits reached the decoder unerased. A shorter tail run
+  would declare on the tail of `asperity_lol_recovery_blw_off`, so this
+  rule cannot meet both. A replay pass whose own asperity detector is out of reach
   (`ALT_FLT_TA`) gets no disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
   its asperity tail, because the swing drops the shared offset. A quick
