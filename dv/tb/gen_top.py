@@ -1347,6 +1347,10 @@ import gen_trpreamble  # noqa: E402
 
 gen_trpreamble.register(globals())
 
+import gen_sliptail  # noqa: E402
+
+gen_sliptail.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
