@@ -790,7 +790,9 @@ error is formed 13 clocks after its beat and the run takes 16 more errors,
 so a step that puts the phase near half a UI is declared some 30 beats
 after it, within the 65 beats that a declaration erases (see Response).
 After an asperity the run of 44 puts the declaration about 60 beats after
-the step, which is still within that reach. A
+the step, at the edge of that reach. A step that the loop pulls partly
+back can let the swing dip below 9/16 *L* and restart the run, and its
+declaration then comes too late to erase the first wrong bits. A
 step of a whole symbol leaves the sampling phase and the decisions right,
 one symbol early or late, and is not seen by any rule. Because the rules
 stay armed through a freeze, ``FLT_LOL[15:0]`` must also clear the rise of

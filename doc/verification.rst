@@ -1198,6 +1198,19 @@ their figures in the README (Measured results and Known issues).
        0.6 codes must also meet the lock rule. In both tests the generator
        stops with an error if the fault model flags a beat of a sector at
        any of four sampling phases, so only loss of lock can erase.
+   * - ``slip_asperity_tail``
+     - The channel of ``slip_sweep`` with the baseline loop on and
+       ``ADAPT_START`` = 0, a 40-code asperity (8-symbol rise, 300-symbol
+       decay) at data symbols 1,000 to 1,150, and 16 sectors with a step
+       of +-0.5 or +-0.35 UI 450 to 850 symbols after the asperity starts.
+       No bit may reach the decoder wrong and unerased, erasures may reach
+       back a declaration's reach from the asperity, and the fault kinds
+       and interrupts are read. Four sectors with the asperity alone come
+       last and are held to the recovery target with no loss of lock.
+   * - ``slip_half_ui``
+     - 28 sectors of the ``slip_sweep`` channel with a step of +-0.5 UI at
+       a data symbol drawn from 1,200 to 2,400, judged as ``slip_sweep``
+       judges its steps.
    * - ``coast_no_false_lol``
      - Live 1,024-byte sectors with the reset lock, loss-of-lock, mask,
        holdoff and timing settings and a dropout (``FLT_DROP`` 0x00020006)
@@ -1273,12 +1286,14 @@ next clock. A copy of the lock detector that disarms the rule on a freeze
 fails it in ``slip_after_coast``. The checker also forms the swing and level
 sums of the swing rule itself from the tentative detector's equalized and
 ideal samples and fault flags, and models the averages, the held level,
-the arming and the run of 16, and ``a_lol_swing`` asserts that the 16th
-judged error in a row above the threshold raises ``tr_lol`` in the next
-clock. ``a_lol_limit`` asserts the acquisition limit at beat
-``FLT_LOL[31:16]`` and again that many beats after the last asperity beat,
-and ``a_lol_cause`` that ``tr_lol`` rises only by one of these three
-rules.
+the arming and the run. The run is 16, or 44 from the tracking error of an
+asperity beat until the rule has requalified at 4 *S* <= *L*, and the
+asperity beat's own error is not judged but leaves the rule armed.
+``a_lol_swing`` asserts that the last judged error of such a run above
+the threshold raises ``tr_lol`` in the next clock. ``a_lol_limit`` asserts
+the acquisition limit at beat ``FLT_LOL[31:16]`` and again that many beats
+after the last asperity beat, and ``a_lol_cause`` that ``tr_lol`` rises
+only by one of these three rules.
 
 ``a_zps_loop_off_no_load`` in ``crb_tr_sva`` asserts that with the loop off
 and ``ZPS_EN`` set the accumulator only adds ``TR_FREQ`` and the move

@@ -67,14 +67,17 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Thirteen top-level tests are listed known
+Release 1.0 is not declared. Fourteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
-and any other failure of a listed test fails the run. Two of them deliver
+and any other failure of a listed test fails the run. Three of them deliver
 wrong bits without erasure:
 
 - timing steps of a whole symbol, which no rule of loss of lock sees
   (`slip_declared`);
+- timing steps in an asperity's tail that the loop pulls partly back, which
+  the swing rule declares too late for its erasures to reach the first
+  wrong bits (`slip_asperity_tail`, 4 of 16 stepped sectors);
 - retimed passes whose samples are clipped on every eighth beat through
   the whole sector, where saturation does not erase with the test's fault
   mask (`retimed_frozen_pairs`, which also loses one sector to a missed
@@ -534,31 +537,28 @@ Open points and weaknesses:
   disturbance that is not flagged within about 16 beats and drives the
   swing above 9/16 *L* for 16 errors is declared as loss of lock.
 - After an asperity the swing rule needs a run of 44 errors until it
-  requalifies at 4 *S* <= *L*. In the probe traces the longest run above
-  9/16 *L* after the asperity fault was 22 errors in
-  `asperity_lol_recovery`, 42 in `asperity_lol_recovery_blw_off` and 24 in
-  40 scratch sectors under the conditions of the recovery target (40 to 64
-  codes, 300 to 500 symbols, up to 200 ppm either way, not a make target).
-  The margin to the baseline-off test is therefore only 2 errors, and a
-  longer or slower tail than those tried can still be declared as loss of
-  lock. The longer run also moves a declaration after a step in the tail
-  to about 60 beats, close to the reach of 65.
+  requalifies at 4 *S* <= *L*. `make test-top` (`asperity_lol_recovery`,
+  `asperity_lol_recovery_blw_off`) shows no false loss of lock on the tails
+  it plays, but the tail of the baseline-off test keeps the swing above
+  9/16 *L* for a run only a few errors short of 44, so a longer or slower
+  tail than those played can still be declared as loss of lock.
 - Both rules arm only after twice the lock count of tracking errors
   (the threshold rule at half the lock threshold, the swing rule at 4 *S*
   <= *L*), and they stay armed through a timing freeze, so the resettling
   after a harmless coast must stay below both thresholds. The tracking
   error of a beat with the asperity fault active disarms the threshold
   rule only, and the acquisition limit applies again `FLT_LOL[31:16]`
-  beats after the last asperity beat. In 72 scratch sectors (not a make
-  target) with steps of 0.35 and 0.5 UI either way 450 to 850 symbols
-  after the start of a 40-code asperity decaying over 300 symbols, baseline
-  loop on, -100 to +100 ppm, every step was declared and 67 delivered no
-  wrong bit unerased. In the other 5 the swing after the step fell below
-  9/16 *L* after 14 to 39 errors, so the run of 44 was not met in time,
-  and 18 to 71 wrong bits reached the decoder unerased. A shorter tail run
-  would declare on the tail of `asperity_lol_recovery_blw_off`, so this
-  rule cannot meet both. A replay pass whose own asperity detector is out of reach
-  (`ALT_FLT_TA`) gets no disarm from a recorded asperity span. The held
+  beats after the last asperity beat. `make test-top` (`slip_asperity_tail`,
+  a listed known failure) plays steps of 0.35 and 0.5 UI either way 450 to
+  850 symbols after the start of a 40-code asperity decaying over 300
+  symbols, with the baseline loop on. Every step is declared, and 12 of the
+  16 stepped sectors deliver no wrong bit unerased. In the other 4 the loop
+  pulls the phase partly back, the swing dips below 9/16 *L* and the run
+  of 44 starts again, so 1 to 66 wrong bits reach the decoder unerased. A
+  shorter tail run would declare on the tail of
+  `asperity_lol_recovery_blw_off`, so this rule cannot meet both. A replay
+  pass whose own asperity detector is out of reach (`ALT_FLT_TA`) gets no
+  disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
   its asperity tail, because the swing drops the shared offset. A quick
   slip whose averages peak below both thresholds is not declared. The never-locked check at beat
