@@ -1043,12 +1043,10 @@ listed known failures.
        which is armed again by its own count, and the acquisition limit is
        applied again ``FLT_LOL[31:16]`` beats after the last asperity beat.
        The swing rule stays armed, does not judge asperity beats and needs
-       a run of 44 until it requalifies, so a slip in the tail is declared
-       by it. A step that the loop pulls partly back can be declared too
-       late to erase its first wrong bits (``slip_asperity_tail``, a listed
-       known failure). The specification states the asperity model and the
-       settings of the recovery target.
-     - ``make test-top`` (``asperity_lol_recovery``,
+       a run of 44 for the 56 tracking errors that follow the last one, so
+       a slip in the tail is declared by it. The specification states the
+       asperity model and the settings of the recovery target.
+     - ``make test-top`` (``asperity_lol_recovery``, ``slip_asperity_tail``,
        ``asperity_lol_recovery_blw_off``, ``coast_no_false_lol``,
        ``retimed_lost_lock``), ``a_lol_cause`` and ``a_lol_limit`` in the
        timing checker, mutant M088.

@@ -737,9 +737,11 @@ values with the fraction bits.
 - Loss of lock is declared by the first of three rules. The threshold rule
   declares when a tracking error leaves *M* above ``FLT_LOL[15:0]``. The
   swing rule declares when *R* consecutive judged errors after it is armed
-  leave 16 *S* above 9 *L*, where the run *R* is 16, or 44 after an
-  asperity (below). The acquisition limit declares when the beat with index
-  ``FLT_LOL[31:16]`` is at the front-end output and ``tr_lock`` is low.
+  leave 16 *S* above 9 *L*, where the run *R* is 16, or 44 shortly after an
+  asperity (below). *R* is taken at each judged error, so a run that has
+  reached 16 declares at its next judged error once *R* is 16 again. The
+  acquisition limit declares when the beat with index ``FLT_LOL[31:16]``
+  is at the front-end output and ``tr_lock`` is low.
 - The threshold rule is armed only once 2 x ``TR_LOCK[23:16]`` consecutive
   tracking errors have left *M* at or below ``TR_LOCK[15:0] >> 1``, so
   neither the settling after the change from acquisition to tracking nor a
@@ -759,12 +761,12 @@ values with the fraction bits.
   reach.
 - The tracking error of a beat on which the asperity fault is active
   disarms the threshold rule, which is armed again by its own count. The
-  swing rule stays armed and does not judge that error. From that error
-  until 2 x ``TR_LOCK[23:16]`` consecutive judged errors have left 4 *S*
-  at or below *L* again, *R* is 44. The acquisition limit is applied once
-  more when the beat ``FLT_LOL[31:16]`` beats after the last such beat of
-  the sector is at the front-end output, so a loop that has not locked
-  again by then is declared.
+  swing rule stays armed and does not judge that error. *R* is 44 for each
+  of the 56 used tracking errors, judged or not, that follow the last such
+  error of the sector, and 16 for every other error. The acquisition limit
+  is applied once more when the beat ``FLT_LOL[31:16]`` beats after the
+  last such beat of the sector is at the front-end output, so a loop that
+  has not locked again by then is declared.
 - ``tr_lock`` and the loss of lock are cleared in clock *c0* + 1 of every
   sector and describe that sector until clock *c0* + 1 of the next one.
   Both stay low while ``LOOP_EN`` is 0.
@@ -789,10 +791,8 @@ saturation count is reached) clear the run before it declares. A tracking
 error is formed 13 clocks after its beat and the run takes 16 more errors,
 so a step that puts the phase near half a UI is declared some 30 beats
 after it, within the 65 beats that a declaration erases (see Response).
-After an asperity the run of 44 puts the declaration about 60 beats after
-the step, at the edge of that reach. A step that the loop pulls partly
-back can let the swing dip below 9/16 *L* and restart the run, and its
-declaration then comes too late to erase the first wrong bits. A
+After an asperity the run of 44 puts the declaration up to about 60 beats
+after the step, still within that reach. A
 step of a whole symbol leaves the sampling phase and the decisions right,
 one symbol early or late, and is not seen by any rule. Because the rules
 stay armed through a freeze, ``FLT_LOL[15:0]`` must also clear the rise of
@@ -807,8 +807,12 @@ freeze its adaptive loops, so the threshold rule is disarmed. The
 difference of adjacent decision errors drops the offset itself, but while
 the tail is still large the tentative decisions can be wrong for a few
 tens of errors in a row with the phase right. The longer run keeps the
-swing rule from declaring on that, and it ends once the swing has settled
-at the arming level again.
+swing rule from declaring on that. It applies for a fixed 56 errors, a
+little longer than the tail upsets the decisions after the largest
+asperity of the recovery target, and not until the swing has settled. A
+step that the loop pulls partly back lets the swing dip below 9/16 *L*
+now and then, which restarts the run, and a run of 44 would then end too
+late for the declaration's erasures to reach the first wrong bits.
 
 Replay passes
 ~~~~~~~~~~~~~

@@ -1286,9 +1286,9 @@ next clock. A copy of the lock detector that disarms the rule on a freeze
 fails it in ``slip_after_coast``. The checker also forms the swing and level
 sums of the swing rule itself from the tentative detector's equalized and
 ideal samples and fault flags, and models the averages, the held level,
-the arming and the run. The run is 16, or 44 from the tracking error of an
-asperity beat until the rule has requalified at 4 *S* <= *L*, and the
-asperity beat's own error is not judged but leaves the rule armed.
+the arming and the run. The run is 16, or 44 for the 56 tracking errors
+that follow the error of an asperity beat, and the asperity beat's own
+error is not judged but leaves the rule armed.
 ``a_lol_swing`` asserts that the last judged error of such a run above
 the threshold raises ``tr_lol`` in the next clock. ``a_lol_limit`` asserts
 the acquisition limit at beat ``FLT_LOL[31:16]`` and again that many beats

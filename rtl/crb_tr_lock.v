@@ -135,9 +135,11 @@ module crb_tr_lock (
   // judged and restart the counts, but leave the rule armed. The run of 16
   // lets a fault that is flagged a few beats late clear it first. After an
   // asperity the tail can still upset the decisions for up to about 40
-  // errors with the phase right, so the run is 44 until the arming count
-  // is met again. A threshold of 0xFFFF, which M can never pass, turns this
-  // rule off too.
+  // errors with the phase right, so the run is 44 for the next 56 tracking
+  // errors. The window is not held open until the swing settles, because
+  // a step that the loop pulls partly back dips below 9/16 L now and then
+  // and would never complete the longer run in time. A threshold of
+  // 0xFFFF, which M can never pass, turns this rule off too.
   localparam SWING_FRAC = 2;
   localparam SWING_AVG_W = CRB_TR_SUM_W + SWING_FRAC + 1;
   localparam LEVEL_AVG_W = CRB_TR_SUM_W + AVG_FRAC + 1;
@@ -145,13 +147,15 @@ module crb_tr_lock (
   localparam RUN_W = 6;
   localparam [RUN_W-1:0] RUN_MIN = 16;
   localparam [RUN_W-1:0] TAIL_RUN_MIN = 44;
+  localparam TAIL_W = 6;
+  localparam [TAIL_W-1:0] TAIL_ERRORS = 56;
 
   reg [SWING_AVG_W-1:0] swing_avg_q;
   reg [LEVEL_AVG_W-1:0] level_avg_q;
   reg [ARM_COUNT_W-1:0] swing_count_q;
   reg swing_armed_q;
   reg [RUN_W-1:0] swing_run_q;
-  reg swing_tail_q;
+  reg [TAIL_W-1:0] tail_count_q;  // tracking errors since the last asperity error
   wire swing_skipped = lock_sample & lock_tracking & (lock_flagged | lock_disarm);
   wire swing_judged = lock_sample & lock_tracking & ~lock_flagged & ~lock_disarm;
 
@@ -177,7 +181,8 @@ module crb_tr_lock (
   wire [ARM_COUNT_W-1:0] swing_count_next = !swing_low ? {ARM_COUNT_W{1'b0}} :
       (swing_count_q == ARM_COUNT_MAX[ARM_COUNT_W-1:0]) ? swing_count_q : swing_count_q + 1'b1;
   wire swing_requalified = swing_low && (swing_count_next >= lol_count_min);
-  wire [RUN_W-1:0] swing_run_goal = swing_tail_q ? TAIL_RUN_MIN : RUN_MIN;
+  wire swing_tail = (tail_count_q < TAIL_ERRORS);
+  wire [RUN_W-1:0] swing_run_goal = swing_tail ? TAIL_RUN_MIN : RUN_MIN;
   wire [RUN_W-1:0] swing_run_next = !swing_high ? {RUN_W{1'b0}} :
       (swing_run_q >= swing_run_goal) ? swing_run_goal : swing_run_q + 1'b1;
 
@@ -216,15 +221,17 @@ module crb_tr_lock (
   end
 
   // ASPERITY TAIL
+  // The count starts at its end, so a sector without an asperity is
+  // judged with the run of 16 throughout.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swing_tail_q <= 1'b0;
+      tail_count_q <= TAIL_ERRORS;
     end else if (lock_start) begin
-      swing_tail_q <= 1'b0;
+      tail_count_q <= TAIL_ERRORS;
     end else if (lock_disarm) begin
-      swing_tail_q <= 1'b1;
-    end else if (swing_judged && swing_requalified) begin
-      swing_tail_q <= 1'b0;
+      tail_count_q <= {TAIL_W{1'b0}};
+    end else if (lock_sample && lock_tracking && swing_tail) begin
+      tail_count_q <= tail_count_q + 1'b1;
     end
   end
 

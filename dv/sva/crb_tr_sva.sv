@@ -445,12 +445,13 @@ module crb_tr_sva (
   // average S takes 2 fraction bits, the level average L 4, and L holds
   // while the rule is armed. The error of a flagged beat or of a beat with
   // the asperity fault active is not judged and restarts the counts like a
-  // coast. Neither disarms the rule. From an asperity beat until 2 x
-  // TR_LOCK[23:16] judged errors in a row have left 4 S <= L again, the run
-  // must be 44 errors long instead of 16.
+  // coast. Neither disarms the rule. For the 56 tracking errors that follow
+  // the error of an asperity beat, judged or not, the run must be 44 errors
+  // long instead of 16.
   localparam int SUM_DELAY = 3;
   localparam int SWING_RUN = 16;
   localparam int TAIL_RUN = 44;
+  localparam int TAIL_WINDOW = 56;
 
   logic signed [CRB_EQ_W-1:0] last_y_q;
   logic signed [CRB_EQ_W-1:0] last_d_q;
@@ -507,7 +508,8 @@ module crb_tr_sva (
   int swing_count_q;
   int swing_run_q;
   logic swing_armed_q;
-  logic swing_tail_q;
+  int tail_errors_q;
+  logic swing_tail;
   int swing_goal;
   int swing_avg_next;
   int level_used;
@@ -521,7 +523,8 @@ module crb_tr_sva (
         level_avg_q + ((level_line_q[SUM_DELAY-1] * 16 - level_avg_q) >>> 4);
     swing_high = 64 * swing_avg_next > 9 * level_used;
     swing_low = 16 * swing_avg_next <= level_used;
-    swing_goal = swing_tail_q ? TAIL_RUN : SWING_RUN;
+    swing_tail = tail_errors_q < TAIL_WINDOW;
+    swing_goal = swing_tail ? TAIL_RUN : SWING_RUN;
     swing_run_next = !swing_high ? 0 : (swing_run_q >= swing_goal) ? swing_goal : swing_run_q + 1;
   end
 
@@ -532,9 +535,9 @@ module crb_tr_sva (
       swing_count_q <= 0;
       swing_run_q <= 0;
       swing_armed_q <= 1'b0;
-      swing_tail_q <= 1'b0;
+      tail_errors_q <= TAIL_WINDOW;
     end else if (lock_restart) begin
-      swing_tail_q <= 1'b0;
+      tail_errors_q <= TAIL_WINDOW;
       swing_avg_q <= 0;
       level_avg_q <= 0;
       swing_count_q <= 0;
@@ -553,8 +556,8 @@ module crb_tr_sva (
         swing_run_q <= swing_armed_q ? swing_run_next : 0;
         if (swing_low && swing_count_q + 1 >= int'(lol_run_min)) swing_armed_q <= 1'b1;
       end
-      if (ta_error) swing_tail_q <= 1'b1;
-      else if (swing_judged && swing_low && swing_count_q + 1 >= int'(lol_run_min)) swing_tail_q <= 1'b0;
+      if (ta_error) tail_errors_q <= 0;
+      else if (lol_tracking && tail_errors_q < TAIL_WINDOW) tail_errors_q <= tail_errors_q + 1;
     end
   end
 
@@ -625,7 +628,7 @@ module crb_tr_sva (
 
   c_lol_swing_tail :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !lock_restart && lol_by_swing && swing_tail_q && !tr_lol);
+      !lock_restart && lol_by_swing && swing_tail && !tr_lol);
 
   c_itp_move :
   cover property (@(posedge clk) disable iff (!rst_n) tr_itp_phase != $past(tr_itp_phase));

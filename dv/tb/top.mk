@@ -48,24 +48,6 @@ TOP_SEED := 20261220
 # step. The steps of 0.25 to 0.6 UI either way and the one-symbol ramps are
 # declared, and the declaration erases the bits decided before it, so none
 # of them delivers a wrong bit unerased.
-# slip_asperity_tail (unerased): 4 of the 16 stepped sectors leave wrong
-# bits unerased, and every other sector passes. Every step is declared by
-# the swing rule, but in these four the loop pulls the phase partly back,
-# the swing dips just below 9/16 L once or twice and the run of 44 that
-# applies after an asperity restarts. The declaration then comes too late
-# for its erasures to reach back to the first wrong bits, and none is
-# allowed.
-#   tail_m050_2: +0.170 UI, -99.0 ppm, asperity at data symbol 1124, -0.50 UI
-#   at data symbol 1899, 1 wrong bit unerased.
-#   tail_p035_2: +0.265 UI, -15.8 ppm, asperity at 1092, +0.35 UI at 1764,
-#   60 wrong bits unerased.
-#   tail_p050_3: -0.212 UI, -71.5 ppm, asperity at 1060, +0.50 UI at 1886,
-#   66 wrong bits unerased.
-#   tail_m035_3: -0.138 UI, -12.2 ppm, asperity at 1122, -0.35 UI at 1713,
-#   47 wrong bits unerased.
-# Replayed on traces of these tests, a shorter run, or one that holds
-# through such dips, declares on the tail of a clean sector of
-# asperity_lol_recovery_blw_off.
 # retimed_seed_kept (replay_phase): every pass delivers every byte and
 # decides the preamble right from TR_SWITCH on, but the sampling phase of
 # all three passes (seeded at +-1,000 ppm) is 0.130 to 0.153 UI from its
@@ -136,7 +118,7 @@ TOP_SEED := 20261220
 # beats apart. Lane 3 is positive on beats 17 and 18 of every pass, so the
 # clipped sample is at +31.
 TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase retimed_noseed_ppm:apb retimed_noseed_ppm:erased \
-	slip_declared:unerased slip_asperity_tail:unerased retimed_noseed_freeze:apb \
+	slip_declared:unerased retimed_noseed_freeze:apb \
 	retimed_noseed_freeze:erased \
 	retimed_noseed_sweep:apb retimed_noseed_sweep:erased \
 	retimed_seed_kept:replay_phase retimed_noseed_next:replay_phase \

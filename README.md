@@ -67,17 +67,14 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Fourteen top-level tests are listed known
+Release 1.0 is not declared. Thirteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
-and any other failure of a listed test fails the run. Three of them deliver
+and any other failure of a listed test fails the run. Two of them deliver
 wrong bits without erasure:
 
 - timing steps of a whole symbol, which no rule of loss of lock sees
   (`slip_declared`);
-- timing steps in an asperity's tail that the loop pulls partly back, which
-  the swing rule declares too late for its erasures to reach the first
-  wrong bits (`slip_asperity_tail`, 4 of 16 stepped sectors);
 - retimed passes whose samples are clipped on every eighth beat through
   the whole sector, where saturation does not erase with the test's fault
   mask (`retimed_frozen_pairs`, which also loses one sector to a missed
@@ -536,27 +533,27 @@ Open points and weaknesses:
   not been tried. A gain
   disturbance that is not flagged within about 16 beats and drives the
   swing above 9/16 *L* for 16 errors is declared as loss of lock.
-- After an asperity the swing rule needs a run of 44 errors until it
-  requalifies at 4 *S* <= *L*. `make test-top` (`asperity_lol_recovery`,
-  `asperity_lol_recovery_blw_off`) shows no false loss of lock on the tails
-  it plays, but the tail of the baseline-off test keeps the swing above
-  9/16 *L* for a run only a few errors short of 44, so a longer or slower
-  tail than those played can still be declared as loss of lock.
+- For the 56 tracking errors after an asperity the swing rule needs a run
+  of 44 errors. `make test-top` (`asperity_lol_recovery`,
+  `asperity_lol_recovery_blw_off`, the clean sectors of
+  `slip_asperity_tail`) shows no false loss of lock on the tails it plays,
+  but the tail of the baseline-off test keeps the swing above 9/16 *L* for
+  a run only a few errors short of 44, and a tail that still upsets the
+  decisions for 16 errors in a row after the window is declared. A longer
+  or slower tail than those played can therefore be declared as loss of
+  lock.
 - Both rules arm only after twice the lock count of tracking errors
   (the threshold rule at half the lock threshold, the swing rule at 4 *S*
   <= *L*), and they stay armed through a timing freeze, so the resettling
   after a harmless coast must stay below both thresholds. The tracking
   error of a beat with the asperity fault active disarms the threshold
   rule only, and the acquisition limit applies again `FLT_LOL[31:16]`
-  beats after the last asperity beat. `make test-top` (`slip_asperity_tail`,
-  a listed known failure) plays steps of 0.35 and 0.5 UI either way 450 to
+  beats after the last asperity beat. `make test-top`
+  (`slip_asperity_tail`) plays steps of 0.35 and 0.5 UI either way 450 to
   850 symbols after the start of a 40-code asperity decaying over 300
-  symbols, with the baseline loop on. Every step is declared, and 12 of the
-  16 stepped sectors deliver no wrong bit unerased. In the other 4 the loop
-  pulls the phase partly back, the swing dips below 9/16 *L* and the run
-  of 44 starts again, so 1 to 66 wrong bits reach the decoder unerased. A
-  shorter tail run would declare on the tail of
-  `asperity_lol_recovery_blw_off`, so this rule cannot meet both. A replay
+  symbols, with the baseline loop on, and every step is declared with no
+  wrong bit unerased. A step that comes late in the window is declared
+  close to the 65-beat reach of the erasures. A replay
   pass whose own asperity detector is out of reach (`ALT_FLT_TA`) gets no
   disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
