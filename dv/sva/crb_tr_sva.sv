@@ -509,6 +509,7 @@ module crb_tr_sva (
   int swing_run_q;
   logic swing_armed_q;
   int tail_errors_q;
+  logic tail_seen_q;  // an asperity error in this sector
   logic swing_tail;
   int swing_goal;
   int swing_avg_next;
@@ -536,8 +537,10 @@ module crb_tr_sva (
       swing_run_q <= 0;
       swing_armed_q <= 1'b0;
       tail_errors_q <= TAIL_WINDOW;
+      tail_seen_q <= 1'b0;
     end else if (lock_restart) begin
       tail_errors_q <= TAIL_WINDOW;
+      tail_seen_q <= 1'b0;
       swing_avg_q <= 0;
       level_avg_q <= 0;
       swing_count_q <= 0;
@@ -556,6 +559,7 @@ module crb_tr_sva (
         swing_run_q <= swing_armed_q ? swing_run_next : 0;
         if (swing_low && swing_count_q + 1 >= int'(lol_run_min)) swing_armed_q <= 1'b1;
       end
+      if (ta_error) tail_seen_q <= 1'b1;
       if (ta_error) tail_errors_q <= 0;
       else if (lol_tracking && tail_errors_q < TAIL_WINDOW) tail_errors_q <= tail_errors_q + 1;
     end
@@ -626,9 +630,11 @@ module crb_tr_sva (
   c_lol_disarm :
   cover property (@(posedge clk) disable iff (!rst_n) lol_armed_q && ta_error && !lock_restart);
 
+  // A run that grew past 16 inside the window declares as the window closes.
   c_lol_swing_tail :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !lock_restart && lol_by_swing && swing_tail && !tr_lol);
+      !lock_restart && lol_by_swing && tail_seen_q && !swing_tail && swing_run_q >= SWING_RUN &&
+      !tr_lol);
 
   c_itp_move :
   cover property (@(posedge clk) disable iff (!rst_n) tr_itp_phase != $past(tr_itp_phase));

@@ -552,8 +552,9 @@ Open points and weaknesses:
   (`slip_asperity_tail`) plays steps of 0.35 and 0.5 UI either way 450 to
   850 symbols after the start of a 40-code asperity decaying over 300
   symbols, with the baseline loop on, and every step is declared with no
-  wrong bit unerased. A step that comes late in the window is declared
-  close to the 65-beat reach of the erasures. A replay
+  wrong bit unerased. A step early in the window is declared only as the
+  window closes, close to the 65-beat reach of the erasures, so a step
+  just as the asperity fault clears has little margin. A replay
   pass whose own asperity detector is out of reach (`ALT_FLT_TA`) gets no
   disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
