@@ -1351,6 +1351,10 @@ import gen_trspan  # noqa: E402
 
 gen_trspan.register(globals())
 
+import gen_sliptail  # noqa: E402
+
+gen_sliptail.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables

@@ -543,18 +543,30 @@ Open points and weaknesses:
   not been tried. A gain
   disturbance that is not flagged within about 16 beats and drives the
   swing above 9/16 *L* for 16 errors is declared as loss of lock.
+- For the 56 tracking errors after an asperity the swing rule needs a run
+  of 44 errors. `make test-top` (`asperity_lol_recovery`,
+  `asperity_lol_recovery_blw_off`, the clean sectors of
+  `slip_asperity_tail`) shows no false loss of lock on the tails it plays,
+  but the tail of the baseline-off test keeps the swing above 9/16 *L* for
+  a run only a few errors short of 44, and a tail that still upsets the
+  decisions for 16 errors in a row after the window is declared. A longer
+  or slower tail than those played can therefore be declared as loss of
+  lock.
 - Both rules arm only after twice the lock count of tracking errors
   (the threshold rule at half the lock threshold, the swing rule at 4 *S*
   <= *L*), and they stay armed through a timing freeze, so the resettling
   after a harmless coast must stay below both thresholds. The tracking
-  error of a beat with the asperity fault active disarms both, and the
-  acquisition limit applies again `FLT_LOL[31:16]` beats after the last
-  asperity beat, so a slip inside or just after an asperity is declared
-  only at that limit. In scratch runs of the threshold rule alone (not a
-  make target) a 0.5 UI slip there left 238 to 777 wrong bits unerased per
-  sector, it was not repeated with the swing rule, and no test of the suite
-  covers it. A replay pass whose own asperity detector is out of reach
-  (`ALT_FLT_TA`) gets no disarm from a recorded asperity span. The held
+  error of a beat with the asperity fault active disarms the threshold
+  rule only, and the acquisition limit applies again `FLT_LOL[31:16]`
+  beats after the last asperity beat. `make test-top`
+  (`slip_asperity_tail`) plays steps of 0.35 and 0.5 UI either way 450 to
+  850 symbols after the start of a 40-code asperity decaying over 300
+  symbols, with the baseline loop on, and every step is declared with no
+  wrong bit unerased. A step early in the window is declared only as the
+  window closes, close to the 65-beat reach of the erasures, so a step
+  just as the asperity fault clears has little margin. A replay
+  pass whose own asperity detector is out of reach (`ALT_FLT_TA`) gets no
+  disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
   its asperity tail, because the swing drops the shared offset. A quick
   slip whose averages peak below both thresholds is not declared. The never-locked check at beat
