@@ -1219,3 +1219,38 @@ listed known failures.
        ``retimed_noseed_freeze`` and ``retimed_spare_fallback`` for the
        dropout spans), ``a_estimate_freeze``, ``a_estimate_within_freeze``
        and ``a_pair_free`` in ``crb_tr_drift_sva``.
+   * - 78
+     - A timing step of 0.35 or 0.5 UI either way in the tail of a 40-code
+       asperity (300-symbol decay, baseline loop on), 450 to 850 symbols
+       after its start and after its fault had cleared. Every asperity beat
+       disarmed both rules of loss of lock, and they armed again only after
+       64 judged errors at their arming levels. Near half a UI *M* stays
+       low and ``tr_lock`` can stay high, so the acquisition limit did not
+       declare either, and the bits after the step reached the decoder
+       wrong and unerased, some sectors with no loss of lock at all.
+     - High (silent data corruption)
+     - The asperity disarms the threshold rule alone. The swing rule stays
+       armed, skips asperity beats and needs a run of 44 errors for the 56
+       tracking errors after the last asperity error, and 16 after that
+       (row 71). The window's length lies between the longest run of a
+       clean tail in the recovery tests and the longest delay that keeps a
+       declaration within the 65 beats that it erases.
+     - ``make test-top`` (``slip_asperity_tail``, with four clean asperity
+       sectors held to the recovery target, ``asperity_lol_recovery`` and
+       ``asperity_lol_recovery_blw_off``), ``a_lol_swing`` and
+       ``c_lol_swing_tail`` in the timing checker, mutant M089.
+   * - 79
+     - Steps of +-0.5 UI at data symbols 1,200 to 2,400 at -100 to
+       +100 ppm were reported to leave the phase at the Mueller-Muller
+       detector's unstable zero with the swing average just above its
+       threshold, so that the run of 16 rarely completed and the threshold
+       rule declared far beyond the erasures' reach.
+     - High if it occurs (silent data corruption)
+     - None. On the suite's channel the swing at such a stuck phase sits
+       well above 9/16 *L* and every step was declared by the swing rule
+       with no wrong bit unerased. Scratch runs at the reported positions
+       and offsets, which no make target repeats, showed the same. The
+       declare ratio cannot be lowered
+       without declaring the gain loss of ``freeze_alignment`` and clean
+       asperity tails. The test stays as a guard.
+     - ``make test-top`` (``slip_half_ui``, 28 sectors, ``slip_sweep``).

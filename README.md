@@ -419,9 +419,9 @@ Features and targets that are not met:
   a listed known failure, review row 56). Only a second mark or the
   decoder can see it. The fractional steps of the slip tests are declared
   by the swing rule or the threshold rule within the 65 beats that a
-  declaration erases, so `slip_erased`, `slip_sweep`, `slip_after_coast`
-  and the fractional steps of `slip_declared` deliver no wrong bit unerased
-  (review row 74).
+  declaration erases, so `slip_erased`, `slip_sweep`, `slip_half_ui`,
+  `slip_after_coast`, `slip_asperity_tail` and the fractional steps of
+  `slip_declared` deliver no wrong bit unerased (review rows 74 and 78).
 - A retimed pass without a seed measures every preamble pair and estimates
   over 16 beats where it can, and over two 8-beat drifts only when no
   16-beat estimate can land by `TR_SWITCH`. The error of *F* has two
@@ -445,24 +445,17 @@ Features and targets that are not met:
   its envelope is below the dropout threshold. A span over a dropout
   therefore still freezes the pairs of its low beats, and in the +500 ppm
   pass of `retimed_noseed_freeze` the estimate completes only at pair
-  *b* + 29, whose second move lands after `TR_SWITCH`. That pass strays 0.112 UI and posts a late loss of lock
-  that erases 395 right bits. Faults of the pass itself on every pair
-  still leave *F* at 0. In a scratch probe with a full-scale sample on
-  every preamble beat from 17 to 47 (8 passes at -300 and +300 ppm, not a
-  make target) no pass locked, two missed the sync mark and four posted
-  loss of lock. Two kinds of span beat count as free although their
-  samples can be disturbed: the beat ahead of an asperity's raise, where
-  the recorded span starts one beat early, and the lead beats, whose
-  interpolator taps reach into the defect. No test measures their effect
-  on the estimate. `retimed_spare_estimate` (1 of 16
-  passes, 0.102 UI), `retimed_spare_fallback` (1 of 6, 0.100 UI) and
-  `retimed_half_frozen_pair` (2 of 8, 0.123 and 0.129 UI) miss the phase
-  half too. The earlier grid of candidate pairs also estimated from two
-  pairs 16 beats apart, with the same noise. In `retimed_spare_estimate`
-  the miss comes from the schedule instead, because the second move lands
-  one beat after `TR_SWITCH`, so the first symbols judged still carry the
-  first move's phase and the drift since it. All are listed known failures
-  (review rows 72 and 73).
+  *b* + 29, whose second move lands after `TR_SWITCH`. That pass strays
+  0.112 UI and posts a late loss of lock that erases 395 right bits.
+  `retimed_span_preamble` (1 of 16 passes, 0.112 UI),
+  `retimed_frozen_preamble` (2 of 16, up to 0.108 UI),
+  `retimed_spare_estimate` (1 of 16, 0.102 UI), `retimed_spare_fallback`
+  (1 of 6, 0.100 UI) and `retimed_half_frozen_pair` (2 of 8, 0.123 and
+  0.129 UI) miss the phase half too, with every byte right. In
+  `retimed_spare_estimate` the miss comes from the schedule instead,
+  because the second move lands one beat after `TR_SWITCH`, so the first
+  symbols judged still carry the first move's phase and the drift since
+  it. All are listed known failures (review rows 72, 73 and 77).
 - In `retimed_frozen_pairs` a full-scale sample of lane 3 on every eighth
   beat from beat 17, clipped at the rail of its own sign, freezes timing
   but is not erased with the test's `FLT_MASK` (0x1E1F1F01). The seven
@@ -489,7 +482,8 @@ Features and targets that are not met:
   an offset turns through once per raw-sample slip, and the retimed loop
   amplifies that near 500 ppm (review row 55).
 - The recovery target after a thermal asperity is met on the draws of
-  `asperity_lol_recovery` (40 codes, 300-symbol decay, -21 ppm) under the
+  `asperity_lol_recovery` (40 codes, 300-symbol decay, -21 ppm) and on the
+  clean sectors of `slip_asperity_tail` (-100 to +100 ppm) under the
   conditions the specification states, but no test measures the gain,
   baseline or LMS state, and the specification sets no tolerance for them.
   `fault_recovery` runs with loss-of-lock detection off and `FLT_TA` at
@@ -519,30 +513,34 @@ Open points and weaknesses:
   a live sector's first beat relies on timing recovery never offering a
   seed in the first clocks of its own sector.
 - A retimed pass makes its zero-phase-start move on its first free pair,
-  with or without `ZPS_EN`. A pass whose pairs are all frozen makes no move
-  and has almost no acquisition before `TR_SWITCH` (in an earlier trial of
-  the estimate a 0 ppm pass in that state slipped 3.5 UI). The estimate and
-  the second move are applied in the clock the angle arrives.
+  with or without `ZPS_EN`. A pass whose preamble pairs are all frozen by
+  its own fault detectors (a defect on every pair, not a recorded span
+  alone) makes no estimate and no move, and has almost no acquisition
+  before `TR_SWITCH`. It must pull the whole offset in from *F* = 0, and at
+  a few hundred ppm it can miss the sync mark or lose lock. No make target
+  plays that case. Two kinds of span beat count as free for the estimate
+  although their samples can be disturbed: the beat ahead of an asperity's
+  raise, where the recorded span starts one beat early, and the lead
+  beats, whose interpolator taps reach into the defect. No test measures
+  their effect. The estimate and the second move are applied in the clock
+  the angle arrives.
 - The erasures of a loss of lock reach back 65 beats, the beats still in
-  the main detector, and not the few in the framing stage. In a scratch
-  trace of `slip_erased` (not a make target) the 0.35 and 0.5 UI steps
-  were declared 26 to 38 beats after the step, and in `slip_after_coast`
-  about 40 to 48 beats after the last flagged beat of the fault, so the
-  margin to the reach is about 20 beats after a freeze.
+  the main detector, and not the few in the framing stage. A step must
+  therefore be declared within 65 beats. The slip tests check the result
+  (no wrong bit unerased) but not the delay of each declaration, so the
+  margin to the reach is not measured by a make target. It is smallest
+  after a freeze and after an asperity, where the longer run applies.
 - The thresholds of the swing rule (armed at 4 *S* <= *L*, declared after
-  16 errors at 16 *S* > 9 *L*) are fixed and were chosen from traces of
-  every top-level test, taken with a probe copy of the testbench (not a
-  make target).
-  There the worst sustained swing outside the slip tests was about 0.51
-  *L* (the overdrive with the gain loop unfrozen in `loop_freeze` and the
-  gain loss in `freeze_alignment`, both sectors whose decisions are
-  wrong), and every 0.35 to 0.6 UI step reached at least 0.61 *L*, so the
-  margin is about a tenth either way. The 0.25 UI steps and the ramps can
-  stay below the swing threshold and are then declared by the threshold
-  rule. A channel, target or noise level outside those of the suite has
-  not been tried. A gain
-  disturbance that is not flagged within about 16 beats and drives the
-  swing above 9/16 *L* for 16 errors is declared as loss of lock.
+  16 errors at 16 *S* > 9 *L*) are fixed. They were chosen from traces of
+  the top-level tests taken with a probe copy of the testbench, which no
+  make target repeats. The margin between the worst sustained swing of a
+  sector whose phase is right (the unfrozen overdrive of `loop_freeze` and
+  the gain loss of `freeze_alignment`) and the weakest fractional step is
+  small either way. The 0.25 UI steps and the ramps can stay below the
+  swing threshold and are then declared by the threshold rule. A channel,
+  target or noise level outside those of the suite has not been tried. A
+  gain disturbance that is not flagged within about 16 beats and drives
+  the swing above 9/16 *L* for 16 errors is declared as loss of lock.
 - For the 56 tracking errors after an asperity the swing rule needs a run
   of 44 errors. `make test-top` (`asperity_lol_recovery`,
   `asperity_lol_recovery_blw_off`, the clean sectors of
