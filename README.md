@@ -67,7 +67,7 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Thirteen top-level tests are listed known
+Release 1.0 is not declared. Fourteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
 and any other failure of a listed test fails the run. Two of them deliver
@@ -82,7 +82,7 @@ wrong bits without erasure:
 
 Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
-Eight miss only the phase half of the lock rule in retimed passes. The FDTS
+Nine miss only the phase half of the lock rule in retimed passes. The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
 out at one engine, and the assembled design has not been timed with this
 tree's layouts (see Layout).
