@@ -84,8 +84,9 @@ Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
 Nine miss only the phase half of the lock rule in retimed passes. The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
-out at one engine, and the assembled design has not been timed with this
-tree's layouts (see Layout).
+out at one engine, and the assembled timing takes the equalizer, the
+Viterbi and the tentative detectors as synthesized, with no wire between
+units (see Layout).
 
 ## Running
 
@@ -184,8 +185,11 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed whose preamble pairs a full-scale lane-3 sample freezes on beats 17, 25, 33 and 41, before `TR_SWITCH` 0x180, at -300 and +300 ppm (16 passes) | every byte right, lock | every byte right with no erasure, 14 of 16 locked (worst 0.108 UI), a listed known failure | `make test-top-retimed_frozen_preamble` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
 | A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
+| The same clipping with `ALT_SPAN` and `FLT_SPAN_MERGE` at reset, so that one recorded span covers beats 17 to 42 (16 passes) | every byte right, lock | every byte right with no erasure of data, 15 of 16 locked (worst 0.112 UI), a listed known failure | `make test-top-retimed_span_preamble` |
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
 | The same steps with 0.6 codes of noise, independent draws (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_sweep` |
+| Steps of +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm, 0.6 codes of noise (28 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_half_ui` |
+| Steps of +-0.35 and +-0.5 UI 450 to 850 symbols after the start of a 40-code asperity (300-symbol decay) at data symbols 1,000 to 1,150, baseline loop on, -100 to +100 ppm (16 sectors), and 4 sectors with the asperity alone | no wrong bit unerased; the asperity alone meets the recovery target with no loss of lock | no wrong bit unerased in any of the 20 sectors, and the 4 clean sectors recover with no tentative error and no loss of lock (worst excursion 0.039 UI) | `make test-top-slip_asperity_tail` |
 | Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays | `make test-top-coast_no_false_lol` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
@@ -199,12 +203,12 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,503 of 2,518), branches 97.9 % (1,216 of 1,242), cover points 63 of 63 | `make coverage` |
-| Mutants, 73 rows over every unit (45 in control logic, 36 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 70 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,532 of 2,547), branches 97.9 % (1,235 of 1,261), cover points 65 of 65 | `make coverage` |
+| Mutants, 74 rows over every unit (46 in control logic, 37 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 71 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
-The figures of this table are read from the logs of `make ci` (`JOBS` = 2)
-on a clean clone of this tree's RTL, in which `test-top` gave 128 passes,
-13 listed known failures and no other failure. Each BER point uses about
+The figures of this table are read from the logs of `make ci` (`JOBS` = 3)
+on a clean clone of this tree's RTL, in which `test-top` gave 130 passes,
+14 listed known failures and no other failure. Each BER point uses about
 a million bits. The SNR is the target energy over the noise variance at
 the Viterbi input.
 
@@ -216,24 +220,24 @@ total setup slack.
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 255,959 | 70,000 |
-| `crb_fdts` | 206,177 | 90,000 |
-| `crb_eq` | 61,526 | 20,000 |
-| `crb_itp` | 31,183 | 15,000 |
+| `crb_vit` | 251,863 | 70,000 |
+| `crb_fdts` | 195,838 | 90,000 |
+| `crb_eq` | 61,615 | 20,000 |
+| `crb_itp` | 31,275 | 15,000 |
 | `crb_regs` | 25,225 | 12,000 |
-| `crb_tr` | 22,400 | |
+| `crb_tr` | 22,264 | |
 | `crb_sfe` | 14,554 | |
-| `crb_frc` | 11,678 | |
-| `crb_sync` | 4,121 | |
+| `crb_frc` | 11,776 | |
+| `crb_sync` | 4,115 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 635,077 | about 225,000 |
+| Total | 620,779 | about 225,000 |
 
 The worst setup slack is +452.3 ps at 3,125 ps with 50 ps of uncertainty and
 the derived port delays, and the total negative slack is 0, on the
 half-clock path from the held sector's beat count in `crb_frc` to the
-falling-edge request register of `crb_ram_sp`. The run took 52 minutes and
-3.1 GB beside the unit layouts.
+falling-edge request register of `crb_ram_sp`. Its synthesis step took 69 minutes and
+2.9 GB beside the unit layouts.
 
 ### Layout
 
@@ -310,34 +314,38 @@ period, and a minimum of 0, because their ports meet registers of `crb_fdts`
 or each other's logic and no split of that path over the parts has been
 derived. `crb_vit` is laid out with one engine.
 
-Slack is in ps at WC and BC after routing. The SDC column says whether a
-run used this tree's SDC (unit output windows, port drive and load, budget
-split with the beat sideband), the same SDC before the budget split, or an
-earlier SDC. The RTL column says whether the unit's RTL was that of this
-tree.
+Slack is in ps at WC and BC after routing. Every run but those of the FDTS
+lane and context offset used this tree's SDC (unit output windows, port
+drive and load, and the budget split), and every run used this tree's RTL
+of its unit.
 
-| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | SDC | RTL | Result | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `crb_eq` | full | 60,267 / 63,715 | 16,066.6 | +204.10 / +53.94 | +998.76 / +20.27 | 0 | 0 of 61,946 | this tree | this tree | pass | `make pnr-crb_eq` |
-| `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +464.48 / +27.62 | 0 | 0 of 15,027 | this tree | this tree | pass | `make pnr-crb_sfe` |
-| `crb_sync` | full | 4,041 / 4,822 | 2,071.34 | +336.90 / +9.70 | +477.30 / +15.67 | 0 | 0 of 4,515 | this tree | this tree | pass | `make pnr-crb_sync` |
-| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | this tree | this tree | pass | `make pnr-crb_fdts_chain` |
-| `crb_tr` | full | 18,967 / 20,155 | 5,140.17 | +167.18 / +25.89 | +454.06 / +21.46 | 0 | 0 of 19,695 | this tree | this tree | pass | `make pnr-crb_tr` |
-| `crb_frc` | full | 11,009 / 15,281 | 4,270.88 | +0.92 / +29.74 | +375.52 / +22.90 | 0 | 0 of 15,069 | this tree | this tree | pass | `make pnr-crb_frc` |
-| `crb_itp` | full | 31,346 placed | 8,234.66 | +562.16 / +35.96 | +1,098.81 / +30.87 | 0 | 0 of 30,302 | before the split | this tree | pass | `make pnr-crb_itp` |
-| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | before the split | this tree | pass | `make pnr-crb_ram_sp` |
-| `crb_vit` | one engine (`ENGINES` = 1) | 32,727 / 34,556 | 9,254.44 | +1,287.81 / +44.86 | +1,621.86 / +18.28 | 0 | 0 of 33,262 | earlier | before the erasure change and the ACS reset | pass | `make pnr-crb_vit` |
-| `crb_regs` | full | 25,591 / 34,529 | 9,685.91 | +683.97 / +45.88 | +1,284.37 / +32.69 | 0 | 0 of 33,334 | earlier | earlier | pass | `make pnr-crb_regs` |
-| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | earlier | this tree | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
-| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | earlier | this tree | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
+| Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `crb_tr` | full | 18,663 / 19,850 | 5,089.82 | +196.00 / +30.36 | +448.23 / +25.52 | 0 | 0 of 19,393 | pass | `make pnr-crb_tr` |
+| `crb_frc` | full | 10,898 / 14,949 | 4,247.65 | +9.19 / +20.89 | +352.23 / +24.67 | 0 | 0 of 14,740 | pass | `make pnr-crb_frc` |
+| `crb_regs` | full | 25,591 / 34,565 | 9,685.91 | +245.09 / +44.24 | +409.60 / +35.64 | 0 | 0 of 33,374 | pass | `make pnr-crb_regs` |
+| `crb_vit` | one engine (`ENGINES` = 1) | 34,102 / 36,179 | 9,557.21 | +899.40 / +43.84 | +1,094.04 / +18.31 | 0 | 0 of 34,865 | pass | `make pnr-crb_vit` |
+| `crb_itp` | full | 30,927 / 31,346 | 8,234.66 | +562.16 / +35.96 | +1,098.81 / +30.87 | 0 | 0 of 30,302 | pass | `make pnr-crb_itp` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | pass | `make pnr-crb_ram_sp` |
+| `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +464.48 / +27.62 | 0 | 0 of 15,027 | pass | `make pnr-crb_sfe` |
+| `crb_sync` | full | 4,041 / 4,822 | 2,071.34 | +336.90 / +9.70 | +477.30 / +15.67 | 0 | 0 of 4,515 | pass | `make pnr-crb_sync` |
+| `crb_eq` | full | 60,267 / 63,715 | 16,066.6 | +204.10 / +53.94 | +998.76 / +20.27 | 0 | 0 of 61,946 | pass | `make pnr-crb_eq` |
+| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
+| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
+| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
 
-The `crb_itp` and `crb_ram_sp` runs used the SDC before the beat sideband
-and the other split nets got their budgets, which changes no port of
-either unit. `make pnr-crb_vit` and `make pnr-crb_regs` on this tree's RTL
-and SDC were in their detailed route when this tree was closed, so their
-rows are of earlier runs. The `crb_frc` and `crb_tr` rows are of earlier
-runs whose RTL and SDC of those units are those of this tree. The
-`crb_frc` layout meets setup at WC by 0.92 ps only.
+The runs of the first eight rows were made on this tree's RTL and SDC, four
+to six at a time on the 8-core machine with its memory overcommitted to
+swap, and took from 43 minutes (`crb_sync`) to 4 hours 4 minutes
+(`crb_vit`). `crb_frc`, `crb_tr`, `crb_regs` and `crb_vit` changed since
+their earlier layouts. `crb_itp`, `crb_ram_sp`, `crb_sfe` and `crb_sync`
+did not, and their figures are the same as in their earlier runs. The
+`crb_eq` and `crb_fdts_chain` rows are of earlier runs on the same RTL and
+SDC, whose results were not kept. A rerun of `make pnr-crb_eq` was stopped
+in global route for memory, so `make sta-assembled` below takes the
+equalizer as synthesized. The `crb_fdts_lane` and `crb_fdts_ctx_offset`
+rows are of runs on an earlier SDC and were not repeated.
+The `crb_frc` layout meets setup at WC by 9.19 ps.
 
 Recovery and removal of the reset, checked after the clock tree, are met at
 both corners in every unit with reset flops that was laid out on this
@@ -363,21 +371,40 @@ each unit with a finished full-size layout under `PNR_WORK` by that
 layout's routed netlist and the parasitics the flow extracted from it.
 `crb_vit`, `crb_fdts`, `crb_reset_sync` and any unit whose layout has not
 finished keep their synthesized netlist, unplaced and with an ideal clock,
-and the target prints where each unit came from. It was not run on this
-tree's netlist with this tree's layouts, so the budgets are shown to hold
-only unit by unit.
+and the target prints where each unit came from. Setup is timed with the
+ideal clock of the synthesized units at each end of the SDC's window of
+clock arrivals (67.9 and 414.0 ps), and hold at the earliest. The nets
+between units carry no wire, because the block has no floorplan.
+
+We ran it on this tree's netlist of `make synth` with the layouts of the
+table above (`PNR_WORK` holding `crb_tr`, `crb_frc`, `crb_regs`, `crb_itp`,
+`crb_ram_sp`, `crb_sfe` and `crb_sync`, so 7 of 11 units routed, with
+`crb_eq`, `crb_vit`, `crb_fdts` and `crb_reset_sync` synthesized). It
+passed in 21 minutes with 0 unconstrained endpoints:
+
+| Corner | Check | Worst slack (ps) | Worst path |
+|---|---|---|---|
+| WC | setup | +357.7 | `crb_frc` to the falling-edge RAM address register of `crb_ram_sp`, at either clock arrival |
+| WC | hold | +31.3 | `pwdata` port to a command register of `crb_regs` |
+| BC | setup | +975.8 | the same `crb_frc` to `crb_ram_sp` path |
+| BC | hold | +11.9 | `crb_sync` decoder-stream flops to the `dec_erasure` and `dec_nrz` ports |
+
+Every worst path crosses a unit boundary. The worst paths through the
+ports of each routed unit are all positive at both corners, the least
+being those of `crb_frc` and `crb_ram_sp` above and, for hold, the
+decoder-stream outputs of `crb_sync`.
 
 ### Gate-level simulation
 
 The synthesized netlist of this tree's RTL runs in Icarus Verilog 13 with
 the ASAP7 cell models and a testbench model of the RAM macro, from unknown
 initial values (details in the verification notes). The netlist compile
-takes 1 min 52 s and peaks at 7.0 GB, and each run at 2.6 GB.
+takes 1 min 38 s and peaks at 6.9 GB, and each run at 2.5 GB.
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 0 errors, 2 min 23 s | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats over 844 clocks, 0 errors, 7 min 54 s | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 0 errors, 2 min 32 s | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats over 844 clocks, 0 errors, 8 min 25 s | `make gls-sector` |
 
 The same testbench passes on the RTL (`make gls-rtl-reset`, `make
 gls-rtl-sector`). The sector stimulus is open-loop and noiseless, so these
@@ -385,11 +412,11 @@ runs do not cover the live timing loop, fault detection or erasures.
 
 ### CI time
 
-`make ci` with `JOBS` = 2 on a clean clone of this tree's RTL passed in
-7,388 s on the 8-core machine of the development flow, while nine unit
-layouts and the gate-level simulations ran beside it (mutants 5,067 s,
-coverage 1,221 s, formal-replay 669 s, test-top 427 s). This tree has not
-been timed by `.ci/run` alone or on two cores.
+`make ci` with `JOBS` = 3 on a clean clone of this tree's RTL passed in
+3,939 s on the 8-core machine of the development flow, while unit layouts,
+`make synth`, the gate-level simulations and `make sta-assembled` ran
+beside it (mutants 2,733 s, coverage 1,137 s, formal-replay 645 s, test-top
+407 s). This tree has not been timed by `.ci/run` alone or on two cores.
 
 ## Known issues
 
@@ -404,10 +431,11 @@ Features and targets that are not met:
   output settles by the maximum input delay its receiver assumes), with
   the budget split of the nets that cross `crb_frc` through logic or
   select the equalizer's coefficients (see Layout). `make sta-assembled`
-  would time them together with the routed units in place, but it has not
-  been run with this tree's layouts. Its nets between units carry no wire,
-  because the block has no floorplan, and `crb_vit` and `crb_fdts` keep
-  their synthesized netlists there.
+  timed them together with seven routed units in place and passed, but its
+  nets between units carry no wire, because the block has no floorplan,
+  and `crb_eq`, `crb_vit` and `crb_fdts` keep their synthesized netlists
+  there with an ideal clock. The rerun of the `crb_eq` layout was stopped
+  for memory, so its routed netlist was not available to that run.
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, so
   the eight-engine detector and the whole tentative detector have no
   layout, and `make sta-assembled` takes them as synthesized, unplaced and
@@ -639,7 +667,7 @@ Open points and weaknesses:
   adapted coefficients from the table after any write to it, so firmware
   that rewrites every register before each commit restarts adaptation each
   time.
-- Synthesized area is far over the plan's budget (635,077 cells against
+- Synthesized area is far over the plan's budget (620,779 cells against
   about 225,000 in `make synth`). The Viterbi detector, the tentative
   detector and the equalizer each come to two to three times their
   estimates. The largest cost is the 256 branch-metric squarers of the eight
