@@ -793,9 +793,9 @@ so a step that puts the phase near half a UI is declared some 30 beats
 after it, within the 65 beats that a declaration erases (see Response).
 After an asperity a step in the tail that keeps the swing high for 16
 errors is declared at the latest as the window of the longer run closes,
-up to about 60 beats after the step, which is still within that reach. A step of a whole symbol leaves the
-sampling phase and the decisions right, one symbol early or late, and is
-not seen by any rule. Because the rules
+up to about 60 beats after the step, which is still within that reach. A
+step of a whole symbol leaves the sampling phase and the decisions right,
+one symbol early or late, and is not seen by any rule. Because the rules
 stay armed through a freeze, ``FLT_LOL[15:0]`` must also clear the rise of
 *M* while the loop resettles after a harmless coast.
 
