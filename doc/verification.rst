@@ -1903,16 +1903,16 @@ the README (Measured results).
      - 0
      - 0
    * - ``crb_tr``
-     - 17
-     - 11
-     - 17
+     - 18
+     - 12
+     - 18
      - 0
      - 0
      - 0
    * - Total
-     - 73
-     - 45
-     - 70
+     - 74
+     - 46
+     - 71
      - 2
      - 1
      - 0
@@ -1965,9 +1965,10 @@ are in control logic by the draw's rule. Rows M070 to M073, M076, M077 and
 M084 to M086 are on the frequency estimate of a retimed pass without a seed
 (``crb_tr_drift.v`` and ``crb_tr.v``), M081 on the live accumulator load
 with the loop off and zero-phase start on, M082 and M083 on the capture's
-own loss of lock and a RELEASE in the clock a capture completes, and M088 on
-the asperity disarm of the loss-of-lock rules (review rows 59, 62, 63 and
-71).
+own loss of lock and a RELEASE in the clock a capture completes, M088 on
+the asperity disarm of the loss-of-lock rules and M089 on the window of the
+swing rule's longer run after an asperity (review rows 59, 62, 63, 71 and
+78).
 
 Each row names the top-level test that catches it (``test-top-<name>``) or
 the whole suite (``test-top``). The Line column gives the line that holds
@@ -2053,17 +2054,17 @@ in the current tree is the result of ``make mutants`` in the README.
      - ``freeze_alignment``
      - ``a_gain_before_fault``
    * - M060
-     - ``crb_tr.v`` 55
+     - ``crb_tr.v`` 56
      - acquisition freeze delay one clock long (3 to 4)
      - ``loop_freeze_acquisition``
      - ``a_timing_frozen_error`` (holdoff-4 sector)
    * - M061
-     - ``crb_tr.v`` 56
+     - ``crb_tr.v`` 57
      - tracking freeze delay one clock short
      - ``freeze_alignment``
      - ``a_timing_released``
    * - M062
-     - ``crb_tr.v`` 461
+     - ``crb_tr.v`` 463
      - acquisition and tracking freeze taps swapped
      - ``freeze_alignment``
      - ``a_timing_released``
@@ -2108,12 +2109,12 @@ in the current tree is the result of ``make mutants`` in the README.
      - ``retimed_slip_short_pad``
      - ``a_drift_freq``
    * - M071
-     - ``crb_tr.v`` 63
+     - ``crb_tr.v`` 64
      - drift distance and pair history halved, 8 beats instead of 16
      - ``retimed_slip_short_pad``
      - not recorded
    * - M072
-     - ``crb_tr.v`` 418
+     - ``crb_tr.v`` 420
      - schedule starts from the first move, not the second
      - ``test-top``
      - not recorded
@@ -2123,17 +2124,17 @@ in the current tree is the result of ``make mutants`` in the README.
      - ``test-top``
      - ``a_drift_lead`` (first in ``loop_owner_preempt``)
    * - M076
-     - ``crb_tr.v`` 230
+     - ``crb_tr.v`` 232
      - fit to ``TR_SWITCH`` inverted
      - ``test-top``
      - not recorded
    * - M077
-     - ``crb_tr.v`` 297
+     - ``crb_tr.v`` 299
      - a pass with ``ZPS_EN`` set taken for one that makes no move
      - ``test-top``
      - not recorded
    * - M081
-     - ``crb_tr.v`` 642
+     - ``crb_tr.v`` 646
      - accumulator loaded with ``TR_PHASE`` when ``ZPS_EN`` is set
      - ``live_zps_loop_off``
      - ``a_zps_loop_off_no_load``
@@ -2163,10 +2164,15 @@ in the current tree is the result of ``make mutants`` in the README.
      - ``retimed_noseed_zps_off``
      - ``a_drift_second_move``
    * - M088
-     - ``crb_tr.v`` 704
+     - ``crb_tr.v`` 708
      - asperity disarm of the lock detector tied off
      - ``asperity_lol_recovery``
      - not recorded
+   * - M089
+     - ``crb_tr_lock.v`` 184
+     - window of the longer swing run after an asperity never closes
+     - ``slip_asperity_tail``
+     - ``a_lol_swing``
 
 A row that names ``test-top`` runs the whole suite and stops at its first
 failure in the order of the baseline's run times, so the test that stops

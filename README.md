@@ -416,7 +416,9 @@ runs do not cover the live timing loop, fault detection or erasures.
 3,939 s on the 8-core machine of the development flow, while unit layouts,
 `make synth`, the gate-level simulations and `make sta-assembled` ran
 beside it (mutants 2,733 s, coverage 1,137 s, formal-replay 645 s, test-top
-407 s). This tree has not been timed by `.ci/run` alone or on two cores.
+407 s). `.ci/run` on a clean clone with an empty `HOME`, with nothing else
+running on the same machine, passed in 1,522 s with 8 jobs (coverage
+1,105 s, mutants 981 s, formal-replay 824 s, test-top 405 s).
 
 ## Known issues
 
