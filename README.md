@@ -418,7 +418,9 @@ runs do not cover the live timing loop, fault detection or erasures.
 beside it (mutants 2,733 s, coverage 1,137 s, formal-replay 645 s, test-top
 407 s). `.ci/run` on a clean clone with an empty `HOME`, with nothing else
 running on the same machine, passed in 1,522 s with 8 jobs (coverage
-1,105 s, mutants 981 s, formal-replay 824 s, test-top 405 s).
+1,105 s, mutants 981 s, formal-replay 824 s, test-top 405 s), and in
+3,238 s when held to two cores with `taskset -c 0,1`, so with 2 jobs
+(mutants 1,855 s, coverage 1,015 s, formal-replay 512 s, test-top 261 s).
 
 ## Known issues
 
