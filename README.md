@@ -183,9 +183,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed with a full-scale lane-3 sample on beats 33 and 34 at +300 ppm (16 passes) | every byte right, lock | every byte right, 15 of 16 locked (0.102 UI), a listed known failure | `make test-top-retimed_spare_estimate` |
 | Retimed passes without a seed with a full-scale sample on beat 17 or 18 alone at +-300 ppm (8 passes) | every byte right, lock | every byte right, 6 of 8 locked (0.123 and 0.129 UI), a listed known failure | `make test-top-retimed_half_frozen_pair` |
 | Retimed passes without a seed whose preamble pairs a full-scale lane-3 sample freezes on beats 17, 25, 33 and 41, before `TR_SWITCH` 0x180, at -300 and +300 ppm (16 passes) | every byte right, lock | every byte right with no erasure, 14 of 16 locked (worst 0.108 UI), a listed known failure | `make test-top-retimed_frozen_preamble` |
+| The same clipping with `ALT_SPAN` and `FLT_SPAN_MERGE` at reset, so that one recorded span covers beats 17 to 42 (16 passes) | every byte right, lock | every byte right with no erasure of data, 15 of 16 locked (worst 0.112 UI), a listed known failure | `make test-top-retimed_span_preamble` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
 | A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
-| The same clipping with `ALT_SPAN` and `FLT_SPAN_MERGE` at reset, so that one recorded span covers beats 17 to 42 (16 passes) | every byte right, lock | every byte right with no erasure of data, 15 of 16 locked (worst 0.112 UI), a listed known failure | `make test-top-retimed_span_preamble` |
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
 | The same steps with 0.6 codes of noise, independent draws (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_sweep` |
 | Steps of +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm, 0.6 codes of noise (28 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_half_ui` |
@@ -236,8 +236,8 @@ total setup slack.
 The worst setup slack is +452.3 ps at 3,125 ps with 50 ps of uncertainty and
 the derived port delays, and the total negative slack is 0, on the
 half-clock path from the held sector's beat count in `crb_frc` to the
-falling-edge request register of `crb_ram_sp`. Its synthesis step took 69 minutes and
-2.9 GB beside the unit layouts.
+falling-edge request register of `crb_ram_sp`. Its synthesis step took 69
+minutes and 2.9 GB beside the unit layouts.
 
 ### Layout
 
@@ -438,8 +438,7 @@ Features and targets that are not met:
   timed them together with seven routed units in place and passed, but its
   nets between units carry no wire, because the block has no floorplan,
   and `crb_eq`, `crb_vit` and `crb_fdts` keep their synthesized netlists
-  there with an ideal clock. The rerun of the `crb_eq` layout was stopped
-  for memory, so its routed netlist was not available to that run.
+  there with an ideal clock (see Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, so
   the eight-engine detector and the whole tentative detector have no
   layout, and `make sta-assembled` takes them as synthesized, unplaced and
