@@ -162,15 +162,15 @@ def preamble_peak(pw50, amplitude, grid=64):
     return float(np.max(np.abs(lorentzian_signal(bits, times, pw50, amplitude))))
 
 
-def equalizer_table(pw50, amplitude, target, taps=10, delays=range(1, 8)):
-    """FIR table that takes the Lorentzian channel to the target at phase 0.
+def equalizer_table(pw50, amplitude, target, taps=10, delays=range(1, 8), phase=0.0):
+    """FIR table that takes the Lorentzian channel to the target at a sampling phase.
 
     Least squares on the combined response, with the front end at unity gain
     (four times the code) and 8 fraction bits, over every delay in delays.
     Returns (coefficients, delay, residual) of the best delay, where the
     equalized sample n approximates the target output of symbol n - delay.
     """
-    h = lorentzian_symbol_response(pw50, amplitude)
+    h = lorentzian_symbol_response(pw50, amplitude, phase)
     rows = len(h) + taps - 1
     matrix = np.zeros((rows, taps))
     for k in range(taps):

@@ -20,6 +20,10 @@ import head_channel as hc  # noqa: E402
 PW50 = 2.0  # UI
 AMPLITUDE = 18.0  # codes at an isolated transition peak, +6 dB stays inside the ADC
 LOOP_TARGET = (24, 24, -24, -24)  # EPR4, the usual target for a Lorentzian channel
+# Operating points. At phase 0 each transition lies midway between two samples.
+# PEAK_PHASE samples each transition at its peak instead, where the FIR table
+# and the zero-phase-start target differ and the detector margins move.
+PEAK_PHASE = -0.5  # UI
 NOMINAL_SNR_DB = 24.0  # symbol response energy over noise variance at the ADC
 LOCK_SYMBOL = 256
 LOCK_TOLERANCE = 0.1  # UI
@@ -98,12 +102,12 @@ def fdts_image(target):
     return _TABLES[target]
 
 
-def equalizer(pw50=PW50, amplitude=AMPLITUDE, target=LOOP_TARGET):
-    coef, delay, _ = ch.equalizer_table(pw50, amplitude, target)
+def equalizer(pw50=PW50, amplitude=AMPLITUDE, target=LOOP_TARGET, phase=0.0):
+    coef, delay, _ = ch.equalizer_table(pw50, amplitude, target, phase=phase)
     return coef, delay
 
 
-def zps_target(pw50=PW50, amplitude=AMPLITUDE):
+def zps_target(pw50=PW50, amplitude=AMPLITUDE, phase=0.0):
     """Preamble phase at the nominal sampling phase, in phase-word steps.
 
     The zero-phase-start phase of two preamble beats of front-end samples
@@ -112,7 +116,7 @@ def zps_target(pw50=PW50, amplitude=AMPLITUDE):
     period, in steps of 1/128 UI modulo 1 UI.
     """
     bits = np.resize(np.array(ch.PREAMBLE_UNIT, dtype=np.uint8), 64)
-    s = 4.0 * ch.lorentzian_signal(bits, np.arange(32, 48, dtype=float), pw50, amplitude)
+    s = 4.0 * ch.lorentzian_signal(bits, np.arange(32, 48, dtype=float) + phase, pw50, amplitude)
     n = np.arange(16)
     i_sum = float(np.sum(s * np.cos(math.pi * n / 2)))
     q_sum = -float(np.sum(s * np.sin(math.pi * n / 2)))
@@ -245,18 +249,19 @@ def check_loop_status(stim, locked=None):
 
 # SETUP
 def program_loops(g, stim, target=LOOP_TARGET, coef=None, timing=True, lms=False, agc=False,
-                  blw=False, data_bytes=128, adapt_start=None):
+                  blw=False, data_bytes=128, adapt_start=None, phase=0.0):
     """Quiet faults, the target's FDTS tables, the FIR table and the loop enables.
-    ADAPT_START keeps its reset value unless adapt_start is given."""
+    ADAPT_START keeps its reset value unless adapt_start is given. The FIR table
+    and the zero-phase-start target are those of the operating point phase."""
     for addr, value in QUIET_FAULTS:
         stim.write(addr, value)
     for addr, value in fdts_image(target):
         stim.write(addr, value)
-    table, delay = equalizer(target=target)
+    table, delay = equalizer(target=target, phase=phase)
     for tap, value in enumerate(coef or table):
         stim.write(EQ_COEF0 + 4 * tap, value & 0x3FF)
     stim.write(TR_CTRL, (TR_LOOP_EN | TR_ZPS_EN) if timing else 0)
-    stim.write(TR_ZPS_TARGET, zps_target())
+    stim.write(TR_ZPS_TARGET, zps_target(phase=phase))
     stim.write(FE_AGC, 0x8 | (LOOP_ENABLE if agc else 0))
     stim.write(FE_BLW, 0x8 | (LOOP_ENABLE if blw else 0))
     stim.write(EQ_LMS, 0x8 | (LMS_ENABLE if lms else 0))

@@ -39,11 +39,12 @@ RESET_REGISTERS = ("FLT_SAT", "FLT_TA", "FLT_DROP", "FLT_LOL", "FLT_MASK", "FLT_
 ALL = 0xFFFFFFFF
 
 
-def reset_setup(stim, blw, adapt_start):
-    """The loop channel at the reset fault, lock and timing settings, no capture."""
+def reset_setup(stim, blw, adapt_start, phase=0.0):
+    """The loop channel at the reset fault, lock and timing settings, no capture.
+    phase is the operating point (see gen_loops.PEAK_PHASE)."""
     stim.write(gr.top.CTRL, 0)
     delay = gl.program_loops(gr.top_space, stim, timing=True, blw=blw,
-                             data_bytes=SECTOR_DATA_BYTES, adapt_start=adapt_start)
+                             data_bytes=SECTOR_DATA_BYTES, adapt_start=adapt_start, phase=phase)
     for name in RESET_REGISTERS:
         stim.write(cm.OFFSETS[name], cm.reset_value(name))
     stim.commit()
