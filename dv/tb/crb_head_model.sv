@@ -79,6 +79,7 @@ module crb_head_model (
       "lock_from": building.lock_from = int'(value);
       "preamble": building.preamble = int'(value);
       "eq_delay": building.eq_delay = int'(value);
+      "centre": building.centre = value;
       "tolerance": building.tolerance = value;
       "check_lock": building.check_lock = value != 0.0;
       "mse_from": building.mse_from = int'(value);

@@ -56,6 +56,7 @@ package crb_head_pkg;
     int lock_from;  // symbol
     int preamble;  // symbols
     int eq_delay;  // symbols from written bit to equalized sample
+    real centre;  // sampling phase at which eq_delay holds, UI
     real tolerance;  // UI
     int mse_from;  // window of the detector error check, samples
     int mse_to;
@@ -92,6 +93,7 @@ package crb_head_pkg;
       lock_from = 256;
       preamble = 0;
       eq_delay = 3;
+      centre = 0.0;
       tolerance = 0.1;
       mse_from = 0;
       mse_to = 0;

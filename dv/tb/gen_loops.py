@@ -180,6 +180,8 @@ def emit_sector(stim, sector, delay, hook=None, target=LOOP_TARGET, expect=None)
     values = channel_values(sector.channel)
     values.update(check_lock=int(sector.check_lock), lock_from=sector.lock_from,
                   preamble=sector.preamble, eq_delay=delay, tolerance=sector.tolerance)
+    if stim.centre:
+        values["centre"] = stim.centre
     for j, tap in enumerate(cm.taps4(target)):
         values[f"target{j}"] = tap
     for key, value in values.items():
@@ -258,6 +260,8 @@ def program_loops(g, stim, target=LOOP_TARGET, coef=None, timing=True, lms=False
     for addr, value in fdts_image(target):
         stim.write(addr, value)
     table, delay = equalizer(target=target, phase=phase)
+    # The head model aligns its decision checks to this operating point.
+    stim.centre = phase
     for tap, value in enumerate(coef or table):
         stim.write(EQ_COEF0 + 4 * tap, value & 0x3FF)
     stim.write(TR_CTRL, (TR_LOOP_EN | TR_ZPS_EN) if timing else 0)

@@ -144,6 +144,7 @@ class Stim:
         self.counts = dict(sectors=0, miss=0, short=0, late=0)
         self.irq = 0
         self.last_status = None
+        self.centre = 0.0  # operating point of the programmed FIR table, UI
 
     # Commands
     def add(self, line, clocks=0):

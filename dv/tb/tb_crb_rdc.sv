@@ -265,7 +265,7 @@ module tb_crb_rdc;
         worst = crb_head_pkg::magnitude(sector.phase_error[n] - settled);
       end
     end
-    offset = $rtoi($floor(settled + 0.5));
+    offset = $rtoi($floor(settled - sector.centre + 0.5));
     last_wrong = -1;
     data_errors = 0;
     foreach (lock_decisions[b]) begin
@@ -1063,7 +1063,7 @@ module tb_crb_rdc;
         worst = crb_head_pkg::magnitude(sector.phase_error[b] - settled);
       end
     end
-    offset = $rtoi($floor(settled + 0.5));
+    offset = $rtoi($floor(settled - sector.centre + 0.5));
     errors = 0;
     foreach (retry_model_decisions[b]) begin
       for (int lane = 0; lane < 8; lane++) begin
