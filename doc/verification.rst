@@ -779,6 +779,28 @@ decoder bits against the written data, because the model has no loops.
    * - ``asperity_lol_recovery_blw_off``
      - The same checks with the baseline loop off (reset ``FE_BLW``), on 12
        sectors with asperities of 48 and 64 codes and a 500-symbol decay.
+   * - ``asperity_spread_recovery``
+     - The checks of ``asperity_lol_recovery`` and no loss of lock in
+       ``SECT_STATUS`` or the interrupt status, on 24 sectors with the
+       asperity earlier in the data. Its start is drawn once from each of
+       24 equal slices of data symbols 350 to 770, and the slices alternate
+       between two operating points: start phase 0, where each transition
+       lies midway between two samples, and -0.5 UI, where each transition
+       is sampled at its peak, with the FIR table and ``TR_ZPS_TARGET`` of
+       that phase. Each point plays 12 sectors with offsets drawn once from
+       each of 12 slices of -200 to +200 ppm in shuffled order, and start
+       phases drawn within 0.5 UI either way of the point.
+   * - ``asperity_spread_retimed``
+     - 12 captures with the same asperity at data symbols 762 to 770, 735
+       and 516 (-40 to -196 ppm), six at each operating point, replayed
+       with ``ALT_TR_MODE`` retimed and every alternate register at reset.
+       The live pass is logged and not judged. The retimed pass must
+       deliver every byte, report a retimed pass with the mark found and no
+       loss of lock, and meet the decoder-bit checks of
+       ``asperity_lol_recovery``. The replay lock check judges it from 64
+       symbols after the asperity ends to the end of the sector: the
+       tentative decisions at the offset that fits best and the sampling
+       phase within 0.1 UI of its settled value.
    * - ``fault_dropout_loops``
      - closed loops at 200 ppm, a 400-symbol dropout at two positions: every
        wrong bit erased, no erasure further than 48 symbols from the dropout,

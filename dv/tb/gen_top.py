@@ -1356,6 +1356,10 @@ import gen_sliptail  # noqa: E402
 
 gen_sliptail.register(globals())
 
+import gen_aspspread  # noqa: E402
+
+gen_aspspread.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables

@@ -67,7 +67,7 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Fourteen top-level tests are listed known
+Release 1.0 is not declared. Sixteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
 and any other failure of a listed test fails the run. Two of them deliver
@@ -82,6 +82,10 @@ wrong bits without erasure:
 
 Three more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
+Two miss the recovery target with a thermal asperity at data symbols 350
+to 770, where live sectors and retimed passes post loss of lock after the
+asperity and erase the rest of the sector (`asperity_spread_recovery`,
+`asperity_spread_retimed`).
 Nine miss only the phase half of the lock rule in retimed passes. The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
 out at one engine, and the assembled timing takes the equalizer, the
@@ -162,6 +166,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
 | Recovery after a thermal asperity under the specification's conditions (Recovery target): 32 sectors at -21 ppm from start phases within +-0.5 UI, 40-code asperities decaying over 300 symbols at data symbols 1,000 to 1,150, 0.6 codes RMS of noise, baseline loop on, every fault, lock and timing register at its reset value | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 32 of 32: no tentative error, no decoder bit wrong or erased, and the sampling phase within 0.1 UI of its settled value from 64 symbols on. The gain, baseline and LMS states are not measured | `make test-top-asperity_lol_recovery` |
 | The same with the baseline loop off, 48- and 64-code asperities decaying over 500 symbols, 0.6 codes RMS of noise (12 sectors) | as above | 12 of 12 | `make test-top-asperity_lol_recovery_blw_off` |
+| The recovery target with the asperity at data symbols 350 to 770 (one draw from each 17.5-symbol slice), -200 to +200 ppm, start phases within +-0.5 UI, 12 sectors at each operating point (transitions midway between samples, and sampled at their peak) | as above, no loss of lock, every byte | 19 of 24. Five sectors (three at phase 0, two at the peak) post loss of lock and erase the 2,336 to 2,608 right bits after the judged symbol, one of them also strays 0.128 UI and one has 6 tentative errors, a listed known failure | `make test-top-asperity_spread_recovery` |
+| Retimed passes of captures with the same asperity at data symbols 762 to 770, 735 and 516 (-40 to -196 ppm), six at each operating point | the recovery target on the pass, no loss of lock, every byte | 6 of 12 passes post loss of lock and erase 2,200 to 2,240 right bits, though every pass decides right and stays within 0.081 UI from 64 symbols after the asperity ends, a listed known failure | `make test-top-asperity_spread_retimed` |
 | Recovery with the loss-of-lock detector off (`FLT_LOL` = 0xFFFFFFFF) and `FLT_TA` at 200/100: 48- and 64-code asperities decaying over 500 symbols at data symbols 100, 800 and 1,500 | as above | 6 of 6 (worst excursion 0.058 UI), decoder bits right from 66 symbols on | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm from start phases of +-0.25 and +-0.5 UI, reset adapt mask 0x3F7, `EQ_LMS` 0x18 | coefficient centroid within 0.25 tap of the table's, sampling phase within 0.1 UI of its settled value from symbol 256 on, error-free data | centroid within 0.021 tap, worst phase excursion 0.077 UI, no data error | `make test-top-eq_delay_long` |
@@ -515,8 +521,11 @@ Features and targets that are not met:
 - The recovery target after a thermal asperity is met on the draws of
   `asperity_lol_recovery` (40 codes, 300-symbol decay, -21 ppm) and on the
   clean sectors of `slip_asperity_tail` (-100 to +100 ppm) under the
-  conditions the specification states, but no test measures the gain,
-  baseline or LMS state, and the specification sets no tolerance for them.
+  conditions the specification states. It is missed with the asperity at
+  data symbols 350 to 770, where live sectors and retimed passes post loss
+  of lock after the asperity (`asperity_spread_recovery`,
+  `asperity_spread_retimed`). No test measures the gain, baseline or LMS
+  state, and the specification sets no tolerance for them.
   `fault_recovery` runs with loss-of-lock detection off and `FLT_TA` at
   200/100, outside those conditions. Bits decided between the end of the
   asperity fault and 64 symbols after the asperity ends can still reach the
@@ -575,9 +584,11 @@ Open points and weaknesses:
 - For the 56 tracking errors after an asperity the swing rule needs a run
   of 44 errors. `make test-top` (`asperity_lol_recovery`,
   `asperity_lol_recovery_blw_off`, the clean sectors of
-  `slip_asperity_tail`) shows no false loss of lock on the tails it plays,
-  but the tail of the baseline-off test keeps the swing above 9/16 *L* for
-  a run only a few errors short of 44, and a tail that still upsets the
+  `slip_asperity_tail`) shows no false loss of lock on the tails it plays
+  at data symbols 1,000 to 1,150, but with the asperity at 350 to 770 one
+  sector in five posts loss of lock (`asperity_spread_recovery`). The tail
+  of the baseline-off test keeps the swing above 9/16 *L* for a run only a
+  few errors short of 44, and a tail that still upsets the
   decisions for 16 errors in a row after the window is declared. A longer
   or slower tail than those played can therefore be declared as loss of
   lock.
