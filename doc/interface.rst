@@ -736,12 +736,13 @@ values with the fraction bits.
   leaves *M* above it.
 - Loss of lock is declared by the first of three rules. The threshold rule
   declares when a tracking error leaves *M* above ``FLT_LOL[15:0]``. The
-  swing rule declares when *R* consecutive judged errors after it is armed
-  leave 16 *S* above 9 *L*, where the run *R* is 16, or 44 shortly after an
-  asperity (below). *R* is taken at each judged error, so a run that has
-  reached 16 declares at its next judged error once *R* is 16 again. The
+  swing rule keeps a count *C* from 0 to 16. Each judged error after the
+  rule is armed raises *C* by one when it leaves 16 *S* above 7 *L* and
+  lowers it by one otherwise, and the rule declares at a judged error that
+  leaves *C* at 16, except in the window after an asperity (below). The
   acquisition limit declares when the beat with index ``FLT_LOL[31:16]``
-  is at the front-end output and ``tr_lock`` is low.
+  is at the front-end output, ``tr_lock`` is low and no beat of the sector
+  so far has had the asperity fault active.
 - The threshold rule is armed only once 2 x ``TR_LOCK[23:16]`` consecutive
   tracking errors have left *M* at or below ``TR_LOCK[15:0] >> 1``, so
   neither the settling after the change from acquisition to tracking nor a
@@ -749,9 +750,9 @@ values with the fraction bits.
   locked loop. The swing rule is armed once 2 x ``TR_LOCK[23:16]``
   consecutive judged errors have left 4 *S* at or below *L*. A loop that
   never gets that low is judged by the acquisition limit alone.
-- A timing freeze restarts the counts of both rules, and so does the
-  tracking error of a flagged beat, or of a beat on which the asperity
-  fault is active, for the swing rule. A rule that is armed
+- A timing freeze restarts the arming counts of both rules and sets *C*
+  to 0, and so does the tracking error of a flagged beat, or of a beat on
+  which the asperity fault is active, for the swing rule. A rule that is armed
   stays armed through any freeze, so a loop that comes out of a coast off
   its phase is declared as soon as the rule sees it. Once declared, loss of
   lock holds until the next sector starts. A sector shorter than
@@ -761,11 +762,15 @@ values with the fraction bits.
   reach.
 - The tracking error of a beat on which the asperity fault is active
   disarms the threshold rule, which is armed again by its own count. The
-  swing rule stays armed and does not judge that error. *R* is 44 for each
-  of the 56 used tracking errors, judged or not, that follow the last such
-  error of the sector, and 16 for every other error. The acquisition limit
-  is applied once more when the beat ``FLT_LOL[31:16]`` beats after the
-  last such beat of the sector is at the front-end output, so a loop that
+  swing rule stays armed and does not judge that error. It does not
+  declare in the window of the used tracking errors, judged or not, that
+  follow the last such error of the sector: 50 errors when the baseline
+  loop of the sector (``FE_BLW``, or ``ALT_FE_BLW`` in a replay pass) is
+  enabled, 96 when it is not. *C* moves inside the window as elsewhere,
+  so a count that is at 16 there declares at the first judged error after
+  the window that leaves it at 16. The acquisition limit is applied when
+  the beat ``FLT_LOL[31:16]`` beats after the last beat of the sector with
+  the asperity fault active is at the front-end output, so a loop that
   has not locked again by then is declared.
 - ``tr_lock`` and the loss of lock are cleared in clock *c0* + 1 of every
   sector and describe that sector until clock *c0* + 1 of the next one.
@@ -785,35 +790,42 @@ thresholds are ratios to the level of the ideal samples and have no
 register. The difference of adjacent decision errors drops an offset that
 the two samples share, such as an asperity tail that is no longer
 flagged, and *L* is held so that a loss of gain that leaves the decisions
-at zero does not shrink the reference. The run of 16 errors lets a fault
-that is flagged some beats after its start (an overdrive before the
-saturation count is reached) clear the run before it declares. A tracking
-error is formed 13 clocks after its beat and the run takes 16 more errors,
-so a step that puts the phase near half a UI is declared some 30 beats
-after it, within the 65 beats that a declaration erases (see Response).
-After an asperity a step in the tail that keeps the swing high for 16
-errors is declared at the latest as the window of the longer run closes,
-up to about 60 beats after the step, which is still within that reach. A
-step of a whole symbol leaves the sampling phase and the decisions right,
-one symbol early or late, and is not seen by any rule. Because the rules
-stay armed through a freeze, ``FLT_LOL[15:0]`` must also clear the rise of
-*M* while the loop resettles after a harmless coast.
+at zero does not shrink the reference. Where the channel is sampled moves
+the margin. With each transition sampled at its peak, the swing near half a
+UI is smaller than with each transition midway between two samples and
+hovers around 9/16 *L*, while a locked sector stays far below it. The
+threshold of 7/16 *L* and the count that falls by one, rather than
+restarting, keep such a swing building up. Sixteen errors above the threshold
+let a fault that is flagged some beats after its start (an overdrive
+before the saturation count is reached) clear the count before it
+declares. A tracking error is formed 13 clocks after its beat and the
+count takes 16 or more errors, so a step that puts the phase near half a
+UI is declared some 30 to 50 beats after it, within the 65 beats that a
+declaration erases (see Response). A step of a whole symbol leaves the
+sampling phase and the decisions right, one symbol early or late, and is
+not seen by any rule. Because the rules stay armed through a freeze,
+``FLT_LOL[15:0]`` must also clear the rise of *M* while the loop resettles
+after a harmless coast.
 
 An asperity is treated differently from other coasts because its tail
 still offsets the samples after the fault clears (by about 12 codes at the
 reset ``FLT_TA`` clear threshold). The decision errors of that offset raise
 *M* above ``FLT_LOL[15:0]`` for tens of beats while the sampling phase
 stays right, and a declaration would erase the rest of the sector and
-freeze its adaptive loops, so the threshold rule is disarmed. The
-difference of adjacent decision errors drops the offset itself, but while
-the tail is still large the tentative decisions can be wrong for a few
-tens of errors in a row with the phase right. The longer run keeps the
-swing rule from declaring on that. It applies for a fixed 56 errors, a
-little longer than the tail upsets the decisions after the largest
-asperity of the recovery target, and not until the swing has settled. A
-step that the loop pulls partly back lets the swing dip below 9/16 *L*
-now and then, which restarts the run, and a run of 44 would then end too
-late for the declaration's erasures to reach the first wrong bits.
+freeze its adaptive loops, so the threshold rule is disarmed and the
+acquisition limit waits for the asperity. The difference of adjacent
+decision errors drops the offset itself, but while the tail is still large
+the tentative decisions can be wrong for tens of errors in a row with the
+phase right, and for longer with the baseline loop off, so the swing rule
+does not declare in its window. The two window lengths are set from the
+tails of the recovery target's asperity with the baseline loop on and of
+64-code asperities decaying over 500 symbols with it off. Because the count goes on inside the
+window, a step in the tail is declared at the first error after the
+window, about 63 beats after the window starts, so a step that comes with
+the window's first errors is declared at the edge of the 65 beats that a
+declaration erases. With the baseline loop off, a step in the first 30 or
+so errors of the longer window is declared too late for the erasures to
+reach its first bits.
 
 Replay passes
 ~~~~~~~~~~~~~

@@ -582,6 +582,8 @@ module crb_rdc (
       .regs_tr_lock(regs_tr_lock),
       .regs_alt_tr_gain_acq(regs_alt_tr_gain_acq),
       .regs_alt_tr_gain_trk(regs_alt_tr_gain_trk),
+      .regs_blw_on(regs_fe_blw[CRB_FE_LOOP_EN]),
+      .regs_alt_blw_on(regs_alt_fe_blw[CRB_FE_LOOP_EN]),
       .regs_flt_lol(regs_flt_lol),
       .frc_rpl_retimed(frc_rpl_retimed),
       .frc_slew_beat(frc_slew_beat),

@@ -23,6 +23,8 @@ module crb_tr (
     regs_flt_lol,
     regs_alt_tr_gain_acq,
     regs_alt_tr_gain_trk,
+    regs_blw_on,
+    regs_alt_blw_on,
     frc_rpl_retimed,
     frc_slew_beat,
     frc_freq_seed,
@@ -123,6 +125,8 @@ module crb_tr (
   input wire [CRB_FLT_REG_W-1:0] regs_flt_lol;
   input wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_acq;
   input wire [CRB_TR_GAIN_REG_W-1:0] regs_alt_tr_gain_trk;
+  input wire regs_blw_on;  // baseline loop enable of live sectors
+  input wire regs_alt_blw_on;  // and of replay passes
   /* verilator lint_on UNUSEDSIGNAL */
   input wire frc_rpl_retimed;
   input wire [CRB_BEAT_IDX_W-1:0] frc_slew_beat;
@@ -695,7 +699,10 @@ module crb_tr (
   wire tr_mag_over = |tr_err_mag[CRB_TR_ERR_W-1:CRB_TR_MAG_W];
   wire [CRB_TR_MAG_W-1:0] tr_lock_mag = tr_mag_over ? {CRB_TR_MAG_W{1'b1}} :
       tr_err_mag[CRB_TR_MAG_W-1:0];
-  wire tr_lol_due = tr_loop_en & tr_beat & ~tr_sos &
+  // An asperity before the limit beat leaves the limit to its repeat after
+  // the asperity, because the tail can hold M above the lock threshold with
+  // the phase right.
+  wire tr_lol_due = tr_loop_en & tr_beat & ~tr_sos & ~tr_ta_seen_q & ~frc_ta_beat &
       ({{(CRB_FLT_LOL_LIMIT_W - CRB_BEAT_IDX_W) {1'b0}}, tr_beat_index} ==
        regs_flt_lol[CRB_FLT_LOL_LIMIT_LSB+:CRB_FLT_LOL_LIMIT_W]);
 
@@ -708,6 +715,7 @@ module crb_tr (
       .lock_disarm(tr_ta_disarm),
       .lock_tracking(tr_trk_use),
       .lock_limit(tr_lol_due | tr_ta_due),
+      .lock_blw_on(tr_replay_q ? regs_alt_blw_on : regs_blw_on),
       .lock_mag(tr_lock_mag),
       .lock_swing(det_swing),
       .lock_level(det_level),

@@ -8,6 +8,7 @@ module crb_tr_lock (
     lock_coast,
     lock_disarm,
     lock_limit,
+    lock_blw_on,
     lock_mag,
     lock_swing,
     lock_level,
@@ -33,6 +34,7 @@ module crb_tr_lock (
   input wire lock_coast;
   input wire lock_disarm;
   input wire lock_limit;
+  input wire lock_blw_on;  // baseline loop of the pass enabled
   input wire [CRB_TR_MAG_W-1:0] lock_mag;
   input wire [CRB_TR_SUM_W-1:0] lock_swing;
   input wire [CRB_TR_SUM_W-1:0] lock_level;
@@ -132,23 +134,24 @@ module crb_tr_lock (
   // swing of the decision error shows it at once. The level average L holds
   // while the rule is armed, so a gain loss that drives the ideal samples to
   // zero does not shrink the reference. Flagged and asperity beats are not
-  // judged and restart the counts, but leave the rule armed. The run of 16
-  // lets a fault that is flagged a few beats late clear it first. After an
-  // asperity the tail can still upset the decisions for up to about 40
-  // errors with the phase right, so the run is 44 for the next 56 tracking
-  // errors. The window is not held open until the swing settles, because
-  // a step that the loop pulls partly back dips below 9/16 L now and then
-  // and would never complete the longer run in time. A threshold of
+  // judged and restart the count, but leave the rule armed. The count rises
+  // with each judged error above 7/16 L and falls with each one below, so a
+  // swing that hovers near the threshold still builds up, and the count of
+  // 16 lets a fault that is flagged a few beats late clear it first. The
+  // tail of an asperity upsets the decisions for up to about 50 errors with
+  // the phase right, and for longer with the baseline loop off, so the rule
+  // does not declare in that window. The count goes on inside it, so a step
+  // in the tail is declared at the first error after it. A threshold of
   // 0xFFFF, which M can never pass, turns this rule off too.
   localparam SWING_FRAC = 2;
   localparam SWING_AVG_W = CRB_TR_SUM_W + SWING_FRAC + 1;
   localparam LEVEL_AVG_W = CRB_TR_SUM_W + AVG_FRAC + 1;
   localparam CMP_W = LEVEL_AVG_W + 4;
-  localparam RUN_W = 6;
+  localparam RUN_W = 5;
   localparam [RUN_W-1:0] RUN_MIN = 16;
-  localparam [RUN_W-1:0] TAIL_RUN_MIN = 44;
-  localparam TAIL_W = 6;
-  localparam [TAIL_W-1:0] TAIL_ERRORS = 56;
+  localparam TAIL_W = 7;
+  localparam [TAIL_W-1:0] TAIL_ERRORS_BLW = 50;
+  localparam [TAIL_W-1:0] TAIL_ERRORS_OPEN = 96;
 
   reg [SWING_AVG_W-1:0] swing_avg_q;
   reg [LEVEL_AVG_W-1:0] level_avg_q;
@@ -169,22 +172,23 @@ module crb_tr_lock (
   wire [LEVEL_AVG_W-1:0] level_avg_next = level_avg_q + $unsigned($signed(level_diff) >>> AVG_FRAC);
   wire [LEVEL_AVG_W-1:0] level_used = swing_armed_q ? level_avg_q : level_avg_next;
 
-  // Declared at 16 S > 9 L and armed at 4 S <= L, with the fraction bits.
-  // The run counts only while L holds, so 9 L is formed from the register,
+  // Declared at 16 S > 7 L and armed at 4 S <= L, with the fraction bits.
+  // The count moves only while L holds, so 7 L is formed from the register,
   // which keeps the level update off the declaration path.
   wire [CMP_W-1:0] swing_64 = {swing_avg_next, 6'b0};
   wire [CMP_W-1:0] swing_16 = {2'b0, swing_avg_next, 4'b0};
   wire [CMP_W-1:0] level_1 = {4'b0, level_used};
-  wire [CMP_W-1:0] level_9 = {1'b0, level_avg_q, 3'b0} + {4'b0, level_avg_q};
-  wire swing_high = swing_64 > level_9;
+  wire [CMP_W-1:0] level_7 = {1'b0, level_avg_q, 3'b0} - {4'b0, level_avg_q};
+  wire swing_high = swing_64 > level_7;
   wire swing_low = swing_16 <= level_1;
   wire [ARM_COUNT_W-1:0] swing_count_next = !swing_low ? {ARM_COUNT_W{1'b0}} :
       (swing_count_q == ARM_COUNT_MAX[ARM_COUNT_W-1:0]) ? swing_count_q : swing_count_q + 1'b1;
   wire swing_requalified = swing_low && (swing_count_next >= lol_count_min);
-  wire swing_tail = (tail_count_q < TAIL_ERRORS);
-  wire [RUN_W-1:0] swing_run_goal = swing_tail ? TAIL_RUN_MIN : RUN_MIN;
-  wire [RUN_W-1:0] swing_run_next = !swing_high ? {RUN_W{1'b0}} :
-      (swing_run_q >= swing_run_goal) ? swing_run_goal : swing_run_q + 1'b1;
+  wire [TAIL_W-1:0] tail_errors = lock_blw_on ? TAIL_ERRORS_BLW : TAIL_ERRORS_OPEN;
+  wire swing_tail = (tail_count_q < tail_errors);
+  wire [RUN_W-1:0] swing_run_next = swing_high ?
+      ((swing_run_q == RUN_MIN) ? RUN_MIN : swing_run_q + 1'b1) :
+      ((swing_run_q == {RUN_W{1'b0}}) ? {RUN_W{1'b0}} : swing_run_q - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,12 +226,12 @@ module crb_tr_lock (
 
   // ASPERITY TAIL
   // The count starts at its end, so a sector without an asperity is
-  // judged with the run of 16 throughout.
+  // judged outside the window throughout.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_count_q <= TAIL_ERRORS;
+      tail_count_q <= TAIL_ERRORS_OPEN;
     end else if (lock_start) begin
-      tail_count_q <= TAIL_ERRORS;
+      tail_count_q <= TAIL_ERRORS_OPEN;
     end else if (lock_disarm) begin
       tail_count_q <= {TAIL_W{1'b0}};
     end else if (lock_sample && lock_tracking && swing_tail) begin
@@ -237,8 +241,8 @@ module crb_tr_lock (
 
   wire lol_error = lock_sample & lock_tracking & lol_armed_q & ~lock_disarm &
       (lock_mean > lock_lol_threshold);
-  wire lol_swing = swing_judged & swing_armed_q & ~(&lock_lol_threshold) &
-      (swing_run_next == swing_run_goal);
+  wire lol_swing = swing_judged & swing_armed_q & ~swing_tail & ~(&lock_lol_threshold) &
+      (swing_run_next == RUN_MIN);
   wire lol_late = lock_limit & ~tr_lock;
 
   always @(posedge clk or negedge rst_n) begin

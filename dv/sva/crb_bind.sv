@@ -257,6 +257,8 @@ bind crb_tr crb_tr_sva u_crb_tr_sva (
     .regs_tr_lock(regs_tr_lock),
     .tr_lol_threshold(regs_flt_lol[CRB_TR_MAG_W-1:0]),
     .tr_lol_limit(regs_flt_lol[CRB_FLT_LOL_LIMIT_LSB+:CRB_FLT_LOL_LIMIT_W]),
+    .regs_blw_on(regs_blw_on),
+    .regs_alt_blw_on(regs_alt_blw_on),
     .tr_slew_done(tr_slew_done),
     .tr_seed_take(tr_seed_take),
     .tr_loop_en(tr_loop_en),

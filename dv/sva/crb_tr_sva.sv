@@ -13,6 +13,8 @@ module crb_tr_sva (
     regs_tr_lock,
     tr_lol_threshold,
     tr_lol_limit,
+    regs_blw_on,
+    regs_alt_blw_on,
     tr_slew_done,
     tr_seed_take,
     tr_loop_en,
@@ -65,6 +67,8 @@ module crb_tr_sva (
   input logic [CRB_TR_LOCK_W-1:0] regs_tr_lock;
   input logic [CRB_TR_MAG_W-1:0] tr_lol_threshold;
   input logic [CRB_FLT_LOL_LIMIT_W-1:0] tr_lol_limit;
+  input logic regs_blw_on;
+  input logic regs_alt_blw_on;
   input logic tr_slew_done;
   input logic tr_seed_take;
   input logic tr_loop_en;
@@ -434,8 +438,11 @@ module crb_tr_sva (
     end
   end
 
+  // The limit at its beat index applies only to a sector with no asperity
+  // beat so far. The repeat after the last asperity beat applies otherwise.
+  wire lol_limit_index = int'(tr_beat_index) == int'(tr_lol_limit);
   wire lol_by_limit = tr_beat && !tr_sos && !tr_lock &&
-      (int'(tr_beat_index) == int'(tr_lol_limit) || (ta_after != 0 && ta_after == int'(tr_lol_limit)));
+      ((lol_limit_index && ta_after == 0) || (ta_after != 0 && ta_after == int'(tr_lol_limit)));
 
   // SWING RULE
   // Per beat, the sum over lanes of min(255, |e(k) - e(k-1)|) with e = y - d
@@ -445,13 +452,14 @@ module crb_tr_sva (
   // average S takes 2 fraction bits, the level average L 4, and L holds
   // while the rule is armed. The error of a flagged beat or of a beat with
   // the asperity fault active is not judged and restarts the counts like a
-  // coast. Neither disarms the rule. For the 56 tracking errors that follow
-  // the error of an asperity beat, judged or not, the run must be 44 errors
-  // long instead of 16.
+  // coast. Neither disarms the rule. The count goes up by one for each
+  // judged error with 16 S > 7 L and down by one otherwise, between 0 and
+  // 16. No declaration is made in the 50 tracking errors that follow the
+  // error of an asperity beat (96 with the baseline loop of the pass off).
   localparam int SUM_DELAY = 3;
   localparam int SWING_RUN = 16;
-  localparam int TAIL_RUN = 44;
-  localparam int TAIL_WINDOW = 56;
+  localparam int TAIL_WINDOW_BLW = 50;
+  localparam int TAIL_WINDOW_OPEN = 96;
 
   logic signed [CRB_EQ_W-1:0] last_y_q;
   logic signed [CRB_EQ_W-1:0] last_d_q;
@@ -511,7 +519,7 @@ module crb_tr_sva (
   int tail_errors_q;
   logic tail_seen_q;  // an asperity error in this sector
   logic swing_tail;
-  int swing_goal;
+  int tail_window;
   int swing_avg_next;
   int level_used;
   int swing_run_next;
@@ -522,11 +530,12 @@ module crb_tr_sva (
     swing_avg_next = swing_avg_q + ((swing_line_q[SUM_DELAY-1] * 4 - swing_avg_q) >>> 2);
     level_used = swing_armed_q ? level_avg_q :
         level_avg_q + ((level_line_q[SUM_DELAY-1] * 16 - level_avg_q) >>> 4);
-    swing_high = 64 * swing_avg_next > 9 * level_used;
+    swing_high = 64 * swing_avg_next > 7 * level_used;
     swing_low = 16 * swing_avg_next <= level_used;
-    swing_tail = tail_errors_q < TAIL_WINDOW;
-    swing_goal = swing_tail ? TAIL_RUN : SWING_RUN;
-    swing_run_next = !swing_high ? 0 : (swing_run_q >= swing_goal) ? swing_goal : swing_run_q + 1;
+    tail_window = (tr_replay_q ? regs_alt_blw_on : regs_blw_on) ? TAIL_WINDOW_BLW : TAIL_WINDOW_OPEN;
+    swing_tail = tail_errors_q < tail_window;
+    swing_run_next = swing_high ? ((swing_run_q >= SWING_RUN) ? SWING_RUN : swing_run_q + 1) :
+        ((swing_run_q == 0) ? 0 : swing_run_q - 1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -536,10 +545,10 @@ module crb_tr_sva (
       swing_count_q <= 0;
       swing_run_q <= 0;
       swing_armed_q <= 1'b0;
-      tail_errors_q <= TAIL_WINDOW;
+      tail_errors_q <= TAIL_WINDOW_OPEN;
       tail_seen_q <= 1'b0;
     end else if (lock_restart) begin
-      tail_errors_q <= TAIL_WINDOW;
+      tail_errors_q <= TAIL_WINDOW_OPEN;
       tail_seen_q <= 1'b0;
       swing_avg_q <= 0;
       level_avg_q <= 0;
@@ -561,12 +570,12 @@ module crb_tr_sva (
       end
       if (ta_error) tail_seen_q <= 1'b1;
       if (ta_error) tail_errors_q <= 0;
-      else if (lol_tracking && tail_errors_q < TAIL_WINDOW) tail_errors_q <= tail_errors_q + 1;
+      else if (lol_tracking && swing_tail) tail_errors_q <= tail_errors_q + 1;
     end
   end
 
   // FLT_LOL[15:0] = 0xFFFF turns the swing rule off with the threshold rule.
-  wire lol_by_swing = swing_armed_q && swing_judged && swing_run_next >= swing_goal &&
+  wire lol_by_swing = swing_armed_q && swing_judged && !swing_tail && swing_run_next >= SWING_RUN &&
       tr_lol_threshold != '1;
 
   a_lol_threshold :
@@ -630,11 +639,23 @@ module crb_tr_sva (
   c_lol_disarm :
   cover property (@(posedge clk) disable iff (!rst_n) lol_armed_q && ta_error && !lock_restart);
 
-  // A run that grew past 16 inside the window declares as the window closes.
+  // A count that reached 16 inside the window declares as the window closes.
   c_lol_swing_tail :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !lock_restart && lol_by_swing && tail_seen_q && !swing_tail && swing_run_q >= SWING_RUN &&
-      !tr_lol);
+      !lock_restart && lol_by_swing && tail_seen_q && swing_run_q >= SWING_RUN &&
+      $past(swing_tail) && !tr_lol);
+
+  // A swing that dips below the threshold now and then still declares.
+  c_lol_swing_dip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !lock_restart && swing_armed_q && swing_judged && !swing_high && swing_run_q >= 8 ##1
+      (!lol_by_swing [* 1: $]) ##1 lol_by_swing && !tr_lol);
+
+  // An asperity before the limit beat holds the limit back.
+  c_lol_limit_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !lock_restart && tr_beat && !tr_sos && !tr_lock && lol_limit_index && ta_after != 0 &&
+      ta_after != int'(tr_lol_limit));
 
   c_itp_move :
   cover property (@(posedge clk) disable iff (!rst_n) tr_itp_phase != $past(tr_itp_phase));

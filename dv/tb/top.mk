@@ -117,24 +117,14 @@ TOP_SEED := 20261220
 # furthest off of the eight, from the phase noise of the two pairs 16
 # beats apart. Lane 3 is positive on beats 17 and 18 of every pass, so the
 # clipped sample is at +31.
-# asperity_spread_recovery (apb checks erased): 5 of the 24 sectors with a
-# 40-code asperity at data symbols 350 to 770 post loss of lock after the
-# asperity and erase every bit after the judged symbol, all of them right:
-# mid00 (data symbol 362, -155 ppm, 2,608 bits), mid04 (496, -184 ppm,
-# 2,480), mid08 (640, +154 ppm, 2,336), peak00 (372, -58 ppm, 2,600) and
-# peak06 (589, +139 ppm, 2,384). mid04 also strays 0.128 UI from its
-# settled phase after the target symbol and mid08 has 6 tentative errors
-# there. No sector delivers a wrong bit, and the other 19 meet the
-# recovery target. Which sectors lose lock moves with the clocks between
-# sectors (with four APB reads fewer per sector mid03 and peak01 lost lock
-# instead of peak00 and peak06), so the count is the figure to compare.
-# asperity_spread_retimed (apb erased): 6 of the 12 retimed passes of
-# captures with the same asperity post loss of lock and erase 2,200 to
-# 2,240 right bits after the judged symbol: mid2 (data symbol 768, -126
-# ppm), mid4 (770, -104 ppm), mid5 (735, -40 ppm), peak6 (768, -119 ppm),
-# peak7 (766, -112 ppm) and peak10 (735, -40 ppm). Every pass decides
-# right from 64 symbols after the asperity ends and stays within 0.081 UI
-# of its settled phase. The live passes of mid4 and peak7 lost lock too.
+# asperity_spread_recovery (checks): every sector delivers every byte
+# right with no loss of lock and no erasure, and decides right from 64
+# symbols after the asperity ends, but mid04 (data symbol 496, -184 ppm)
+# strays 0.129 UI from its settled phase after that symbol. The asperity
+# comes some 650 symbols after tracking starts, and the phase drifts about
+# 0.1 UI through the coast and the tail and then overshoots by 0.07 UI as
+# the second-order loop pulls it back, after the judged symbol. F was not
+# read, and a frozen F still short of the offset fits that drift.
 TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase retimed_noseed_ppm:apb retimed_noseed_ppm:erased \
 	slip_declared:unerased retimed_noseed_freeze:apb \
 	retimed_noseed_freeze:erased \
@@ -146,8 +136,7 @@ TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase retimed_noseed_ppm:apb retimed
 	retimed_frozen_pairs:unerased \
 	retimed_short_estimate:replay_phase retimed_spare_estimate:replay_phase \
 	retimed_half_frozen_pair:replay_phase \
-	asperity_spread_recovery:apb asperity_spread_recovery:checks asperity_spread_recovery:erased \
-	asperity_spread_retimed:apb asperity_spread_retimed:erased
+	asperity_spread_recovery:checks
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Vtb_crb_rdc
