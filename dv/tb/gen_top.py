@@ -1355,6 +1355,10 @@ import gen_sliptail  # noqa: E402
 
 gen_sliptail.register(globals())
 
+import gen_trownfreeze  # noqa: E402
+
+gen_trownfreeze.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
