@@ -1360,6 +1360,10 @@ import gen_aspspread  # noqa: E402
 
 gen_aspspread.register(globals())
 
+import gen_trownfreeze  # noqa: E402
+
+gen_trownfreeze.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
