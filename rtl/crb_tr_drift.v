@@ -26,6 +26,13 @@ module crb_tr_drift (
   localparam RECORD_W = CRB_PHASE_W + 1;  // two applied phases
   localparam SHORT_BEATS = PAIR_BEATS >> 1;
   localparam END_W = CRB_BEAT_IDX_W + 1;
+  localparam COUNT_W = $clog2(PAIR_BEATS + 1);
+
+  // Pairs measured before the one due that put each partner in the history
+  localparam [COUNT_W-1:0] COUNT_FAR = PAIR_BEATS;
+  localparam [COUNT_W-1:0] COUNT_NEAR = SHORT_BEATS;
+  localparam [COUNT_W-1:0] COUNT_STEP = 2;
+  localparam [COUNT_W-1:0] COUNT_STEP_NEAR = SHORT_BEATS + 2;
 
   // The second move reaches the samples 12 beats after the second pair's
   // last beat.
@@ -67,7 +74,8 @@ module crb_tr_drift (
   // one below TR_SWITCH. A pair can complete the estimate over 16 beats at
   // any time, and over 8 beats only once no 16-beat estimate can move the
   // phase by beat TR_SWITCH / 8, which is from the start in a pass too short
-  // for it.
+  // for it. A pass that reaches its set point with no free pair takes every
+  // pair it measures as free from then on.
   wire [END_W-1:0] drift_switch = {1'b0, drift_switch_beats};
   wire [END_W-1:0] drift_long_end = {1'b0, drift_first_beat} + PAIR_BEATS + 1 + MOVE_BEATS;
 
@@ -79,19 +87,33 @@ module crb_tr_drift (
 
   reg drift_long_q;  // a 16-beat estimate can still move the phase in time
   reg drift_have_free_q;
+  reg drift_forced_q;  // every measured pair taken as free
+  reg [COUNT_W-1:0] drift_count_q;  // pairs measured, up to PAIR_BEATS
   reg [END_W-1:0] drift_beat_q;  // last beat of the pair whose angle is due
   wire drift_own = drift_pending & drift_result;
   wire drift_none_yet = ~drift_have_free_q & ~drift_free;
   wire drift_long_gone = (drift_beat_q >= drift_long_last_q) |
       (drift_none_yet & (drift_beat_q + PAIR_BEATS >= drift_long_last_q));
   wire drift_due = drift_beat_q >= drift_last_q;
-  wire drift_gone = drift_due | (drift_none_yet & (drift_beat_q + SHORT_BEATS >= drift_last_q));
+
+  // SET POINT
+  // It is pair B - 12, the last whose 16-beat second move reaches beat B,
+  // or pair B - 9 in a pass that starts after B - 12. The pairs then carry
+  // the bias of the faults that froze them, which cancels in the drift as
+  // far as it repeats, and tracking pulls in what is left of the phase.
+  wire drift_set_point = (drift_beat_q == drift_long_last_q) |
+      (drift_beat_q + SHORT_BEATS >= drift_last_q);
+  wire drift_force = drift_none_yet & drift_set_point;
+  wire drift_forced = drift_forced_q | drift_force;
+  wire drift_pair_free = drift_free | drift_forced;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drift_pending <= 1'b0;
       drift_long_q <= 1'b0;
       drift_have_free_q <= 1'b0;
+      drift_forced_q <= 1'b0;
+      drift_count_q <= {COUNT_W{1'b0}};
       drift_beat_q <= {END_W{1'b0}};
       drift_long_last_q <= {END_W{1'b0}};
       drift_last_q <= {END_W{1'b0}};
@@ -99,6 +121,8 @@ module crb_tr_drift (
       drift_pending <= drift_enable & ~drift_stop;
       drift_long_q <= drift_long_end <= drift_switch;
       drift_have_free_q <= 1'b0;
+      drift_forced_q <= 1'b0;
+      drift_count_q <= {COUNT_W{1'b0}};
       drift_beat_q <= {1'b0, drift_first_beat} + 1'b1;
       drift_long_last_q <= drift_switch - MOVE_BEATS;
       drift_last_q <= drift_switch - SHORT_END;
@@ -108,7 +132,11 @@ module crb_tr_drift (
       end
       if (drift_own) begin
         drift_beat_q <= drift_beat_q + 1'b1;
-        drift_have_free_q <= drift_have_free_q | drift_free;
+        drift_have_free_q <= drift_have_free_q | drift_pair_free;
+        drift_forced_q <= drift_forced;
+        if (drift_count_q != COUNT_FAR) begin
+          drift_count_q <= drift_count_q + 1'b1;
+        end
         if (drift_long_gone) begin
           drift_long_q <= 1'b0;
         end
@@ -117,7 +145,7 @@ module crb_tr_drift (
   end
 
   // The first free pair makes the zero-phase-start move.
-  assign drift_accept = drift_own & drift_free & ~drift_have_free_q;
+  assign drift_accept = drift_own & drift_pair_free & ~drift_have_free_q;
 
   // HISTORY
   // Each pair keeps its phase without the phase applied to it, and whether
@@ -134,7 +162,7 @@ module crb_tr_drift (
     end else if (drift_start) begin
       drift_history_q <= {(PAIR_BEATS * ENTRY_W) {1'b0}};
     end else if (drift_own) begin
-      drift_history_q <= {drift_history_q[(PAIR_BEATS-1)*ENTRY_W-1:0], drift_free, drift_unapplied};
+      drift_history_q <= {drift_history_q[(PAIR_BEATS-1)*ENTRY_W-1:0], drift_pair_free, drift_unapplied};
     end
   end
 
@@ -146,17 +174,24 @@ module crb_tr_drift (
   wire [ENTRY_W-1:0] drift_near = drift_history_q[(SHORT_BEATS-1)*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] drift_step = drift_history_q[ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] drift_step_near = drift_history_q[(SHORT_BEATS+1)*ENTRY_W+:ENTRY_W];
-  wire drift_far_free = drift_far[CRB_TR_ANGLE_W];
-  wire drift_step_free = drift_step[CRB_TR_ANGLE_W] &
-      drift_step_near[CRB_TR_ANGLE_W] & ~drift_long_q;
+
+  // A forced pass takes every pair of the history that was measured as
+  // free, those before the set point too.
+  wire drift_far_free = drift_far[CRB_TR_ANGLE_W] | (drift_forced & (drift_count_q >= COUNT_FAR));
+  wire drift_near_taken = drift_near[CRB_TR_ANGLE_W] | (drift_forced & (drift_count_q >= COUNT_NEAR));
+  wire drift_step_taken = drift_step[CRB_TR_ANGLE_W] | (drift_forced & (drift_count_q >= COUNT_STEP));
+  wire drift_step_near_taken = drift_step_near[CRB_TR_ANGLE_W] |
+      (drift_forced & (drift_count_q >= COUNT_STEP_NEAR));
+  wire drift_step_free = drift_step_taken &
+      drift_step_near_taken & ~drift_long_q;
   wire drift_alone = ~drift_step_free & drift_due;
-  wire drift_near_free = drift_near[CRB_TR_ANGLE_W] & ~drift_long_q & (drift_step_free | drift_due);
+  wire drift_near_free = drift_near_taken & ~drift_long_q & (drift_step_free | drift_due);
 
   // END OF THE ESTIMATE
   // The estimate completes on the first free pair with free partners, over
   // 16 beats if the pair 16 before it is free. It ends without a value at
-  // the last pair, or as soon as no later pair can have a free partner.
-  wire drift_measure = drift_own & drift_free & (drift_far_free | drift_near_free);
+  // the last pair.
+  wire drift_measure = drift_own & drift_pair_free & (drift_far_free | drift_near_free);
   wire drift_measure_long = drift_far_free;
   wire [CRB_TR_ANGLE_W-1:0] drift_other = drift_alone ? drift_unapplied : drift_step[CRB_TR_ANGLE_W-1:0];
   wire [CRB_TR_ANGLE_W-1:0] drift_other_near = drift_alone ? drift_near[CRB_TR_ANGLE_W-1:0] :
@@ -167,7 +202,7 @@ module crb_tr_drift (
       -drift_short_change;
 
   assign drift_apply = drift_measure;
-  assign drift_quit  = drift_own & ~drift_measure & drift_gone;
+  assign drift_quit  = drift_own & ~drift_measure & drift_due;
 
   // DRIFT
   wire [CRB_TR_ANGLE_W-1:0] drift_phase_change = drift_unapplied - drift_reference;

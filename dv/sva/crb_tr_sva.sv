@@ -217,19 +217,24 @@ module crb_tr_sva (
   // once no 16-beat estimate can land by beat TR_SWITCH / 8, whose partner
   // 8 pairs before is free along with the pairs 2 and 10 before (at the
   // last pair, the partner alone). It ends without a value at the pair ending at beat
-  // TR_SWITCH / 8 - 1, or as soon as no later pair can be completed. Each
-  // outcome follows its pair's angle, three clocks after the freeze of its
-  // last beat arrives.
+  // TR_SWITCH / 8 - 1. A pass with no free pair up to its set point, pair
+  // B - 12 or, when its first pair comes later, B - 9, takes that pair and
+  // every measured pair before and after it as free. Each outcome follows
+  // its pair's angle, three clocks after the freeze of its last beat
+  // arrives.
   logic model_active;
   logic model_long;
   logic model_done;
   logic model_have_free;
   logic model_seen_frozen;
+  logic model_forced;
   logic model_freeze_q;
   logic model_beat_q;
   int model_index_q;
   int model_long_last;
   int model_last;
+  int model_first_pair;
+  int model_set_point;
   logic [2*GRID-1:0] model_history_q;  // free flags of the pairs before, latest first
   logic [2:0] model_first_q;
   logic [2:0] model_apply_q;
@@ -239,26 +244,42 @@ module crb_tr_sva (
   assign switch_beats = int'(regs_tr_switch) / 8;
   wire model_pair = tr_beat && !tr_sos && !tr_eos && model_active && !model_done &&
       int'(tr_beat_index) >= int'(frc_slew_beat) + 2;
-  wire model_pair_free = model_beat_q && !model_done && !frc_estimate_freeze && !model_freeze_q;
+  wire model_due = model_beat_q && !model_done;  // a pair's angle is ready
+  wire model_own_free = model_due && !frc_estimate_freeze && !model_freeze_q;
+  wire model_force = model_due && !model_own_free && !model_have_free &&
+      model_index_q == model_set_point;
+  wire model_taken = model_forced || model_force;
+  wire model_pair_free = model_own_free || (model_due && model_taken);
+
+  // Pairs e - 16, e - 8, e - 10 and e - 2 for the pair e now due
+  wire model_far_free = model_history_q[2*GRID-1] ||
+      (model_taken && model_index_q - 2 * GRID >= model_first_pair);
+  wire model_near_free = model_history_q[GRID-1] ||
+      (model_taken && model_index_q - GRID >= model_first_pair);
+  wire model_step_near_free = model_history_q[GRID+1] ||
+      (model_taken && model_index_q - GRID - 2 >= model_first_pair);
+  wire model_step_free = model_history_q[1] || (model_taken && model_index_q - 2 >= model_first_pair);
+
   wire model_none_yet = !model_have_free && !model_pair_free;
-  wire model_complete = model_pair_free && (model_history_q[2*GRID-1] || (!model_long &&
-      model_history_q[GRID-1] && ((model_history_q[GRID+1] && model_history_q[1]) ||
-      model_index_q >= model_last)));
-  wire model_give_up = model_beat_q && !model_done && !model_complete &&
-      (model_index_q >= model_last || (model_none_yet && model_index_q + GRID >= model_last));
-  wire model_long_gone = model_beat_q && !model_done && (model_index_q >= model_long_last ||
+  wire model_complete = model_pair_free && (model_far_free || (!model_long && model_near_free &&
+      ((model_step_near_free && model_step_free) || model_index_q >= model_last)));
+  wire model_give_up = model_due && !model_complete && model_index_q >= model_last;
+  wire model_long_gone = model_due && (model_index_q >= model_long_last ||
       (model_none_yet && model_index_q + 2 * GRID >= model_long_last));
 
   // Reset and the sector start both begin the estimate model here.
   task automatic model_start(input logic active, input logic long_ok, input int long_last,
-                             input int last);
+                             input int last, input int first_pair);
     model_active <= active;
     model_long <= long_ok;
     model_long_last <= long_last;
     model_last <= last;
+    model_first_pair <= first_pair;
+    model_set_point <= (first_pair <= long_last) ? long_last : last - GRID;
     model_done <= 1'b0;
     model_have_free <= 1'b0;
     model_seen_frozen <= 1'b0;
+    model_forced <= 1'b0;
     model_beat_q <= 1'b0;
     model_history_q <= '0;
     model_first_q <= '0;
@@ -269,7 +290,7 @@ module crb_tr_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_start(1'b0, 1'b0, 0, 0);
+      model_start(1'b0, 1'b0, 0, 0, 0);
       model_freeze_q <= 1'b0;
       model_index_q  <= 0;
     end else begin
@@ -279,20 +300,19 @@ module crb_tr_sva (
       model_first_q <= {model_first_q[1:0], model_pair_free && !model_have_free && !tr_sos};
       model_apply_q <= {model_apply_q[1:0], model_complete && !tr_sos};
       model_quit_q <= {model_quit_q[1:0], model_give_up && !tr_sos};
-      model_frozen_line_q <= {
-        model_frozen_line_q[1:0], model_beat_q && !model_done && !model_pair_free && !tr_sos
-      };
+      model_frozen_line_q <= {model_frozen_line_q[1:0], model_due && !model_pair_free && !tr_sos};
       if (tr_sos) begin
         model_start(
             tr_retimed_start && !frc_freq_seed_valid && !tr_eos &&
                 (int'(frc_slew_beat) + GRID + 3) * 8 <= int'(regs_tr_switch),
             (int'(frc_slew_beat) + 30) * 8 <= int'(regs_tr_switch), switch_beats - 12,
-            switch_beats - 1);
+            switch_beats - 1, int'(frc_slew_beat) + 2);
       end else begin
-        if (model_beat_q && !model_done) begin
+        if (model_due) begin
           model_history_q <= {model_history_q[2*GRID-2:0], model_pair_free};
           if (model_pair_free) model_have_free <= 1'b1;
           else model_seen_frozen <= 1'b1;
+          if (model_force) model_forced <= 1'b1;
           if (model_complete || model_give_up) model_done <= 1'b1;
           if (model_long_gone) model_long <= 1'b0;
         end
@@ -334,6 +354,10 @@ module crb_tr_sva (
   // An estimate made after a frozen pair, the case that moves the pairs on
   c_drift_fallback :
   cover property (@(posedge clk) disable iff (!rst_n) model_complete && model_seen_frozen && !tr_sos);
+
+  // An estimate from pairs that the pass's own faults froze
+  c_drift_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) model_complete && model_taken && !tr_sos);
 
   a_drift_freeze_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
