@@ -295,7 +295,8 @@ sampling phase error from symbol 256 to the end, the phase must stay within
 0.1 UI of it over that span, and the tentative decisions must equal the
 written preamble from symbol 256 on. A loop that settles a whole symbol away
 delivers the same bits a symbol later, so the decisions are compared at that
-offset.
+offset. The offset is counted from the phase at which the FIR table was
+fitted, which the stimulus gives for a sector on another operating point.
 
 .. list-table::
    :header-rows: 1
@@ -1244,11 +1245,31 @@ their figures in the README (Measured results and Known issues).
        ``SECT_STATUS`` or ``IRQ_STATUS``, be locked at its end, report its
        fault kind alone and deliver every bit right that it does not erase.
        Erasures must lie within the guard of a beat that the fault rules
-       flag on the head model's codes at any of 16 sampling phases, and the
-       generator rejects a fault that these rules leave with a gap at any
-       of them. Two 400-beat overdrive sectors are then replayed retimed
-       with the reset alternate settings and must meet the same status
-       checks, with erasures bounded by the recorded span (``XSPANCHK``).
+       flag on the head model's codes at any of 16 sampling phases. A draw
+       that these rules leave with a gap at any of them, or with a kind
+       other than the fault's, is drawn again (at most four draws, each
+       noted in the stimulus). Two 400-beat overdrive sectors are then
+       replayed retimed with the reset alternate settings and must meet
+       the same status checks, with erasures bounded by the recorded span
+       (``XSPANCHK``).
+   * - ``slip_half_ui_peak``
+     - The 28 sectors and checks of ``slip_half_ui`` on the operating point
+       that samples each transition at its peak. The channel phase is
+       -0.5 UI plus a start drawn within 0.3 UI either way, and the model
+       fits the FIR table (delay 3) and ``TR_ZPS_TARGET`` (0) at -0.5 UI.
+   * - ``slip_asperity_tail_peak``
+     - The 16 stepped and 4 clean asperity sectors and the checks of
+       ``slip_asperity_tail`` on the peak operating point.
+   * - ``lol_clean_guard_peak``
+     - The 16 clean sectors and the checks of ``lol_clean_guard`` on the
+       peak operating point, with start phases within 0.5 UI of it.
+   * - ``asperity_recovery_peak``
+     - 16 sectors of ``asperity_lol_recovery`` on the peak operating point,
+       held to the recovery target. Each must also read the loss-of-lock
+       kind clear in ``SECT_STATUS``.
+   * - ``coast_no_false_lol_peak``
+     - The sectors and checks of ``coast_no_false_lol`` on the peak
+       operating point.
    * - ``lock_many`` (``make test-lock-many``)
      - 202 sectors from -0.5 to +0.5 UI in steps of 0.01 UI at +200 and
        -200 ppm, each with its own noise seed and data, judged by the same

@@ -15,6 +15,7 @@ SETTLE_BEATS = 300  # at least, between the end of the longest coast and the end
 WORD_STEPS = range(0, gl.PHASE_STEPS, 8)  # sampling phases over which the fault flags are modelled
 DRIFT_SLACK = 3  # symbols: settled phase and the drift of 200 ppm over the sector
 MODEL_TAIL = 32  # beats modelled past a fault, far more than a 4-beat saturation window adds
+COAST_DRAWS = 4  # draws of a sector before the model gives up
 
 # CHANNELS
 # The loop tests' channel at both ends of the offset range, and the channel
@@ -35,11 +36,11 @@ FAULTS = (
 )
 
 
-def coast_setup(stim, loops):
+def coast_setup(stim, loops, phase=0.0):
     """Reset timing gains, lock and loss-of-lock settings, the coast faults armed, no capture."""
     stim.write(gr.top.CTRL, 0)
     delay = gl.program_loops(gr.top_space, stim, timing=True, lms=loops, agc=loops, blw=loops,
-                             data_bytes=COAST_BYTES)
+                             data_bytes=COAST_BYTES, phase=phase)
     for name in ("FLT_LOL", "FLT_MASK", "FLT_HOLDOFF", "TR_LOCK", "TR_GAIN_ACQ", "TR_GAIN_TRK"):
         stim.write(cm.OFFSETS[name], cm.reset_value(name))
     stim.write(cm.OFFSETS["FLT_DROP"], gs.COAST_DROP)
@@ -97,7 +98,7 @@ def erasure_window(stim, sector, flagged, delay):
     return allowed
 
 
-def coast_sector(stim, rng, delay, name, condition, fault=None):
+def coast_sector(stim, rng, delay, name, condition, fault=None, phase=0.0):
     """One live sector with a harmless coast, or none, at the reset lock settings.
 
     The coast must not be taken for a loss of lock: no loss-of-lock kind or
@@ -110,16 +111,30 @@ def coast_sector(stim, rng, delay, name, condition, fault=None):
         factor, kind_bit, beats = fault
         first = DATA_START + COAST_DATA_SYMBOL
         events = [(gl.EVENT_GAIN, first, first + cm.LANES * beats - 1, factor, 0.0)]
-    channel = gl.Channel(seed=int(rng.integers(1, 1 << 30)), events=events, **condition)
-    data = gr.top.random_data(rng, COAST_BYTES)
-    sector = gl.loop_sector(rng, name, data, channel)
-    if sector.mark_end + 1 != DATA_START:
-        raise cm.ModelError(f"{name}: data start at symbol {sector.mark_end + 1}, not {DATA_START}")
-
-    flagged, kinds = flagged_beats(stim, sector)
+    settings = dict(condition, phase=phase + condition.get("phase", 0.0))
     expected_kinds = kind_bit >> 16
-    if kinds != expected_kinds:
-        raise cm.ModelError(f"{name}: the fault rules give kinds {kinds:x}, not {expected_kinds:x}")
+
+    # Draws
+    # Ordinary data can dip below the dropout threshold at some words, which
+    # would flag beats apart from the coast. Such a draw is drawn again, since
+    # the erasures and kinds it is judged by would no longer be the coast's.
+    for attempt in range(COAST_DRAWS):
+        channel = gl.Channel(seed=int(rng.integers(1, 1 << 30)), events=events, **settings)
+        data = gr.top.random_data(rng, COAST_BYTES)
+        sector = gl.loop_sector(rng, name, data, channel)
+        if sector.mark_end + 1 != DATA_START:
+            raise cm.ModelError(f"{name}: data start at symbol {sector.mark_end + 1}, "
+                                f"not {DATA_START}")
+        try:
+            flagged, kinds = flagged_beats(stim, sector)
+            if kinds != expected_kinds:
+                raise cm.ModelError(f"{name}: the fault rules give kinds {kinds:x}, "
+                                    f"not {expected_kinds:x}")
+            break
+        except cm.ModelError as error:
+            if attempt == COAST_DRAWS - 1:
+                raise
+            stim.note(f"{error}, so the sector is drawn again")
     if fault is not None:
         runs = np.flatnonzero(flagged)
         if sector.beats - 1 - runs[-1] < SETTLE_BEATS:
@@ -155,9 +170,9 @@ def coast_sector(stim, rng, delay, name, condition, fault=None):
     return data, sector, tag
 
 
-def replay_setup(stim):
+def replay_setup(stim, phase=0.0):
     """The live settings of the coast sectors, captures on and retimed passes by request."""
-    delay = coast_setup(stim, False)
+    delay = coast_setup(stim, False, phase)
     stim.write(cm.ALT_FLT_TA, gr.QUIET[cm.ALT_FLT_TA])
     stim.write(cm.ALT_TR_MODE, cm.TR_MODE_RETIMED)
     for name in ("ALT_SPAN", "ALT_TR_GAIN_ACQ", "ALT_TR_GAIN_TRK", "ALT_ERASE_GUARD"):
@@ -197,12 +212,15 @@ def retimed_replay(stim, data, sector, tag):
     gr.command(stim, gr.RELEASE, tag)
 
 
-def test_coast_no_false_lol(stim, rng):
-    """Dropouts and overdrives that freeze timing in locked live sectors, at the reset lock settings."""
+def test_coast_no_false_lol(stim, rng, phase=0.0):
+    """Dropouts and overdrives that freeze timing in locked live sectors, at the reset lock settings.
+
+    phase is the operating point (see gen_loops.PEAK_PHASE).
+    """
     stim.coast_sectors = 0
     for label, condition, loops, lengths in CONDITIONS:
-        delay = coast_setup(stim, loops)
-        coast_sector(stim, rng, delay, f"{label}_clean", condition)
+        delay = coast_setup(stim, loops, phase)
+        coast_sector(stim, rng, delay, f"{label}_clean", condition, phase=phase)
         for kind, factor, bit in FAULTS:
             if loops and kind == "dropout":
                 # The baseline loop takes out the channel offset that the
@@ -213,14 +231,14 @@ def test_coast_no_false_lol(stim, rng):
             for index, beats in enumerate(lengths):
                 repeat = lengths[:index].count(beats)
                 name = f"{label}_{kind}_{beats}" + (f"_{repeat}" if repeat else "")
-                coast_sector(stim, rng, delay, name, condition, (factor, bit, beats))
+                coast_sector(stim, rng, delay, name, condition, (factor, bit, beats), phase)
 
     # Retimed replays of the longest overdrive
-    delay = replay_setup(stim)
+    delay = replay_setup(stim, phase)
     for label, condition, _, _ in CONDITIONS[:2]:
         fault = (gl.EDGE_OVERDRIVE, gs.SECT_SATURATION, max(COAST_BEATS))
         data, sector, tag = coast_sector(stim, rng, delay, f"{label}_replay_overdrive",
-                                         condition, fault)
+                                         condition, fault, phase)
         retimed_replay(stim, data, sector, tag)
 
 

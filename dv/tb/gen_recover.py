@@ -68,9 +68,11 @@ def noise_snr_db(noise):
     return gl.NOMINAL_SNR_DB + 20.0 * math.log10(nominal / noise)
 
 
-def draw_channel(rng, ppm, events):
-    phase = float(rng.uniform(-START_PHASE, START_PHASE))
-    return gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)), events=events)
+def draw_channel(rng, ppm, events, phase=0.0):
+    """A channel at the operating point phase, from a start drawn within START_PHASE of it."""
+    start = float(rng.uniform(-START_PHASE, START_PHASE))
+    return gl.Channel(phase=phase + start, ppm=ppm, seed=int(rng.integers(1, 1 << 30)),
+                      events=events)
 
 
 def sector_done(stim, tag):
@@ -87,7 +89,7 @@ def sector_done(stim, tag):
 
 
 # RECOVERY AFTER AN ASPERITY
-def recovery_sector(stim, rng, delay, name, amplitude, tau):
+def recovery_sector(stim, rng, delay, name, amplitude, tau, phase=0.0):
     """One asperity sector judged from 64 symbols after the asperity ends.
 
     Bits up to CLEAN_AHEAD symbols before the asperity must be right. From
@@ -100,7 +102,7 @@ def recovery_sector(stim, rng, delay, name, amplitude, tau):
     position = int(rng.integers(ASPERITY_FIRST[0], ASPERITY_FIRST[1] + 1))
     first = DATA_START + position
     events = [(gl.EVENT_ASPERITY, first, first, amplitude, ASPERITY_RISE)]
-    channel = draw_channel(rng, ASPERITY_PPM, events)
+    channel = draw_channel(rng, ASPERITY_PPM, events, phase)
     channel.snr_db = noise_snr_db(ASPERITY_NOISE_CODES)
     data = gr.top.random_data(rng, SECTOR_DATA_BYTES)
     sector = gl.loop_sector(rng, name, data, channel, pad=SECTOR_PAD)

@@ -43,8 +43,8 @@ def unflagged(stim, sector):
                                 f"{int(np.flatnonzero(faults.flagged)[0])} at word {steps}")
 
 
-def draw_sector(stim, rng, name, ppm, noise, events, check_lock=False):
-    channel = rv.draw_channel(rng, ppm, events)
+def draw_sector(stim, rng, name, ppm, noise, events, check_lock=False, phase=0.0):
+    channel = rv.draw_channel(rng, ppm, events, phase)
     channel.snr_db = rv.noise_snr_db(noise)
     data = gr.top.random_data(rng, SECTOR_DATA_BYTES)
     sector = gl.loop_sector(rng, name, data, channel, pad=rv.SECTOR_PAD, check_lock=check_lock)

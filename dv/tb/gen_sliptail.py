@@ -28,17 +28,18 @@ HALF_DRAWS = 28
 HALF_FIRST = (1200, 2400)  # data symbols
 
 
-def draw_channel(rng, events):
-    phase = float(rng.uniform(-START_PHASE, START_PHASE))
+def draw_channel(rng, events, phase=0.0):
+    start = float(rng.uniform(-START_PHASE, START_PHASE))
     ppm = float(rng.uniform(-SLIP_PPM, SLIP_PPM))
-    channel = gl.Channel(phase=phase, ppm=ppm, seed=int(rng.integers(1, 1 << 30)), events=events)
+    channel = gl.Channel(phase=phase + start, ppm=ppm, seed=int(rng.integers(1, 1 << 30)),
+                         events=events)
     channel.snr_db = rv.noise_snr_db(NOISE_CODES)
     return channel
 
 
-def draw_sector(rng, name, events):
+def draw_sector(rng, name, events, phase=0.0):
     data = gr.top.random_data(rng, SECTOR_DATA_BYTES)
-    sector = gl.loop_sector(rng, name, data, draw_channel(rng, events), pad=rv.SECTOR_PAD)
+    sector = gl.loop_sector(rng, name, data, draw_channel(rng, events, phase), pad=rv.SECTOR_PAD)
     if sector.mark_end + 1 != rv.DATA_START:
         raise cm.ModelError(f"{name}: data start at symbol {sector.mark_end + 1}, "
                             f"not {rv.DATA_START}")
@@ -103,7 +104,7 @@ def tail_status(stim, tag, every, some, clean):
     stim.write(gr.top.IRQ_STATUS, gs.IRQ_ALL)
 
 
-def tail_sector(stim, rng, delay, name, step):
+def tail_sector(stim, rng, delay, name, step, phase=0.0):
     """An asperity at data symbols 1,000 to 1,150 and a phase step in its tail, or none.
 
     With a step no bit may reach the decoder wrong and unerased anywhere in
@@ -119,7 +120,7 @@ def tail_sector(stim, rng, delay, name, step):
     if step is not None:
         step_symbol = first + int(rng.integers(TAIL_STEP_AFTER[0], TAIL_STEP_AFTER[1] + 1))
         events.append((gl.EVENT_PHASE, step_symbol, step_symbol, step, 0.0))
-    data, sector = draw_sector(rng, name, events)
+    data, sector = draw_sector(rng, name, events, phase)
     channel = sector.channel
     floor = gl.ASPERITY_END * ch.preamble_peak(channel.pw50, channel.amplitude)
     end = gr.asperity_end(first, TAIL_AMPLITUDE, floor, rv.ASPERITY_RISE, TAIL_TAU)

@@ -1364,6 +1364,10 @@ import gen_trownfreeze  # noqa: E402
 
 gen_trownfreeze.register(globals())
 
+import gen_slippeak  # noqa: E402
+
+gen_slippeak.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
