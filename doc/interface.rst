@@ -906,14 +906,19 @@ The rules are as follows.
   before is not free makes an 8-beat estimate when pairs *e* - 2, *e* - 8
   and *e* - 10 are free. At the last pair, *B* - 1, a free pair *e* - 8
   alone is enough. A pair that was not measured is not free.
-- The last pair measured is *B* - 1. The estimate ends without a value
-  there, or earlier at the first pair *e* with no free pair so far and
-  *e* + 8 >= *B* - 1. *F* then stays at 0, no second move is made, and
-  *S* is clock *c0* + *e* + 5 for the pair *e* at which it ends. Only
-  faults that the pass's own detectors find on the preamble, and the low
-  beats of a dropout inside a span, can end an estimate this way, never a
-  recorded span alone. The loop must then pull in the whole offset from
-  *F* = 0 in the few beats up to ``TR_SWITCH`` and in tracking.
+- A pass that has no free pair up to its set point takes the set-point
+  pair, and all pairs measured before and after it, as free in the rules
+  of this list. The set point is pair *B* - 12, or pair *B* - 9 in a pass
+  whose first pair, *b* + 2, comes after *B* - 12. The set-point pair
+  makes the zero-phase-start move, or only the second move when it
+  completes the estimate itself. Such a pass completes its estimate by
+  pair *B* - 1 at the latest. The phases of these pairs carry the offset
+  of the faults that froze them, which cancels in the drift as far as it
+  is the same in both pairs, and tracking pulls in the rest.
+- The last pair measured is *B* - 1. A pass that found a free pair by
+  its set point and completes no estimate up to *B* - 1 ends the
+  estimate there without a value. *F* then stays at 0, no second move is
+  made, and *S* is clock *c0* + *B* + 4.
 
 A retimed beat is interpolated at the value that ``tr_itp_phase`` had six
 clocks before the beat is at the front-end output. For each pair let
@@ -970,10 +975,9 @@ a replacement for 16 beats. Apart from the noise, a drift carries a gain
 error that depends on the captured phase and grows with the offset. At one
 sample per symbol the third harmonic of the preamble aliases onto the
 preamble frequency, so the measured phase departs from the sampling phase
-by a term that repeats every UI. Faults of the pass that freeze every
-partner leave *F* at 0, and a pass whose second move lands after beat *B*
-starts tracking from the phase that the first move left, drifting at the
-whole offset until then.
+by a term that repeats every UI. A pass whose second move lands after
+beat *B* starts tracking from the phase that the first move left,
+drifting at the whole offset until then.
 
 Seed offer
 ~~~~~~~~~~
