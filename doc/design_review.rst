@@ -857,8 +857,9 @@ listed known failures.
        frozen partner moves the estimate to a later pair (row 72, which
        replaced the grid of candidate pairs first chosen here). The second
        move sets the replay phase outright, so the first move is never
-       counted twice. A freeze that covers every possible partner still
-       leaves *F* at 0. Passes of ``retimed_noseed_freeze`` and
+       counted twice. A pass whose free pairs all lack a free partner
+       still leaves *F* at 0 (row 82 gives the pass that has no free
+       pair). Passes of ``retimed_noseed_freeze`` and
        ``retimed_spare_fallback`` miss the phase half of the rule, as the
        README gives. A seeded pass, or one without room to estimate, still
        makes its first move from a frozen first pair.
@@ -1040,16 +1041,19 @@ listed known failures.
        the sector and froze the gain, baseline and LMS loops.
      - High (a recoverable sector lost)
      - The tracking error of an asperity beat disarms the threshold rule,
-       which is armed again by its own count, and the acquisition limit is
-       applied again ``FLT_LOL[31:16]`` beats after the last asperity beat.
-       The swing rule stays armed, does not judge asperity beats and needs
-       a run of 44 for the 56 tracking errors that follow the last one, so
-       a slip in the tail is declared by it. The specification states the
-       asperity model and the settings of the recovery target.
-     - ``make test-top`` (``asperity_lol_recovery``, ``slip_asperity_tail``,
-       ``asperity_lol_recovery_blw_off``, ``coast_no_false_lol``,
-       ``retimed_lost_lock``), ``a_lol_cause`` and ``a_lol_limit`` in the
-       timing checker, mutant M088.
+       which is armed again by its own count. The acquisition limit is
+       applied ``FLT_LOL[31:16]`` beats after the last asperity beat, and
+       not at beat ``FLT_LOL[31:16]`` of a sector that has had an asperity
+       beat by then (row 80). The swing rule stays armed, does not judge
+       asperity beats and does not declare in a window of 50 used tracking
+       errors after the last one, or 96 with the baseline loop of the pass
+       off (row 81). The specification states the asperity model and the
+       settings of the recovery target.
+     - ``make test-top`` (``asperity_lol_recovery``,
+       ``asperity_lol_recovery_blw_off``, ``asperity_recovery_peak``,
+       ``coast_no_false_lol``, ``coast_no_false_lol_peak``,
+       ``retimed_lost_lock``), ``a_lol_cause``, ``a_lol_limit`` and
+       ``a_lol_swing`` in the timing checker, mutant M088.
    * - 72
      - A retimed pass without a seed with a timing freeze on the first
        beat of every candidate pair (a full-scale sample every 8 beats
@@ -1074,9 +1078,9 @@ listed known failures.
        clipped in every pass. In that pass the clipped symbol, sampled
        near -1 code, makes three wrong bits in a row in the mark against
        an ``ALT_SYNC_TOL`` of 2 while the pass stays locked, so the miss
-       is the forced sample's and not the loop's. A freeze that covers
-       every possible partner still leaves *F* at 0
-       (``retimed_noseed_freeze`` at +500 ppm, 0.203 UI).
+       is the forced sample's and not the loop's. A pass whose free pairs
+       all lack a free partner still leaves *F* at 0, and a pass with no
+       free pair up to its set point takes its frozen pairs (row 82).
      - ``make test-top`` (``retimed_frozen_pairs``,
        ``retimed_spare_estimate``, ``retimed_half_frozen_pair``,
        ``retimed_noseed_freeze``, ``retimed_spare_fallback`` and
@@ -1230,27 +1234,123 @@ listed known failures.
        wrong and unerased, some sectors with no loss of lock at all.
      - High (silent data corruption)
      - The asperity disarms the threshold rule alone. The swing rule stays
-       armed, skips asperity beats and needs a run of 44 errors for the 56
-       tracking errors after the last asperity error, and 16 after that
-       (row 71). The window's length lies between the longest run of a
-       clean tail in the recovery tests and the longest delay that keeps a
-       declaration within the 65 beats that it erases.
-     - ``make test-top`` (``slip_asperity_tail``, with four clean asperity
-       sectors held to the recovery target, ``asperity_lol_recovery`` and
+       armed and skips asperity beats. Its count goes on through the window
+       after the last asperity error, in which it does not declare, so a
+       step in the tail is declared at the first judged error after the
+       window (row 81).
+     - ``make test-top`` (``slip_asperity_tail`` and
+       ``slip_asperity_tail_peak``, each with four clean asperity sectors
+       held to the recovery target, ``asperity_lol_recovery`` and
        ``asperity_lol_recovery_blw_off``), ``a_lol_swing`` and
-       ``c_lol_swing_tail`` in the timing checker, mutant M089.
+       ``c_lol_swing_tail`` in the timing checker.
    * - 79
      - Steps of +-0.5 UI at data symbols 1,200 to 2,400 at -100 to
-       +100 ppm were reported to leave the phase at the Mueller-Muller
-       detector's unstable zero with the swing average just above its
-       threshold, so that the run of 16 rarely completed and the threshold
-       rule declared far beyond the erasures' reach.
-     - High if it occurs (silent data corruption)
-     - None. On the suite's channel the swing at such a stuck phase sits
-       well above 9/16 *L* and every step was declared by the swing rule
-       with no wrong bit unerased. Scratch runs at the reported positions
-       and offsets, which no make target repeats, showed the same. The
-       declare ratio cannot be lowered
-       without declaring the gain loss of ``freeze_alignment`` and clean
-       asperity tails. The test stays as a guard.
-     - ``make test-top`` (``slip_half_ui``, 28 sectors, ``slip_sweep``).
+       +100 ppm leave the phase near the Mueller-Muller detector's unstable
+       zero, where *M* stays low and only the swing rule sees the wrong
+       decisions. With each transition sampled at its peak, the swing there
+       is smaller than with each transition midway between two samples and
+       hovers around 9/16 *L*, the threshold then used. The run of 16
+       errors above it rarely completed, and the threshold rule declared
+       far beyond the erasures' reach. In ``make test-top`` on the RTL
+       before the fix, 16 of the 28 sectors of ``slip_half_ui_peak``
+       delivered 4 to 478 wrong bits unerased.
+     - High (silent data corruption)
+     - The swing rule declares at 16 *S* > 7 *L*, and its count falls by
+       one at each judged error below that instead of restarting (row
+       81), so a swing that hovers near the threshold still builds up to
+       16. The threshold was chosen from traces of the top-level tests on
+       both operating points. The guards on the peak operating point
+       (clean sectors, harmless coasts and asperity tails) pass with this
+       rule and with the one it replaced.
+     - ``make test-top`` (``slip_half_ui`` and ``slip_half_ui_peak``, 28
+       sectors each, ``slip_sweep``, and the guards
+       ``lol_clean_guard_peak``, ``asperity_recovery_peak`` and
+       ``coast_no_false_lol_peak``), ``a_lol_swing`` and
+       ``c_lol_swing_dip`` in the timing checker.
+   * - 80
+     - A 40-code asperity (300-symbol decay, baseline loop on, reset lock
+       and fault registers) at data symbols 350 to 770, on both operating
+       points. Its tail still held *M* above ``TR_LOCK[15:0]`` with the
+       phase right at beat ``FLT_LOL[31:16]`` (256 at reset), so
+       ``tr_lock`` was low there and the acquisition limit declared loss
+       of lock. The declaration erased the rest of the sector, whose bits
+       were all right, and froze the adaptive loops. In ``make test-top``
+       on the RTL before the fix, 5 of the 24 sectors of
+       ``asperity_spread_recovery`` erased 2,336 to 2,608 bits this way,
+       and 6 of the 12 retimed passes of ``asperity_spread_retimed``
+       erased 2,200 to 2,240.
+     - High (a recoverable sector lost)
+     - The acquisition limit at beat ``FLT_LOL[31:16]`` is not applied in
+       a sector that has had an asperity beat up to and including that
+       beat. It is applied ``FLT_LOL[31:16]`` beats after the last
+       asperity beat as before, so a loop that has not locked again by
+       then is still declared. In ``asperity_spread_recovery`` every
+       sector delivers every byte right with no loss of lock and no
+       erasure, but mid04 (data symbol 496, -184 ppm) strays 0.129 UI
+       from its settled phase after the symbol the recovery target
+       judges from. Every retimed pass of ``asperity_spread_retimed``
+       meets its checks (worst 0.052 UI).
+     - ``make test-top`` (``asperity_spread_recovery``, a listed known
+       failure for mid04, and ``asperity_spread_retimed``),
+       ``a_lol_limit``, ``a_lol_cause`` and ``c_lol_limit_held`` in the
+       timing checker.
+   * - 81
+     - A timing step of 0.35 or 0.5 UI either way 450 to 850 symbols after
+       the start of a 40-code asperity (300-symbol decay, baseline loop
+       on), on the operating point that samples each transition at its
+       peak. For the 56 tracking errors after the last asperity error the
+       swing rule needed a run of 44 judged errors above 9/16 *L*, and a
+       single error below the threshold restarted the run. The window had
+       one length whether the baseline loop was on or off. A step whose
+       swing dipped below the threshold now and then was declared after
+       the reach of the erasures. In ``make test-top`` on the RTL before
+       the fix, 4 of the 16 stepped sectors of ``slip_asperity_tail_peak``
+       (steps 453 to 628 symbols after the asperity start) delivered 14 to
+       435 wrong bits unerased.
+     - High (silent data corruption)
+     - The run is replaced by a count *C* from 0 to 16 (interface
+       specification, Lock and loss of lock). Each judged error raises it
+       by one when 16 *S* > 7 *L* and lowers it by one otherwise, and a
+       coast or an error that is not judged sets it to 0. The rule declares
+       at a judged error that leaves *C* at 16, except in the window of
+       used tracking errors after the last asperity error, which is 50
+       errors long with the baseline loop of the pass (``FE_BLW``, or
+       ``ALT_FE_BLW`` in a replay pass) on and 96 with it off. *C* moves
+       inside the window, so a step in the tail is declared at the first
+       judged error after it. The two lengths were chosen from traces of
+       the top-level tests on both operating points. With the baseline
+       loop off, a step in the first 30 or so errors of the longer window
+       is still declared too late for the erasures to reach its first
+       bits, and no test puts a step in a tail with the loop off.
+     - ``make test-top`` (``slip_asperity_tail`` and
+       ``slip_asperity_tail_peak``, 16 stepped sectors each with no wrong
+       bit unerased and four clean asperity sectors held to the recovery
+       target with no loss of lock, and ``asperity_lol_recovery`` and
+       ``asperity_lol_recovery_blw_off`` for clean tails with the loop on
+       and off), ``a_lol_swing``, ``c_lol_swing_tail`` and
+       ``c_lol_swing_dip`` in the timing checker.
+   * - 82
+     - A retimed pass without a seed at -300 or +300 ppm whose own
+       saturation freezes timing on every pair up to *B* - 1 (lane 3
+       clipped on beats 17, 19, ..., 47 with ``TR_SWITCH`` 384, and
+       saturation freezing timing alone). The estimate ended without a
+       value, no move was made, and tracking started from *F* = 0 at the
+       captured phase. In ``make test-top`` on the RTL before the fix, none
+       of the ten passes of ``retimed_own_frozen_preamble`` met the lock
+       rule, three missed the sync mark, and four delivered 1 to 341 wrong
+       bits unerased.
+     - High (data loss and corruption on a retry)
+     - In part. A pass with no free pair up to its set point (pair *B* - 12,
+       or *B* - 9 when its first pair comes after *B* - 12) takes that pair
+       and all pairs measured before and after it as free (interface
+       specification, Frequency estimate), so its frozen preamble still
+       gives a move and an estimate. Every pass of
+       ``retimed_own_frozen_preamble`` delivers every byte with no
+       wrong bit unerased, but 8 of the 10 miss the phase half of the lock
+       rule (0.124 to 0.206 UI), and ``own2_-300`` also decides a preamble
+       symbol wrong after ``TR_SWITCH`` and posts loss of lock, which
+       erases 3,107 right bits.
+     - ``make test-top`` (``retimed_own_frozen_preamble``, a listed known
+       failure), ``a_drift_schedule``, ``a_drift_first_move``,
+       ``a_drift_second_move`` and ``c_drift_forced`` in the timing
+       checker.

@@ -963,9 +963,11 @@ The uncovered points fall into a few groups:
   already equals the locked one.
 
 The cover point ``c_drift_fallback`` marks an estimate made after a frozen
-pair. Like every cover point it is counted over the merged top-level tests,
-which include the listed known failures, so a hit does not show that a
-passing test reaches it.
+pair, and ``c_drift_forced`` one made from pairs taken as free at the set
+point, which ``retimed_own_frozen_preamble``, a listed known failure, is
+written to reach. Like every cover point they are counted over the merged
+top-level tests, which include the listed known failures, so a hit does
+not show that a passing test reaches them.
 
 The instrumented models are compiled at -O1. ``COV_JOBS`` top-level tests
 run at a time, by default as many as the machine has cores (``JOBS``).
@@ -1329,6 +1331,21 @@ their figures in the README (Measured results and Known issues).
        be erased, and the status must carry the saturation kind and
        ``FAULT``. Eight passes each at -300 and +300 ppm
        (``dv/tb/gen_trspan.py``).
+   * - ``retimed_own_frozen_preamble``
+     - The channel and settings of ``retimed_frozen_pairs`` with lane 3
+       clipped at the rail of its own sign on beats 17, 19, ..., 47, so
+       that saturation freezes timing on beats 17 to 48 and every pair up
+       to *B* - 1 = 47 has a frozen beat. The generator confirms with the
+       fault model that saturation alone is active, on exactly those
+       beats. A live pass of such a sector at 0 ppm with the loop and
+       zero-phase start on must deliver every byte with no erasure and
+       post ``LOCKED`` with the saturation kind. Four retimed passes each
+       at -300 and +300 ppm (start phases within 0.4 UI either way, the
+       first of each offset beyond 0.3 UI), and one at each offset on the
+       peak operating point after a live pass of its own, must deliver
+       every byte with no erasure, meet ``XRPLLOCK`` from ``TR_SWITCH`` on
+       and post ``RETIMED`` and ``LOCKED`` with the saturation kind
+       (``dv/tb/gen_trownfreeze.py``).
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a
@@ -1339,14 +1356,24 @@ next clock. A copy of the lock detector that disarms the rule on a freeze
 fails it in ``slip_after_coast``. The checker also forms the swing and level
 sums of the swing rule itself from the tentative detector's equalized and
 ideal samples and fault flags, and models the averages, the held level,
-the arming and the run. The run is 16, or 44 for the 56 tracking errors
-that follow the error of an asperity beat, and the asperity beat's own
-error is not judged but leaves the rule armed.
-``a_lol_swing`` asserts that the last judged error of such a run above
-the threshold raises ``tr_lol`` in the next clock. ``a_lol_limit`` asserts
-the acquisition limit at beat ``FLT_LOL[31:16]`` and again that many beats
-after the last asperity beat, and ``a_lol_cause`` that ``tr_lol`` rises
-only by one of these three rules.
+the arming and the count *C*. *C* goes up by one at each judged error with
+16 *S* > 7 *L* and down by one at each other judged error, between 0 and
+16, and a coast or an error that is not judged sets it to 0. The error of
+an asperity beat is not judged but leaves the rule armed. No declaration
+is made in the 50 used tracking errors that follow the last such error
+of the sector, or 96 when the baseline loop of the pass (``FE_BLW``, or
+``ALT_FE_BLW`` in a replay pass) is off, and *C* moves inside that window
+as elsewhere. ``a_lol_swing`` asserts that a judged error outside the
+window that leaves *C* at 16 raises ``tr_lol`` in the next clock.
+``a_lol_limit`` asserts the acquisition limit at beat ``FLT_LOL[31:16]``
+in a sector with no asperity beat up to that beat, and otherwise
+``FLT_LOL[31:16]`` beats after the last asperity beat, and ``a_lol_cause``
+that ``tr_lol`` rises only by one of these three rules. The cover points
+``c_lol_swing_tail`` (a count at 16 inside the window declares as the
+window closes), ``c_lol_swing_dip`` (a swing that dips below the
+threshold still declares) and ``c_lol_limit_held`` (an asperity before
+beat ``FLT_LOL[31:16]`` holds the limit back) mark the cases of the
+window, the falling count and the held limit.
 
 ``a_zps_loop_off_no_load`` in ``crb_tr_sva`` asserts that with the loop off
 and ``ZPS_EN`` set the accumulator only adds ``TR_FREQ`` and the move
@@ -1727,12 +1754,20 @@ those given with each test above.
   tests run. Its sampling phase is rebuilt from the interpolator's rules and
   the head model's record, not measured on the replayed samples (see Replay
   and retry tests).
-- The thresholds of the swing rule of loss of lock were chosen from
-  traces of the same top-level tests that judge it, so the suite shows that
-  it declares every fractional step of the slip tests in time and no
-  sector elsewhere on these draws, with about a tenth of margin each way,
-  and not that it holds on other channels, targets or noise levels. No
-  test puts a slip inside or just after an asperity.
+- The threshold of the swing rule of loss of lock (16 *S* > 7 *L*) and
+  its windows of 50 and 96 tracking errors after an asperity were chosen
+  from traces of the top-level tests on both operating points, the same
+  tests that judge it. The suite shows that the rule declares every
+  fractional step of the slip tests in time and no sector of the guard
+  tests (``lol_clean_guard``, ``coast_no_false_lol`` and the asperity
+  recovery tests, on both operating points) on these draws, and not that
+  it holds on other channels, targets or noise levels.
+  ``slip_asperity_tail`` and ``slip_asperity_tail_peak`` put
+  steps in the tail of an asperity with the baseline loop on. No test
+  puts a step in a tail with the baseline loop off, where a step in the
+  first 30 or so errors of the longer window is declared too late for the
+  erasures to reach its first bits (interface specification, Lock and
+  loss of lock).
 - No test reads a loop state during a freeze other than through the
   readback registers. In ``fault_lock_lost`` the gain and baseline
   readbacks of its channel do not move even without the freeze, so only the
