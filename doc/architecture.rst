@@ -386,8 +386,11 @@ the zero-phase-start move whatever ``ZPS_EN`` says, and the frequency comes
 from the first free pair whose partner 16 pairs before is free too,
 kept in a 16-entry history. The pass takes 8 beats only when no 16-beat
 estimate can move the phase before ``TR_SWITCH``, and then adds the
-drifts of two pairs to halve the noise. A frozen pair never moves
-the phase.
+drifts of two pairs to halve the noise. A pass that reaches its set
+point, pair *B* - 12 (or *B* - 9 when its first pair comes later), with no
+free pair takes every pair it has measured as free from then on, so a
+preamble that its own detectors freeze throughout still gives a move and
+an estimate. Otherwise a frozen pair never moves the phase.
 ``tr_itp_phase`` follows the replay accumulator at up to 31 steps per
 clock, so the interpolator can tell the wrap direction, and a move takes one
 to three clocks. A held pass keeps the loop open and feeds its errors to the
