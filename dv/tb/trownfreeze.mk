@@ -3,27 +3,31 @@
 TOP_TESTS += retimed_own_frozen_preamble
 
 # Known failure (see dv/tb/top.mk for the rules of the list).
-# retimed_own_frozen_preamble (apb bytes erased replay_decisions
-# replay_phase unerased): none of the ten retimed passes meets the lock
-# rule. Saturation freezes timing on beats 17 to 48, so every pair up to
-# B - 1 = 47 has a frozen beat, and by the rules of the frequency estimate
-# the pass then makes no move and no estimate and starts tracking from F = 0
-# at the captured phase. The same draws with nothing clipped all lock (worst
-# 0.084 UI) and deliver every byte right. Both live passes of the clipped
-# sectors at 0 ppm deliver every byte right with LOCKED set. Of the eight
-# passes at the phase-0 operating point:
-# - own0 (-300 ppm, +0.36 UI) and own6 (+300 ppm, +0.19 UI) miss the sync
-#   mark and deliver no byte (1.021 and 0.339 UI).
-# - own3 (-300 ppm, -0.11 UI) slips by a whole symbol, posts loss of lock
-#   and delivers 223 wrong bits unerased with 3,107 bits erased.
-# - own4, own5 and own7 (+300 ppm) post loss of lock with LOCKED set and
-#   erase 3,107 bits, with 4, 1 and 0 wrong bits unerased (0.269, 0.219 and
-#   0.196 UI).
-# - own1 and own2 (-300 ppm, +0.12 and +0.05 UI) deliver every byte right
-#   with the expected status but miss the phase half of the rule (0.107 UI
-#   at symbol 799 and 0.137 UI at symbol 631).
-# At the peak-sampled operating point own8 (-300 ppm) delivers 341 wrong
-# bits unerased after loss of lock, and own9 (+300 ppm) misses the sync mark.
-TOP_KNOWN_FAIL += retimed_own_frozen_preamble:apb retimed_own_frozen_preamble:bytes \
-	retimed_own_frozen_preamble:erased retimed_own_frozen_preamble:replay_decisions \
-	retimed_own_frozen_preamble:replay_phase retimed_own_frozen_preamble:unerased
+# retimed_own_frozen_preamble (apb erased replay_decisions replay_phase):
+# every pass delivers every byte with no wrong bit unerased, but only 2 of
+# the 10 retimed passes meet the lock rule, own6 (+300 ppm, 0.078 UI) and
+# own8 at the peak-sampled operating point (-300 ppm, 0.093 UI). Saturation
+# freezes timing on beats 17 to 48, so no pair up to B - 1 = 47 is free, and
+# every pass takes its measured pairs as free at its set point, pair
+# B - 12 = 36. That pair makes the only move of the pass, aimed by its own
+# phase, and the 16-beat estimate against pair 20. The other eight passes
+# leave the tolerance by 0.124 to 0.206 UI:
+# - The clipped lane-3 code sits 19 to 28 codes above the sample that it
+#   replaces at these start phases, which moves the phase of every pair by
+#   0.03 to 0.16 UI in the head model. Most of the shift cancels in the
+#   drift, but the move takes it whole. No detector error can be used
+#   before TR_SWITCH, because every beat up to 48 is frozen, so own1 to
+#   own5, own7 and own9 start tracking 0.10 to 0.16 UI from their settled
+#   phase. The loop overshoots while it pulls this in (worst excursions at
+#   symbols 559 to 1,191).
+# - own0 (-300 ppm, +0.36 UI) needs a move of 56 steps, which reaches the
+#   samples one beat after beat B (0.206 UI at symbol 391). The move of 58
+#   steps of own9 also lands one beat late.
+# - own2 (-300 ppm, +0.05 UI) also posts loss of lock, with SECT_STATUS
+#   0x297103 where 0x215103 is due and IRQ_STATUS.LOCK_LOST set. It erases
+#   3,107 bits, every one right, and decides one preamble symbol wrong after
+#   symbol 384.
+# The drifts of the ten passes measure 16 to 58 in magnitude (2^-10 UI over
+# 16 beats), where 39 is due at 300 ppm.
+TOP_KNOWN_FAIL += retimed_own_frozen_preamble:apb retimed_own_frozen_preamble:erased \
+	retimed_own_frozen_preamble:replay_decisions retimed_own_frozen_preamble:replay_phase
