@@ -1349,7 +1349,13 @@ listed known failures.
        wrong bit unerased, but 8 of the 10 miss the phase half of the lock
        rule (0.124 to 0.206 UI), and ``own2_-300`` also decides a preamble
        symbol wrong after ``TR_SWITCH`` and posts loss of lock, which
-       erases 3,107 right bits.
+       erases 3,107 right bits. The clipped code moves the phase of every
+       pair by 0.03 to 0.16 UI in the head model. The drift cancels most
+       of it, but the one move of the pass takes it whole, and no detector
+       error can be used before ``TR_SWITCH``, so the passes start tracking
+       up to 0.16 UI off. Measuring a frozen pair from its beat of smaller
+       magnitude locked 8 of the 10 on a copy, but it would take the wrong
+       beat of a pair that a dropout freezes, and it is not in the design.
      - ``make test-top`` (``retimed_own_frozen_preamble``, a listed known
        failure), ``a_drift_schedule``, ``a_drift_first_move``,
        ``a_drift_second_move`` and ``c_drift_forced`` in the timing

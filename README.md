@@ -80,13 +80,13 @@ wrong bits without erasure:
   mask (`retimed_frozen_pairs`, which also loses one sector to a missed
   sync mark).
 
-Three more post a false loss of lock in a retimed pass and erase right bits
-(`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`).
-Two miss the recovery target with a thermal asperity at data symbols 350
-to 770, where live sectors and retimed passes post loss of lock after the
-asperity and erase the rest of the sector (`asperity_spread_recovery`,
-`asperity_spread_retimed`).
-Nine miss only the phase half of the lock rule in retimed passes. The FDTS
+Four more post a false loss of lock in a retimed pass and erase right bits
+(`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze` and
+`retimed_own_frozen_preamble`, whose passes also mostly miss the phase half
+of the lock rule). One misses the loop half of the recovery target after a
+thermal asperity in one sector of 24, with every bit right
+(`asperity_spread_recovery`). Nine miss only the phase half of the lock
+rule in retimed passes. The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
 out at one engine, and the assembled timing takes the equalizer, the
 Viterbi and the tentative detectors as synthesized, with no wire between
@@ -166,8 +166,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
 | Recovery after a thermal asperity under the specification's conditions (Recovery target): 32 sectors at -21 ppm from start phases within +-0.5 UI, 40-code asperities decaying over 300 symbols at data symbols 1,000 to 1,150, 0.6 codes RMS of noise, baseline loop on, every fault, lock and timing register at its reset value | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 32 of 32: no tentative error, no decoder bit wrong or erased, and the sampling phase within 0.1 UI of its settled value from 64 symbols on. The gain, baseline and LMS states are not measured | `make test-top-asperity_lol_recovery` |
 | The same with the baseline loop off, 48- and 64-code asperities decaying over 500 symbols, 0.6 codes RMS of noise (12 sectors) | as above | 12 of 12 | `make test-top-asperity_lol_recovery_blw_off` |
-| The recovery target with the asperity at data symbols 350 to 770 (one draw from each 17.5-symbol slice), -200 to +200 ppm, start phases within +-0.5 UI, 12 sectors at each operating point (transitions midway between samples, and sampled at their peak) | as above, no loss of lock, every byte | 19 of 24. Five sectors (three at phase 0, two at the peak) post loss of lock and erase the 2,336 to 2,608 right bits after the judged symbol, one of them also strays 0.128 UI and one has 6 tentative errors, a listed known failure | `make test-top-asperity_spread_recovery` |
-| Retimed passes of captures with the same asperity at data symbols 762 to 770, 735 and 516 (-40 to -196 ppm), six at each operating point | the recovery target on the pass, no loss of lock, every byte | 6 of 12 passes post loss of lock and erase 2,200 to 2,240 right bits, though every pass decides right and stays within 0.081 UI from 64 symbols after the asperity ends, a listed known failure | `make test-top-asperity_spread_retimed` |
+| The recovery target with the asperity at data symbols 350 to 770 (one draw from each 17.5-symbol slice), -200 to +200 ppm, start phases within +-0.5 UI, 12 sectors at each operating point (transitions midway between samples, and sampled at their peak) | as above, no loss of lock, every byte | every bit right with no loss of lock and no erasure in all 24, no tentative error from the judged symbol, 23 of 24 recovered (worst excursion 0.083 UI). One sector (data symbol 496, -184 ppm) strays 0.129 UI from its settled phase after the judged symbol, a listed known failure | `make test-top-asperity_spread_recovery` |
+| Retimed passes of captures with the same asperity at data symbols 762 to 770, 735 and 516 (-40 to -196 ppm), six at each operating point | the recovery target on the pass, no loss of lock, every byte | 12 of 12 locked (worst excursion 0.052 UI), every byte right, no loss of lock and no erasure | `make test-top-asperity_spread_retimed` |
 | Recovery with the loss-of-lock detector off (`FLT_LOL` = 0xFFFFFFFF) and `FLT_TA` at 200/100: 48- and 64-code asperities decaying over 500 symbols at data symbols 100, 800 and 1,500 | as above | 6 of 6 (worst excursion 0.058 UI), decoder bits right from 66 symbols on | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm from start phases of +-0.25 and +-0.5 UI, reset adapt mask 0x3F7, `EQ_LMS` 0x18 | coefficient centroid within 0.25 tap of the table's, sampling phase within 0.1 UI of its settled value from symbol 256 on, error-free data | centroid within 0.021 tap, worst phase excursion 0.077 UI, no data error | `make test-top-eq_delay_long` |
@@ -190,14 +190,20 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed with a full-scale sample on beat 17 or 18 alone at +-300 ppm (8 passes) | every byte right, lock | every byte right, 6 of 8 locked (0.123 and 0.129 UI), a listed known failure | `make test-top-retimed_half_frozen_pair` |
 | Retimed passes without a seed whose preamble pairs a full-scale lane-3 sample freezes on beats 17, 25, 33 and 41, before `TR_SWITCH` 0x180, at -300 and +300 ppm (16 passes) | every byte right, lock | every byte right with no erasure, 14 of 16 locked (worst 0.108 UI), a listed known failure | `make test-top-retimed_frozen_preamble` |
 | The same clipping with `ALT_SPAN` and `FLT_SPAN_MERGE` at reset, so that one recorded span covers beats 17 to 42 (16 passes) | every byte right, lock | every byte right with no erasure of data, 15 of 16 locked (worst 0.112 UI), a listed known failure | `make test-top-retimed_span_preamble` |
+| Retimed passes without a seed whose own saturation freezes every preamble pair (lane 3 at +31 on beats 17 to 47, odd beats), at -300 and +300 ppm on both operating points (10 passes) | every byte right, lock | every byte right in all 10 with no wrong bit unerased, 2 of 10 locked, the others 0.124 to 0.206 UI off, and one posts loss of lock and erases 3,107 right bits, a listed known failure | `make test-top-retimed_own_frozen_preamble` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
 | A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
 | The same steps with 0.6 codes of noise, independent draws (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_sweep` |
 | Steps of +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm, 0.6 codes of noise (28 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_half_ui` |
+| The same 28 steps with each transition sampled at its peak (table at -0.5 UI, `TR_ZPS_TARGET` 0) | as above | every step declared, no wrong bit unerased in any sector | `make test-top-slip_half_ui_peak` |
 | Steps of +-0.35 and +-0.5 UI 450 to 850 symbols after the start of a 40-code asperity (300-symbol decay) at data symbols 1,000 to 1,150, baseline loop on, -100 to +100 ppm (16 sectors), and 4 sectors with the asperity alone | no wrong bit unerased; the asperity alone meets the recovery target with no loss of lock | no wrong bit unerased in any of the 20 sectors, and the 4 clean sectors recover with no tentative error and no loss of lock (worst excursion 0.039 UI) | `make test-top-slip_asperity_tail` |
+| The same 20 sectors with each transition sampled at its peak | as above | no wrong bit unerased in any of the 20, and the 4 clean sectors recover with no loss of lock (worst excursion 0.037 UI) | `make test-top-slip_asperity_tail_peak` |
+| Asperities of the recovery target with each transition sampled at its peak (16 sectors) | the recovery target, no loss of lock | 16 of 16 recovered (worst excursion 0.049 UI), no bit wrong or erased | `make test-top-asperity_recovery_peak` |
 | Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
+| The same 16 sectors with each transition sampled at its peak | as above | 16 of 16, the 12 at 0.6 codes locked (worst excursion 0.062 UI) | `make test-top-lol_clean_guard_peak` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays | `make test-top-coast_no_false_lol` |
+| The same coasts with each transition sampled at its peak (35 sectors) | as above | as above | `make test-top-coast_no_false_lol_peak` |
 | Live zero-phase start with `LOOP_EN` = 0 after a sector that left the word at 0x56 | the preamble at `TR_ZPS_TARGET`, the sector decoded | `RB_PHASE` 3 in the window 2 to 3 after the word 0x56, 0 in the window 127 to 0 after the word 0, all five sectors decoded and locked | `make test-top-live_zps_loop_off` |
 | Read gate around each reset: first high in clock 1, 2 or 3 after the release, or high through it, while idle, in a live sector and in a replay pass | the sectors that the specification starts, an APB read in the first clock | 16 sectors as the model gives, every first-clock read right | `make test-top-reset_gate_edge` |
 | Retimed replays with the live pad, 3,000 and 3,600 bytes at -1,000 ppm (forward slips of 24.6 and 29.4 samples) and at +1,000 ppm | every byte delivered | every byte, no erasure | `make test-top-tail_retimed_ppm` |
@@ -457,8 +463,10 @@ Features and targets that are not met:
   decoder can see it. The fractional steps of the slip tests are declared
   by the swing rule or the threshold rule within the 65 beats that a
   declaration erases, so `slip_erased`, `slip_sweep`, `slip_half_ui`,
-  `slip_after_coast`, `slip_asperity_tail` and the fractional steps of
-  `slip_declared` deliver no wrong bit unerased (review rows 74 and 78).
+  `slip_after_coast`, `slip_asperity_tail`, the fractional steps of
+  `slip_declared`, and `slip_half_ui_peak` and `slip_asperity_tail_peak` on
+  the operating point that samples each transition at its peak, deliver no
+  wrong bit unerased (review rows 74, 78, 79 and 81).
 - A retimed pass without a seed measures every preamble pair and estimates
   over 16 beats where it can, and over two 8-beat drifts only when no
   16-beat estimate can land by `TR_SWITCH`. The error of *F* has two
@@ -519,12 +527,19 @@ Features and targets that are not met:
   an offset turns through once per raw-sample slip, and the retimed loop
   amplifies that near 500 ppm (review row 55).
 - The recovery target after a thermal asperity is met on the draws of
-  `asperity_lol_recovery` (40 codes, 300-symbol decay, -21 ppm) and on the
-  clean sectors of `slip_asperity_tail` (-100 to +100 ppm) under the
-  conditions the specification states. It is missed with the asperity at
-  data symbols 350 to 770, where live sectors and retimed passes post loss
-  of lock after the asperity (`asperity_spread_recovery`,
-  `asperity_spread_retimed`). No test measures the gain, baseline or LMS
+  `asperity_lol_recovery` (40 codes, 300-symbol decay, -21 ppm),
+  `asperity_recovery_peak`, the clean sectors of `slip_asperity_tail` and
+  `slip_asperity_tail_peak` (-100 to +100 ppm) and the retimed passes of
+  `asperity_spread_retimed`, under the conditions the specification
+  states. With the asperity at data symbols 350 to 770
+  (`asperity_spread_recovery`) every sector delivers every bit right with
+  no loss of lock and no erasure, but one of 24 (data symbol 496,
+  -184 ppm) strays 0.129 UI from its settled phase after the judged symbol,
+  a listed known failure. Its asperity comes some 650 symbols after
+  tracking starts, the phase drifts about 0.1 UI through the coast and the
+  tail, and the second-order loop overshoots by 0.07 UI as it pulls it
+  back. *F* was not read, and a frozen *F* still short of the offset fits
+  that drift. No test measures the gain, baseline or LMS
   state, and the specification sets no tolerance for them.
   `fault_recovery` runs with loss-of-lock detection off and `FLT_TA` at
   200/100, outside those conditions. Bits decided between the end of the
@@ -555,10 +570,19 @@ Open points and weaknesses:
 - A retimed pass makes its zero-phase-start move on its first free pair,
   with or without `ZPS_EN`. A pass whose preamble pairs are all frozen by
   its own fault detectors (a defect on every pair, not a recorded span
-  alone) makes no estimate and no move, and has almost no acquisition
-  before `TR_SWITCH`. It must pull the whole offset in from *F* = 0, and at
-  a few hundred ppm it can miss the sync mark or lose lock. No make target
-  plays that case. Two kinds of span beat count as free for the estimate
+  alone) takes its measured pairs as free at its set point, pair
+  *B* - 12, and makes one move and a 16-beat estimate there. In
+  `retimed_own_frozen_preamble` (lane 3 clipped at +31 on beats 17 to 47,
+  -300 and +300 ppm) every pass delivers every byte with no wrong bit
+  unerased, but only 2 of 10 meet the lock rule, and one posts loss of lock
+  and erases 3,107 right bits, a listed known failure (review row 82). The
+  clipped code sits 19 to 28 codes above the sample it replaces, which
+  moves the phase of every pair by 0.03 to 0.16 UI in the head model. Most
+  of that shift cancels in the drift, but the one move takes it whole, and
+  no detector error can be used before `TR_SWITCH` because every beat up
+  to 48 is frozen, so most passes start tracking 0.10 to 0.16 UI from
+  their settled phase. Two passes need a move of 56 and 58 steps, which
+  reaches the samples one beat after beat *B*. Two kinds of span beat count as free for the estimate
   although their samples can be disturbed: the beat ahead of an asperity's
   raise, where the recorded span starts one beat early, and the lead
   beats, whose interpolator taps reach into the defect. No test measures
@@ -570,41 +594,48 @@ Open points and weaknesses:
   (no wrong bit unerased) but not the delay of each declaration, so the
   margin to the reach is not measured by a make target. It is smallest
   after a freeze and after an asperity, where the longer run applies.
-- The thresholds of the swing rule (armed at 4 *S* <= *L*, declared after
-  16 errors at 16 *S* > 9 *L*) are fixed. They were chosen from traces of
-  the top-level tests taken with a probe copy of the testbench, which no
-  make target repeats. The margin between the worst sustained swing of a
+- The thresholds of the swing rule (armed at 4 *S* <= *L*, a count that
+  rises at 16 *S* > 7 *L* and falls otherwise, declared at 16) and the
+  windows after an asperity (50 tracking errors with the baseline loop on,
+  96 with it off) are fixed. They were chosen from traces of
+  the top-level tests on both operating points, taken with a probe copy of
+  the lock detector, which no make target repeats. On traces of the slip
+  tests drawn with two more seeds on each operating point, the latest
+  declaration came 66 beats after its step, and one step early in the
+  tail window of a peak-sampled sector left 1 wrong bit unerased. The margin between the worst sustained swing of a
   sector whose phase is right (the unfrozen overdrive of `loop_freeze` and
   the gain loss of `freeze_alignment`) and the weakest fractional step is
   small either way. The 0.25 UI steps and the ramps can stay below the
   swing threshold and are then declared by the threshold rule. A channel,
   target or noise level outside those of the suite has not been tried. A
-  gain disturbance that is not flagged within about 16 beats and drives
-  the swing above 9/16 *L* for 16 errors is declared as loss of lock.
-- For the 56 tracking errors after an asperity the swing rule needs a run
-  of 44 errors. `make test-top` (`asperity_lol_recovery`,
-  `asperity_lol_recovery_blw_off`, the clean sectors of
-  `slip_asperity_tail`) shows no false loss of lock on the tails it plays
-  at data symbols 1,000 to 1,150, but with the asperity at 350 to 770 one
-  sector in five posts loss of lock (`asperity_spread_recovery`). The tail
-  of the baseline-off test keeps the swing above 9/16 *L* for a run only a
-  few errors short of 44, and a tail that still upsets the
-  decisions for 16 errors in a row after the window is declared. A longer
-  or slower tail than those played can therefore be declared as loss of
+  gain disturbance that is not flagged within about 16 beats and keeps
+  the swing above 7/16 *L* for most of 16 errors is declared as loss of
   lock.
+- `make test-top` (`asperity_lol_recovery`, `asperity_lol_recovery_blw_off`,
+  `asperity_recovery_peak`, `asperity_spread_recovery`,
+  `asperity_spread_retimed` and the clean sectors of the two
+  `slip_asperity_tail` tests) shows no false loss of lock on the tails it
+  plays. A tail that still upsets the decisions enough to bring the count
+  to 16 after the window is declared, so a longer or slower tail than
+  those played can be declared as loss of lock. With the baseline loop
+  off, a step in about the first 30 errors of the 96-error window is
+  declared too late for the erasures to reach its first bits, and no test
+  puts a step in a tail with the loop off.
 - Both rules arm only after twice the lock count of tracking errors
   (the threshold rule at half the lock threshold, the swing rule at 4 *S*
   <= *L*), and they stay armed through a timing freeze, so the resettling
   after a harmless coast must stay below both thresholds. The tracking
   error of a beat with the asperity fault active disarms the threshold
-  rule only, and the acquisition limit applies again `FLT_LOL[31:16]`
-  beats after the last asperity beat. `make test-top`
-  (`slip_asperity_tail`) plays steps of 0.35 and 0.5 UI either way 450 to
-  850 symbols after the start of a 40-code asperity decaying over 300
-  symbols, with the baseline loop on, and every step is declared with no
-  wrong bit unerased. A step early in the window is declared only as the
-  window closes, close to the 65-beat reach of the erasures, so a step
-  just as the asperity fault clears has little margin. A replay
+  rule only. The acquisition limit at beat `FLT_LOL[31:16]` is not applied
+  in a sector that has had an asperity beat by then, and applies instead
+  `FLT_LOL[31:16]` beats after the last asperity beat. `make test-top`
+  (`slip_asperity_tail`, `slip_asperity_tail_peak`) plays steps of 0.35
+  and 0.5 UI either way 450 to 850 symbols after the start of a 40-code
+  asperity decaying over 300 symbols, with the baseline loop on, and every
+  step is declared with no wrong bit unerased. A step early in the window
+  is declared at the first judged error after the window, close to the
+  65-beat reach of the erasures, so a step just as the asperity fault
+  clears has little margin. A replay
   pass whose own asperity detector is out of reach (`ALT_FLT_TA`) gets no
   disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
