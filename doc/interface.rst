@@ -914,7 +914,8 @@ The rules are as follows.
   completes the estimate itself. Such a pass completes its estimate by
   pair *B* - 1 at the latest. The phases of these pairs carry the offset
   of the faults that froze them, which cancels in the drift as far as it
-  is the same in both pairs, and tracking pulls in the rest.
+  is the same in both pairs. The move takes that offset whole, and
+  tracking must pull it in.
 - The last pair measured is *B* - 1. A pass that found a free pair by
   its set point and completes no estimate up to *B* - 1 ends the
   estimate there without a value. *F* then stays at 0, no second move is
