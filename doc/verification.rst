@@ -1903,8 +1903,10 @@ Rows by unit
 ~~~~~~~~~~~~
 
 The table below splits the rows of ``dv/mutants/table.tsv`` by unit and by
-their state in ``make mutants``. The totals are those of the mutant row of
-the README (Measured results).
+their state in ``make mutants``. The states of rows M090 to M095 are those
+of their own run (``tools/mutants_run.sh`` with ``MUTANT_ROWS``), and the
+states of the other rows are those of the last full run in the mutant row
+of the README (Measured results).
 
 .. list-table::
    :header-rows: 1
@@ -1981,16 +1983,16 @@ the README (Measured results).
      - 0
      - 0
    * - ``crb_tr``
-     - 18
-     - 12
-     - 18
+     - 22
+     - 16
+     - 22
      - 0
      - 0
      - 0
    * - Total
-     - 74
-     - 46
-     - 71
+     - 78
+     - 50
+     - 75
      - 2
      - 1
      - 0
@@ -2026,7 +2028,7 @@ Some rows are caught only by a particular test or checker:
 
 A row leaves the table only when its mutant does not build or its line is
 gone, so the ids have gaps (M001, M006, M017, M023 to M026, M041, M044,
-M074, M075, M078 to M080 and M087). Rows M035 to M042 (seed
+M074, M075, M078 to M080, M086, M087 and M089). Rows M035 to M042 (seed
 ``crb-mutants-2``, ``crb_tr`` and ``crb_frc``) and M043 to M046 (seed
 ``crb-mutants-3``, ``crb_eq`` and ``crb_sfe``) were drawn and committed
 before their first run.
@@ -2039,14 +2041,21 @@ the front end, the LMS loop and timing recovery, the ``ADAPT_START`` compare
 in ``crb_sfe`` and ``crb_eq_lms``, the capture wait and release in
 ``crb_frc_buf``, the span merge distance in ``crb_frc_fault_span`` and the
 capture tail in ``crb_frc_buf`` and ``crb_frc_buf_tail``. Seventeen of them
-are in control logic by the draw's rule. Rows M070 to M073, M076, M077 and
-M084 to M086 are on the frequency estimate of a retimed pass without a seed
-(``crb_tr_drift.v`` and ``crb_tr.v``), M081 on the live accumulator load
-with the loop off and zero-phase start on, M082 and M083 on the capture's
-own loss of lock and a RELEASE in the clock a capture completes, M088 on
-the asperity disarm of the loss-of-lock rules and M089 on the window of the
-swing rule's longer run after an asperity (review rows 59, 62, 63, 71 and
-78).
+are in control logic by the draw's rule. Rows M070 to M073, M076, M077,
+M084, M085 and M090 are on the frequency estimate of a retimed pass without
+a seed (``crb_tr_drift.v`` and ``crb_tr.v``), M081 on the live accumulator
+load with the loop off and zero-phase start on, M082 and M083 on the
+capture's own loss of lock and a RELEASE in the clock a capture completes,
+and M088 on the asperity disarm of the loss-of-lock rules (review rows 59,
+62, 63 and 71). M090 and M091 replace M086 and M089, whose lines were
+rewritten, with the same faults on the new lines. The swing rule of loss of
+lock has M091 on its window after an asperity, M092 on its count, which
+falls by one at a low judged error, and M093 on the window's length with
+the baseline loop off. M094 is on the acquisition limit held back by an
+asperity and M095 on the set-point force of the frequency estimate (review
+rows 78 to 82). Rows M090 to M095 are classed as control, because each
+changes a flag or a count that decides when the lock detector or the
+estimate acts.
 
 Each row names the top-level test that catches it (``test-top-<name>``) or
 the whole suite (``test-top``). The Line column gives the line that holds
@@ -2132,17 +2141,17 @@ in the current tree is the result of ``make mutants`` in the README.
      - ``freeze_alignment``
      - ``a_gain_before_fault``
    * - M060
-     - ``crb_tr.v`` 56
+     - ``crb_tr.v`` 58
      - acquisition freeze delay one clock long (3 to 4)
      - ``loop_freeze_acquisition``
      - ``a_timing_frozen_error`` (holdoff-4 sector)
    * - M061
-     - ``crb_tr.v`` 57
+     - ``crb_tr.v`` 59
      - tracking freeze delay one clock short
      - ``freeze_alignment``
      - ``a_timing_released``
    * - M062
-     - ``crb_tr.v`` 463
+     - ``crb_tr.v`` 467
      - acquisition and tracking freeze taps swapped
      - ``freeze_alignment``
      - ``a_timing_released``
@@ -2182,37 +2191,37 @@ in the current tree is the result of ``make mutants`` in the README.
      - ``tail_retimed_ppm``
      - ``a_raw_data``
    * - M070
-     - ``crb_tr_drift.v`` 177
+     - ``crb_tr_drift.v`` 212
      - drift not negated, so *F* takes the sign of the drift
      - ``retimed_slip_short_pad``
      - ``a_drift_freq``
    * - M071
-     - ``crb_tr.v`` 64
+     - ``crb_tr.v`` 66
      - drift distance and pair history halved, 8 beats instead of 16
      - ``retimed_slip_short_pad``
      - not recorded
    * - M072
-     - ``crb_tr.v`` 420
+     - ``crb_tr.v`` 424
      - schedule starts from the first move, not the second
      - ``test-top``
      - not recorded
    * - M073
-     - ``crb_tr_drift.v`` 197
+     - ``crb_tr_drift.v`` 232
      - phase lead of the second move with the wrong sign
      - ``test-top``
      - ``a_drift_lead`` (first in ``loop_owner_preempt``)
    * - M076
-     - ``crb_tr.v`` 232
+     - ``crb_tr.v`` 236
      - fit to ``TR_SWITCH`` inverted
      - ``test-top``
      - not recorded
    * - M077
-     - ``crb_tr.v`` 299
+     - ``crb_tr.v`` 303
      - a pass with ``ZPS_EN`` set taken for one that makes no move
      - ``test-top``
      - not recorded
    * - M081
-     - ``crb_tr.v`` 646
+     - ``crb_tr.v`` 650
      - accumulator loaded with ``TR_PHASE`` when ``ZPS_EN`` is set
      - ``live_zps_loop_off``
      - ``a_zps_loop_off_no_load``
@@ -2227,39 +2236,62 @@ in the current tree is the result of ``make mutants`` in the README.
      - ``release_at_capture_end``
      - ``a_release_at_take``
    * - M084
-     - ``crb_tr_drift.v`` 173
+     - ``crb_tr_drift.v`` 208
      - partner's phase added to the drift instead of taken off
      - ``retimed_noseed_zps_off``
      - status check of the test
    * - M085
-     - ``crb_tr_drift.v`` 205
+     - ``crb_tr_drift.v`` 240
      - lead taken off the second move's aim instead of added
      - ``retimed_noseed_zps_off``
      - preamble decisions of the lock rule
-   * - M086
-     - ``crb_tr_drift.v`` 151
-     - 8-beat estimate allowed only while a 16-beat one can still land
-     - ``retimed_noseed_zps_off``
-     - ``a_drift_second_move``
    * - M088
-     - ``crb_tr.v`` 708
+     - ``crb_tr.v`` 715
      - asperity disarm of the lock detector tied off
      - ``asperity_lol_recovery``
      - not recorded
-   * - M089
-     - ``crb_tr_lock.v`` 184
-     - window of the longer swing run after an asperity never closes
+   * - M090
+     - ``crb_tr_drift.v`` 186
+     - 8-beat estimate allowed only while a 16-beat one can still land
+     - ``retimed_noseed_zps_off``
+     - ``a_drift_second_move``
+   * - M091
+     - ``crb_tr_lock.v`` 188
+     - swing window after an asperity never closes
      - ``slip_asperity_tail``
      - ``a_lol_swing``
+   * - M092
+     - ``crb_tr_lock.v`` 191
+     - swing count restarts from 0 at a low judged error
+     - ``slip_half_ui_peak``
+     - ``a_lol_swing``
+   * - M093
+     - ``crb_tr_lock.v`` 187
+     - swing window 50 errors long with the baseline loop off too
+     - ``asperity_lol_recovery_blw_off``
+     - ``a_lol_cause``
+   * - M094
+     - ``crb_tr.v`` 705
+     - limit at beat ``FLT_LOL[31:16]`` not held back by an earlier asperity
+     - ``asperity_spread_retimed``
+     - ``a_lol_cause``
+   * - M095
+     - ``crb_tr_drift.v`` 106
+     - no pair taken as free at the set point
+     - ``test-top``
+     - ``a_drift_first_move`` (first in ``retimed_own_frozen_preamble``)
 
 A row that names ``test-top`` runs the whole suite and stops at its first
 failure in the order of the baseline's run times, so the test that stops
 it is the first to fail, not the only one. M073, M076 and M077 name the
 whole suite because the test they were written against,
 ``retimed_noseed_next``, is a listed known failure, and a row's own test
-must pass in the baseline. M072 names it because
-``retimed_slip_short_pad`` estimates over 8 beats and does not reach the
-schedule that M072 changes.
+must pass in the baseline. M095 names it too, because
+``retimed_own_frozen_preamble``, which it was written against, is a listed
+known failure. M072 names it because ``retimed_slip_short_pad`` estimates
+over 8 beats and does not reach the schedule that M072 changes. M094 names
+``asperity_spread_retimed`` rather than ``asperity_spread_recovery``,
+because the second is a listed known failure.
 
 The estimate checkers in ``crb_tr_sva`` and ``crb_tr_drift_sva`` are
 written from the specification's rules. ``a_drift_starts`` asserts that a
