@@ -841,7 +841,7 @@ listed known failures.
        scratch run.
      - ``make test-top`` (``retimed_noseed_short_preamble``, a listed
        known failure, and ``retimed_short_estimate``), ``a_drift_schedule``
-       and ``a_drift_second_move`` in the timing checker, mutant M086.
+       and ``a_drift_second_move`` in the timing checker, mutant M090.
    * - 58
      - A dropout on the first measured pair, frozen by its span, still
        moved the phase from the dropout's samples, and the freeze kept
@@ -1091,7 +1091,7 @@ listed known failures.
        the recorded spans off. ``a_drift_schedule``,
        ``a_drift_first_move``, ``a_drift_quit_still``,
        ``a_drift_no_window`` and ``a_drift_freeze_drops`` in the timing
-       checker, mutants M084 to M086.
+       checker, mutants M084, M085 and M090.
    * - 73
      - Retimed passes that estimated over 8 beats (a 256-symbol preamble
        with ``TR_SWITCH`` 256, or ``TR_SWITCH`` 251 to 303) with
@@ -1242,7 +1242,7 @@ listed known failures.
        ``slip_asperity_tail_peak``, each with four clean asperity sectors
        held to the recovery target, ``asperity_lol_recovery`` and
        ``asperity_lol_recovery_blw_off``), ``a_lol_swing`` and
-       ``c_lol_swing_tail`` in the timing checker.
+       ``c_lol_swing_tail`` in the timing checker, mutant M091.
    * - 79
      - Steps of +-0.5 UI at data symbols 1,200 to 2,400 at -100 to
        +100 ppm leave the phase near the Mueller-Muller detector's unstable
@@ -1266,7 +1266,7 @@ listed known failures.
        sectors each, ``slip_sweep``, and the guards
        ``lol_clean_guard_peak``, ``asperity_recovery_peak`` and
        ``coast_no_false_lol_peak``), ``a_lol_swing`` and
-       ``c_lol_swing_dip`` in the timing checker.
+       ``c_lol_swing_dip`` in the timing checker, mutant M092.
    * - 80
      - A 40-code asperity (300-symbol decay, baseline loop on, reset lock
        and fault registers) at data symbols 350 to 770, on both operating
@@ -1293,7 +1293,7 @@ listed known failures.
      - ``make test-top`` (``asperity_spread_recovery``, a listed known
        failure for mid04, and ``asperity_spread_retimed``),
        ``a_lol_limit``, ``a_lol_cause`` and ``c_lol_limit_held`` in the
-       timing checker.
+       timing checker, mutant M094.
    * - 81
      - A timing step of 0.35 or 0.5 UI either way 450 to 850 symbols after
        the start of a 40-code asperity (300-symbol decay, baseline loop
@@ -1328,7 +1328,7 @@ listed known failures.
        target with no loss of lock, and ``asperity_lol_recovery`` and
        ``asperity_lol_recovery_blw_off`` for clean tails with the loop on
        and off), ``a_lol_swing``, ``c_lol_swing_tail`` and
-       ``c_lol_swing_dip`` in the timing checker.
+       ``c_lol_swing_dip`` in the timing checker, mutant M093.
    * - 82
      - A retimed pass without a seed at -300 or +300 ppm whose own
        saturation freezes timing on every pair up to *B* - 1 (lane 3
@@ -1359,4 +1359,4 @@ listed known failures.
      - ``make test-top`` (``retimed_own_frozen_preamble``, a listed known
        failure), ``a_drift_schedule``, ``a_drift_first_move``,
        ``a_drift_second_move`` and ``c_drift_forced`` in the timing
-       checker.
+       checker, mutant M095.
