@@ -1,5 +1,6 @@
 import argparse
 import dataclasses
+import multiprocessing
 import os
 import sys
 
@@ -1376,24 +1377,39 @@ def fdts_reset_image():
     return [(addr, value) for addr, value in fdts_tables.register_image(table, with_target=False)]
 
 
+def write_test(out, name, image):
+    rng = np.random.default_rng([SEED] + list(name.encode()))
+    stim = Stim(name)
+    if name in NEEDS_FDTS_IMAGE:
+        TESTS[name](stim, rng, image)
+    else:
+        TESTS[name](stim, rng)
+    with open(os.path.join(out, f"{name}.stim"), "w") as handle:
+        handle.write(stim.text())
+    return f"{name}: {len(stim.lines)} commands, about {stim.clocks} clocks"
+
+
 def main():
     parser = argparse.ArgumentParser(description="stimulus and expected files of the top-level tests")
     parser.add_argument("--out", required=True)
     parser.add_argument("--test", action="append")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     names = args.test or list(TESTS)
     image = fdts_reset_image() if any(n in NEEDS_FDTS_IMAGE for n in names) else None
-    for name in names:
-        rng = np.random.default_rng([SEED] + list(name.encode()))
-        stim = Stim(name)
-        if name in NEEDS_FDTS_IMAGE:
-            TESTS[name](stim, rng, image)
-        else:
-            TESTS[name](stim, rng)
-        with open(os.path.join(args.out, f"{name}.stim"), "w") as handle:
-            handle.write(stim.text())
-        print(f"{name}: {len(stim.lines)} commands, about {stim.clocks} clocks")
+
+    # Each test draws from its own generator, seeded by its name, so the
+    # files do not depend on the order or the number of jobs.
+    if args.jobs <= 1 or len(names) == 1:
+        for name in names:
+            print(write_test(args.out, name, image))
+        return
+    context = multiprocessing.get_context("fork")
+    with context.Pool(args.jobs) as pool:
+        runs = [pool.apply_async(write_test, (args.out, name, image)) for name in names]
+        for run in runs:
+            print(run.get(), flush=True)
 
 
 if __name__ == "__main__":

@@ -163,7 +163,7 @@ $(TOP_SIM): $(TOP_RTL) $(TOP_SVA) $(TOP_TB) $(SIM_LIST) $(wildcard rtl/include/*
 
 $(TOP_STIM)/stamp: $(wildcard dv/tb/gen_*.py) $(wildcard dv/model/*.py)
 	mkdir -p $(TOP_STIM)
-	python3 dv/tb/gen_top.py --out $(TOP_STIM)
+	python3 dv/tb/gen_top.py --out $(TOP_STIM) --jobs $(JOBS)
 	touch $@
 
 # Every test runs even after a failure, TOP_JOBS at a time, and the summary
