@@ -232,24 +232,26 @@ total setup slack.
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 251,863 | 70,000 |
-| `crb_fdts` | 195,838 | 90,000 |
-| `crb_eq` | 61,615 | 20,000 |
-| `crb_itp` | 31,275 | 15,000 |
+| `crb_vit` | 251,555 | 70,000 |
+| `crb_fdts` | 198,926 | 90,000 |
+| `crb_eq` | 61,635 | 20,000 |
+| `crb_itp` | 31,435 | 15,000 |
 | `crb_regs` | 25,225 | 12,000 |
-| `crb_tr` | 22,264 | |
+| `crb_tr` | 22,341 | |
 | `crb_sfe` | 14,554 | |
 | `crb_frc` | 11,776 | |
 | `crb_sync` | 4,115 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 620,779 | about 225,000 |
+| Total | 623,816 | about 225,000 |
 
 The worst setup slack is +452.3 ps at 3,125 ps with 50 ps of uncertainty and
 the derived port delays, and the total negative slack is 0, on the
 half-clock path from the held sector's beat count in `crb_frc` to the
-falling-edge request register of `crb_ram_sp`. Its synthesis step took 69
-minutes and 2.9 GB beside the unit layouts.
+falling-edge request register of `crb_ram_sp`. Its synthesis step took 89
+minutes and 3.0 GB beside six unit layouts. The cell counts of `crb_vit`,
+`crb_fdts`, `crb_eq` and `crb_itp` differ by up to 1.6 % from an earlier
+run, although their RTL did not change. The cause was not looked into.
 
 ### Layout
 
