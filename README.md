@@ -413,12 +413,13 @@ decoder-stream outputs of `crb_sync`.
 The synthesized netlist of this tree's RTL runs in Icarus Verilog 13 with
 the ASAP7 cell models and a testbench model of the RAM macro, from unknown
 initial values (details in the verification notes). The netlist compile
-takes 1 min 38 s and peaks at 6.9 GB, and each run at 2.5 GB.
+takes 2 min 56 s and peaks at 6.8 GB, and each run at 2.5 GB, beside
+five unit layouts.
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 0 errors, 2 min 32 s | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats over 844 clocks, 0 errors, 8 min 25 s | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 0 errors, 2 min 18 s | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats over 844 clocks, 0 errors, 7 min 27 s | `make gls-sector` |
 
 The same testbench passes on the RTL (`make gls-rtl-reset`, `make
 gls-rtl-sector`). The sector stimulus is open-loop and noiseless, so these
