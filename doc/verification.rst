@@ -1903,10 +1903,8 @@ Rows by unit
 ~~~~~~~~~~~~
 
 The table below splits the rows of ``dv/mutants/table.tsv`` by unit and by
-their state in ``make mutants``. The states of rows M090 to M095 are those
-of their own run (``tools/mutants_run.sh`` with ``MUTANT_ROWS``), and the
-states of the other rows are those of the last full run in the mutant row
-of the README (Measured results).
+their state in the full run of ``make mutants`` in the mutant row of the
+README (Measured results).
 
 .. list-table::
    :header-rows: 1
@@ -1983,16 +1981,16 @@ of the README (Measured results).
      - 0
      - 0
    * - ``crb_tr``
-     - 22
-     - 16
-     - 22
+     - 21
+     - 15
+     - 21
      - 0
      - 0
      - 0
    * - Total
-     - 78
-     - 50
-     - 75
+     - 77
+     - 49
+     - 74
      - 2
      - 1
      - 0
@@ -2028,7 +2026,10 @@ Some rows are caught only by a particular test or checker:
 
 A row leaves the table only when its mutant does not build or its line is
 gone, so the ids have gaps (M001, M006, M017, M023 to M026, M041, M044,
-M074, M075, M078 to M080, M086, M087 and M089). Rows M035 to M042 (seed
+M071, M074, M075, M078 to M080, M086, M087 and M089). M071 halved the
+pair distance of the frequency estimate, which no longer builds under the
+lint flags of the top-level model because the estimate's pair counts are
+sized from that distance. Rows M035 to M042 (seed
 ``crb-mutants-2``, ``crb_tr`` and ``crb_frc``) and M043 to M046 (seed
 ``crb-mutants-3``, ``crb_eq`` and ``crb_sfe``) were drawn and committed
 before their first run.
@@ -2041,7 +2042,7 @@ the front end, the LMS loop and timing recovery, the ``ADAPT_START`` compare
 in ``crb_sfe`` and ``crb_eq_lms``, the capture wait and release in
 ``crb_frc_buf``, the span merge distance in ``crb_frc_fault_span`` and the
 capture tail in ``crb_frc_buf`` and ``crb_frc_buf_tail``. Seventeen of them
-are in control logic by the draw's rule. Rows M070 to M073, M076, M077,
+are in control logic by the draw's rule. Rows M070, M072, M073, M076, M077,
 M084, M085 and M090 are on the frequency estimate of a retimed pass without
 a seed (``crb_tr_drift.v`` and ``crb_tr.v``), M081 on the live accumulator
 load with the loop off and zero-phase start on, M082 and M083 on the
@@ -2195,11 +2196,6 @@ in the current tree is the result of ``make mutants`` in the README.
      - drift not negated, so *F* takes the sign of the drift
      - ``retimed_slip_short_pad``
      - ``a_drift_freq``
-   * - M071
-     - ``crb_tr.v`` 66
-     - drift distance and pair history halved, 8 beats instead of 16
-     - ``retimed_slip_short_pad``
-     - not recorded
    * - M072
      - ``crb_tr.v`` 424
      - schedule starts from the first move, not the second
