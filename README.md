@@ -215,12 +215,12 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Replay controller neither loses nor duplicates a sector | proof | proved to depth 30 from reset (bounded, 10-beat buffer, `CAPT_TAIL` held at 0), with a cover task reaching a complete pass, a pre-emption and its rerun, an overflow, a discarded capture and a capture taken after it waited | `make formal-replay` |
 | A replay pass that starts posts its status by *c* + 3 + *N* + *X* + *Q* | proof | proved by induction (abc pdr) at the 10-beat buffer from seven progress lemmas, and checked at full size in every top-level test | `make formal-replay` |
 | Replay interpolator against its model | bit-exact | 0 errors over 78,491 beats in 320 passes (every phase, slips both ways, spans, aborts, and the de-rotation by the live phase record) | `make test-itp` |
-| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,532 of 2,547), branches 97.9 % (1,235 of 1,261), cover points 65 of 65 | `make coverage` |
-| Mutants, 74 rows over every unit (46 in control logic, 37 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 71 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
+| Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,540 of 2,555), branches 97.9 % (1,239 of 1,265), cover points 68 of 68 | `make coverage` |
+| Mutants, 77 rows over every unit (49 in control logic, 40 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 74 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
 The figures of this table are read from the logs of `make ci` (`JOBS` = 3)
-on a clean clone of this tree's RTL, in which `test-top` gave 130 passes,
-14 listed known failures and no other failure. Each BER point uses about
+on a clean clone of this tree's RTL, in which `test-top` gave 136 passes,
+16 listed known failures and no other failure. Each BER point uses about
 a million bits. The SNR is the target energy over the noise variance at
 the Viterbi input.
 
