@@ -88,9 +88,9 @@ thermal asperity in one sector of 24, with every bit right
 (`asperity_spread_recovery`). Nine miss only the phase half of the lock
 rule in retimed passes. The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
-out at one engine, and the assembled timing takes the equalizer, the
-Viterbi and the tentative detectors as synthesized, with no wire between
-units (see Layout).
+out at one engine, and the assembled timing took the registers, the
+interpolator, the Viterbi and the tentative detectors as synthesized, with
+no wire between units (see Layout).
 
 ## Running
 
@@ -335,7 +335,7 @@ of its unit.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `crb_tr` | full | 18,663 / 19,850 | 5,089.82 | +196.00 / +30.36 | +448.23 / +25.52 | 0 | 0 of 19,393 | pass | `make pnr-crb_tr` |
+| `crb_tr` | full | 18,704 / 20,047 | 5,089.54 | +103.13 / +28.72 | +454.57 / +24.70 | 0 | 0 of 19,593 | pass | `make pnr-crb_tr` |
 | `crb_frc` | full | 10,898 / 14,949 | 4,247.65 | +9.19 / +20.89 | +352.23 / +24.67 | 0 | 0 of 14,740 | pass | `make pnr-crb_frc` |
 | `crb_regs` | full | 25,591 / 34,565 | 9,685.91 | +245.09 / +44.24 | +409.60 / +35.64 | 0 | 0 of 33,374 | pass | `make pnr-crb_regs` |
 | `crb_vit` | one engine (`ENGINES` = 1) | 34,102 / 36,179 | 9,557.21 | +899.40 / +43.84 | +1,094.04 / +18.31 | 0 | 0 of 34,865 | pass | `make pnr-crb_vit` |
@@ -348,17 +348,18 @@ of its unit.
 | `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
 | `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
 
-The runs of the first eight rows were made on this tree's RTL and SDC, four
-to six at a time on the 8-core machine with its memory overcommitted to
-swap, and took from 43 minutes (`crb_sync`) to 4 hours 4 minutes
-(`crb_vit`). `crb_frc`, `crb_tr`, `crb_regs` and `crb_vit` changed since
-their earlier layouts. `crb_itp`, `crb_ram_sp`, `crb_sfe` and `crb_sync`
-did not, and their figures are the same as in their earlier runs. The
-`crb_eq` and `crb_fdts_chain` rows are of earlier runs on the same RTL and
-SDC, whose results were not kept. A rerun of `make pnr-crb_eq` was stopped
-in global route for memory, so `make sta-assembled` below takes the
-equalizer as synthesized. The `crb_fdts_lane` and `crb_fdts_ctx_offset`
-rows are of runs on an earlier SDC and were not repeated.
+The `crb_tr`, `crb_frc`, `crb_ram_sp`, `crb_sfe`, `crb_sync` and `crb_eq`
+rows are of runs on this tree's RTL and SDC, made five to seven at a time
+on the 8-core machine with its memory overcommitted to swap. They took
+from 55 minutes (`crb_sync`) to 3 hours 54 minutes (`crb_eq`, peak 16.3
+GB). `crb_tr` changed since its earlier layout and took 1 hour 37 minutes
+at a peak of 5.5 GB. The other five did not change, and their figures are
+the same as in their earlier runs. The `crb_regs`, `crb_vit`, `crb_itp`
+and `crb_fdts_chain` rows are of earlier runs on the same RTL and SDC.
+Reruns of `crb_itp` and `crb_regs` on this tree were still in detailed
+route when the machine they ran on was shut down, so they gave no result.
+The `crb_fdts_lane` and `crb_fdts_ctx_offset` rows are of runs on an
+earlier SDC and were not repeated.
 The `crb_frc` layout meets setup at WC by 9.19 ps.
 
 Recovery and removal of the reset, checked after the clock tree, are met at
@@ -390,23 +391,24 @@ ideal clock of the synthesized units at each end of the SDC's window of
 clock arrivals (67.9 and 414.0 ps), and hold at the earliest. The nets
 between units carry no wire, because the block has no floorplan.
 
-We ran it on this tree's netlist of `make synth` with the layouts of the
-table above (`PNR_WORK` holding `crb_tr`, `crb_frc`, `crb_regs`, `crb_itp`,
-`crb_ram_sp`, `crb_sfe` and `crb_sync`, so 7 of 11 units routed, with
-`crb_eq`, `crb_vit`, `crb_fdts` and `crb_reset_sync` synthesized). It
-passed in 21 minutes with 0 unconstrained endpoints:
+We ran it on this tree's netlist of `make synth` with the six layouts of
+this tree in `PNR_WORK` (`crb_tr`, `crb_frc`, `crb_ram_sp`, `crb_sfe`,
+`crb_sync` and `crb_eq`, so 6 of 11 units routed, with `crb_regs`,
+`crb_itp`, `crb_vit`, `crb_fdts` and `crb_reset_sync` synthesized). It
+passed in 12 minutes 27 s at a peak of 3.5 GB, with 0 unconstrained
+endpoints:
 
 | Corner | Check | Worst slack (ps) | Worst path |
 |---|---|---|---|
 | WC | setup | +357.7 | `crb_frc` to the falling-edge RAM address register of `crb_ram_sp`, at either clock arrival |
-| WC | hold | +31.3 | `pwdata` port to a command register of `crb_regs` |
-| BC | setup | +975.8 | the same `crb_frc` to `crb_ram_sp` path |
+| WC | hold | +20.6 | `psel` port to the word-valid register of `crb_regs` |
+| BC | setup | +826.4 | `crb_regs` to the `pready` port, at the later clock arrival |
 | BC | hold | +11.9 | `crb_sync` decoder-stream flops to the `dec_erasure` and `dec_nrz` ports |
 
 Every worst path crosses a unit boundary. The worst paths through the
 ports of each routed unit are all positive at both corners, the least
-being those of `crb_frc` and `crb_ram_sp` above and, for hold, the
-decoder-stream outputs of `crb_sync`.
+being the `crb_frc` to `crb_ram_sp` path above for setup and the
+decoder-stream outputs of `crb_sync` for hold.
 
 ### Gate-level simulation
 
@@ -450,10 +452,10 @@ Features and targets that are not met:
   output settles by the maximum input delay its receiver assumes), with
   the budget split of the nets that cross `crb_frc` through logic or
   select the equalizer's coefficients (see Layout). `make sta-assembled`
-  timed them together with seven routed units in place and passed, but its
+  timed them together with six routed units in place and passed, but its
   nets between units carry no wire, because the block has no floorplan,
-  and `crb_eq`, `crb_vit` and `crb_fdts` keep their synthesized netlists
-  there with an ideal clock (see Layout).
+  and `crb_regs`, `crb_itp`, `crb_vit` and `crb_fdts` kept their
+  synthesized netlists there with an ideal clock (see Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, so
   the eight-engine detector and the whole tentative detector have no
   layout, and `make sta-assembled` takes them as synthesized, unplaced and
