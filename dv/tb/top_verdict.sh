@@ -26,12 +26,16 @@ if [ "$result" = PASS ]; then
   exit 0
 fi
 if [ -z "$listed" ]; then echo FAIL; exit 0; fi
-# The testbench's own $fatal comes after the END line.
-if sed "/^CHECK $test END /q" "$log" | grep -q -e "%Error" -e "%Fatal"; then
+# The testbench's own $fatal comes after the END line. Each grep below
+# counts rather than quits at its first match, because a reader that quits
+# early can kill the writer with SIGPIPE, which pipefail makes the result.
+errors=$(sed "/^CHECK $test END /q" "$log" | grep -c -e "%Error" -e "%Fatal")
+if [ "${errors:-0}" -gt 0 ]; then
   echo "FAIL with a simulator or checker error"
   exit 0
 fi
-if grep "^CHECK " "$log" | grep -qv -e "^CHECK $test [a-z_]* FAIL$" -e "^CHECK $test END [0-9]*$"; then
+unparsed=$(grep "^CHECK " "$log" | grep -cv -e "^CHECK $test [a-z_]* FAIL$" -e "^CHECK $test END [0-9]*$")
+if [ "${unparsed:-0}" -gt 0 ]; then
   echo "FAIL with an unparsed CHECK line"
   exit 0
 fi
