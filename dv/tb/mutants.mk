@@ -18,7 +18,8 @@ mutant-test-top:
 	test "$$(echo $$order | wc -w)" -eq $(words $(TOP_TESTS)) || { echo "FAIL the test order lost a test"; exit 1; }; \
 	for test in $$order; do \
 	  result=FAIL; \
-	  if $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$$test \
+	  limit=; case " $(TOP_KNOWN_FAIL) " in *" $$test:sva."*) limit=+verilator+error+limit+100000 ;; esac; \
+	  if $(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$$test $$limit \
 	      +stim=$(TOP_STIM)/$$test.stim > $(TOP_BUILD)/$$test.log 2>&1 \
 	      && grep -q "^TEST $$test PASS" $(TOP_BUILD)/$$test.log; then \
 	    result=PASS; \

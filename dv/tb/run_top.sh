@@ -28,6 +28,10 @@ run_one() {
   local counters=()
   local begin result
   [ "$coverage" = yes ] && counters=("+verilator+coverage+file+$out/run/$test.dat" +keep_counters)
+  # A test listed for a checker that fires runs on past it to its END line.
+  case " $known " in
+    *" $test:sva."*) counters+=(+verilator+error+limit+100000) ;;
+  esac
   begin=$(date +%s%3N)
   if "$sim" +verilator+rand+reset+2 "+verilator+seed+$seed" "+test=$test" "+stim=$stim/$test.stim" \
       "${counters[@]}" >"$log" 2>&1 &&
@@ -39,7 +43,7 @@ run_one() {
   echo "$test $result $(($(date +%s%3N) - begin))"
 }
 export -f run_one
-export sim stim out seed coverage
+export sim stim out seed coverage known
 printf '%s\n' "$@" | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"' >"$out/results" || exit 1
 
 # RESULTS

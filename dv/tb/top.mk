@@ -32,6 +32,8 @@ TOP_SEED := 20261220
 # - replay_phase, replay_decisions: the phase half and the decision half of
 #   the lock rule of a replay pass
 # - reset: outputs after reset; checks: every other testbench check
+# - sva.NAME: the bound checker assertion NAME fired (the test then runs
+#   with a raised error limit, so that its own checks still finish)
 #
 # retimed_noseed_ppm (replay_phase apb erased): by the phase half of the rule 2 of the
 # 23 passes are not locked (worst excursions 0.102 UI at symbol 7,008 at
@@ -180,5 +182,6 @@ test-top: $(TOP_SIM) $(TOP_STIM)/stamp dv/tb/run_top.sh
 
 test-top-%: $(TOP_SIM) $(TOP_STIM)/stamp
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +test=$* \
-	  +stim=$(TOP_STIM)/$*.stim 2>&1 | tee $(TOP_BUILD)/$*.log
+	  +stim=$(TOP_STIM)/$*.stim $(if $(filter $*:sva.%,$(TOP_KNOWN_FAIL)),+verilator+error+limit+100000) \
+	  2>&1 | tee $(TOP_BUILD)/$*.log
 	grep -q "^TEST $* PASS" $(TOP_BUILD)/$*.log
