@@ -1369,6 +1369,10 @@ import gen_slippeak  # noqa: E402
 
 gen_slippeak.register(globals())
 
+import gen_trownvariants  # noqa: E402
+
+gen_trownvariants.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
