@@ -1050,17 +1050,17 @@ module tb_crb_rdc;
     from = sector.ta_end + RECOVERY_SYMBOLS;
     settled = 0.0;
     count = 0;
-    foreach (sector.phase_error[b]) begin
-      if (8 * b >= sector.lock_from && (8 * b < ta_first || 8 * b >= from)) begin
-        settled += sector.phase_error[b];
+    foreach (sector.phase_error[n]) begin
+      if (n >= sector.lock_from && (n < ta_first || n >= from)) begin
+        settled += sector.phase_error[n];
         count++;
       end
     end
     settled = count != 0 ? settled / count : 0.0;
     worst = 0.0;
-    foreach (sector.phase_error[b]) begin
-      if (8 * b >= from && crb_head_pkg::magnitude(sector.phase_error[b] - settled) > worst) begin
-        worst = crb_head_pkg::magnitude(sector.phase_error[b] - settled);
+    foreach (sector.phase_error[n]) begin
+      if (n >= from && crb_head_pkg::magnitude(sector.phase_error[n] - settled) > worst) begin
+        worst = crb_head_pkg::magnitude(sector.phase_error[n] - settled);
       end
     end
     offset = $rtoi($floor(settled - sector.centre + 0.5));
