@@ -1373,6 +1373,10 @@ import gen_trownvariants  # noqa: E402
 
 gen_trownvariants.register(globals())
 
+import gen_freezeend  # noqa: E402
+
+gen_freezeend.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
