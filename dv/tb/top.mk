@@ -185,3 +185,4 @@ test-top-%: $(TOP_SIM) $(TOP_STIM)/stamp
 	  +stim=$(TOP_STIM)/$*.stim $(if $(filter $*:sva.%,$(TOP_KNOWN_FAIL)),+verilator+error+limit+100000) \
 	  2>&1 | tee $(TOP_BUILD)/$*.log
 	grep -q "^TEST $* PASS" $(TOP_BUILD)/$*.log
+	! grep -q -e "%Error" -e "%Fatal" $(TOP_BUILD)/$*.log
