@@ -1286,7 +1286,7 @@ listed known failures.
        asperity beat as before, so a loop that has not locked again by
        then is still declared. In ``asperity_spread_recovery`` every
        sector delivers every byte right with no loss of lock and no
-       erasure, but mid04 (data symbol 496, -184 ppm) strays 0.129 UI
+       erasure, but mid04 (data symbol 496, -184 ppm) strays 0.122 UI
        from its settled phase after the symbol the recovery target
        judges from. Every retimed pass of ``asperity_spread_retimed``
        meets its checks (worst 0.052 UI).

@@ -122,11 +122,15 @@ TOP_SEED := 20261220
 # asperity_spread_recovery (checks): every sector delivers every byte
 # right with no loss of lock and no erasure, and decides right from 64
 # symbols after the asperity ends, but mid04 (data symbol 496, -184 ppm)
-# strays 0.129 UI from its settled phase after that symbol. The asperity
-# comes some 650 symbols after tracking starts, and the phase drifts about
-# 0.1 UI through the coast and the tail and then overshoots by 0.07 UI as
-# the second-order loop pulls it back, after the judged symbol. F was not
-# read, and a frozen F still short of the offset fits that drift.
+# strays 0.122 UI from its settled phase after that symbol. F holds about
+# 60 % of the offset when the asperity comes, some 650 symbols after
+# tracking starts, because acquisition pulls in only about a fifth of it.
+# The coast advances the phase by F and drifts by the rest (0.026 UI), and
+# in the tail after the fault clears the tracking errors are biased the
+# wrong way for about 40 beats, which takes F down to about 30 % and the
+# phase 0.13 UI off. A faster acquisition integral (shift 10 at reset)
+# with F held through the swing rule's window after an asperity recovered
+# all 24 on a copy, and is not in the design.
 TOP_KNOWN_FAIL += retimed_noseed_ppm:replay_phase retimed_noseed_ppm:apb retimed_noseed_ppm:erased \
 	slip_declared:unerased retimed_noseed_freeze:apb \
 	retimed_noseed_freeze:erased \

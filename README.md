@@ -166,9 +166,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Timing lock over start phases -0.5 to +0.5 UI in steps of 0.01 UI at +200 and -200 ppm (202 sectors, own noise seed and data each) | every sector locked by the same rule | 202 of 202 locked, worst excursion after symbol 256 0.077 UI, latest first correct symbol 145 | `make test-lock-many` |
 | Recovery after a thermal asperity under the specification's conditions (Recovery target): 32 sectors at -21 ppm from start phases within +-0.5 UI, 40-code asperities decaying over 300 symbols at data symbols 1,000 to 1,150, 0.6 codes RMS of noise, baseline loop on, every fault, lock and timing register at its reset value | tentative and main decisions error-free and loop states within their locked tolerances from 64 symbols after the asperity ends | 32 of 32: no tentative error, no decoder bit wrong or erased, and the sampling phase within 0.1 UI of its settled value from 64 symbols on. The gain, baseline and LMS states are not measured | `make test-top-asperity_lol_recovery` |
 | The same with the baseline loop off, 48- and 64-code asperities decaying over 500 symbols, 0.6 codes RMS of noise (12 sectors) | as above | 12 of 12 | `make test-top-asperity_lol_recovery_blw_off` |
-| The recovery target with the asperity at data symbols 350 to 770 (one draw from each 17.5-symbol slice), -200 to +200 ppm, start phases within +-0.5 UI, 12 sectors at each operating point (transitions midway between samples, and sampled at their peak) | as above, no loss of lock, every byte | every bit right with no loss of lock and no erasure in all 24, no tentative error from the judged symbol, 23 of 24 recovered (worst excursion 0.083 UI). One sector (data symbol 496, -184 ppm) strays 0.129 UI from its settled phase after the judged symbol, a listed known failure | `make test-top-asperity_spread_recovery` |
+| The recovery target with the asperity at data symbols 350 to 770 (one draw from each 17.5-symbol slice), -200 to +200 ppm, start phases within +-0.5 UI, 12 sectors at each operating point (transitions midway between samples, and sampled at their peak) | as above, no loss of lock, every byte | every bit right with no loss of lock and no erasure in all 24, no tentative error from the judged symbol, 23 of 24 recovered (worst excursion 0.073 UI). One sector (data symbol 496, -184 ppm) strays 0.122 UI from its settled phase after the judged symbol, a listed known failure | `make test-top-asperity_spread_recovery` |
 | Retimed passes of captures with the same asperity at data symbols 762 to 770, 735 and 516 (-40 to -196 ppm), six at each operating point | the recovery target on the pass, no loss of lock, every byte | 12 of 12 locked (worst excursion 0.052 UI), every byte right, no loss of lock and no erasure | `make test-top-asperity_spread_retimed` |
-| Recovery with the loss-of-lock detector off (`FLT_LOL` = 0xFFFFFFFF) and `FLT_TA` at 200/100: 48- and 64-code asperities decaying over 500 symbols at data symbols 100, 800 and 1,500 | as above | 6 of 6 (worst excursion 0.058 UI), decoder bits right from 66 symbols on | `make test-top-fault_recovery` |
+| Recovery with the loss-of-lock detector off (`FLT_LOL` = 0xFFFFFFFF) and `FLT_TA` at 200/100: 48- and 64-code asperities decaying over 500 symbols at data symbols 100, 800 and 1,500 | as above | 6 of 6 (worst excursion 0.038 UI), decoder bits right from 66 symbols on | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm from start phases of +-0.25 and +-0.5 UI, reset adapt mask 0x3F7, `EQ_LMS` 0x18 | coefficient centroid within 0.25 tap of the table's, sampling phase within 0.1 UI of its settled value from symbol 256 on, error-free data | centroid within 0.021 tap, worst phase excursion 0.077 UI, no data error | `make test-top-eq_delay_long` |
 | Retimed replay lock, captures at -0.5, -0.25, 0, +0.25 and +0.5 UI, 200 ppm | lock by symbol 256 (review row 16) | 5 of 5 replays locked by both halves of the rule (worst phase excursion 0.048 UI from symbol 256, no preamble decision error) and the written data delivered | `make test-top-retimed_lock` |
@@ -197,9 +197,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | The same steps with 0.6 codes of noise, independent draws (16 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_sweep` |
 | Steps of +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm, 0.6 codes of noise (28 sectors) | loss of lock declared, no wrong bit unerased | every step declared, no wrong bit unerased in any sector | `make test-top-slip_half_ui` |
 | The same 28 steps with each transition sampled at its peak (table at -0.5 UI, `TR_ZPS_TARGET` 0) | as above | every step declared, no wrong bit unerased in any sector | `make test-top-slip_half_ui_peak` |
-| Steps of +-0.35 and +-0.5 UI 450 to 850 symbols after the start of a 40-code asperity (300-symbol decay) at data symbols 1,000 to 1,150, baseline loop on, -100 to +100 ppm (16 sectors), and 4 sectors with the asperity alone | no wrong bit unerased; the asperity alone meets the recovery target with no loss of lock | no wrong bit unerased in any of the 20 sectors, and the 4 clean sectors recover with no tentative error and no loss of lock (worst excursion 0.039 UI) | `make test-top-slip_asperity_tail` |
-| The same 20 sectors with each transition sampled at its peak | as above | no wrong bit unerased in any of the 20, and the 4 clean sectors recover with no loss of lock (worst excursion 0.037 UI) | `make test-top-slip_asperity_tail_peak` |
-| Asperities of the recovery target with each transition sampled at its peak (16 sectors) | the recovery target, no loss of lock | 16 of 16 recovered (worst excursion 0.049 UI), no bit wrong or erased | `make test-top-asperity_recovery_peak` |
+| Steps of +-0.35 and +-0.5 UI 450 to 850 symbols after the start of a 40-code asperity (300-symbol decay) at data symbols 1,000 to 1,150, baseline loop on, -100 to +100 ppm (16 sectors), and 4 sectors with the asperity alone | no wrong bit unerased; the asperity alone meets the recovery target with no loss of lock | no wrong bit unerased in any of the 20 sectors, and the 4 clean sectors recover with no tentative error and no loss of lock (worst excursion 0.037 UI) | `make test-top-slip_asperity_tail` |
+| The same 20 sectors with each transition sampled at its peak | as above | no wrong bit unerased in any of the 20, and the 4 clean sectors recover with no loss of lock (worst excursion 0.031 UI) | `make test-top-slip_asperity_tail_peak` |
+| Asperities of the recovery target with each transition sampled at its peak (16 sectors) | the recovery target, no loss of lock | 16 of 16 recovered (worst excursion 0.047 UI), no bit wrong or erased | `make test-top-asperity_recovery_peak` |
 | Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
 | The same 16 sectors with each transition sampled at its peak | as above | 16 of 16, the 12 at 0.6 codes locked (worst excursion 0.062 UI) | `make test-top-lol_clean_guard_peak` |
 | Harmless coasts at the reset loss-of-lock settings: dropouts and overdrives of 30 to 400 beats in armed live sectors at +200 and -200 ppm and with every loop closed, and two retimed replays of 400-beat overdrives (35 sectors) | no loss of lock, every unerased bit right, erasures only around flagged beats | no loss of lock in any sector, every unerased bit right, erasures within the guard of flagged beats and within the recorded span in the replays | `make test-top-coast_no_false_lol` |
@@ -539,12 +539,14 @@ Features and targets that are not met:
   states. With the asperity at data symbols 350 to 770
   (`asperity_spread_recovery`) every sector delivers every bit right with
   no loss of lock and no erasure, but one of 24 (data symbol 496,
-  -184 ppm) strays 0.129 UI from its settled phase after the judged symbol,
+  -184 ppm) strays 0.122 UI from its settled phase after the judged symbol,
   a listed known failure. Its asperity comes some 650 symbols after
-  tracking starts, the phase drifts about 0.1 UI through the coast and the
-  tail, and the second-order loop overshoots by 0.07 UI as it pulls it
-  back. *F* was not read, and a frozen *F* still short of the offset fits
-  that drift. No test measures the gain, baseline or LMS
+  tracking starts, when *F* holds only about 60 % of the offset, because
+  acquisition at the reset gain pulls in about a fifth of it. The coast
+  advances the phase by *F* and drifts by the rest, and in the tail after
+  the fault clears the tracking errors are biased the wrong way for about
+  40 beats, which takes *F* further from the offset and the phase 0.13 UI
+  off. What biases those errors was not found. No test measures the gain, baseline or LMS
   state, and the specification sets no tolerance for them.
   `fault_recovery` runs with loss-of-lock detection off and `FLT_TA` at
   200/100, outside those conditions. Bits decided between the end of the
