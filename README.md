@@ -67,23 +67,32 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Sixteen top-level tests are listed known
+Release 1.0 is not declared. Eighteen top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
-and any other failure of a listed test fails the run. Two of them deliver
-wrong bits without erasure:
+and any other failure of a listed test fails the run. A bound checker that
+fires is a check kind of its own (`sva.` and the assertion's name). Three
+of them deliver wrong bits without erasure:
 
 - timing steps of a whole symbol, which no rule of loss of lock sees
   (`slip_declared`);
 - retimed passes whose samples are clipped on every eighth beat through
   the whole sector, where saturation does not erase with the test's fault
   mask (`retimed_frozen_pairs`, which also loses one sector to a missed
-  sync mark).
+  sync mark);
+- retimed passes without a seed whose own saturation freezes every
+  preamble pair in patterns other than that of
+  `retimed_own_frozen_preamble`, two of which lose lock
+  (`retimed_own_frozen_variants`).
 
 Four more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze` and
 `retimed_own_frozen_preamble`, whose passes also mostly miss the phase half
-of the lock rule). One misses the loop half of the recovery target after a
+of the lock rule). In live passes whose saturation freezes timing up to
+near `TR_SWITCH`, the loop takes tracking errors of beats below
+`TR_SWITCH`, which the specification does not allow, and the loop-freeze
+checker fires (`live_freeze_acquisition_end`, and the live passes of
+`retimed_own_frozen_variants`), with every byte right. One misses the loop half of the recovery target after a
 thermal asperity in one sector of 24, with every bit right
 (`asperity_spread_recovery`). Nine miss only the phase half of the lock
 rule in retimed passes. The FDTS
@@ -191,6 +200,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed whose preamble pairs a full-scale lane-3 sample freezes on beats 17, 25, 33 and 41, before `TR_SWITCH` 0x180, at -300 and +300 ppm (16 passes) | every byte right, lock | every byte right with no erasure, 14 of 16 locked (worst 0.108 UI), a listed known failure | `make test-top-retimed_frozen_preamble` |
 | The same clipping with `ALT_SPAN` and `FLT_SPAN_MERGE` at reset, so that one recorded span covers beats 17 to 42 (16 passes) | every byte right, lock | every byte right with no erasure of data, 15 of 16 locked (worst 0.112 UI), a listed known failure | `make test-top-retimed_span_preamble` |
 | Retimed passes without a seed whose own saturation freezes every preamble pair (lane 3 at +31 on beats 17 to 47, odd beats), at -300 and +300 ppm on both operating points (10 passes) | every byte right, lock | every byte right in all 10 with no wrong bit unerased, 2 of 10 locked, the others 0.124 to 0.206 UI off, and one posts loss of lock and erases 3,107 right bits, a listed known failure | `make test-top-retimed_own_frozen_preamble` |
+| Retimed passes without a seed whose own saturation freezes every preamble pair in other patterns (the negative rail on another lane, every beat, two lanes, from beat 16, to beat 46, with a count of two, in four-beat windows and with `FLT_HOLDOFF` 7), at -300 and +300 ppm on both operating points (14 passes), each after a live pass of its pattern at 0 ppm | every byte right, lock, the loop-freeze checker quiet | every live pass delivers every byte. Of the retimed passes 4 lock, 8 deliver every byte 0.105 to 0.262 UI off, and 2 lose lock (0.305 and 0.330 UI) and deliver 55 and 40 wrong bits unerased. The live passes whose saturation ends on beat 46 fire the loop-freeze checker. A listed known failure | `make test-top-retimed_own_frozen_variants` |
+| Live passes at 0 ppm whose saturation freezes timing from beat 17 to a beat from 34 to 48, `TR_SWITCH` 384, two start phases each (16 passes) | every byte, lock, the loop-freeze checker quiet | every byte right and unerased, every pass locked, but `a_timing_released` fires 28 times and `a_timing_after_holdoff` 4 times in the passes whose freeze ends on beats 36 to 46, a listed known failure | `make test-top-live_freeze_acquisition_end` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
 | A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
@@ -220,7 +231,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 
 The figures of this table are read from the logs of `make ci` (`JOBS` = 3)
 on a clean clone of this tree's RTL, in which `test-top` gave 136 passes,
-16 listed known failures and no other failure. Each BER point uses about
+18 listed known failures and no other failure. Each BER point uses about
 a million bits. The SNR is the target energy over the noise variance at
 the Viterbi input.
 
@@ -557,6 +568,64 @@ Features and targets that are not met:
   CORDIC and word registers and the 4-clock external delay add up to 14
   clocks around the acquisition loop. The lock target itself is met
   (`make test-lock-many`).
+- Timing recovery switches from the acquisition to the tracking detector
+  by the clock and not by the beat. From the clock after beat
+  `TR_SWITCH` / 8 leaves the front end it takes every Mueller-Muller error
+  formed, so the tracking errors of the twelve beats below `TR_SWITCH`
+  still in the detector are used, where the specification has acquisition
+  errors below `TR_SWITCH` and tracking errors from it on. Where a timing
+  freeze ends on one of those beats, the tracking errors of the first
+  three replace the acquisition errors of beats 45 to 47 and carry their
+  freeze, and the loop-freeze checker fires (`live_freeze_acquisition_end`,
+  and the live passes of `retimed_own_frozen_variants`, listed for
+  `sva.a_timing_released` and `sva.a_timing_after_holdoff`). Every byte of
+  those passes is right. Choosing the detector by each beat's own index
+  cleared the checker on a copy, but at the operating point that samples
+  each transition at its peak it raised the overshoot of *F* after
+  acquisition and posted a false loss of lock in one sector of
+  `coast_no_false_lol_peak`, so it is not in the design.
+- A retimed pass without a seed whose own saturation freezes every
+  preamble pair does not meet the lock target in general. Besides
+  `retimed_own_frozen_preamble`, `retimed_own_frozen_variants` plays eight
+  other patterns: 4 of 14 passes lock, 8 deliver every byte 0.105 to 0.262
+  UI off, and 2 (lanes 3 and 5 clipped at -300 ppm, and every beat clipped
+  at the peak-sampled operating point) end 0.305 and 0.330 UI off, post
+  loss of lock and deliver 55 and 40 wrong bits unerased. Measuring a
+  frozen pair from its beat whose own samples show no fault, with the set
+  point moved to pair *B* - 14 so that a move of half a UI lands by beat
+  *B*, locked 8 of the 10 passes of `retimed_own_frozen_preamble` on a
+  copy. A single beat's preamble phase is about 1.4 times as noisy as a
+  pair's, so the 16-beat drift of such a pass can be off by more than the
+  drift itself. That change is not in the design.
+- Fresh draws of the loss-of-lock and recovery cases, from a probe run by
+  hand (`make -f probe/lol.mk probe-lol`, not part of the suite, 3,360
+  sectors with seeds of its own on both operating points), found failures
+  that the suite's fixed draws do not show:
+  - steps of +-0.5 UI at data symbols 1,200 to 2,400 (1,280 sectors): none,
+    every step declared, 24 to 49 beats after it as inferred from where
+    its erasures begin;
+  - steps in an asperity's tail (960 sectors): 9 deliver 1 to 7 wrong bits
+    unerased. In each the step comes 2 to 5 beats before the asperity
+    fault clears, the swing rule's count reaches 16 within about 18
+    errors, but the window after an asperity holds the declaration to the
+    51st error, about 66 to 68 beats after the step and beyond the
+    65-beat reach of the erasures;
+  - the recovery target with the asperity at data symbols 350 to 770 (960
+    sectors): 25 post a false loss of lock at the close of that window
+    (22 of 480 at the operating point with transitions midway between
+    samples), which erases 2,282 to 2,609 bits. In 7 of them the phase is
+    within 0.08 UI of its settled value, and in the others it is 0.09 to
+    0.17 UI off, from the drift of the case above;
+  - the asperity alone at data symbols 1,000 to 1,150 (160 sectors): one
+    false loss of lock, and 10 sectors with 7 to 60 wrong bits unerased,
+    all 480 to 693 symbols after the asperity starts, between the end of
+    its fault and the judged symbol, where the recovery target does not
+    apply.
+  In the tail a step inside the coast and a clean tail look alike to every
+  measure that the lock detector has, and no window length, threshold or
+  hold-off tried on the traces removed both the late and the false
+  declarations. The upset of the decisions comes from a baseline offset of
+  about one target level left after the asperity fault clears.
 
 Open points and weaknesses:
 
