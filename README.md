@@ -95,7 +95,10 @@ checker fires (`live_freeze_acquisition_end`, and the live passes of
 `retimed_own_frozen_variants`), with every byte right. One misses the loop half of the recovery target after a
 thermal asperity in one sector of 24, with every bit right
 (`asperity_spread_recovery`). Nine miss only the phase half of the lock
-rule in retimed passes. The FDTS
+rule in retimed passes. Fresh draws from a probe run by hand show steps in
+an asperity's tail declared a few beats beyond the reach of the erasures,
+and false losses of lock after asperities early in the data, which the
+suite's draws do not show (see Known issues). The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
 out at one engine, and the assembled timing took the registers, the
 interpolator, the Viterbi and the tentative detectors as synthesized, with
