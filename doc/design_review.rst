@@ -1360,3 +1360,41 @@ listed known failures.
        failure), ``a_drift_schedule``, ``a_drift_first_move``,
        ``a_drift_second_move`` and ``c_drift_forced`` in the timing
        checker, mutant M095.
+   * - 83
+     - Timing recovery chooses between the acquisition and the tracking
+       detector by the clock. From the clock after beat ``TR_SWITCH`` / 8
+       leaves the front end it uses every Mueller-Muller error formed, so
+       the tracking errors of the twelve beats below ``TR_SWITCH`` still in
+       the detector are used. In a live pass whose saturation freezes
+       timing from beat 17 to a beat from 36 to 46 (``TR_SWITCH`` 384), the
+       tracking errors of beats 36 to 38 replace the acquisition errors of
+       beats 45 to 47 and carry the freeze of their own beats, and
+       ``a_timing_released`` and ``a_timing_after_holdoff`` fire.
+     - Medium (acquisition loses up to three errors, and errors the
+       specification does not allow are used, with every byte right in
+       the tests)
+     - Open. Choosing the detector by each beat's own index, with a flag
+       that follows the beat to the clock of its error, cleared the
+       checker, but at the operating point that samples each transition
+       at its peak it raised the overshoot of *F* after acquisition, and
+       one sector of ``coast_no_false_lol_peak`` then posted a false loss
+       of lock. It is not in the design.
+     - ``make test-top`` (``live_freeze_acquisition_end`` and the live
+       passes of ``retimed_own_frozen_variants``, listed known failures
+       for the two checks), ``a_timing_released`` and
+       ``a_timing_after_holdoff`` in the loop-freeze checker.
+   * - 84
+     - The verdict on a listed top-level test looked for a checker error
+       and for an unparsed check line with ``grep -q`` at the end of a
+       pipe under ``pipefail``. ``grep -q`` quits at its first match, its
+       writer can then end on SIGPIPE, and the pipe's failure read as no
+       match, so a listed test whose checker fired could be judged a known
+       failure. A verifier saw it in 3 of 20 runs on one log.
+     - High (a checker firing could pass CI unseen)
+     - Fixed. Both checks count their matches instead. A bound checker
+       that fires is now a check kind of its own (``sva.`` and the
+       assertion's name), so a known firing can be listed, and a test
+       listed for one runs on past it to its END line.
+     - ``dv/tb/top_verdict.sh`` on a 40,000-line log with an error line
+       (judged a known failure in 20 of 20 runs before the fix, a checker
+       error after it), ``make test-top``.
