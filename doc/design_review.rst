@@ -1389,7 +1389,7 @@ listed known failures.
        pipe under ``pipefail``. ``grep -q`` quits at its first match, its
        writer can then end on SIGPIPE, and the pipe's failure read as no
        match, so a listed test whose checker fired could be judged a known
-       failure. A verifier saw it in 3 of 20 runs on one log.
+       failure. It did so in 3 of 20 runs on one log.
      - High (a checker firing could pass CI unseen)
      - Fixed. Both checks count their matches instead. A bound checker
        that fires is now a check kind of its own (``sva.`` and the

@@ -156,10 +156,14 @@ decisions (``decisions``), the live lock rule (``lock``), the loop measures
 (``reset``) and every other testbench check (``checks``). A known failure
 is listed in ``TOP_KNOWN_FAIL`` (``dv/tb/top.mk``) as ``test:kind``, one
 entry for each kind it fails, with the reason in a comment.
-``dv/tb/top_verdict.sh`` reports a listed test as a known failure only when
-its failed kinds are exactly its listed kinds. Any other failure of a listed
-test fails the run: another kind, a checker that fires, the watchdog, a
-crash, or ``CHECK`` lines that are missing or do not parse. A listed kind
+A bound checker assertion that fires is a kind of its own,
+``sva.`` followed by the assertion's name, and a test listed for one runs
+with a raised error limit so that its own checks still reach their END
+line. ``dv/tb/top_verdict.sh`` reports a listed test as a known failure
+only when its failed kinds are exactly its listed kinds. Any other failure
+of a listed test fails the run: another kind, a checker that is not listed,
+any other simulator error, the watchdog, a crash, or ``CHECK`` lines that
+are missing or do not parse. A listed kind
 that passes fails the run too, so the list cannot go stale.
 
 The top-level tests are ``random_sectors``, ``back_to_back``,
@@ -1346,6 +1350,26 @@ their figures in the README (Measured results and Known issues).
        every byte with no erasure, meet ``XRPLLOCK`` from ``TR_SWITCH`` on
        and post ``RETIMED`` and ``LOCKED`` with the saturation kind
        (``dv/tb/gen_trownfreeze.py``).
+   * - ``retimed_own_frozen_variants``
+     - The settings of ``retimed_own_frozen_preamble`` with eight other
+       patterns that freeze a beat of every pair up to *B* - 1 and none
+       after beat 48: the negative rail on another lane on even beats,
+       lane 3 on every beat, lanes 3 and 5 on odd beats with ``FLT_SAT``
+       0x0101 and 0x0102, from beat 16, to beat 46, every fourth beat with
+       a four-beat window, and with ``FLT_HOLDOFF`` 7. The generator
+       confirms the saturated beats with the fault model and with its own
+       coding of the detector's rule, and that no other fault is active.
+       Each retimed pass at -300 or +300 ppm (14 in all, on both operating
+       points) follows a live pass of its pattern at 0 ppm that must
+       deliver every byte, and is judged as in
+       ``retimed_own_frozen_preamble`` (``dv/tb/gen_trownvariants.py``).
+   * - ``live_freeze_acquisition_end``
+     - Live passes at 0 ppm with ``TR_CTRL`` 3 and ``TR_SWITCH`` 384 whose
+       lane-3 clipping on odd beats makes saturation freeze timing from
+       beat 17 to a beat from 34 to 48, two start phases each (16 passes).
+       Every pass must deliver every byte unerased, post ``LOCKED`` and
+       meet the live lock rule, and the loop-freeze checker must stay
+       quiet (``dv/tb/gen_freezeend.py``).
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a
