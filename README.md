@@ -100,9 +100,9 @@ an asperity's tail declared a few beats beyond the reach of the erasures,
 and false losses of lock after asperities early in the data, which the
 suite's draws do not show (see Known issues). The FDTS
 lane and context offset miss setup when laid out alone, `crb_vit` is laid
-out at one engine, and the assembled timing took the registers, the
-interpolator, the Viterbi and the tentative detectors as synthesized, with
-no wire between units (see Layout).
+out at one engine, and the assembled timing took the Viterbi and the
+tentative detectors as synthesized, with no wire between units (see
+Layout).
 
 ## Running
 
@@ -232,9 +232,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Coverage of the RTL by make test's tests (top level and the itp, Viterbi and FDTS benches) | 90 % of lines and of branches, every cover point of the test plan | lines 99.4 % (2,540 of 2,555), branches 97.9 % (1,239 of 1,265), cover points 68 of 68 | `make coverage` |
 | Mutants, 77 rows over every unit (49 in control logic, 40 chosen by hand) | every mutant killed or proved equivalent, at most two waived | 74 killed, 2 proved equivalent with eqy (M033, M037), 1 waived with its reason in `dv/mutants/waivers.tsv` (M004), none survived unwaived | `make mutants` |
 
-The figures of this table are read from the logs of `make ci` (`JOBS` = 3)
-on a clean clone of this tree's RTL, in which `test-top` gave 136 passes,
-18 listed known failures and no other failure. Each BER point uses about
+The figures of this table are read from the logs of `.ci/run` (`JOBS` = 8)
+on a clean clone of this tree, in which `test-top` gave 136 passes, 18
+listed known failures and no other failure. Each BER point uses about
 a million bits. The SNR is the target energy over the noise variance at
 the Viterbi input.
 
@@ -362,18 +362,18 @@ of its unit.
 | `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
 | `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
 
-The `crb_tr`, `crb_frc`, `crb_ram_sp`, `crb_sfe`, `crb_sync` and `crb_eq`
-rows are of runs on this tree's RTL and SDC, made five to seven at a time
-on the 8-core machine with its memory overcommitted to swap. They took
-from 55 minutes (`crb_sync`) to 3 hours 54 minutes (`crb_eq`, peak 16.3
-GB). `crb_tr` changed since its earlier layout and took 1 hour 37 minutes
-at a peak of 5.5 GB. The other five did not change, and their figures are
-the same as in their earlier runs. The `crb_regs`, `crb_vit`, `crb_itp`
-and `crb_fdts_chain` rows are of earlier runs on the same RTL and SDC.
-Reruns of `crb_itp` and `crb_regs` on this tree were still in detailed
-route when the machine they ran on was shut down, so they gave no result.
-The `crb_fdts_lane` and `crb_fdts_ctx_offset` rows are of runs on an
-earlier SDC and were not repeated.
+The `crb_tr`, `crb_frc`, `crb_regs`, `crb_itp`, `crb_ram_sp`, `crb_sfe`,
+`crb_sync` and `crb_eq` rows are of runs on this tree's RTL and SDC. The
+seven other than `crb_tr` ran together on the 8-core machine with its
+memory overcommitted to swap and took from 19 minutes (`crb_sync`) to 2
+hours 50 minutes (`crb_eq`, peak 14.7 GiB). `crb_tr` ran after them with
+no other layout running and took 22 minutes at a peak of 6.4 GiB. Only
+`crb_tr` changed since its earlier layout, and the other seven gave the
+same figures as their earlier runs. The `crb_vit` and `crb_fdts_chain`
+rows are of earlier runs on the same RTL and SDC. The `crb_fdts_lane` and
+`crb_fdts_ctx_offset` rows are of runs on an earlier SDC and were not
+repeated.
+
 The `crb_frc` layout meets setup at WC by 9.19 ps.
 
 Recovery and removal of the reset, checked after the clock tree, are met at
@@ -405,24 +405,25 @@ ideal clock of the synthesized units at each end of the SDC's window of
 clock arrivals (67.9 and 414.0 ps), and hold at the earliest. The nets
 between units carry no wire, because the block has no floorplan.
 
-We ran it on this tree's netlist of `make synth` with the six layouts of
-this tree in `PNR_WORK` (`crb_tr`, `crb_frc`, `crb_ram_sp`, `crb_sfe`,
-`crb_sync` and `crb_eq`, so 6 of 11 units routed, with `crb_regs`,
-`crb_itp`, `crb_vit`, `crb_fdts` and `crb_reset_sync` synthesized). It
-passed in 12 minutes 27 s at a peak of 3.5 GB, with 0 unconstrained
-endpoints:
+We ran it on this tree's netlist of `make synth` with the eight layouts
+of the table above that are of this tree (`crb_tr`, `crb_frc`, `crb_regs`,
+`crb_itp`, `crb_ram_sp`, `crb_sfe`, `crb_sync` and `crb_eq`, so 8 of 11
+units routed, with `crb_vit`, `crb_fdts` and `crb_reset_sync`
+synthesized). It passed in 20 minutes at a peak of 3.7 GiB, with 0
+unconstrained endpoints:
 
 | Corner | Check | Worst slack (ps) | Worst path |
 |---|---|---|---|
 | WC | setup | +357.7 | `crb_frc` to the falling-edge RAM address register of `crb_ram_sp`, at either clock arrival |
-| WC | hold | +20.6 | `psel` port to the word-valid register of `crb_regs` |
-| BC | setup | +826.4 | `crb_regs` to the `pready` port, at the later clock arrival |
+| WC | hold | +31.3 | `pwdata` port to a command register of `crb_regs` |
+| BC | setup | +975.8 | the same `crb_frc` to `crb_ram_sp` path, at either clock arrival |
 | BC | hold | +11.9 | `crb_sync` decoder-stream flops to the `dec_erasure` and `dec_nrz` ports |
 
 Every worst path crosses a unit boundary. The worst paths through the
 ports of each routed unit are all positive at both corners, the least
-being the `crb_frc` to `crb_ram_sp` path above for setup and the
-decoder-stream outputs of `crb_sync` for hold.
+being the `crb_frc` to `crb_ram_sp` path above for setup, and for hold
+the decoder-stream outputs of `crb_sync` and the APB inputs of
+`crb_regs`.
 
 ### Gate-level simulation
 
@@ -466,10 +467,10 @@ Features and targets that are not met:
   output settles by the maximum input delay its receiver assumes), with
   the budget split of the nets that cross `crb_frc` through logic or
   select the equalizer's coefficients (see Layout). `make sta-assembled`
-  timed them together with six routed units in place and passed, but its
-  nets between units carry no wire, because the block has no floorplan,
-  and `crb_regs`, `crb_itp`, `crb_vit` and `crb_fdts` kept their
-  synthesized netlists there with an ideal clock (see Layout).
+  timed them together with eight routed units in place and passed, but
+  its nets between units carry no wire, because the block has no
+  floorplan, and `crb_vit` and `crb_fdts` kept their synthesized netlists
+  there with an ideal clock (see Layout).
 - `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, so
   the eight-engine detector and the whole tentative detector have no
   layout, and `make sta-assembled` takes them as synthesized, unplaced and
