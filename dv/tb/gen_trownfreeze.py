@@ -87,6 +87,17 @@ def wrapped(phase):
     return float(np.round((phase + 0.5) % 1.0 - 0.5, 2))
 
 
+def play_live(stim, data, tag, sector, delay):
+    """Play a live sector with the loop and zero-phase start on, and read its status and bytes."""
+    gf.live_settings(stim, gl.TR_LOOP_EN | gl.TR_ZPS_EN, pattern=gs.MARK)
+    gr.live_closed(stim, data, tag, sector, delay, allowed=[0] * tf.SECTOR_BYTES)
+    stim.poll(gr.top.SECT_STATUS, tag | gl.SECT_SYNC_FOUND,
+              0xFF | gl.SECT_SYNC_FOUND | tv.SECT_SYNC_MISS | cm.SECT_REPLAY, timeout=8000)
+    stim.read(gr.top.SECT_STATUS, LIVE_STATUS | tag, gf.STATUS_FIELDS)
+    stim.read(gr.top.SECT_BYTES, tf.SECTOR_BYTES)
+    stim.wait(200)
+
+
 def live_pass(stim, rng, delay, name, point=0.0):
     """A live pass at 0 ppm with the loop and zero-phase start on must deliver every byte."""
     offset = tf.draw_phase(rng, OWN_PHASE)
@@ -95,13 +106,7 @@ def live_pass(stim, rng, delay, name, point=0.0):
     tag = stim.take_tag()
     stim.note(f"{name}: live at 0 ppm, start {offset:+.2f} UI from the operating point "
               f"{point:+.2f} UI, TR_CTRL 3, tag {tag}")
-    gf.live_settings(stim, gl.TR_LOOP_EN | gl.TR_ZPS_EN, pattern=gs.MARK)
-    gr.live_closed(stim, data, tag, sector, delay, allowed=[0] * tf.SECTOR_BYTES)
-    stim.poll(gr.top.SECT_STATUS, tag | gl.SECT_SYNC_FOUND,
-              0xFF | gl.SECT_SYNC_FOUND | tv.SECT_SYNC_MISS | cm.SECT_REPLAY, timeout=8000)
-    stim.read(gr.top.SECT_STATUS, LIVE_STATUS | tag, gf.STATUS_FIELDS)
-    stim.read(gr.top.SECT_BYTES, tf.SECTOR_BYTES)
-    stim.wait(200)
+    play_live(stim, data, tag, sector, delay)
 
 
 def own_frozen_pass(stim, rng, delay, name, ppm, offset, point=0.0):

@@ -4,10 +4,7 @@ import numpy as np
 
 import crb_model as cm
 import fault_model as fm
-import gen_fest as gf
 import gen_loops as gl
-import gen_retry as gr
-import gen_slip as gs
 import gen_trfreeze as tf
 import gen_trownfreeze as to
 import gen_trv as tv
@@ -201,13 +198,7 @@ def live_pass(stim, rng, delay, name, pattern, point):
               f"{point:+.2f} UI, pattern {pattern.name} on lanes {list(lanes)}, TR_CTRL 3, "
               f"tag {tag}")
     set_pattern(stim, pattern)
-    gf.live_settings(stim, gl.TR_LOOP_EN | gl.TR_ZPS_EN, pattern=gs.MARK)
-    gr.live_closed(stim, data, tag, sector, delay, allowed=[0] * tf.SECTOR_BYTES)
-    stim.poll(gr.top.SECT_STATUS, tag | gl.SECT_SYNC_FOUND,
-              0xFF | gl.SECT_SYNC_FOUND | tv.SECT_SYNC_MISS | cm.SECT_REPLAY, timeout=8000)
-    stim.read(gr.top.SECT_STATUS, to.LIVE_STATUS | tag, gf.STATUS_FIELDS)
-    stim.read(gr.top.SECT_BYTES, tf.SECTOR_BYTES)
-    stim.wait(200)
+    to.play_live(stim, data, tag, sector, delay)
 
 
 def frozen_pass(stim, rng, delay, name, pattern, ppm, offset, point):
