@@ -429,14 +429,14 @@ the decoder-stream outputs of `crb_sync` and the APB inputs of
 
 The synthesized netlist of this tree's RTL runs in Icarus Verilog 13 with
 the ASAP7 cell models and a testbench model of the RAM macro, from unknown
-initial values (details in the verification notes). The netlist compile
-takes 2 min 56 s and peaks at 6.8 GB, and each run at 2.5 GB, beside
-five unit layouts.
+initial values (details in the verification notes). On this tree's
+netlist of `make synth` the compile took 52 s at a peak of 6.6 GiB, and
+each run peaked at 2.4 GiB, beside a `.ci/run` held to two cores.
 
 | Check | Result | Make target |
 |---|---|---|
-| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 0 errors, 2 min 18 s | `make gls-reset` |
-| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats over 844 clocks, 0 errors, 7 min 27 s | `make gls-sector` |
+| Every control output known after reset, an APB read in the first clock after each of three resets returns the reset value, then every register of the reset table | pass, 339 clocks, 0 errors, 1 min 12 s | `make gls-reset` |
+| A 64-byte sector live, held and retimed, then live with the gain, baseline and LMS loops on, every beat against the written data | pass, 256 beats over 844 clocks, 0 errors, 4 min 47 s | `make gls-sector` |
 
 The same testbench passes on the RTL (`make gls-rtl-reset`, `make
 gls-rtl-sector`). The sector stimulus is open-loop and noiseless, so these
