@@ -444,15 +444,13 @@ runs do not cover the live timing loop, fault detection or erasures.
 
 ### CI time
 
-`make ci` with `JOBS` = 3 on a clean clone of this tree's RTL passed in
-3,939 s on the 8-core machine of the development flow, while unit layouts,
-`make synth`, the gate-level simulations and `make sta-assembled` ran
-beside it (mutants 2,733 s, coverage 1,137 s, formal-replay 645 s, test-top
-407 s). `.ci/run` on a clean clone with an empty `HOME`, with nothing else
-running on the same machine, passed in 1,522 s with 8 jobs (coverage
-1,105 s, mutants 981 s, formal-replay 824 s, test-top 405 s), and in
-3,238 s when held to two cores with `taskset -c 0,1`, so with 2 jobs
-(mutants 1,855 s, coverage 1,015 s, formal-replay 512 s, test-top 261 s).
+`.ci/run` on a clean clone of this tree with an empty `HOME` passed in
+1,137 s on the 8-core machine of the development flow with 8 jobs, while
+`make sta-assembled` ran beside it (coverage 857 s, mutants 779 s,
+formal-replay 591 s, test-top 380 s). Held to two cores with
+`taskset -c 0,1`, so with 2 jobs, it passed in 2,390 s while the
+gate-level simulations ran on the other cores (mutants 1,560 s, coverage
+785 s, formal-replay 234 s, test-top 178 s).
 
 ## Known issues
 
