@@ -1,7 +1,4 @@
-import numpy as np
-
 import crb_model as cm
-import fault_model as fm
 import gen_loops as gl
 import gen_trfreeze as tf
 import gen_trownfreeze as to
@@ -19,16 +16,6 @@ PHASES = 2  # start phases per last fault beat
 PHASE_LIMIT = 0.4  # UI either way
 
 
-def saturated_beats(stim, sector):
-    """Beats on which the model's saturation detector is active, on the codes at word 0."""
-    codes, _ = gl.replica(sector).codes(sector.beats)
-    faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
-                              to.own_settings())
-    if faults.active[:, fm.TA].any() or faults.active[:, fm.DROP].any():
-        raise cm.ModelError(f"{sector.name}: a fault other than saturation is active")
-    return [int(n) for n in np.flatnonzero(faults.active[:, fm.SAT])]
-
-
 def live_pass(stim, rng, delay, name, last_fault):
     """A live pass at 0 ppm that must deliver every byte, lock and meet the lock rule."""
     offset = tf.draw_phase(rng, PHASE_LIMIT)
@@ -37,7 +24,7 @@ def live_pass(stim, rng, delay, name, last_fault):
                                     [clipping])
     sector.check_lock = True
     sector.lock_from = gl.LOCK_SYMBOL
-    saturated = saturated_beats(stim, sector)
+    _, _, saturated = to.saturation_only(stim, sector, to.own_settings())
     if saturated != list(range(FIRST_BEAT, last_fault + 1)):
         raise cm.ModelError(f"{name}: saturation on beats {saturated}")
     tag = stim.take_tag()

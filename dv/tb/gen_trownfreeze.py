@@ -37,20 +37,25 @@ def own_settings():
                             flt_holdoff=0)
 
 
+def saturation_only(stim, sector, settings):
+    """Codes of a sector and the beats its saturation is active on, with no other fault."""
+    codes, _ = gl.replica(sector).codes(sector.beats)
+    faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
+                              settings)
+    if faults.active[:, fm.TA].any() or faults.active[:, fm.DROP].any():
+        raise cm.ModelError(f"{sector.name}: a fault other than saturation is active")
+    return codes, faults, [int(n) for n in np.flatnonzero(faults.active[:, fm.SAT])]
+
+
 def check_capture(stim, sector):
     """The model must show saturation alone, on exactly the beats that freeze every pair.
 
     The live word holds at 0 while the capture is taken, so the replica gives
     the captured codes. Returns the codes of the clipped samples.
     """
-    codes, _ = gl.replica(sector).codes(sector.beats)
-    faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
-                              own_settings())
-    saturated = [int(n) for n in np.flatnonzero(faults.active[:, fm.SAT])]
+    codes, faults, saturated = saturation_only(stim, sector, own_settings())
     if saturated != list(range(OWN_FIRST_BEAT, OWN_LAST_BEAT + 2)):
         raise cm.ModelError(f"{sector.name}: saturation on beats {saturated}")
-    if faults.active[:, fm.TA].any() or faults.active[:, fm.DROP].any():
-        raise cm.ModelError(f"{sector.name}: a fault other than saturation is active")
 
     # Pairs e = b + 2 to B - 1, pair e being beats e - 1 and e
     last_pair = tf.SWITCH // cm.LANES - 1

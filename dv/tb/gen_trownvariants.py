@@ -3,7 +3,6 @@ import dataclasses
 import numpy as np
 
 import crb_model as cm
-import fault_model as fm
 import gen_loops as gl
 import gen_trfreeze as tf
 import gen_trownfreeze as to
@@ -145,17 +144,12 @@ def check_capture(stim, sector, pattern, lanes):
 
     Returns the clipped codes and SECT_STATUS [19:16] as the model gives it.
     """
-    codes, _ = gl.replica(sector).codes(sector.beats)
-    faults = fm.sector_faults(codes, np.zeros(cm.LANES, dtype=np.int64), False, stim.active,
-                              fault_settings(pattern))
-    saturated = [int(n) for n in np.flatnonzero(faults.active[:, fm.SAT])]
+    codes, faults, saturated = to.saturation_only(stim, sector, fault_settings(pattern))
     first, last = pattern.saturated
     if saturated != list(range(first, last + 1)):
         raise cm.ModelError(f"{sector.name}: saturation on beats {saturated}")
     if saturated != saturated_by_rule(codes, pattern.flt_sat):
         raise cm.ModelError(f"{sector.name}: the model and the detector rule disagree")
-    if faults.active[:, fm.TA].any() or faults.active[:, fm.DROP].any():
-        raise cm.ModelError(f"{sector.name}: a fault other than saturation is active")
 
     # Pair e is beats e - 1 and e
     frozen = frozen_by_rule(saturated, pattern.holdoff, sector.beats)
