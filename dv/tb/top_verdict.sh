@@ -26,13 +26,14 @@ listed=$(printf '%s\n' $known | sed -n "s/^$test:\(.*\)$/\1/p" | sort -u)
 # testbench's own $fatal comes after that line. Each grep below counts
 # rather than quits at its first match, because a reader that quits early
 # can kill the writer with SIGPIPE, which pipefail makes the result.
+firing="%Error: .*Assertion failed in [^ ]*\.\([A-Za-z0-9_]*\): 'assert' failed"
 judged=$(sed "/^CHECK $test END /q" "$log")
-others=$(echo "$judged" | grep -e "%Error" -e "%Fatal" | grep -cv "Assertion failed in [^ ]*\.[A-Za-z0-9_]*: 'assert' failed")
+others=$(echo "$judged" | grep -e "%Error" -e "%Fatal" | grep -cv "$firing")
 if [ "${others:-0}" -gt 0 ]; then
   echo "FAIL with a simulator or checker error"
   exit 0
 fi
-fired=$(echo "$judged" | sed -n "s/.*%Error: .*Assertion failed in [^ ]*\.\([A-Za-z0-9_]*\): 'assert' failed.*/sva.\1/p" | sort -u)
+fired=$(echo "$judged" | sed -n "s/.*$firing.*/sva.\1/p" | sort -u)
 
 if [ "$result" = PASS ] && [ -z "$fired" ]; then
   if [ -z "$listed" ]; then echo PASS; else echo "FAIL passes but is listed for" $listed; fi
