@@ -60,9 +60,16 @@ CRB_CORE_UTILIZATION = $(or $(CRB_UTILIZATION_$(CRB_UNIT)),50)
 # The RAM wrapper is a row of four 33.25 x 84 um macros with a read mux and
 # the falling-edge request registers, so its core is given as a fixed size
 # instead, with room below the macros for the buffers of the long port nets.
+#
+# The reset synchronizer is two flops, whose core by utilization would be
+# narrower than one flop and than the 5.4 um pitch of the power straps, so
+# it gets a fixed 16.2 x 16.2 um die.
 ifeq ($(CRB_UNIT),crb_ram_sp)
 export DIE_AREA = 0 0 180 140
 export CORE_AREA = 2 2 178 138
+else ifeq ($(CRB_UNIT),crb_reset_sync)
+export DIE_AREA = 0 0 16.2 16.2
+export CORE_AREA = 1.08 1.08 15.12 15.12
 else ifneq ($(CRB_UNIT),crb_rdc)
 export CORE_UTILIZATION = $(CRB_CORE_UTILIZATION)
 endif
