@@ -54,7 +54,6 @@ endif
 CRB_UTILIZATION_crb_sync = 30
 CRB_UTILIZATION_crb_regs = 40
 CRB_UTILIZATION_crb_frc = 40
-CRB_UTILIZATION_crb_fdts_lane = 35
 CRB_CORE_UTILIZATION = $(or $(CRB_UTILIZATION_$(CRB_UNIT)),50)
 
 # The RAM wrapper is a row of four 33.25 x 84 um macros with a read mux and

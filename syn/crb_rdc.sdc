@@ -38,16 +38,6 @@ set input_delay_min [expr {$clock_arrival_min + $clock_to_q_min}]
 set output_delay_max [expr {$clk_period - $input_delay_max}]
 set output_delay_min [expr {-$input_delay_min}]
 
-# The parts of crb_fdts are laid out alone, but their ports meet registers
-# of crb_fdts or each other's logic inside one clock, not another unit. No
-# split of that register-to-register path over the parts has been derived,
-# so they keep an output budget of 30 % of the period and a minimum of 0.
-set fdts_parts {crb_fdts_lane crb_fdts_chain crb_fdts_ctx_offset}
-if {[info exists ::env(DESIGN_NAME)] && [lsearch -exact $fdts_parts $::env(DESIGN_NAME)] >= 0} {
-  set output_delay_max [expr {0.30 * $clk_period}]
-  set output_delay_min 0
-}
-
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 
 set_input_delay -clock clk -max $input_delay_max $data_inputs

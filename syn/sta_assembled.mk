@@ -3,7 +3,7 @@
 # under PNR_WORK replaced by its routed netlist and parasitics. The other
 # units stay as synthesized (SYN_NETLIST).
 SYN_NETLIST ?= $(abspath $(BUILD))/syn/results/asap7/crb_rdc/base/1_2_yosys.v
-STA_ROUTED_UNITS ?= crb_sync crb_sfe crb_tr crb_frc crb_ram_sp crb_itp crb_regs crb_eq
+STA_ROUTED_UNITS ?= crb_reset_sync crb_sync crb_sfe crb_tr crb_frc crb_ram_sp crb_itp crb_regs crb_eq
 STA_WORK := $(abspath $(BUILD))/sta_assembled
 STA_PATHS ?= 10
 
