@@ -32,13 +32,28 @@ module crb_fdts_ctx_offset (
         {(SUM_W - CRB_FDTS_FB_W) {fdts_fb2[CRB_FDTS_FB_W-1]}}, fdts_fb2
       };
 
+      // SHARED SUMS
+      // Contexts k and 7-k give sums of opposite sign, so the four sums
+      // with x(n-1) = +1 are formed once and the other four negate them.
+      // Each is negated at full width and saturated on its own, because
+      // the saturation limits are not symmetric.
+      wire [SUM_W-1:0] fdts_pair_sum = fdts_fb1_ext + fdts_fb2_ext;
+      wire [SUM_W-1:0] fdts_pair_diff = fdts_fb1_ext - fdts_fb2_ext;
+      wire [4*SUM_W-1:0] fdts_half = {
+        fdts_fb0_ext - fdts_pair_diff,  // x(n-2) = -1, x(n-3) = +1
+        fdts_fb0_ext + fdts_pair_diff,  // x(n-2) = +1, x(n-3) = -1
+        fdts_fb0_ext - fdts_pair_sum,   // both -1
+        fdts_fb0_ext + fdts_pair_sum    // both +1
+      };
+
       // ctx bit k set means the prior decision is +1
       for (ctx = 0; ctx < CRB_FDTS_CTX; ctx = ctx + 1) begin : g_ctx
         localparam [CRB_FDTS_FB_TAPS-1:0] PRIOR = ctx;
+        localparam [CRB_FDTS_FB_TAPS-1:0] OWN = PRIOR[0] ? PRIOR : ~PRIOR;
+        localparam HALF = (OWN[1] == OWN[2]) ? (OWN[1] ? 0 : 1) : (OWN[1] ? 2 : 3);
 
-        wire [SUM_W-1:0] fdts_sum = (PRIOR[0] ? fdts_fb0_ext : -fdts_fb0_ext) +
-                                    (PRIOR[1] ? fdts_fb1_ext : -fdts_fb1_ext) +
-                                    (PRIOR[2] ? fdts_fb2_ext : -fdts_fb2_ext);
+        wire [SUM_W-1:0] fdts_own_sum = fdts_half[HALF*SUM_W+:SUM_W];
+        wire [SUM_W-1:0] fdts_sum = PRIOR[0] ? fdts_own_sum : -fdts_own_sum;
         wire fdts_in_range = (fdts_sum[SUM_W-1:CRB_FDTS_CMP_W-1] == {(SUM_W - CRB_FDTS_CMP_W + 1) {1'b0}}) ||
                              (fdts_sum[SUM_W-1:CRB_FDTS_CMP_W-1] == {(SUM_W - CRB_FDTS_CMP_W + 1) {1'b1}});
 
