@@ -19,7 +19,7 @@ module crb_fdts (
 
   `include "crb_defs.vh"
 
-  // LANES must be at least 3, so lookahead samples and priors span one beat each
+  // LANES must be at least 2, so the lookahead samples span one beat
   parameter LANES = CRB_LANES;
 
   localparam PROD_W = CRB_EQ_W + CRB_TARGET_W;
@@ -122,18 +122,14 @@ module crb_fdts (
   wire [(LANES+LOOKAHEAD-1)*PROD_W-1:0] fdts_own1 = {
     {OWN_PAD_W{1'b0}}, fdts_p1_s1[LANES*PROD_W-1:1*PROD_W]
   };
-  wire [(LANES+LOOKAHEAD-2)*PROD_W-1:0] fdts_own2 = {
-    {OWN_PAD_W{1'b0}}, fdts_p2_s1[LANES*PROD_W-1:2*PROD_W]
-  };
+  wire [(LANES+LOOKAHEAD-2)*PROD_W-1:0] fdts_own2 = fdts_p2_s1 >> (2 * PROD_W);
   wire [(LANES+LOOKAHEAD-1)*PROD_W-1:0] fdts_next0 = {
     fdts_p0_s1[LOOKAHEAD*PROD_W-1:0], {(LANES - 1) * PROD_W{1'b0}}
   };
   wire [(LANES+LOOKAHEAD-1)*PROD_W-1:0] fdts_next1 = {
     fdts_p1_s1[LOOKAHEAD*PROD_W-1:0], {(LANES - 1) * PROD_W{1'b0}}
   };
-  wire [(LANES+LOOKAHEAD-2)*PROD_W-1:0] fdts_next2 = {
-    fdts_p2_s1[LOOKAHEAD*PROD_W-1:0], {(LANES - 2) * PROD_W{1'b0}}
-  };
+  wire [(LANES+LOOKAHEAD-2)*PROD_W-1:0] fdts_next2 = fdts_p2_s1 << ((LANES - 2) * PROD_W);
   reg [LANES*U_W-1:0] fdts_u0_s2;
   reg [LANES*U_W-1:0] fdts_u1_s2;
   reg [LANES*U_W-1:0] fdts_u2_s2;

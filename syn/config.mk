@@ -36,10 +36,12 @@ endif
 # UNIT SIZE
 # The detector and the FDTS unit are laid out with fewer engines or lanes
 # than the product has, because the full units do not fit the memory of the
-# layout machine. CRB_VIT_ENGINES and CRB_FDTS_LANES can be raised where
+# layout machine. At three lanes crb_fdts has 74,000 cells, and a run at
+# 84,000 ran out of 24 GiB in detailed route, so it is laid out at two,
+# where every lane takes the lookahead of the next beat. CRB_VIT_ENGINES and CRB_FDTS_LANES can be raised where
 # memory allows.
 CRB_VIT_ENGINES ?= 1
-CRB_FDTS_LANES ?= 3
+CRB_FDTS_LANES ?= 2
 
 ifeq ($(CRB_UNIT),crb_vit)
 export VERILOG_TOP_PARAMS = ENGINES $(CRB_VIT_ENGINES)

@@ -13,22 +13,22 @@ PNR_FLOW_ARGS ?=
 PNR_FLOW_MAKE = $(MAKE)
 
 # LARGE UNITS
-# crb_eq (61,000 cells, 15 GiB peak) and crb_fdts at three lanes (84,000
-# cells, estimated at 20 GiB) each take most of a 24 GiB machine, so they
+# crb_eq (61,000 cells, 15 GiB peak) and crb_fdts at two lanes (58,000
+# cells, estimated at 17 GiB) each take most of a 24 GiB machine, so they
 # run one at a time after the others, alone and with every core.
 PNR_LARGE_UNITS := crb_eq crb_fdts
 PNR_PEAK_GIB_crb_eq := 15
-PNR_PEAK_GIB_crb_fdts := 20
+PNR_PEAK_GIB_crb_fdts := 17
 PNR_PARALLEL_UNITS := $(filter-out $(PNR_LARGE_UNITS),$(PNR_UNIT_LIST))
 
 # JOB SIZING
-# The other units run side by side, each counted at 7 GiB, the peak of the
-# largest of them (crb_regs, crb_vit and crb_itp, 30,000 to 36,000 cells).
+# The other units run side by side, each counted at 9 GiB, above the 8.4 GiB
+# that the detailed route of crb_vit (36,000 placed cells) reached.
 # There is no swap to fall back on, so 2 GiB is left to the system.
 # PNR_CORES and PNR_MEMORY_GIB default to this machine and can be lowered
 # to leave room for other work. PNR_JOBS and NUM_CORES, if given, replace
 # the derived job count and the cores of every layout.
-PNR_PARALLEL_PEAK_GIB := 7
+PNR_PARALLEL_PEAK_GIB := 9
 PNR_RESERVE_GIB := 2
 PNR_CORES ?= $(shell nproc)
 PNR_MEMORY_GIB ?= $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)
