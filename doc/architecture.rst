@@ -152,7 +152,9 @@ adds, and every plane is a trit vector over them, so a plane costs adds
 only. Per lane and plane the exact difference of the dot product and the
 base threshold is formed once and narrowed. The eight context offsets of a
 plane are computed from the table through one register stage and shared by
-all lanes.
+all lanes. Contexts that differ in every prior decision give sums of
+opposite sign, so each plane forms four sums and negates them, and each of
+the eight is saturated on its own.
 
 .. list-table::
    :header-rows: 1

@@ -1398,3 +1398,43 @@ listed known failures.
      - ``dv/tb/top_verdict.sh`` on a 40,000-line log with an error line
        (judged a known failure in 20 of 20 runs before the fix, a checker
        error after it), ``make test-top``.
+   * - 85
+     - ``make pnr`` did not lay out every unit. It left out the equalizer
+       (run alone by hand), the reset synchronizer and ``crb_fdts``, whose
+       lane and context offset were laid out alone as parts. Their paths
+       from port to port got only 786 ps between the port delays, where in
+       ``crb_fdts`` they run between registers, and they failed setup by
+       -358.54 and -591.12 ps, so ``make pnr`` failed. Laid out whole at
+       three lanes, ``crb_fdts`` met setup after placement but its detailed
+       route ran out of the 24 GiB of the layout machine.
+     - High for sign-off (the flow the requirements ask for did not pass)
+     - ``make pnr`` lays out every unit that ``crb_rdc`` instantiates and
+       checks its list against the top before it starts. ``crb_fdts`` is
+       laid out whole, at two lanes (it now elaborates there), and the
+       port budget of its parts is gone from the SDC. The context offsets
+       form four sums per plane and negate them instead of forming eight
+       three-term sums, which takes about 10,000 cells off the unit at
+       three lanes. The job count and cores come from the machine's core
+       count and memory, and the two units that need most of it run alone.
+     - ``make pnr`` (README, Layout). The new offsets were checked against
+       the old ones by ABC's ``cec`` over all 960 input bits and on 20,000
+       random and near-limit vectors when they were changed, and by ``make
+       test-fdts``, ``make formal-fdts`` and ``make test-top``.
+   * - 86
+     - The layout report check could pass a layout that misses. It read
+       only the ``clk`` and ``asynchronous`` groups, took a slack of
+       -0.00 marked VIOLATED as met, never checked that every port has a
+       minimum and a maximum delay, that the clock is 3,125 ps, that no
+       endpoint is unconstrained or that no exception was added, saw a
+       net with only part of its route as routed, and could read reports
+       of an earlier run or another SDC.
+     - High (a miss could pass ``make pnr``)
+     - The layout hook now writes the timed clocks, the delays of every
+       port, every exception, ``check_setup`` and the parasitic annotation,
+       each report with the design's name and an end marker.
+       ``tools/pnr_report.py`` fails on any of the faults above, on a DRC
+       count that its three sources do not agree on, on a report older than
+       the stage before it and on a run whose SDC differs from the tree's.
+     - ``make pnr``. Each new check was shown to fail on a hand-edited copy
+       of a ``crb_sync`` run (32 cases), which is not kept as a test
+       because tests of the build scripts are out of scope.

@@ -131,11 +131,10 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 
 - `make synth` synthesizes the whole design on ASAP7 and times it at the
   slow corner before placement.
-- `make pnr` lays out the units one by one with the stock flow from
-  `syn/config.mk` and `syn/crb_rdc.sdc`, all but the equalizer, which needs
-  most of the machine's memory and runs alone with `make pnr-crb_eq`
-  (`make pnr-<unit>` runs one unit). `tools/pnr_report.py` fails a unit on
-  any miss in the flow's reports.
+- `make pnr` lays out every unit that `crb_rdc` instantiates with the
+  stock flow from `syn/config.mk` and `syn/crb_rdc.sdc`, and fails unless
+  every unit passes (see Layout). `make pnr-<unit>` lays out one unit and
+  `make pnr-plan` prints the schedule without running it.
 - `make gls-reset` and `make gls-sector` simulate the netlist of `make
   synth` (same `BUILD`, or `GLS_NETLIST`) in Icarus Verilog with the ASAP7
   cell models.
