@@ -98,11 +98,12 @@ thermal asperity in one sector of 24, with every bit right
 rule in retimed passes. Fresh draws from a probe run by hand show steps in
 an asperity's tail declared a few beats beyond the reach of the erasures,
 and false losses of lock after asperities early in the data, which the
-suite's draws do not show (see Known issues). The FDTS
-lane and context offset miss setup when laid out alone, `crb_vit` is laid
-out at one engine, and the assembled timing took the Viterbi and the
-tentative detectors as synthesized, with no wire between units (see
-Layout).
+suite's draws do not show (see Known issues). A full `make pnr` has
+not passed on this tree, because six units were not laid out again after
+the report check gained its new checks, `crb_vit` is laid out at one
+engine and `crb_fdts` at two lanes, and the assembled timing, run on the
+earlier tree, took the Viterbi and the tentative detectors as synthesized,
+with no wire between units (see Layout).
 
 ## Running
 
@@ -245,40 +246,71 @@ total setup slack.
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
-| `crb_vit` | 251,555 | 70,000 |
-| `crb_fdts` | 198,926 | 90,000 |
-| `crb_eq` | 61,635 | 20,000 |
-| `crb_itp` | 31,435 | 15,000 |
+| `crb_vit` | 251,209 | 70,000 |
+| `crb_fdts` | 192,825 | 90,000 |
+| `crb_eq` | 61,310 | 20,000 |
+| `crb_itp` | 31,524 | 15,000 |
 | `crb_regs` | 25,225 | 12,000 |
-| `crb_tr` | 22,341 | |
+| `crb_tr` | 22,255 | |
 | `crb_sfe` | 14,554 | |
-| `crb_frc` | 11,776 | |
-| `crb_sync` | 4,115 | |
+| `crb_frc` | 11,745 | |
+| `crb_sync` | 4,100 | |
 | `crb_ram_sp` | 2,249 and four `fakeram7_256x256` macros | |
 | `crb_reset_sync` | 5 | |
-| Total | 623,816 | about 225,000 |
+| Total | 617,001 | about 225,000 |
 
 The worst setup slack is +452.3 ps at 3,125 ps with 50 ps of uncertainty and
 the derived port delays, and the total negative slack is 0, on the
 half-clock path from the held sector's beat count in `crb_frc` to the
-falling-edge request register of `crb_ram_sp`. Its synthesis step took 89
-minutes and 3.0 GB beside six unit layouts. The cell counts of `crb_vit`,
-`crb_fdts`, `crb_eq` and `crb_itp` differ by up to 1.6 % from an earlier
-run, although their RTL did not change. The cause was not looked into.
+falling-edge request register of `crb_ram_sp`. `make synth` took 46
+minutes at a peak of 2.9 GB beside unit layouts. The counts of the
+units whose RTL did not change differ by up to 0.6 % from the previous run
+(`crb_eq`, 61,635). The cause was not looked into. `crb_fdts` lost 6,101
+cells to the shared offset sums.
 
 ### Layout
 
-`make pnr` lays out one unit at a time (the equalizer alone, with `make
-pnr-crb_eq`) with the stock OpenROAD flow, one `syn/config.mk` (the unit
-chosen by `CRB_UNIT`) and one SDC
+The block is past 40,000 cells, so `make pnr` lays it out unit by unit,
+every unit that `crb_rdc` instantiates, with the stock OpenROAD flow, one
+`syn/config.mk` (the unit chosen by `CRB_UNIT`) and one SDC
 (`syn/crb_rdc.sdc`: 3,125 ps, 50 ps of setup uncertainty, minimum and
 maximum delays on every port, no timing exception), at the WC and BC
-corners. The flow's finish report gives the worst path over both corners
-only, so a hook (`syn/pnr_corners.tcl`, run by the flow's own report step
-through `POST_FINAL_REPORT_TCL`) reports each corner and the clock arrival
-again, and `tools/pnr_report.py` reads the reports and fails a unit on any
-miss. A unit without flops has no clock tree and no recovery or removal
-check, and the script says so from the final netlist.
+corners. Every unit is laid out whole, `crb_vit` at one of its eight
+engines (`CRB_VIT_ENGINES`) and `crb_fdts` at two of its eight lanes
+(`CRB_FDTS_LANES`), because the full units do not fit the memory of the
+layout machine. At two lanes every lane of `crb_fdts` takes the lookahead
+of the next beat, as lanes 6 and 7 do in the design.
+
+Before any layout starts, `make pnr` checks its unit list against the
+instances in `rtl/crb_rdc.v`. It reads the core count and memory of the
+machine (`PNR_CORES` and `PNR_MEMORY_GIB` can lower them) and runs the
+units other than `crb_eq` and `crb_fdts` side by side, one job for each
+9 GiB beyond 2 GiB kept for the system and at most one per core, with the
+cores shared between the jobs. `crb_eq` and `crb_fdts` need most of a
+24 GiB machine, so they then run one at a time with every core. `PNR_JOBS`
+and `NUM_CORES` on the command line replace the derived values. Every unit
+runs even when another fails, and the run ends with a table of every
+unit's result and fails unless all pass.
+
+The flow's finish report gives the worst path over both corners only, so
+a hook (`syn/pnr_corners.tcl`, run by the flow's own report step through
+`POST_FINAL_REPORT_TCL`) reports each corner, the clock arrival, the
+timed clocks, the delays on every port, any timing exception,
+`check_setup` and the parasitic annotation. `tools/pnr_report.py` reads
+these and the flow's reports and fails a unit on:
+
+- a negative or violated slack of any path group at either corner, for
+  setup, hold, recovery or removal, or a group with no path;
+- a router DRC violation (router log, route metric and DRC report must
+  agree), a net without a route or a driver whose net is only partly
+  routed;
+- a port without both a minimum and a maximum delay, a clock other than
+  3,125 ps on `clk`, an unconstrained endpoint or any timing exception;
+- a report that is missing, cut short, of another unit, older than the
+  stage before it, or a run whose SDC differs from the tree's.
+
+A unit without reset flops has no recovery or removal check, and the
+script says so from the final netlist.
 
 Every input of a unit is launched by a flop of another unit on the same
 clock tree, so the SDC's input delays come from the clock arrivals that CTS
@@ -331,85 +363,68 @@ than the earliest flops, so `crb_ram_sp` takes its requests on the falling
 edge, half a clock after they are launched and still in the same clock.
 It is laid out on a 180 x 140 um die.
 
-`crb_fdts` does not elaborate below three lanes, so its lane, lookahead
-chain and context offset are laid out at full size instead, each alone.
-The chain and the context offset have no flops, so their paths run from
-port to port through both port delays. That leaves 786 ps (3,125 ps less 1,351.5 ps of input delay,
-937.5 ps of output delay and 50 ps of uncertainty), where in `crb_fdts` they
-sit between registers. The parts keep that output delay of 30 % of the
-period, and a minimum of 0, because their ports meet registers of `crb_fdts`
-or each other's logic and no split of that path over the parts has been
-derived. `crb_vit` is laid out with one engine.
-
-Slack is in ps at WC and BC after routing. Every run but those of the FDTS
-lane and context offset used this tree's SDC (unit output windows, port
-drive and load, and the budget split), and every run used this tree's RTL
-of its unit.
+Slack is in ps at WC and BC after routing. The first five rows are of runs
+on this tree, with its RTL, SDC, hook and report check. The other six are
+of runs on the same RTL of their unit and on an SDC whose port delays are
+the same as this tree's, but they were not laid out again after the SDC
+lost the budget of the FDTS parts and the hook and the report check gained
+their new checks, so the current check has not passed them.
 
 | Unit | Size laid out | Cells (synth / placed) | Die area (um2) | WC setup / hold | BC setup / hold | Router DRC | Unrouted nets | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| `crb_tr` | full | 18,704 / 20,047 | 5,089.54 | +103.13 / +28.72 | +454.57 / +24.70 | 0 | 0 of 19,593 | pass | `make pnr-crb_tr` |
+| `crb_fdts` | two lanes (`CRB_FDTS_LANES` = 2) | 58,195 / 69,068 | 15,127 | +94.55 / +56.25 | +1,019.22 / +26.26 | 0 | 0 of 68,852 | pass | `make pnr-crb_fdts` |
 | `crb_frc` | full | 10,898 / 14,949 | 4,247.65 | +9.19 / +20.89 | +352.23 / +24.67 | 0 | 0 of 14,740 | pass | `make pnr-crb_frc` |
-| `crb_regs` | full | 25,591 / 34,565 | 9,685.91 | +245.09 / +44.24 | +409.60 / +35.64 | 0 | 0 of 33,374 | pass | `make pnr-crb_regs` |
-| `crb_vit` | one engine (`ENGINES` = 1) | 34,102 / 36,179 | 9,557.21 | +899.40 / +43.84 | +1,094.04 / +18.31 | 0 | 0 of 34,865 | pass | `make pnr-crb_vit` |
-| `crb_itp` | full | 30,927 / 31,346 | 8,234.66 | +562.16 / +35.96 | +1,098.81 / +30.87 | 0 | 0 of 30,302 | pass | `make pnr-crb_itp` |
-| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | pass | `make pnr-crb_ram_sp` |
 | `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +464.48 / +27.62 | 0 | 0 of 15,027 | pass | `make pnr-crb_sfe` |
 | `crb_sync` | full | 4,041 / 4,822 | 2,071.34 | +336.90 / +9.70 | +477.30 / +15.67 | 0 | 0 of 4,515 | pass | `make pnr-crb_sync` |
-| `crb_eq` | full | 60,267 / 63,715 | 16,066.6 | +204.10 / +53.94 | +998.76 / +20.27 | 0 | 0 of 61,946 | pass | `make pnr-crb_eq` |
-| `crb_fdts_chain` | full (8 lanes) | 246 / 369 | 85.16 | +26.72 / +234.79 | +438.91 / +163.17 | 0 | 0 of 384 | pass | `make pnr-crb_fdts_chain` |
-| `crb_fdts_lane` | full | 18,107 / 23,185 | 6,240.68 | -358.54 (all corners) / +4.20 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_lane` |
-| `crb_fdts_ctx_offset` | full | 35,752 / 50,353 | 8,282.82 | -591.12 (all corners) / +161.93 (BC) after global route | | | | fails setup port to port, detailed route not finished | `make pnr-crb_fdts_ctx_offset` |
+| `crb_reset_sync` | full, 16.2 um die | 5 / 117 | 262.44 | +1,072.14 / +75.22 | +1,193.97 / +3.67 | 0 | 0 of 15 | pass | `make pnr-crb_reset_sync` |
+| `crb_tr` | full | 18,704 / 20,047 | 5,089.54 | +103.13 / +28.72 | +454.57 / +24.70 | 0 | 0 of 19,593 | passed the earlier check | `make pnr-crb_tr` |
+| `crb_regs` | full | 25,591 / 34,565 | 9,685.91 | +245.09 / +44.24 | +409.60 / +35.64 | 0 | 0 of 33,374 | passed the earlier check | `make pnr-crb_regs` |
+| `crb_vit` | one engine (`CRB_VIT_ENGINES` = 1) | 34,102 / 36,179 | 9,557.21 | +899.40 / +43.84 | +1,094.04 / +18.31 | 0 | 0 of 34,865 | passed the earlier check | `make pnr-crb_vit` |
+| `crb_itp` | full | 30,927 / 31,346 | 8,234.66 | +562.16 / +35.96 | +1,098.81 / +30.87 | 0 | 0 of 30,302 | passed the earlier check | `make pnr-crb_itp` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | passed the earlier check | `make pnr-crb_ram_sp` |
+| `crb_eq` | full | 60,267 / 63,715 | 16,066.6 | +204.10 / +53.94 | +998.76 / +20.27 | 0 | 0 of 61,946 | passed the earlier check | `make pnr-crb_eq` |
 
-The `crb_tr`, `crb_frc`, `crb_regs`, `crb_itp`, `crb_ram_sp`, `crb_sfe`,
-`crb_sync` and `crb_eq` rows are of runs on this tree's RTL and SDC. The
-seven other than `crb_tr` ran together on the 8-core machine with its
-memory overcommitted to swap and took from 19 minutes (`crb_sync`) to 2
-hours 50 minutes (`crb_eq`, peak 14.7 GiB). `crb_tr` ran after them with
-no other layout running and took 22 minutes at a peak of 6.4 GiB. Only
-`crb_tr` changed since its earlier layout, and the other seven gave the
-same figures as their earlier runs. The `crb_vit` and `crb_fdts_chain`
-rows are of earlier runs on the same RTL and SDC. The `crb_fdts_lane` and
-`crb_fdts_ctx_offset` rows are of runs on an earlier SDC and were not
-repeated.
+The five runs of this tree ran beside one another and `make synth` on the
+8-core machine with 24 GiB. The detailed route of `crb_fdts` took 61
+minutes with 6 cores at a peak of 18.2 GB. Each of
+these five passed every check of the report script: every port with both
+delays, the 3,125 ps clock, no exception, no unconstrained endpoint and
+every driver's net fully annotated. A full `make pnr` has not been run on
+this tree.
+
+Before the offsets shared their sums, `crb_fdts` at three lanes (83,987
+cells, 98,583 placed) met setup after the clock tree (+124.14 ps at WC), but
+its detailed route was killed for lack of memory at 24.3 GB with 8 threads.
+At three lanes with the shared sums it has 73,931 cells and was not routed.
 
 The `crb_frc` layout meets setup at WC by 9.19 ps.
 
-Recovery and removal of the reset, checked after the clock tree, are met at
-both corners in every unit with reset flops that was laid out on this
-tree's SDC. At BC the routed clock reaches the earliest flops of `crb_sfe`
-at 69.84 ps and of `crb_eq` at 136.13 ps, after the 67.9 ps that the
-minimum input delay assumes, and those of `crb_sync` at 55.00 ps, before
-it. The latest arrival at WC in the `crb_ram_sp` run, 477.70 ps at the RAM
-macros, is later than the 414.0 ps of the clock tree estimate behind the
-maximum input delay.
-
-The detailed routes of `crb_fdts_lane` and `crb_fdts_ctx_offset` did not
-finish for memory and time on the shared machine. Their rows give
-the global-route figures, which the flow reports as the worst setup over
-both corners and the worst hold at BC. The lane and
-the context offset miss setup there on paths from port to port (offset
-inputs to conditional decisions, decision feedback to offsets), which get
-only 786 ps between the port delays when they are laid out alone and sit
-between the registers of `crb_fdts` in the design.
+Recovery and removal of the reset are met at both corners in every unit
+of the table. At BC the routed clock reaches the earliest flops of
+`crb_sfe` at 69.84 ps and of `crb_eq` at 136.13 ps, after the 67.9 ps that
+the minimum input delay assumes, and those of `crb_sync` at 55.00 ps and of
+`crb_reset_sync` at 31.03 ps, before it. The latest arrival at WC in the
+`crb_ram_sp` run, 477.70 ps at the RAM macros, is later than the 414.0 ps of
+the clock tree estimate behind the maximum input delay.
 
 `make sta-assembled` times the block as assembled. It links `crb_rdc` from
 the netlist of `make synth` (same `BUILD`, or `SYN_NETLIST`) and replaces
 each unit with a finished full-size layout under `PNR_WORK` by that
 layout's routed netlist and the parasitics the flow extracted from it.
-`crb_vit`, `crb_fdts`, `crb_reset_sync` and any unit whose layout has not
+`crb_vit`, `crb_fdts` and any unit whose layout has not
 finished keep their synthesized netlist, unplaced and with an ideal clock,
 and the target prints where each unit came from. Setup is timed with the
 ideal clock of the synthesized units at each end of the SDC's window of
 clock arrivals (67.9 and 414.0 ps), and hold at the earliest. The nets
 between units carry no wire, because the block has no floorplan.
 
-We ran it on this tree's netlist of `make synth` with the eight layouts
-of the table above that are of this tree (`crb_tr`, `crb_frc`, `crb_regs`,
-`crb_itp`, `crb_ram_sp`, `crb_sfe`, `crb_sync` and `crb_eq`, so 8 of 11
-units routed, with `crb_vit`, `crb_fdts` and `crb_reset_sync`
-synthesized). It passed in 20 minutes at a peak of 3.7 GiB, with 0
-unconstrained endpoints:
+It has not been run on this tree. We ran it on the netlist of `make
+synth` of the RTL before the context offsets shared their sums (the same
+RTL in every unit but `crb_fdts`), with the eight layouts `crb_tr`,
+`crb_frc`, `crb_regs`, `crb_itp`, `crb_ram_sp`, `crb_sfe`, `crb_sync` and
+`crb_eq` of the earlier SDC, so 8 of 11 units routed, with `crb_vit`,
+`crb_fdts` and `crb_reset_sync` synthesized. It passed in 20 minutes at a
+peak of 3.7 GiB, with 0 unconstrained endpoints:
 
 | Corner | Check | Worst slack (ps) | Worst path |
 |---|---|---|---|
@@ -455,11 +470,16 @@ gate-level simulations ran on the other cores (mutants 1,560 s, coverage
 
 Features and targets that are not met:
 
-- The FDTS lane and context offset, laid out alone, miss setup on paths
-  from port to port (-358.54 and -591.12 ps after global route, where
-  only 786 ps lie between the port delays), and their detailed routes did
-  not finish, so the tentative detector has no passing layout of its own
-  (see Layout).
+- A full `make pnr` has not passed on this tree. Five units were laid out
+  on it and pass every check (`crb_fdts`, `crb_frc`, `crb_sfe`,
+  `crb_sync` and `crb_reset_sync`). `crb_tr`, `crb_regs`, `crb_vit`,
+  `crb_itp`, `crb_ram_sp` and `crb_eq` were not laid out again after the
+  SDC lost the budget of the FDTS parts and the report check gained its
+  checks of port delays, clock, exceptions, unconstrained endpoints,
+  partial routes and stale reports. Their RTL and port delays are those of
+  their earlier passing runs (see Layout), but the current check has not
+  read them, and it fails any run made on the earlier SDC.
+- `make sta-assembled` has not been run on this tree (see Layout).
 - The unit budgets of the SDC add up at every unit-to-unit port (each
   output settles by the maximum input delay its receiver assumes), with
   the budget split of the nets that cross `crb_frc` through logic or
@@ -468,10 +488,11 @@ Features and targets that are not met:
   its nets between units carry no wire, because the block has no
   floorplan, and `crb_vit` and `crb_fdts` kept their synthesized netlists
   there with an ideal clock (see Layout).
-- `crb_vit` is laid out at one engine and `crb_fdts` only as its parts, so
-  the eight-engine detector and the whole tentative detector have no
+- `crb_vit` is laid out at one engine and `crb_fdts` at two lanes, so
+  the eight-engine detector and the eight-lane tentative detector have no
   layout, and `make sta-assembled` takes them as synthesized, unplaced and
-  with an ideal clock.
+  with an ideal clock. At three lanes `crb_fdts` was not routed (see
+  Layout).
 - A timing step of a whole symbol leaves the sampling phase and the
   tentative decisions right, one symbol early or late, so no rule of loss
   of lock declares it and every later bit reaches the decoder wrong and
