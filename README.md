@@ -443,9 +443,10 @@ the decoder-stream outputs of `crb_sync` and the APB inputs of
 
 The synthesized netlist of this tree's RTL runs in Icarus Verilog 13 with
 the ASAP7 cell models and a testbench model of the RAM macro, from unknown
-initial values (details in the verification notes). On this tree's
-netlist of `make synth` the compile took 52 s at a peak of 6.6 GiB, and
-each run peaked at 2.4 GiB, beside a `.ci/run` held to two cores.
+initial values (details in the verification notes). Both checks passed
+again on this tree's netlist of `make synth` (the sector run took 7 min
+20 s beside `.ci/run`). The clock and time figures below are of the
+previous netlist.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -458,8 +459,10 @@ runs do not cover the live timing loop, fault detection or erasures.
 
 ### CI time
 
-`.ci/run` on a clean clone of this tree with an empty `HOME` passed in
-1,137 s on the 8-core machine of the development flow with 8 jobs, while
+`.ci/run` on a clean clone of this tree's code (before the last README
+edits) with an empty `HOME` passed in 1,408 s on the 8-core machine with
+8 jobs, beside the gate-level runs and one unit layout (mutants 1,062 s).
+An earlier run passed in 1,137 s on the same machine, while
 `make sta-assembled` ran beside it (coverage 857 s, mutants 779 s,
 formal-replay 591 s, test-top 380 s). Held to two cores with
 `taskset -c 0,1`, so with 2 jobs, it passed in 2,390 s while the
