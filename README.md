@@ -99,7 +99,7 @@ rule in retimed passes. Fresh draws from a probe run by hand show steps in
 an asperity's tail declared a few beats beyond the reach of the erasures,
 and false losses of lock after asperities early in the data, which the
 suite's draws do not show (see Known issues). A full `make pnr` has
-not passed on this tree, because six units were not laid out again after
+not passed on this tree, because five units were not laid out again after
 the report check gained its new checks, `crb_vit` is laid out at one
 engine and `crb_fdts` at two lanes, and the assembled timing, run on the
 earlier tree, took the Viterbi and the tentative detectors as synthesized,
@@ -363,8 +363,8 @@ than the earliest flops, so `crb_ram_sp` takes its requests on the falling
 edge, half a clock after they are launched and still in the same clock.
 It is laid out on a 180 x 140 um die.
 
-Slack is in ps at WC and BC after routing. The first five rows are of runs
-on this tree, with its RTL, SDC, hook and report check. The other six are
+Slack is in ps at WC and BC after routing. The first six rows are of runs
+on this tree, with its RTL, SDC, hook and report check. The other five are
 of runs on the same RTL of their unit and on an SDC whose port delays are
 the same as this tree's, but they were not laid out again after the SDC
 lost the budget of the FDTS parts and the hook and the report check gained
@@ -377,17 +377,18 @@ their new checks, so the current check has not passed them.
 | `crb_sfe` | full | 14,160 / 15,367 | 3,684.61 | +66.05 / +27.09 | +464.48 / +27.62 | 0 | 0 of 15,027 | pass | `make pnr-crb_sfe` |
 | `crb_sync` | full | 4,041 / 4,822 | 2,071.34 | +336.90 / +9.70 | +477.30 / +15.67 | 0 | 0 of 4,515 | pass | `make pnr-crb_sync` |
 | `crb_reset_sync` | full, 16.2 um die | 5 / 117 | 262.44 | +1,072.14 / +75.22 | +1,193.97 / +3.67 | 0 | 0 of 15 | pass | `make pnr-crb_reset_sync` |
+| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | pass | `make pnr-crb_ram_sp` |
 | `crb_tr` | full | 18,704 / 20,047 | 5,089.54 | +103.13 / +28.72 | +454.57 / +24.70 | 0 | 0 of 19,593 | passed the earlier check | `make pnr-crb_tr` |
 | `crb_regs` | full | 25,591 / 34,565 | 9,685.91 | +245.09 / +44.24 | +409.60 / +35.64 | 0 | 0 of 33,374 | passed the earlier check | `make pnr-crb_regs` |
 | `crb_vit` | one engine (`CRB_VIT_ENGINES` = 1) | 34,102 / 36,179 | 9,557.21 | +899.40 / +43.84 | +1,094.04 / +18.31 | 0 | 0 of 34,865 | passed the earlier check | `make pnr-crb_vit` |
 | `crb_itp` | full | 30,927 / 31,346 | 8,234.66 | +562.16 / +35.96 | +1,098.81 / +30.87 | 0 | 0 of 30,302 | passed the earlier check | `make pnr-crb_itp` |
-| `crb_ram_sp` | full, four macros | 2,249 / 5,493 | 25,200.00 | +174.02 / +133.46 | +255.73 / +61.22 | 0 | 0 of 4,981 | passed the earlier check | `make pnr-crb_ram_sp` |
 | `crb_eq` | full | 60,267 / 63,715 | 16,066.6 | +204.10 / +53.94 | +998.76 / +20.27 | 0 | 0 of 61,946 | passed the earlier check | `make pnr-crb_eq` |
 
-The five runs of this tree ran beside one another and `make synth` on the
-8-core machine with 24 GiB. The detailed route of `crb_fdts` took 61
+The six runs of this tree ran on the 8-core machine with 24 GiB, the
+first five beside one another and `make synth`, and `crb_ram_sp` beside
+`.ci/run` and the gate-level runs. The detailed route of `crb_fdts` took 61
 minutes with 6 cores at a peak of 18.2 GB. Each of
-these five passed every check of the report script: every port with both
+these six passed every check of the report script: every port with both
 delays, the 3,125 ps clock, no exception, no unconstrained endpoint and
 every driver's net fully annotated. A full `make pnr` has not been run on
 this tree.
@@ -400,7 +401,7 @@ At three lanes with the shared sums it has 73,931 cells and was not routed.
 The `crb_frc` layout meets setup at WC by 9.19 ps.
 
 Recovery and removal of the reset are met at both corners in every unit
-of the table. At BC the routed clock reaches the earliest flops of
+of the table with reset flops. At BC the routed clock reaches the earliest flops of
 `crb_sfe` at 69.84 ps and of `crb_eq` at 136.13 ps, after the 67.9 ps that
 the minimum input delay assumes, and those of `crb_sync` at 55.00 ps and of
 `crb_reset_sync` at 31.03 ps, before it. The latest arrival at WC in the
@@ -473,10 +474,10 @@ gate-level simulations ran on the other cores (mutants 1,560 s, coverage
 
 Features and targets that are not met:
 
-- A full `make pnr` has not passed on this tree. Five units were laid out
+- A full `make pnr` has not passed on this tree. Six units were laid out
   on it and pass every check (`crb_fdts`, `crb_frc`, `crb_sfe`,
-  `crb_sync` and `crb_reset_sync`). `crb_tr`, `crb_regs`, `crb_vit`,
-  `crb_itp`, `crb_ram_sp` and `crb_eq` were not laid out again after the
+  `crb_sync`, `crb_reset_sync` and `crb_ram_sp`). `crb_tr`, `crb_regs`,
+  `crb_vit`, `crb_itp` and `crb_eq` were not laid out again after the
   SDC lost the budget of the FDTS parts and the report check gained its
   checks of port delays, clock, exceptions, unconstrained endpoints,
   partial routes and stale reports. Their RTL and port delays are those of
