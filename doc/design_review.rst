@@ -1044,7 +1044,7 @@ listed known failures.
        which is armed again by its own count. The acquisition limit is
        applied ``FLT_LOL[31:16]`` beats after the last asperity beat, and
        not at beat ``FLT_LOL[31:16]`` of a sector that has had an asperity
-       beat by then (row 80). The swing rule stays armed, does not judge
+       beat before it (row 80). The swing rule stays armed, does not judge
        asperity beats and does not declare in a window of 50 used tracking
        errors after the last one, or 96 with the baseline loop of the pass
        off (row 81). The specification states the asperity model and the
@@ -1281,8 +1281,7 @@ listed known failures.
        erased 2,200 to 2,240.
      - High (a recoverable sector lost)
      - The acquisition limit at beat ``FLT_LOL[31:16]`` is not applied in
-       a sector that has had an asperity beat up to and including that
-       beat. It is applied ``FLT_LOL[31:16]`` beats after the last
+       a sector that has had an asperity beat before that beat. It is applied ``FLT_LOL[31:16]`` beats after the last
        asperity beat as before, so a loop that has not locked again by
        then is still declared. In ``asperity_spread_recovery`` every
        sector delivers every byte right with no loss of lock and no

@@ -741,8 +741,8 @@ values with the fraction bits.
   lowers it by one otherwise, and the rule declares at a judged error that
   leaves *C* at 16, except in the window after an asperity (below). The
   acquisition limit declares when the beat with index ``FLT_LOL[31:16]``
-  is at the front-end output, ``tr_lock`` is low and no beat of the sector
-  so far has had the asperity fault active.
+  is at the front-end output, ``tr_lock`` is low and no beat before it in
+  the sector has had the asperity fault active.
 - The threshold rule is armed only once 2 x ``TR_LOCK[23:16]`` consecutive
   tracking errors have left *M* at or below ``TR_LOCK[15:0] >> 1``, so
   neither the settling after the change from acquisition to tracking nor a

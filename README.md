@@ -729,7 +729,7 @@ Open points and weaknesses:
   after a harmless coast must stay below both thresholds. The tracking
   error of a beat with the asperity fault active disarms the threshold
   rule only. The acquisition limit at beat `FLT_LOL[31:16]` is not applied
-  in a sector that has had an asperity beat by then, and applies instead
+  in a sector that has had an asperity beat before it, and applies instead
   `FLT_LOL[31:16]` beats after the last asperity beat. `make test-top`
   (`slip_asperity_tail`, `slip_asperity_tail_peak`) plays steps of 0.35
   and 0.5 UI either way 450 to 850 symbols after the start of a 40-code
