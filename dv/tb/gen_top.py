@@ -1377,6 +1377,10 @@ import gen_freezeend  # noqa: E402
 
 gen_freezeend.register(globals())
 
+import gen_asplock  # noqa: E402
+
+gen_asplock.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
