@@ -1273,6 +1273,30 @@ their figures in the README (Measured results and Known issues).
      - 16 sectors of ``asperity_lol_recovery`` on the peak operating point,
        held to the recovery target. Each must also read the loss-of-lock
        kind clear in ``SECT_STATUS``.
+   * - ``asperity_lock_spread``
+     - The checks of ``asperity_spread_recovery`` at start phase 0 on 55
+       sectors, each played after its own register setup (``FE_BLW`` =
+       0x108, ``ADAPT_START`` = 0, ``TR_CTRL`` = 3, every fault, lock and
+       holdoff register at reset). Offsets are drawn from -200 to +200 ppm
+       and start phases within 0.5 UI either way. The first 15 sectors
+       have the asperity at data symbols 380 to 920, where false
+       declarations after the tail are most frequent, and are played in
+       the order drawn because a declaration depends on the sectors before
+       it. The other 40 take one asperity start from each of 40 equal
+       slices of data symbols 150 to 2,700.
+   * - ``asperity_tail_step``
+     - The sectors and checks of ``slip_asperity_tail`` (the channel, the
+       asperity at data symbols 1,000 to 1,150, steps of +-0.35 and
+       +-0.5 UI 450 to 850 symbols after it starts) on 50 stepped sectors
+       and 2 clean ones, each after its own register setup. The first 34
+       (two runs of 23 and 11) are played in the order drawn, as in
+       ``asperity_lock_spread``.
+   * - ``asperity_tail_step_blw_off``
+     - The same with the baseline loop off (``FE_BLW`` = 0x008) on 8
+       stepped sectors, two of each step, with the step 600 to 720 symbols
+       after the asperity starts, inside the longer window after an
+       asperity. The 2 clean sectors must meet the recovery target with
+       no loss of lock.
    * - ``coast_no_false_lol_peak``
      - The sectors and checks of ``coast_no_false_lol`` on the peak
        operating point.
@@ -1781,17 +1805,18 @@ those given with each test above.
 - The threshold of the swing rule of loss of lock (16 *S* > 7 *L*) and
   its windows of 50 and 96 tracking errors after an asperity were chosen
   from traces of the top-level tests on both operating points, the same
-  tests that judge it. The suite shows that the rule declares every
-  fractional step of the slip tests in time and no sector of the guard
-  tests (``lol_clean_guard``, ``coast_no_false_lol`` and the asperity
-  recovery tests, on both operating points) on these draws, and not that
-  it holds on other channels, targets or noise levels.
-  ``slip_asperity_tail`` and ``slip_asperity_tail_peak`` put
-  steps in the tail of an asperity with the baseline loop on. No test
-  puts a step in a tail with the baseline loop off, where a step in the
-  first 30 or so errors of the longer window is declared too late for the
-  erasures to reach its first bits (interface specification, Lock and
-  loss of lock).
+  tests that judge it. The rule declares every fractional step of the
+  slip tests in time and no sector of the guard tests
+  (``lol_clean_guard``, ``coast_no_false_lol`` and the asperity recovery
+  tests, on both operating points) on their draws, which does not show
+  that it holds on other channels, targets or noise levels.
+  ``slip_asperity_tail`` and ``slip_asperity_tail_peak`` put steps in the
+  tail of an asperity with the baseline loop on. Other draws fail:
+  ``asperity_lock_spread`` has four sectors that post a false loss of
+  lock after the tail, ``asperity_tail_step`` has two steps declared too
+  late for the erasures to reach their wrong bits, and
+  ``asperity_tail_step_blw_off`` has every step so declared with the
+  baseline loop off (listed known failures).
 - No test reads a loop state during a freeze other than through the
   readback registers. In ``fault_lock_lost`` the gain and baseline
   readbacks of its channel do not move even without the freeze, so only the

@@ -17,7 +17,8 @@ TOP_TESTS += asperity_lock_spread asperity_tail_step asperity_tail_step_blw_off
 # a step early in the swing rule's window after an asperity is declared
 # only when the window closes, which is past the 65-beat reach of the
 # erasures. With the baseline loop on, step00122 (+0.35 UI, 482 symbols
-# after the asperity starts) delivers 3 wrong bits unerased. With the
+# after the asperity starts) and step00660 (+0.5 UI, 464 symbols after)
+# deliver 3 wrong bits unerased each. With the
 # baseline loop off and its window of 96 used errors, every one of the 8
 # step sectors delivers 63 to 101 wrong bits unerased. The control sectors
 # of both tests meet the recovery target with no loss of lock.

@@ -35,8 +35,9 @@ STEP_OFF_SPREAD = 2
 CONTROLS = 2
 
 # Draws played ahead of the ordinary ones, kept whole and in order as
-# LOCK_SEEDS. 122 delivers wrong bits unerased where the RTL has the fault.
-STEP_SEEDS = tuple(range(100, 123))
+# LOCK_SEEDS. 122 and 660 deliver wrong bits unerased where the RTL has the
+# fault.
+STEP_SEEDS = tuple(range(100, 123)) + tuple(range(650, 661))
 
 
 def sector_setup(stim, blw):

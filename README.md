@@ -67,11 +67,11 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Eighteen top-level tests are listed known
+Release 1.0 is not declared. Twenty-one top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
 and any other failure of a listed test fails the run. A bound checker that
-fires is a check kind of its own (`sva.` and the assertion's name). Three
+fires is a check kind of its own (`sva.` and the assertion's name). Five
 of them deliver wrong bits without erasure:
 
 - timing steps of a whole symbol, which no rule of loss of lock sees
@@ -83,22 +83,26 @@ of them deliver wrong bits without erasure:
 - retimed passes without a seed whose own saturation freezes every
   preamble pair in patterns other than that of
   `retimed_own_frozen_preamble`, two of which lose lock
-  (`retimed_own_frozen_variants`).
+  (`retimed_own_frozen_variants`);
+- steps in an asperity's tail declared beyond the reach of the erasures,
+  in two sectors of 50 with the baseline loop on and in every one of 8
+  with it off (`asperity_tail_step`, `asperity_tail_step_blw_off`).
 
 Four more post a false loss of lock in a retimed pass and erase right bits
 (`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze` and
 `retimed_own_frozen_preamble`, whose passes also mostly miss the phase half
-of the lock rule). In live passes whose saturation freezes timing up to
+of the lock rule), and `asperity_lock_spread` posts a false loss of lock
+after the asperity tail in four live sectors of 55 and erases their
+right bits from the judged symbol on. In live passes whose saturation freezes timing up to
 near `TR_SWITCH`, the loop takes tracking errors of beats below
 `TR_SWITCH`, which the specification does not allow, and the loop-freeze
 checker fires (`live_freeze_acquisition_end`, and the live passes of
 `retimed_own_frozen_variants`), with every byte right. One misses the loop half of the recovery target after a
 thermal asperity in one sector of 24, with every bit right
 (`asperity_spread_recovery`). Nine miss only the phase half of the lock
-rule in retimed passes. Fresh draws from a probe run by hand show steps in
-an asperity's tail declared a few beats beyond the reach of the erasures,
-and false losses of lock after asperities early in the data, which the
-suite's draws do not show (see Known issues). A full `make pnr` has
+rule in retimed passes. Fresh draws from a probe run by hand show the same
+two faults of the swing rule after an asperity at other rates (see Known
+issues). A full `make pnr` has
 not passed on this tree, because five units were not laid out again after
 the report check gained its new checks, `crb_vit` is laid out at one
 engine and `crb_fdts` at two lanes, and the assembled timing, run on the
@@ -180,6 +184,7 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | The same with the baseline loop off, 48- and 64-code asperities decaying over 500 symbols, 0.6 codes RMS of noise (12 sectors) | as above | 12 of 12 | `make test-top-asperity_lol_recovery_blw_off` |
 | The recovery target with the asperity at data symbols 350 to 770 (one draw from each 17.5-symbol slice), -200 to +200 ppm, start phases within +-0.5 UI, 12 sectors at each operating point (transitions midway between samples, and sampled at their peak) | as above, no loss of lock, every byte | every bit right with no loss of lock and no erasure in all 24, no tentative error from the judged symbol, 23 of 24 recovered (worst excursion 0.073 UI). One sector (data symbol 496, -184 ppm) strays 0.122 UI from its settled phase after the judged symbol, a listed known failure | `make test-top-asperity_spread_recovery` |
 | Retimed passes of captures with the same asperity at data symbols 762 to 770, 735 and 516 (-40 to -196 ppm), six at each operating point | the recovery target on the pass, no loss of lock, every byte | 12 of 12 locked (worst excursion 0.052 UI), every byte right, no loss of lock and no erasure | `make test-top-asperity_spread_retimed` |
+| The recovery target at start phase 0, each sector after its own register setup: 15 sectors with the asperity at data symbols 380 to 920 and 40 with one start from each 63.75-symbol slice of data symbols 150 to 2,700, -200 to +200 ppm, start phases within +-0.5 UI | as above, no loss of lock, every byte | 51 of 55 with every bit right and no erasure or loss of lock, including all 40 spread sectors (worst excursion 0.092 UI). Four of the 15 post loss of lock and erase the rest of the sector (2,080 to 2,456 right bits), one of them also 0.128 UI off with 4 tentative errors, a listed known failure | `make test-top-asperity_lock_spread` |
 | Recovery with the loss-of-lock detector off (`FLT_LOL` = 0xFFFFFFFF) and `FLT_TA` at 200/100: 48- and 64-code asperities decaying over 500 symbols at data symbols 100, 800 and 1,500 | as above | 6 of 6 (worst excursion 0.038 UI), decoder bits right from 66 symbols on | `make test-top-fault_recovery` |
 | Clean 4,096-byte sectors with every fault register at its reset value (2 sectors) | no fault, lock, the written data | no fault, both locked, data delivered | `make test-top-loop_reset_faults` |
 | Equalizer delay over 4,864-byte sectors at +200 and -200 ppm from start phases of +-0.25 and +-0.5 UI, reset adapt mask 0x3F7, `EQ_LMS` 0x18 | coefficient centroid within 0.25 tap of the table's, sampling phase within 0.1 UI of its settled value from symbol 256 on, error-free data | centroid within 0.021 tap, worst phase excursion 0.077 UI, no data error | `make test-top-eq_delay_long` |
@@ -213,6 +218,8 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | The same 28 steps with each transition sampled at its peak (table at -0.5 UI, `TR_ZPS_TARGET` 0) | as above | every step declared, no wrong bit unerased in any sector | `make test-top-slip_half_ui_peak` |
 | Steps of +-0.35 and +-0.5 UI 450 to 850 symbols after the start of a 40-code asperity (300-symbol decay) at data symbols 1,000 to 1,150, baseline loop on, -100 to +100 ppm (16 sectors), and 4 sectors with the asperity alone | no wrong bit unerased; the asperity alone meets the recovery target with no loss of lock | no wrong bit unerased in any of the 20 sectors, and the 4 clean sectors recover with no tentative error and no loss of lock (worst excursion 0.037 UI) | `make test-top-slip_asperity_tail` |
 | The same 20 sectors with each transition sampled at its peak | as above | no wrong bit unerased in any of the 20, and the 4 clean sectors recover with no loss of lock (worst excursion 0.031 UI) | `make test-top-slip_asperity_tail_peak` |
+| Steps of +-0.35 and +-0.5 UI 450 to 850 symbols after the asperity start as in `slip_asperity_tail`, each sector after its own register setup (50 sectors), and 2 sectors with the asperity alone | as above | 48 of 50 with no wrong bit unerased. A +0.35 UI step 482 symbols and a +0.5 UI step 464 symbols after the asperity start deliver 3 wrong bits unerased each, a listed known failure. The 2 clean sectors recover with no loss of lock (worst excursion 0.016 UI) | `make test-top-asperity_tail_step` |
+| The same with the baseline loop off and the step 600 to 720 symbols after the asperity start (8 sectors, two of each step), and 2 sectors with the asperity alone | as above | every one of the 8 step sectors delivers 63 to 101 wrong bits unerased, a listed known failure. The 2 clean sectors recover with no loss of lock (worst excursion 0.018 UI) | `make test-top-asperity_tail_step_blw_off` |
 | Asperities of the recovery target with each transition sampled at its peak (16 sectors) | the recovery target, no loss of lock | 16 of 16 recovered (worst excursion 0.047 UI), no bit wrong or erased | `make test-top-asperity_recovery_peak` |
 | Clean live sectors at -200 to +200 ppm from start phases within 0.5 UI, 12 at 0.6 and 4 at 1.0 codes of noise, loss-of-lock detection at reset | no loss of lock, no erasure, every bit right | 16 of 16, and the 12 at 0.6 codes meet the lock rule (worst excursion 0.075 UI) | `make test-top-lol_clean_guard` |
 | The same 16 sectors with each transition sampled at its peak | as above | 16 of 16, the 12 at 0.6 codes locked (worst excursion 0.062 UI) | `make test-top-lol_clean_guard_peak` |
@@ -623,6 +630,22 @@ Features and targets that are not met:
   copy. A single beat's preamble phase is about 1.4 times as noisy as a
   pair's, so the 16-beat drift of such a pass can be off by more than the
   drift itself. That change is not in the design.
+- A false loss of lock after an asperity tail fails the recovery target
+  (`asperity_lock_spread`, listed for its status, erasure and recovery
+  checks). Four of its 15 sectors at data symbols 380 to 920 post loss of
+  lock and erase every bit from the judged symbol on, all of them right.
+  The swing rule's count reaches 16 inside its window after the asperity
+  from decision errors that the baseline offset leaves in the tail, and
+  the rule declares at the first judged error after the window. Whether a
+  sector declares depends on the sectors played before it.
+- A step early in the swing rule's window after an asperity is declared
+  only when the window closes, beyond the 65-beat reach of the erasures,
+  so wrong bits reach the decoder unerased (`asperity_tail_step` and
+  `asperity_tail_step_blw_off`, each listed for its unerased-bit check).
+  With the baseline loop on, two steps of 50 (+0.35 UI 482 symbols and
+  +0.5 UI 464 symbols after the asperity start) leave 3 wrong bits
+  unerased each. With the loop off
+  every step of 8 leaves 63 to 101.
 - Fresh draws of the loss-of-lock and recovery cases, from a probe run by
   hand (`make -f probe/lol.mk probe-lol`, not part of the suite, 3,360
   sectors with seeds of its own on both operating points), found failures
@@ -717,12 +740,11 @@ Open points and weaknesses:
   `asperity_recovery_peak`, `asperity_spread_recovery`,
   `asperity_spread_retimed` and the clean sectors of the two
   `slip_asperity_tail` tests) shows no false loss of lock on the tails it
-  plays. A tail that still upsets the decisions enough to bring the count
-  to 16 after the window is declared, so a longer or slower tail than
-  those played can be declared as loss of lock. With the baseline loop
-  off, a step in about the first 30 errors of the 96-error window is
-  declared too late for the erasures to reach its first bits, and no test
-  puts a step in a tail with the loop off.
+  plays, and `asperity_lock_spread` shows four (see Known issues). A tail
+  that still upsets the decisions enough to bring the count to 16 after
+  the window is declared. With the baseline loop off, a step in about the
+  first 30 errors of the 96-error window is declared too late for the
+  erasures to reach its first bits (`asperity_tail_step_blw_off`).
 - Both rules arm only after twice the lock count of tracking errors
   (the threshold rule at half the lock threshold, the swing rule at 4 *S*
   <= *L*), and they stay armed through a timing freeze, so the resettling
@@ -737,7 +759,8 @@ Open points and weaknesses:
   step is declared with no wrong bit unerased. A step early in the window
   is declared at the first judged error after the window, close to the
   65-beat reach of the erasures, so a step just as the asperity fault
-  clears has little margin. A replay
+  clears has little margin, and in `asperity_tail_step` two are declared
+  beyond it. A replay
   pass whose own asperity detector is out of reach (`ALT_FLT_TA`) gets no
   disarm from a recorded asperity span. The held
   pass of `retimed_auto_mode` is such a pass, and neither rule declares on
