@@ -96,7 +96,9 @@ def step_sector(stim, seed, step, blw):
         step_symbol = first + after
         events.append((gl.EVENT_PHASE, step_symbol, step_symbol, step, 0.0))
     delay = sector_setup(stim, blw=blw)
-    kind = "clean" if step is None else f"{'p' if step > 0 else 'm'}{int(round(abs(step) * 100)):03d}"
+    kind = "clean"
+    if step is not None:
+        kind = f"{'p' if step > 0 else 'm'}{int(round(abs(step) * 100)):03d}"
     name = f"{'step' if blw else 'stepoff'}{seed:05d}_{kind}"
     data, sector = st.draw_sector(rng, name, events)
     channel = sector.channel
