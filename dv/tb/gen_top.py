@@ -1377,6 +1377,10 @@ import gen_freezeend  # noqa: E402
 
 gen_freezeend.register(globals())
 
+import gen_peakfreeze  # noqa: E402
+
+gen_peakfreeze.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
