@@ -1370,6 +1370,34 @@ their figures in the README (Measured results and Known issues).
        Every pass must deliver every byte unerased, post ``LOCKED`` and
        meet the live lock rule, and the loop-freeze checker must stay
        quiet (``dv/tb/gen_freezeend.py``).
+   * - ``retimed_own_frozen_peak``
+     - The settings of ``retimed_own_frozen_preamble`` at the operating
+       point that samples each transition at its peak, with the decision
+       checks aligned to that point. Lane 3 is at +31 on beats 17, 19, ...,
+       47, which the generator confirms with the head model, drawing the
+       start phase again where a clipped sample would take the other rail.
+       Eight draws each play a live pass at 0 ppm, which must deliver every
+       byte, and four retimed passes at -300, +300, -300 and +300 ppm with
+       start phases within 0.4 UI either way. Each retimed pass must
+       deliver every byte with no erasure, post ``RETIMED`` and ``LOCKED``
+       with the saturation kind and no loss of lock, and meet ``XRPLLOCK``
+       from ``TR_SWITCH`` on (``dv/tb/gen_peakfreeze.py``).
+   * - ``retimed_late_pairs_free``
+     - As ``retimed_own_frozen_peak``, with lane 3 at +31 on beats 17 to
+       35 only. The fault model must show saturation on beats 17 to 36
+       alone, every pair up to 37 frozen and pairs 38 to 47 free, and the
+       loop-freeze checker must stay quiet in the live passes, whose
+       freeze ends on beat 36.
+   * - ``live_freeze_end_peak``
+     - Live passes at 0 ppm on the peak-sampled point with ``TR_CTRL`` 3
+       and ``TR_SWITCH`` 384, lane 3 clipped on odd beats from 17 to a last
+       beat of 35 to 45, so that saturation freezes timing from beat 17 to
+       beat 36, 38, ..., 46 (eight draws of six passes). Every pass must
+       deliver every byte unerased, post ``LOCKED`` and meet the live lock
+       rule, and the loop-freeze checker must stay quiet. A tentative
+       decision at a clipped sample can be wrong at this operating point,
+       so the lock rule is judged from the beat after the last saturated
+       beat (symbol 296 to 376).
 
 ``crb_tr_sva`` rebuilds the error average and the arming of the loss-of-lock
 threshold rule from the specification, with an armed rule kept through a

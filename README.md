@@ -67,11 +67,11 @@ checkers, and targets ASAP7 at 320 MHz.
 
 ## Status
 
-Release 1.0 is not declared. Eighteen top-level tests are listed known
+Release 1.0 is not declared. Twenty-one top-level tests are listed known
 failures, each for the check kinds it fails (`TOP_KNOWN_FAIL` in
 `dv/tb/top.mk` and the test fragments, judged by `dv/tb/top_verdict.sh`),
 and any other failure of a listed test fails the run. A bound checker that
-fires is a check kind of its own (`sva.` and the assertion's name). Three
+fires is a check kind of its own (`sva.` and the assertion's name). Four
 of them deliver wrong bits without erasure:
 
 - timing steps of a whole symbol, which no rule of loss of lock sees
@@ -83,16 +83,21 @@ of them deliver wrong bits without erasure:
 - retimed passes without a seed whose own saturation freezes every
   preamble pair in patterns other than that of
   `retimed_own_frozen_preamble`, two of which lose lock
-  (`retimed_own_frozen_variants`).
+  (`retimed_own_frozen_variants`);
+- the same retimed passes at the operating point that samples each
+  transition at its peak, with lane 3 at +31 on beats 17 to 47, where
+  three of 32 passes deliver 1 to 111 wrong bits unerased and four lose
+  lock (`retimed_own_frozen_peak`).
 
-Four more post a false loss of lock in a retimed pass and erase right bits
-(`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze` and
-`retimed_own_frozen_preamble`, whose passes also mostly miss the phase half
-of the lock rule). In live passes whose saturation freezes timing up to
+Five more post a false loss of lock in a retimed pass and erase right bits
+(`retimed_noseed_ppm`, `retimed_noseed_sweep`, `retimed_noseed_freeze`,
+`retimed_own_frozen_preamble` and `retimed_late_pairs_free`, whose passes
+also mostly miss the phase half of the lock rule). In live passes whose saturation freezes timing up to
 near `TR_SWITCH`, the loop takes tracking errors of beats below
 `TR_SWITCH`, which the specification does not allow, and the loop-freeze
-checker fires (`live_freeze_acquisition_end`, and the live passes of
-`retimed_own_frozen_variants`), with every byte right. One misses the loop half of the recovery target after a
+checker fires (`live_freeze_acquisition_end`, `live_freeze_end_peak`, and
+the live passes of `retimed_own_frozen_variants` and
+`retimed_late_pairs_free`), with every byte right. One misses the loop half of the recovery target after a
 thermal asperity in one sector of 24, with every bit right
 (`asperity_spread_recovery`). Nine miss only the phase half of the lock
 rule in retimed passes. Fresh draws from a probe run by hand show steps in
@@ -205,6 +210,9 @@ These targets run outside `make ci` and need OpenROAD-flow-scripts in
 | Retimed passes without a seed whose own saturation freezes every preamble pair (lane 3 at +31 on beats 17 to 47, odd beats), at -300 and +300 ppm on both operating points (10 passes) | every byte right, lock | every byte right in all 10 with no wrong bit unerased, 2 of 10 locked, the others 0.124 to 0.206 UI off, and one posts loss of lock and erases 3,107 right bits, a listed known failure | `make test-top-retimed_own_frozen_preamble` |
 | Retimed passes without a seed whose own saturation freezes every preamble pair in other patterns (the negative rail on another lane, every beat, two lanes, from beat 16, to beat 46, with a count of two, in four-beat windows and with `FLT_HOLDOFF` 7), at -300 and +300 ppm on both operating points (14 passes), each after a live pass of its pattern at 0 ppm | every byte right, lock, the loop-freeze checker quiet | every live pass delivers every byte. Of the retimed passes 4 lock, 8 deliver every byte 0.105 to 0.262 UI off, and 2 lose lock (0.305 and 0.330 UI) and deliver 55 and 40 wrong bits unerased. The live passes whose saturation ends on beat 46 fire the loop-freeze checker. A listed known failure | `make test-top-retimed_own_frozen_variants` |
 | Live passes at 0 ppm whose saturation freezes timing from beat 17 to a beat from 34 to 48, `TR_SWITCH` 384, two start phases each (16 passes) | every byte, lock, the loop-freeze checker quiet | every byte right and unerased, every pass locked, but `a_timing_released` fires 28 times and `a_timing_after_holdoff` 4 times in the passes whose freeze ends on beats 36 to 46, a listed known failure | `make test-top-live_freeze_acquisition_end` |
+| Retimed passes without a seed at the operating point that samples each transition at its peak, lane 3 at +31 on beats 17 to 47 (odd beats) so that saturation freezes every preamble pair, 8 draws of a live pass at 0 ppm and four passes at -300 and +300 ppm (32 passes) | every byte right, lock | every live and retimed pass delivers 512 bytes. 8 of 32 retimed passes lock and each draw has 1 to 4 failing passes. Four post loss of lock and erase 3,107 bits, two of them with 10 and 111 wrong bits unerased, one more delivers 1 wrong bit unerased, and the others are 0.102 to 0.338 UI off. A listed known failure | `make test-top-retimed_own_frozen_peak` |
+| The same with lane 3 at +31 on beats 17 to 35 only, so that pairs 38 to 47 are free (32 passes) | every byte right, lock, the loop-freeze checker quiet | every pass delivers 512 bytes with no wrong bit unerased, but 8 of 32 retimed passes lock, two post loss of lock and erase 3,107 right bits, and the others are 0.135 to 0.389 UI off. `a_timing_released` fires once in each live pass. A listed known failure | `make test-top-retimed_late_pairs_free` |
+| Live passes at 0 ppm at the peak-sampled point whose saturation freezes timing from beat 17 to beat 36, 38, ..., 46, `TR_SWITCH` 384 (48 passes) | every byte, lock, the loop-freeze checker quiet | every byte right and unerased, every pass locked, but the loop-freeze checker fires in all 48 (`a_timing_released` 112 times, `a_timing_after_holdoff` 16 times), a listed known failure | `make test-top-live_freeze_end_peak` |
 | Timing slips in live sectors: steps of 0.25 to 1.0 UI either way and one-symbol ramps | no wrong bit unerased | steps of 0.25 to 0.6 UI and the ramps leave none, and whole-symbol steps are never declared (1,257 and 1,267 wrong bits), a listed known failure | `make test-top-slip_declared` |
 | A 0.5 UI step either way inside a 30-beat dropout or overdrive that freezes timing, and the faults alone (6 sectors) | no wrong bit unerased | none in any sector, and no loss of lock for the faults alone | `make test-top-slip_after_coast` |
 | Timing slips of +0.35, -0.35, +0.5 and -0.5 UI at data symbols 1,200 to 2,400, live sectors at -100 to +100 ppm (16 sectors) | no wrong bit unerased, no erasure more than a declaration's reach ahead of the step | none in any sector, no erasure out of bounds | `make test-top-slip_erased` |
@@ -604,7 +612,11 @@ Features and targets that are not met:
   three replace the acquisition errors of beats 45 to 47 and carry their
   freeze, and the loop-freeze checker fires (`live_freeze_acquisition_end`,
   and the live passes of `retimed_own_frozen_variants`, listed for
-  `sva.a_timing_released` and `sva.a_timing_after_holdoff`). Every byte of
+  `sva.a_timing_released` and `sva.a_timing_after_holdoff`). At the
+  operating point that samples each transition at its peak it fires in
+  every one of the 48 passes of `live_freeze_end_peak`, whose freeze ends
+  on beats 36 to 46, and in the live pass of each draw of
+  `retimed_late_pairs_free` (listed for the same kinds). Every byte of
   those passes is right. Choosing the detector by each beat's own index
   cleared the checker on a copy, but at the operating point that samples
   each transition at its peak it raised the overshoot of *F* after
@@ -623,6 +635,21 @@ Features and targets that are not met:
   copy. A single beat's preamble phase is about 1.4 times as noisy as a
   pair's, so the 16-beat drift of such a pass can be off by more than the
   drift itself. That change is not in the design.
+- At the operating point that samples each transition at its peak, with
+  lane 3 at +31 on beats 17 to 47, `retimed_own_frozen_peak` locks 8 of
+  32 retimed passes, with 1 to 4 failures in every draw of four. Every
+  pass delivers 512 bytes, but four post loss of lock and erase 3,107
+  bits, three deliver 1, 10 and 111 wrong bits unerased, and the rest are
+  0.102 to 0.338 UI off. A listed known failure for its status, erasure,
+  unerased-bit and both lock checks.
+- The set-point rule takes the frozen pairs up to pair *B* - 12 as free
+  even where later pairs are free. With lane 3 at +31 on beats 17 to 35
+  only, so that pairs 38 to 47 are free, `retimed_late_pairs_free` locks
+  8 of 32 retimed passes. Every pass delivers 512 bytes with no wrong bit
+  unerased, two post loss of lock and erase 3,107 right bits, and the rest
+  are 0.135 to 0.389 UI off. A listed known failure for its status,
+  erasure and both lock checks, and for the loop-freeze checker in its
+  live passes.
 - Fresh draws of the loss-of-lock and recovery cases, from a probe run by
   hand (`make -f probe/lol.mk probe-lol`, not part of the suite, 3,360
   sectors with seeds of its own on both operating points), found failures
