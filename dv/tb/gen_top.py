@@ -1381,6 +1381,10 @@ import gen_asplock  # noqa: E402
 
 gen_asplock.register(globals())
 
+import gen_peakfreeze  # noqa: E402
+
+gen_peakfreeze.register(globals())
+
 
 def fdts_reset_image():
     import fdts_tables
