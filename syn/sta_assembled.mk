@@ -6,6 +6,7 @@ SYN_NETLIST ?= $(abspath $(BUILD))/syn/results/asap7/crb_rdc/base/1_2_yosys.v
 STA_ROUTED_UNITS ?= crb_reset_sync crb_sync crb_sfe crb_tr crb_frc crb_ram_sp crb_itp crb_regs crb_eq
 STA_WORK := $(abspath $(BUILD))/sta_assembled
 STA_PATHS ?= 10
+STA_FLOW_MAKE = $(MAKE)
 
 .PHONY: sta-assembled
 
@@ -17,7 +18,7 @@ sta-assembled:
 	python3 tools/sta_assembled.py netlist --synth $(SYN_NETLIST) --pnr-work $(PNR_WORK) \
 	  --routed-units "$(STA_ROUTED_UNITS)" --out-netlist $(STA_WORK)/crb_rdc.v \
 	  --out-units $(STA_WORK)/units.txt | tee $(STA_WORK)/sources.txt
-	cd $(STA_WORK) && $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	cd $(STA_WORK) && $(STA_FLOW_MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  print-WC_LIB_FILES print-BC_LIB_FILES > libraries.txt
 	CRB_STA_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(STA_WORK)/libraries.txt)" \
 	CRB_STA_BC_LIBS="$$(sed -n 's/^BC_LIB_FILES: //p' $(STA_WORK)/libraries.txt)" \
