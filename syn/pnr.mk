@@ -69,9 +69,13 @@ pnr: pnr-plan
 	-$(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(PNR_LARGE_UNITS))
 	@python3 tools/pnr_units.py table --work $(PNR_WORK) $(PNR_UNIT_LIST)
 
+# Each layout starts in an empty folder, because the flow's make does not
+# read the include files, the config or the make variables as inputs and
+# would keep the stages of an earlier run.
 $(addprefix pnr-,$(PNR_UNIT_LIST)): pnr-%:
+	@if [ -z "$(strip $(PNR_WORK))" ]; then echo "pnr: PNR_WORK is empty"; exit 1; fi
+	rm -rf $(PNR_WORK)/$*
 	mkdir -p $(PNR_WORK)/$*
-	rm -f $(PNR_WORK)/$*/summary.txt $(PNR_WORK)/$*/flow.log
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; fi
 	cd $(PNR_WORK)/$* && /usr/bin/time -v $(PNR_FLOW_MAKE) -f $(FLOW_HOME)/Makefile \
