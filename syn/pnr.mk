@@ -7,6 +7,12 @@ PNR_UNIT_LIST := crb_regs crb_vit crb_itp crb_tr crb_frc crb_sfe crb_sync crb_ra
 PNR_WORK ?= $(abspath $(BUILD))/pnr
 PNR_FLOW_ARGS ?=
 
+# The table takes a summary only from a run of this tree's files with these
+# settings, recorded in inputs.txt before the flow starts.
+PNR_SETTINGS = FLOW_HOME=$(FLOW_HOME) CRB_VIT_ENGINES=$(CRB_VIT_ENGINES) CRB_FDTS_LANES=$(CRB_FDTS_LANES) \
+  PNR_FLOW_ARGS=$(PNR_FLOW_ARGS)
+PNR_TABLE = python3 tools/pnr_units.py table --work $(PNR_WORK) --file-list $(SYN_LIST) --settings "$(PNR_SETTINGS)"
+
 # The flow's make is called through a variable of its own, because make
 # runs a line that names MAKE even under -n, and make -n pnr must only
 # print the layouts.
@@ -67,7 +73,7 @@ pnr: pnr-plan
 	rm -f $(foreach unit,$(PNR_UNIT_LIST),$(PNR_WORK)/$(unit)/summary.txt $(PNR_WORK)/$(unit)/flow.log)
 	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_PARALLEL_UNITS))
 	-$(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(PNR_LARGE_UNITS))
-	@python3 tools/pnr_units.py table --work $(PNR_WORK) $(PNR_UNIT_LIST)
+	@$(PNR_TABLE) $(PNR_UNIT_LIST)
 
 # Each layout starts in an empty folder, because the flow's make does not
 # read the include files, the config or the make variables as inputs and
@@ -76,9 +82,11 @@ $(addprefix pnr-,$(PNR_UNIT_LIST)): pnr-%:
 	@if [ -z "$(strip $(PNR_WORK))" ]; then echo "pnr: PNR_WORK is empty"; exit 1; fi
 	rm -rf $(PNR_WORK)/$*
 	mkdir -p $(PNR_WORK)/$*
+	python3 tools/pnr_units.py inputs --file-list $(SYN_LIST) --settings "$(PNR_SETTINGS)" > $(PNR_WORK)/$*/inputs.txt
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; fi
 	cd $(PNR_WORK)/$* && /usr/bin/time -v $(PNR_FLOW_MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) CRB_UNIT=$* NUM_CORES=$(call pnr_cores,$*) \
 	  $(PNR_FLOW_ARGS) > flow.log 2>&1 || { tail -40 flow.log; exit 1; }
 	python3 tools/pnr_report.py $* $(PNR_WORK)/$* | tee $(PNR_WORK)/$*/summary.txt
+	@$(PNR_TABLE) $*

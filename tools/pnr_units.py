@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import hashlib
 import re
 import sys
 from pathlib import Path
@@ -64,9 +65,35 @@ def check(args):
     return status
 
 
-def verdict(folder):
+def tree_inputs(file_list, settings):
+    """Digest of every file a layout reads from the tree, and the make settings."""
+    root = Path(__file__).resolve().parent.parent
+    files = source_files(file_list) + sorted((root / "rtl/include").glob("*"))
+    files += [root / name for name in ("syn/crb_rdc.sdc", "syn/config.mk", "syn/pnr_corners.tcl",
+                                       "tools/pnr_report.py")]
+    lines = [f"{hashlib.sha256(path.read_bytes()).hexdigest()} {path.resolve().relative_to(root)}"
+             for path in files]
+    return "\n".join(lines + [f"settings {settings}"]) + "\n"
+
+
+def inputs(args):
+    print(tree_inputs(Path(args.file_list), args.settings), end="")
+    return 0
+
+
+def verdict(folder, expected):
+    # A summary counts only for a run of this tree that it was written after.
     summary = folder / "summary.txt"
+    recorded = folder / "inputs.txt"
     if summary.is_file():
+        if not recorded.is_file():
+            return "FAIL the run has no inputs.txt"
+        if recorded.read_text() != expected:
+            return "FAIL the run's RTL, SDC, config or settings differ from this tree's"
+        log = folder / "flow.log"
+        if not log.is_file() or summary.stat().st_mtime_ns < max(log.stat().st_mtime_ns,
+                                                                  recorded.stat().st_mtime_ns):
+            return "FAIL summary.txt is older than the run's flow.log"
         lines = summary.read_text(errors="replace").splitlines()
         if lines and lines[-1] == "PASS":
             return "PASS"
@@ -79,11 +106,12 @@ def verdict(folder):
 
 def table(args):
     work = Path(args.work)
+    expected = tree_inputs(Path(args.file_list), args.settings)
     width = max(len(unit) for unit in args.units)
     passed = 0
     print("\npnr summary")
     for unit in args.units:
-        result = verdict(work / unit)
+        result = verdict(work / unit, expected)
         passed += result == "PASS"
         print(f"{unit:<{width}}  {result}")
     print(f"pnr: {passed} of {len(args.units)} units pass")
@@ -100,12 +128,18 @@ def main():
     check_parser.add_argument("--file-list", required=True)
     check_parser.add_argument("units", nargs="+")
 
+    inputs_parser = commands.add_parser("inputs")
+    inputs_parser.add_argument("--file-list", required=True)
+    inputs_parser.add_argument("--settings", default="")
+
     table_parser = commands.add_parser("table")
     table_parser.add_argument("--work", required=True)
+    table_parser.add_argument("--file-list", required=True)
+    table_parser.add_argument("--settings", default="")
     table_parser.add_argument("units", nargs="+")
 
     args = parser.parse_args()
-    return check(args) if args.command == "check" else table(args)
+    return {"check": check, "inputs": inputs, "table": table}[args.command](args)
 
 
 if __name__ == "__main__":
