@@ -5,7 +5,8 @@ import argparse
 import re
 import sys
 
-UNITS = ["crb_sfe", "crb_eq", "crb_fdts", "crb_tr", "crb_vit", "crb_sync", "crb_frc", "crb_itp", "crb_regs"]
+UNITS = ["crb_sfe", "crb_eq", "crb_fdts", "crb_tr", "crb_vit", "crb_sync", "crb_frc", "crb_itp", "crb_regs",
+         "crb_ram_sp", "crb_reset_sync"]
 RAM_MACROS = ["fakeram7_256x256"]
 TOP = "crb_rdc"
 
