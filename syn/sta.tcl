@@ -1,9 +1,19 @@
 # SETUP
+if {[llength $::env(CRB_STA_LIBS)] == 0} {
+  puts "Error: no libraries"
+  exit 1
+}
 foreach lib $::env(CRB_STA_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(CRB_STA_NETLIST)
-link_design crb_rdc
+
+# OpenSTA would make a missing cell an empty black box, with only a warning,
+# and the paths through it would go untimed.
+if {![link_design -no_black_boxes crb_rdc]} {
+  puts "Error: crb_rdc does not link"
+  exit 1
+}
 read_sdc $::env(CRB_STA_SDC)
 
 # The reset net is one unbuffered net until placement, so recovery and
