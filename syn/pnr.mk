@@ -13,6 +13,15 @@ PNR_SETTINGS = FLOW_HOME=$(FLOW_HOME) CRB_VIT_ENGINES=$(CRB_VIT_ENGINES) CRB_FDT
   PNR_FLOW_ARGS=$(PNR_FLOW_ARGS)
 PNR_TABLE = python3 tools/pnr_units.py table --work $(PNR_WORK) --file-list $(SYN_LIST) --settings "$(PNR_SETTINGS)"
 
+# UNIT SIZE
+# The sizes of syn/config.mk are the least that make pnr lays out, so a
+# smaller crb_vit or crb_fdts from the command line or the environment fails.
+PNR_SIZE_CHECK = \
+  if [ -n "$(CRB_VIT_ENGINES)" ] && ! [ "$(CRB_VIT_ENGINES)" -ge 1 ] 2>/dev/null; then \
+    echo "pnr: CRB_VIT_ENGINES=$(CRB_VIT_ENGINES) is below the one engine laid out"; exit 1; fi; \
+  if [ -n "$(CRB_FDTS_LANES)" ] && ! [ "$(CRB_FDTS_LANES)" -ge 2 ] 2>/dev/null; then \
+    echo "pnr: CRB_FDTS_LANES=$(CRB_FDTS_LANES) is below the two lanes laid out"; exit 1; fi
+
 # The flow's make is called through a variable of its own, because make
 # runs a line that names MAKE even under -n, and make -n pnr must only
 # print the layouts.
@@ -51,6 +60,7 @@ pnr_cores = $(if $(filter $(1),$(PNR_LARGE_UNITS)),$(PNR_LARGE_CORES),$(NUM_CORE
 # The unit check reads the top's instances, so a unit added to crb_rdc
 # fails make pnr until it is listed here.
 pnr-plan:
+	@$(PNR_SIZE_CHECK)
 	@python3 tools/pnr_units.py check --top $(TOP) --top-file rtl/$(TOP).v --file-list $(SYN_LIST) \
 	  $(PNR_UNIT_LIST)
 	@if ! [ "$(PNR_CORES)" -ge 1 ] 2>/dev/null || ! [ "$(PNR_MEMORY_GIB)" -ge 1 ] 2>/dev/null; then \
@@ -83,6 +93,7 @@ $(addprefix pnr-,$(PNR_UNIT_LIST)): pnr-%:
 	rm -rf $(PNR_WORK)/$*
 	mkdir -p $(PNR_WORK)/$*
 	python3 tools/pnr_units.py inputs --file-list $(SYN_LIST) --settings "$(PNR_SETTINGS)" > $(PNR_WORK)/$*/inputs.txt
+	@$(PNR_SIZE_CHECK)
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; fi
 	cd $(PNR_WORK)/$* && /usr/bin/time -v $(PNR_FLOW_MAKE) -f $(FLOW_HOME)/Makefile \
