@@ -242,7 +242,9 @@ Synthesis of the whole design (`make synth`: the OpenROAD flow's synthesis
 step with the slang frontend, then OpenSTA at the ASAP7 slow corner on data
 pins, before placement and with ideal wires) gave these figures on this
 tree's RTL. The report script fails the target on a negative worst or
-total setup slack.
+total setup slack, on a unit of `crb_rdc` missing from the cell report and
+on a missing report section, and the timing fails on a cell without a
+library model.
 
 | Unit | Cells | Plan estimate |
 |---|---|---|
@@ -279,7 +281,8 @@ corners. Every unit is laid out whole, `crb_vit` at one of its eight
 engines (`CRB_VIT_ENGINES`) and `crb_fdts` at two of its eight lanes
 (`CRB_FDTS_LANES`), because the full units do not fit the memory of the
 layout machine. At two lanes every lane of `crb_fdts` takes the lookahead
-of the next beat, as lanes 6 and 7 do in the design.
+of the next beat, as lanes 6 and 7 do in the design. These can be raised,
+and `make pnr` refuses a smaller size.
 
 Before any layout starts, `make pnr` checks its unit list against the
 instances in `rtl/crb_rdc.v`. It reads the core count and memory of the
@@ -291,6 +294,16 @@ cores shared between the jobs. `crb_eq` and `crb_fdts` need most of a
 and `NUM_CORES` on the command line replace the derived values. Every unit
 runs even when another fails, and the run ends with a table of every
 unit's result and fails unless all pass.
+
+Each unit runs in an empty folder of its own under `PNR_WORK`, because the
+flow's make does not take the include files or the config as inputs and
+would keep stages of an earlier run. Before the flow starts, the digests of
+the RTL, include files, SDC, config, hook and report script and the size
+settings are written to `inputs.txt` in that folder. The table takes a
+unit's summary only if it ends in PASS, is newer than the run's `flow.log`
+and `inputs.txt` matches the tree as it is when the table is made. A unit
+whose flow fails or is killed, for lack of memory for example, has no
+summary and fails. `make synth` also starts in an empty folder.
 
 The flow's finish report gives the worst path over both corners only, so
 a hook (`syn/pnr_corners.tcl`, run by the flow's own report step through
