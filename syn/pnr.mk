@@ -37,13 +37,14 @@ PNR_PEAK_GIB_crb_fdts := 17
 PNR_PARALLEL_UNITS := $(filter-out $(PNR_LARGE_UNITS),$(PNR_UNIT_LIST))
 
 # JOB SIZING
-# The other units run side by side, each counted at 9 GiB, above the 8.4 GiB
-# that the detailed route of crb_vit (36,000 placed cells) reached.
+# The other units run side by side, each counted at 12 GiB. With three
+# threads the detailed route of crb_regs passed 9.7 GiB, and that of crb_vit
+# was killed for lack of memory at 9.3 GiB, and more threads take more.
 # There is no swap to fall back on, so 2 GiB is left to the system.
 # PNR_CORES and PNR_MEMORY_GIB default to this machine and can be lowered
 # to leave room for other work. PNR_JOBS and NUM_CORES, if given, replace
 # the derived job count and the cores of every layout.
-PNR_PARALLEL_PEAK_GIB := 9
+PNR_PARALLEL_PEAK_GIB := 12
 PNR_RESERVE_GIB := 2
 PNR_CORES ?= $(shell nproc)
 PNR_MEMORY_GIB ?= $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)

@@ -288,8 +288,8 @@ Before any layout starts, `make pnr` checks its unit list against the
 instances in `rtl/crb_rdc.v`. It reads the core count and memory of the
 machine (`PNR_CORES` and `PNR_MEMORY_GIB` can lower them) and runs the
 units other than `crb_eq` and `crb_fdts` side by side, one job for each
-9 GiB beyond 2 GiB kept for the system and at most one per core, with the
-cores shared between the jobs. `crb_eq` and `crb_fdts` need most of a
+12 GiB beyond 2 GiB kept for the system and at most one per core, with the
+cores shared between the jobs, so one at a time on a 24 GiB machine. `crb_eq` and `crb_fdts` need most of a
 24 GiB machine, so they then run one at a time with every core. `PNR_JOBS`
 and `NUM_CORES` on the command line replace the derived values. Every unit
 runs even when another fails, and the run ends with a table of every
